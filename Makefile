@@ -1,0 +1,107 @@
+# ============================================================================
+# Makefile : lint, test and elab for both builds
+# ============================================================================
+BUILD    ?= large
+SEED     ?= 1
+OUT      ?= build/$(BUILD)
+JOBS     ?= $(shell nproc)
+PYTHON   ?= python3
+TOP      := bxm_top
+export TMPDIR ?= /tmp
+
+ifeq ($(BUILD),large)
+PARAMS   := LANES=64 AXI_DW=512 LOGN_MAX=14 LMAX=8 MAC_LANES=64
+else ifeq ($(BUILD),small)
+PARAMS   := LANES=16 AXI_DW=256 LOGN_MAX=13 LMAX=4 MAC_LANES=32
+else
+$(error BUILD must be large or small)
+endif
+
+GPARAMS  := $(addprefix -G,$(PARAMS))
+SPARAMS  := $(addprefix -G ,$(PARAMS))
+VFLAGS   := --binary --timing --assert -j $(JOBS) -Irtl/include -Wno-fatal \
+            --x-assign unique --x-initial unique
+UNITS    := $(sort $(patsubst dv/unit/%/files.f,%,$(wildcard dv/unit/*/files.f)))
+CASES    := $(shell cat dv/tb/cases.txt 2>/dev/null)
+RESULTS  := $(OUT)/results.txt
+
+.PHONY: all lint test elab unit case model results ci clean
+
+all: test
+
+# ----------------------------------------------------------------------------
+# Lint: Verilator -Wall and slang on the shipped top
+# ----------------------------------------------------------------------------
+lint:
+	verilator --lint-only -Wall -Irtl/include $(GPARAMS) -f rtl/bxm.f --top-module $(TOP)
+	slang -q -Irtl/include $(SPARAMS) -f rtl/bxm.f --top $(TOP)
+
+# ----------------------------------------------------------------------------
+# Elab: Yosys reads the whole design, no latch, loop, undriven or multi-driven net
+# ----------------------------------------------------------------------------
+elab:
+	@mkdir -p $(OUT)
+	yosys -q -l $(OUT)/elab.log -p "read_slang -Irtl/include $(SPARAMS) -f rtl/bxm.f --top $(TOP); \
+	  hierarchy -check -top $(TOP); proc; select -assert-none t:\$$dlatch t:\$$adlatch t:\$$sr; \
+	  check -assert"
+
+# ----------------------------------------------------------------------------
+# One unit bench: make unit T=<name>
+# ----------------------------------------------------------------------------
+unit:
+	@test -n "$(T)" || (echo "usage: make unit T=<name>" && exit 2)
+	@mkdir -p $(OUT)/unit
+	@verilator $(VFLAGS) $(GPARAMS) -f dv/unit/$(T)/files.f --top-module tb_$(T) \
+	  -Mdir $(OUT)/unit/$(T) -o sim > $(OUT)/unit-$(T).build.log 2>&1 || \
+	  (tail -30 $(OUT)/unit-$(T).build.log; exit 1)
+	@cd $(OUT)/unit/$(T) && ./sim +verilator+seed+$(SEED) +verilator+rand+reset+2 +seed=$(SEED) \
+	  +outdir=$(CURDIR)/$(OUT)/unit/$(T) > ../../unit-$(T).log 2>&1; rc=$$?; \
+	  tail -3 ../../unit-$(T).log; grep -q "TEST PASSED" ../../unit-$(T).log && test $$rc -eq 0
+
+# ----------------------------------------------------------------------------
+# One top-level case: make case C=<name>
+# ----------------------------------------------------------------------------
+$(OUT)/tb/sim: $(wildcard rtl/*/*.v rtl/include/*.vh dv/tb/*.sv dv/sva/*.sv) rtl/bxm.f dv/tb/files.f
+	@mkdir -p $(OUT)/tb
+	verilator $(VFLAGS) $(GPARAMS) -f rtl/bxm.f -f dv/tb/files.f --top-module bxm_tb \
+	  -Mdir $(OUT)/tb -o sim > $(OUT)/tb.build.log 2>&1 || (tail -30 $(OUT)/tb.build.log; exit 1)
+
+case: $(OUT)/tb/sim
+	@test -n "$(C)" || (echo "usage: make case C=<name>" && exit 2)
+	@rm -rf $(OUT)/cases/$(C) && mkdir -p $(OUT)/cases/$(C)
+	@PYTHONPATH=dv/model $(PYTHON) -m bxm_model.cases $(C) --build $(BUILD) --seed $(SEED) \
+	  --out $(OUT)/cases/$(C) > $(OUT)/cases/$(C)/gen.log 2>&1 || (tail -20 $(OUT)/cases/$(C)/gen.log; exit 1)
+	@$(OUT)/tb/sim +case=$(CURDIR)/$(OUT)/cases/$(C) +seed=$(SEED) +verilator+seed+$(SEED) \
+	  +verilator+rand+reset+2 > $(OUT)/cases/$(C)/sim.log 2>&1; rc=$$?; \
+	  tail -3 $(OUT)/cases/$(C)/sim.log; grep -q "TEST PASSED" $(OUT)/cases/$(C)/sim.log && test $$rc -eq 0
+
+# ----------------------------------------------------------------------------
+# Test: model self-test, every unit bench and every listed case
+# ----------------------------------------------------------------------------
+model:
+	PYTHONPATH=dv/model $(PYTHON) -m pytest -q dv/model
+
+record = if $(1) > $(OUT)/$(2).log 2>&1; then echo "PASS $(2) $(BUILD)"; \
+  else echo "FAIL $(2) $(BUILD)"; fi >> $(RESULTS)
+
+results:
+	@mkdir -p $(OUT) && : > $(RESULTS)
+	@$(call record,$(MAKE) --no-print-directory lint,lint)
+	@$(call record,$(MAKE) --no-print-directory elab,elab)
+	@$(call record,env PYTHONPATH=dv/model $(PYTHON) -m pytest -q dv/model,model)
+	@for t in $(UNITS); do $(call record,$(MAKE) --no-print-directory unit T=$$t,unit_$$t); done
+	@for c in $(CASES); do $(call record,$(MAKE) --no-print-directory case C=$$c,top_$$c); done
+
+test: results
+	@$(PYTHON) dv/summary.py dv/known_fail.txt $(RESULTS)
+
+# ----------------------------------------------------------------------------
+# CI: both builds, one closing line
+# ----------------------------------------------------------------------------
+ci:
+	@$(MAKE) --no-print-directory BUILD=large results
+	@$(MAKE) --no-print-directory BUILD=small results
+	@$(PYTHON) dv/summary.py dv/known_fail.txt build/large/results.txt build/small/results.txt
+
+clean:
+	rm -rf build
