@@ -175,6 +175,9 @@
 `define BXM_STATUS_JOB1     1
 `define BXM_STATUS_SRST     2
 `define BXM_STATUS_LOADING  3
+// SLOT_CTRL and ring interrupt bits
+`define BXM_SLOTCTRL_START  0
+`define BXM_RING_INT_CPL    0
 // SLOT_STATUS fields
 `define BXM_SLOTST_LOADED   7:0
 `define BXM_SLOTST_BUSY     8

@@ -1,0 +1,226 @@
+=========================
+Brixham-FHE Design Review
+=========================
+
+1 Method
+========
+
+The architecture plan was reviewed before design work by reviewers who
+had no part in it and were given only the requirements and the plan.
+They worked concrete cases through it step by step, including operations
+that meet on the same state, full queues, and errors and resets in
+mid-operation, and they recomputed its cycle and capacity budgets. Only
+faults that could be shown with a failing case were reported. The plan
+was then fixed, and a second review of the fixed plan found five more
+cases, which are settled in the Brixham-FHE Interface Specification.
+
+Each finding names the test or run that covers it as the test plan of
+Brixham-FHE Verification (sections 4.3 and 4.4) names it, and marks it
+existing or planned as that plan does. An existing test has been
+written but may still fail, and its failures are listed in Brixham-FHE
+Known Issues.
+
+2 Findings on the plan
+======================
+
+The findings of the first review are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 34 8 33 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test
+   * - R1
+     - Key MAC or base conversion with 8 lazy terms, or Shenoy-Kumaresan
+       with 10, all at p - 1. The sum is near 2^75, and with
+       mu = floor(2^72 / p) the reduction needs up to 11 subtractions, so
+       results are not bit-exact.
+     - high
+     - All reducers take inputs below 2^76 with mu = floor(2^76 / p)
+       (41 bits) and the quotient ((x >> 35) mu) >> 41, which leaves at
+       most two subtractions over the legal prime range. The slot holds
+       mu, and the slot load checks it.
+     - ``unit_barrett_lazy10``, ``top_ctmul_max_residue`` (planned)
+   * - R2
+     - Multiply in the large build. The in-place NTT of c1 limb 0 can run
+       before base conversion has read c1, or a reader count does not drain
+       and the engine deadlocks. The key switch reuses its digit buffers
+       for all nine target limbs.
+     - high
+     - The scoreboard counts completed writes and reads per LP slot, and
+       each micro-op records the counts its sources and destination must
+       reach before it issues.
+     - ``top_ctmul_max``, ``top_rotate_max`` on both builds (existing),
+       version assertion in the bxm_cmd checker (planned)
+   * - R3
+     - Rotation at N = 16,384 and l = 8. The key stream takes all read
+       IDs and the whole reorder buffer, c1 can no longer be fetched, its
+       digits never appear and the job hangs.
+     - high
+     - The key-stream micro-op takes its target limb's digit LPs as
+       sources, and each DMA client has its own share of read IDs and
+       reorder buffer.
+     - ``top_rotate_max``, ``top_ctmul_max`` at 200-cycle latency with
+       reordering and backpressure, assertion that no key burst precedes
+       its digits (planned)
+   * - R4
+     - A multiply at its peak of 76 LPs with a second job ingesting 32 LPs
+       needs 108 of the 96 LPs of the large build (60 of 48 in the small
+       build), so the jobs overwrite each other.
+     - high
+     - bxm_cmd computes each program's peak LP count, and the younger job
+       starts its ingest only when both peaks fit.
+     - ``top_ctmul_back_to_back``, ``top_stream_mixed``, region-bound
+       assertion per job (planned)
+   * - R5
+     - Ring 0 holds a large multiply and then a rotation with g = 2 that
+       is caught near cycle 70,000. With completions in command order its
+       completion waits until about cycle 600,000.
+     - high
+     - Each completion is written at its own index as soon as its job
+       ends, so the order between jobs is free. The watchdog starts at a
+       job's first compute micro-op.
+     - ``top_malformed_behind_long_job`` (existing)
+   * - R6
+     - A double-bit error during the key MAC while the scale-and-round
+       unit works on e0. That micro-op takes about 58,000 cycles, and the key MAC
+       waits for ever for key rows that are being discarded.
+     - high
+     - A kill makes each unit drop the job's micro-op at the next row
+       boundary within 100 cycles, and no unit waits for DMA data after a
+       kill. Bursts are at most 16 beats.
+     - ``top_abort_key_stream``, ``top_ecc_double_relin`` (planned)
+   * - R7
+     - A reset during key streaming with 32 reads outstanding. The first
+       fetch after reset reuses ARID 0 and receives stale key data, or a
+       stale write response releases a header early.
+     - high
+     - The memory interconnect and the AXI4-Lite master are reset with the
+       block, as AXI requires. A software reset stops fetch, kills the
+       jobs and waits for all outstanding transactions before it clears
+       any state.
+     - ``top_reset_mid_traffic``, ``top_soft_reset_mid_traffic``,
+       ``top_access_after_reset`` (existing)
+   * - R8
+     - Slot 2 is reloaded from N = 16,384 to 4,096 while a rotation with
+       g = 9,001 naming it is decoded. The job runs with g mod 8,192 and
+       reports OK.
+     - medium
+     - The Galois element is checked at header parse against N of the
+       verified slot and against the key's element. The classes found
+       together follow a fixed priority with the unloaded slot first.
+     - ``top_galois_edges`` (g = 2N - 1, 2N + 1, even, not the key's,
+       existing), ``top_galois_after_reload``, ``top_slot_and_galois``
+       (planned)
+   * - R9
+     - Job A writes result R and job B on another ring reads R. The
+       completion's write response overtakes the header's, B is released
+       and reads the old header.
+     - medium
+     - The completion is written only after the header's write response,
+       and dependent jobs are released on that response.
+     - ``top_r9_dependent_ring`` with write responses reordered
+       (existing)
+   * - R10
+     - Multiply in the small build at N = 8,192 and l = 4 needs about
+       219,000 NTT row slots and 134,000 others. At 75% lane use it takes
+       about 505,000 cycles against a target of 500,000.
+     - medium
+     - bxm_ntt has priority at the scratchpad arbiter, bxm_dma writes whole
+       rows and the final add is folded into the mod-down, for a budget of
+       about 420,000 cycles. A second grant per cycle in another depth
+       segment is held in reserve.
+     - ``top_ctmul_target_small`` with lane use reported (planned)
+   * - R11
+     - The key is read P limb first and row by row across 16 polynomials,
+       so about 9,000 partial CRCs wait to be combined in memory order. A
+       smaller buffer stalls bxm_dma and the key stream hangs.
+     - medium
+     - Each transfer's CRC is multiplied by x^(8 bytes after it) modulo
+       the CRC polynomial, using a table of x^(8 2^k), and XORed into one
+       accumulator per body, so any read order works.
+     - ``unit_dma_crc_order`` (existing), ``top_key_crc_mismatch``
+       (planned)
+
+The budget review also found that a serial multiply schedule takes about
+1,100,000 cycles, not 850,000 to 900,000 as first estimated. The plan
+was corrected, and the large build relies on starting the key switch
+early so that the key read overlaps the remaining transforms.
+
+3 Second review
+===============
+
+The cases found in the fixed plan and the rule that now settles each of
+them are listed below. The sections named are those of the interface
+specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 32 8 35 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Rule in the specification
+     - Covering test
+   * - C1
+     - A result body is written under an old valid header before the
+       job's inputs are checked. This happens with a reused result
+       buffer, with an add that names operand A as its result, and with an
+       abort after part of the write-back.
+     - high
+     - Body writes start only after all operand and key checks have
+       passed. The result header is first overwritten with an all-zero
+       header, then the body is written, then the new header
+       (section 3.4).
+     - ``top_c1_result_is_operand``, ``top_c1_reused_result`` (planned)
+   * - C2
+     - A kill is matched on the host tag, which two jobs in flight can
+       share, so an abort of one job also ends the other.
+     - high
+     - Kills, flushes and DMA ownership use the internal in-flight index.
+       The tag is only echoed in the completion (sections 5.4 and 8).
+     - ``top_c2_shared_tag`` (planned)
+   * - C3
+     - A job waits on an older job that aborts. It waits for that job's
+       header write response, which never comes, so it hangs.
+     - high
+     - An aborted job counts as done once its reads have drained and
+       all its started write bursts have their responses. The younger job's
+       compute gate opens on the same event (sections 3.3 and 8).
+     - ``top_c3_wait_on_abort`` (planned)
+   * - C4
+     - A slot is reloaded under traffic. The load waits for a job that
+       waits for the load, or a stream of new jobs postpones the load for
+       ever.
+     - high
+     - A started load blocks the dispatch of new jobs naming the slot at
+       once, and the load waits only for jobs that had already passed the
+       slot check (sections 6.4 and 8).
+     - ``top_c4_slot_reload`` (planned)
+   * - C5
+     - Modulus drop of a ciphertext with one limb would leave a result
+       with no limbs.
+     - medium
+     - Modulus drop needs a limb count of at least 2. A count of 1
+       reports LIMBS at header parse, ahead of the noise check
+       (sections 4.1 and 7.2).
+     - ``top_c5_moddrop_one_limb`` (existing)
+
+4 Items found sound
+===================
+
+The reviewers recomputed the following and found no fault: the key
+sizes (18 MiB in the large build and 2.5 MiB in the small), the NTT cycle
+counts and totals, the scratchpad peak of a single job, the bank layout
+at each N of both builds, the m~ step, the Shenoy-Kumaresan step with a
+centred gamma, the rounding of the mod-down and the modulus drop, the
+single-subtraction digit reduction, the automorphism map including
+g = 2N - 1 and its butterfly-network realization, the size of B
+(L + 2 primes give M_B > 2^350 against 8tNq < 2^337), the AXI bandwidth
+with 8-beat key bursts after 4 KiB splitting, and the timing of the
+eight-stage Barrett multiplier.

@@ -1,0 +1,969 @@
+===================================
+Brixham-FHE Interface Specification
+===================================
+
+1 Design
+========
+
+Brixham-FHE evaluates BFV operations on ciphertexts held in card memory.
+The host builds 64-byte commands in four submission rings in card memory
+and rings a doorbell for each ring through a 32-bit AXI4-Lite slave. The
+engine fetches each command, reads the headers of its operands and key,
+checks them, streams the bodies in through an AXI4 master, runs the
+operation and writes the result body, then the result header, then a
+16-byte completion entry. Each ring has its own interrupt.
+
+The block has one clock domain (``clk``, 400 MHz) and one synchronous
+active-high reset (``rst``). Both AXI ports are in that domain. Up to two
+jobs are in flight at a time. The younger job's fetch, checks and ingest
+overlap the older job's compute and write-back.
+
+Two builds are made from the same RTL and differ only in the top-level
+parameters below.
+
+============================== ================ ================
+Parameter or derived value     Large            Small
+============================== ================ ================
+LANES                          64               16
+AXI_DW                         512              256
+LOGN_MAX                       14               13
+LMAX                           8                4
+MAC_LANES                      64               32
+Ring dimension N               4,096 to 16,384  4,096 to 8,192
+q limbs L of a slot            1 to 8           1 to 4
+Bsk limbs                      up to 11         up to 7
+Coefficients per AXI4 beat     8                4
+Scratchpad banks               64               16
+Bank depth, 43-bit words       24,576           24,576
+Scratchpad size                8.06 MiB         2.02 MiB
+============================== ================ ================
+
+The moduli used by the datapath (each q_i, the special prime P, each
+prime of B and m_sk) are primes between 2^35 and 2^36 with p = 1 mod 2N.
+The plaintext modulus t is below 2^32. The constraints on the moduli, the
+noise constants and the base-conversion tables are derived in the
+arithmetic specification (Brixham-FHE Arithmetic).
+
+2 Ports
+=======
+
+2.1 Port list
+-------------
+
+``bxm_top`` takes the parameters of section 1 and has the ports below.
+AXI4-Lite and AXI4 signals follow the AMBA names with the ``s_`` and
+``m_`` prefixes.
+
+================ === ============= ==========================================
+Port             Dir Width         Meaning
+================ === ============= ==========================================
+clk              in  1             400 MHz clock
+rst              in  1             synchronous reset, active high
+s_awvalid        in  1             AXI4-Lite write address
+s_awready        out 1
+s_awaddr         in  16
+s_wvalid         in  1             AXI4-Lite write data
+s_wready         out 1
+s_wdata          in  32
+s_wstrb          in  4
+s_bvalid         out 1             AXI4-Lite write response
+s_bready         in  1
+s_bresp          out 2
+s_arvalid        in  1             AXI4-Lite read address
+s_arready        out 1
+s_araddr         in  16
+s_rvalid         out 1             AXI4-Lite read data
+s_rready         in  1
+s_rdata          out 32
+s_rresp          out 2
+m_awvalid        out 1             AXI4 write address
+m_awready        in  1
+m_awid           out 5
+m_awaddr         out 40
+m_awlen          out 8
+m_awsize         out 3
+m_awburst        out 2             always INCR
+m_wvalid         out 1             AXI4 write data
+m_wready         in  1
+m_wdata          out AXI_DW
+m_wstrb          out AXI_DW / 8
+m_wlast          out 1
+m_bvalid         in  1             AXI4 write response
+m_bready         out 1
+m_bid            in  5
+m_bresp          in  2
+m_arvalid        out 1             AXI4 read address
+m_arready        in  1
+m_arid           out 5
+m_araddr         out 40
+m_arlen          out 8
+m_arsize         out 3
+m_arburst        out 2             always INCR
+m_rvalid         in  1             AXI4 read data
+m_rready         out 1
+m_rid            in  5
+m_rdata          in  AXI_DW
+m_rresp          in  2
+m_rlast          in  1
+irq              out 4             one level interrupt per ring
+================ === ============= ==========================================
+
+All ready and valid outputs are low while ``rst`` is high.
+
+2.2 AXI4-Lite slave
+-------------------
+
+The slave decodes ``s_awaddr`` and ``s_araddr`` bits 15:2 and ignores
+bits 1:0. The write address and write data may arrive in either order or
+in the same cycle, and the write takes effect once both have been
+accepted. Responses are returned in request order, and ``s_bresp`` and
+``s_rresp`` are always OKAY. A read of an unmapped or reserved offset
+returns 0, and a write to one has no effect.
+
+A write changes only the bytes whose ``s_wstrb`` bit is set, and W1C,
+W1S and W1P bits act only in those bytes. A write to a counter clears
+it whatever its strobes.
+
+When a write and a read are accepted in the same cycle, the write is
+applied first, so a read of the same register returns the new value.
+
+2.3 AXI4 master
+---------------
+
+The master issues INCR bursts of full-width beats (``m_arsize`` and
+``m_awsize`` equal log2(AXI_DW / 8)). A burst is at most 16 beats long
+and does not cross a 4 KiB boundary. Up to 32 reads and 32 writes can be
+outstanding. Read data may return out of order between IDs and
+interleaved between bursts, as AXI4 allows. ``m_rready`` and
+``m_bready`` are held high whenever ``rst`` is low, so the engine does
+not hold up the memory.
+
+Memory is little-endian. Byte b of a beat is on data bits 8b + 7 to 8b,
+so 64-bit word w of a beat is on bits 64w + 63 to 64w. All transfers
+except the completion write start on a 64-byte boundary and use all
+byte strobes. A completion is written as one beat whose strobes select
+exactly the 16 bytes of the entry. Its ``m_awaddr`` is either the entry
+address or that address rounded down to the data width, which are both
+legal AXI4.
+
+SLVERR and DECERR are treated alike. Either one, on any read beat or
+write response of a job, aborts the job with status BUS (section 7).
+
+3 Job flow
+==========
+
+3.1 Rings and doorbells
+-----------------------
+
+Each ring r is a circular array of 2^SIZE_LOG2 commands of 64 bytes at
+the ring base. Command k of the ring is at ring base + 64 (k mod size),
+and its completion is at CQ base + 16 (k mod size). HEAD and TAIL are
+indices modulo the size, and the ring is empty when HEAD equals TAIL, so
+a ring holds at most size - 1 pending commands. The host writes the
+commands, then writes the new TAIL, which is the doorbell. The engine
+fetches each index from HEAD up to TAIL and trusts TAIL without further
+check.
+
+A SIZE_LOG2 of 0 gives a ring of one entry, which is always empty. This
+is the reset value, so a ring stays idle until the host sizes it.
+
+Commands of a ring are counted from 0 after a pin or software reset.
+The phase bit of completion k is 1 on the first pass over the ring
+(k below the size), 0 on the second, 1 on the third and so on. The host
+zeroes the completion queue before first use and recognises a new entry
+by its phase bit. Completions k and k + size share one entry, so the
+host reads completion k before it posts command k + size.
+
+3.2 Fetch and dispatch
+----------------------
+
+While CTRL.ENABLE is set, the engine fetches from rings that are not
+empty in round-robin order (section 8). HEAD advances once the command
+has been read, and the host may then reuse that ring entry. A read error on a command fetch completes that ring
+index at once with status BUS, tag 0 and noise 0.
+
+At dispatch the engine checks the slot and decodes the command. A job
+naming an unloaded slot completes with status SLOT. A job naming a slot
+whose load has started waits until the load ends (section 8). A command
+that breaks a rule of section 7.3 completes with status MALFORMED.
+Otherwise the job takes one of the two in-flight indices.
+
+3.3 Headers, ingest and compute
+-------------------------------
+
+Before its first read, headers included, a job waits for each older
+in-flight job whose result range overlaps any of its ranges, and for
+each older job whose operand or key ranges overlap its result range. A
+job with the barrier flag set waits for all older jobs. Here an object
+range is the header address up to the end of its body. An older job
+counts as done once its result header has its write response, or, if it
+was aborted, once its reads have drained and all its started write
+bursts have their responses. The engine may use conservative lengths for
+ranges whose headers it has not yet read, so a job may wait for an older
+job that does not in fact overlap it. This changes timing only.
+
+The job then reads the headers of the objects the operation uses
+(table in section 4.1) and decides all header classes of section 7 from
+the headers before any body read is issued. The noise update and the
+budget test of section 4.3 are part of this step.
+
+Bodies are then streamed in. Each coefficient word is compared with its
+modulus as it arrives, and the CRC-32C of each body is compared with its
+header once the body has arrived. Compute starts when the operands are
+in, and the key of a multiply or rotation is streamed during compute.
+The younger job starts compute only after the older job has finished
+its compute, or, if the older job was aborted, once it counts as done.
+
+3.4 Write-back and completion
+-----------------------------
+
+Write-back starts only after compute has ended and all operand and key
+checks of the job have passed. Its steps run strictly in this order,
+each waiting for the previous one:
+
+1. The result header is overwritten with an invalid header (64 zero
+   bytes), and its write response is awaited.
+2. The result body is written in any order, and all its write responses
+   are awaited.
+3. The new result header is written, and its write response is awaited.
+4. The completion entry is written, and its write response is awaited.
+5. The ring's interrupt status bit is set.
+
+From the first body write until the new header's write response, the
+result header reads as all zero, so no reader can see a valid header
+over a partly written body. The result may overlap the operand ranges
+of the same job in any way, because all operand reads have completed
+before the first body write.
+
+3.5 Timing guarantees
+---------------------
+
+The cycle bounds that verification checks are listed below. They assume
+that the memory answers all transactions, at the 200-cycle read latency
+of the memory model unless stated otherwise.
+
+=============================== ================== ==========================================
+Bound                           Value              Measured
+=============================== ================== ==========================================
+Error detection to completion   20,000 cycles      from the event of section 7.1 to the
+                                                   completion's W beat
+Job watchdog                    WATCHDOG register  from the job's first compute micro-op to
+                                                   its completion write
+CTMUL, large, N = 16,384, l = 8 750,000 cycles     from the accepted doorbell write to the
+                                                   completion's W beat
+CTMUL, small, N = 8,192, l = 4  500,000 cycles     as above
+Butterfly lane use              at least 75%       NTT_BUSY / NTT_CYCLES during NTT phases
+=============================== ================== ==========================================
+
+The CTMUL targets are measured with 32 reads outstanding.
+
+The watchdog starts at the job's first compute micro-op, so a job that
+waits behind another job is not aborted for waiting. A job whose
+watchdog count reaches the limit before its completion write is aborted
+with status WATCHDOG. A limit of 0 makes each job expire as it starts
+compute.
+
+4 Operations
+============
+
+4.1 Opcodes
+-----------
+
+The seven operations and the objects each one uses are listed below. A
+is always a ciphertext. "-" marks an address or Galois field that must
+be zero.
+
+====== ======= ========== ========== ====== ============= ======== ========
+Opcode Name    A          B          Key    Galois        l        Result l
+====== ======= ========== ========== ====== ============= ======== ========
+0x01   ADD     ciphertext ciphertext -      -             1 to L   l
+0x02   SUB     ciphertext ciphertext -      -             1 to L   l
+0x03   PTADD   ciphertext plaintext  -      -             1 to L   l
+0x04   PTMUL   ciphertext plaintext  -      -             1 to L   l
+0x05   CTMUL   ciphertext ciphertext RLK    -             1 to L   l
+0x06   ROTATE  ciphertext -          GLK    g             1 to L   l
+0x07   MODDROP ciphertext -          -      -             2 to L   l - 1
+====== ======= ========== ========== ====== ============= ======== ========
+
+The result is always a ciphertext at the result address. Here l is the
+limb count of operand A, and L is the limb count of the slot. The
+operations compute the following, with all residues bit-exact with the
+reference model:
+
+- ADD and SUB give A + B and A - B, limb by limb.
+- PTADD adds [floor(q/t)]_{q_i} m to c0 of A and copies c1.
+- PTMUL multiplies both polynomials of A by the plaintext, lifted to the
+  centred range, in the NTT domain.
+- CTMUL forms the tensor product of A and B, scales it by t/q with exact
+  base conversion through Bsk, and relinearizes with the key.
+- ROTATE applies X to X^g to both polynomials of A and key-switches the
+  rotated c1 with the Galois key.
+- MODDROP removes the last limb q_(l-1) with rounding.
+
+The arithmetic of each operation, the centred lift, the key switch and
+the rounding are defined in the arithmetic specification.
+
+4.2 Limb counts and levels
+--------------------------
+
+A ciphertext with l limbs has level L - l. Both ciphertext operands of a
+job must have the same limb count. A key serves exactly one operand
+level, so its limb count and level equal those of operand A. A
+plaintext has one limb and level 0. The result of MODDROP has l - 1
+limbs and level L - l + 1, and the other results keep l and the level
+of A.
+
+4.3 Noise estimate
+------------------
+
+A ciphertext header carries a 16-bit noise estimate in UQ10.6, the
+log2 of an upper bound of its decryption error in steps of 1/64 bit.
+Plaintexts and keys carry none. For each operation the engine computes
+the result estimate below in signed arithmetic. Here est_b is the
+estimate of a ciphertext B and is left out when B is a plaintext or
+absent. ::
+
+   est_out = min(max(max(est_a, est_b) + K1, K2), 0xFFFF)
+
+K1 is a signed and K2 an unsigned 16-bit constant of the operation, both
+read from the per-level record of the operand limb count l. The job fails
+with status NOISE unless est_out is below NOISE_LIMIT of the result's
+limb count (l, or l - 1 for MODDROP). The host computes the constants
+from worst-case bounds, so that the estimate is not below the noise
+measured with the secret key.
+
+The constants of each operation are placed in the per-level record as
+follows. SUB uses the constants of ADD.
+
+========= ================= ========== ==========
+Operation Record word       K1 bits    K2 bits
+========= ================= ========== ==========
+ADD, SUB  1 (NOISE_K0)      15:0       31:16
+PTADD     1 (NOISE_K0)      47:32      63:48
+PTMUL     2 (NOISE_K1)      15:0       31:16
+CTMUL     2 (NOISE_K1)      47:32      63:48
+ROTATE    3 (NOISE_K2)      15:0       31:16
+MODDROP   3 (NOISE_K2)      47:32      63:48
+========= ================= ========== ==========
+
+5 Memory formats
+================
+
+Objects, commands and completions are sequences of little-endian
+64-bit words. Addresses are 40-bit card byte addresses.
+
+5.1 Object header
+-----------------
+
+An object starts with a 64-byte header of eight words. Its fields are
+listed below. Reserved fields must be zero.
+
+==== ====== ========== =====================================================
+Word Bits   Field      Content
+==== ====== ========== =====================================================
+0    31:0   MAGIC      0x4F4D5842 ("BXMO" in memory order)
+0    39:32  TYPE       object type, table below
+0    47:40  PSID       parameter-set ID, equal to the slot's
+0    55:48  LOGN       log2 N (12, 13 or 14), equal to the slot's
+0    63:56  reserved
+1    7:0    LIMBS      limb count
+1    15:8   LEVEL      level
+1    31:16  reserved
+1    63:32  GALOIS     Galois element of a Galois key, else zero
+2    15:0   NOISE      noise estimate of a ciphertext, ignored for others
+2    63:16  reserved
+3    31:0   CRC        CRC-32C of the body
+3    63:32  reserved
+4    63:0   LENGTH     body length in bytes
+5-7         reserved
+==== ====== ========== =====================================================
+
+The CRC is the standard CRC-32C (Castagnoli) over the body bytes in
+address order. An all-zero header is invalid, because its magic is
+wrong.
+
+The object types and their bodies are listed below.
+
+==== ===== ===================== ===== ============== ==============================
+Type Name  Object                LIMBS LEVEL          LENGTH, bytes
+==== ===== ===================== ===== ============== ==============================
+0x01 CT    ciphertext            l     L - l          2 x l x N x 8
+0x02 PT    plaintext             1     0              N x 8
+0x03 RLK   relinearization key   l     L - l          (l + 1) x l x 2 x N x 8
+0x04 GLK   Galois key            l     L - l          (l + 1) x l x 2 x N x 8
+0x05 PARAM parameter object      L     0              32,768
+==== ===== ===================== ===== ============== ==============================
+
+5.2 Object bodies
+-----------------
+
+A body holds one coefficient per 64-bit word. A residue word must be
+below its modulus as a 64-bit value, so its bits 63:36 are zero.
+
+A ciphertext body holds c0 limbs 0 to l - 1, then c1 limbs 0 to l - 1,
+each as N coefficients in natural order. Coefficient k of c_c modulo q_i
+is word (c l + i) N + k.
+
+A plaintext body holds N coefficients below t in natural order.
+
+A key body holds, for each target limb j, each digit d and each
+component c, N words in NTT order. Target limb j = 0 is the special
+prime P and j = 1 to l are q_0 to q_(l-1). Digit d runs from 0 to l - 1
+and component c from 0 to 1. The block for (j, d, c) starts at word
+((j l + d) 2 + c) N, and its residues are below the modulus of target
+limb j.
+
+NTT order is the engine's forward-transform output order. The forward
+NTT is the in-place negacyclic Cooley-Tukey transform of a natural-order
+input, so position k holds the evaluation at psi^(2 brv(k) + 1), where
+psi is the primitive 2N-th root of unity of that modulus held in the
+slot and brv reverses the log2 N bits of k.
+
+5.3 Parameter object and slot layout
+------------------------------------
+
+A parameter object has a PARAM header and a body of 4,096 words, which
+are loaded into one of eight slots. Word offsets below are from the
+start of the body. Words not listed are reserved, are covered by the CRC
+and are otherwise ignored.
+
+========= ======= =========== ==============================================
+Word      Bits    Field       Content
+========= ======= =========== ==============================================
+0         7:0     PSID        parameter-set ID
+0         15:8    LOGN        log2 N
+0         23:16   L           q limb count
+0         31:24   NB          size of B
+0         39:32   LOG_MTILDE  log2 m~
+1         31:0    T           plaintext modulus t
+16-655            MOD         modulus records, 32 words each
+1024-4095         LVL         per-level records, 384 words each
+========= ======= =========== ==============================================
+
+The modulus record of modulus index mi starts at word 16 + 32 mi. Its
+words are listed below.
+
+======= =========== ==================================================
+Word    Field       Content
+======= =========== ==================================================
+0       P           the modulus p
+1       MU          floor(2^76 / p), 41 bits
+2       NINV        [N^-1]_p
+3       reserved
+4-17    PSI_FWD     psi^(2^k) for k = 0 to 13
+18-31   PSI_INV     psi^-(2^k) for k = 0 to 13
+======= =========== ==================================================
+
+The modulus indices are assigned as follows. A slot uses the records of
+q_0 to q_(L-1), P, B_0 to B_(NB-1) and m_sk, and ignores the rest.
+
+======== ===================
+Index    Modulus
+======== ===================
+0-7      q_0 to q_7
+8        P
+9-18     B_0 to B_9
+19       m_sk
+======== ===================
+
+The per-level record for limb count l starts at word 1024 + 384 (l - 1)
+and holds the constants of a job whose operand A has l limbs. In it,
+q is the product of q_0 to q_(l-1), and Bsk limb k is B_k for k below 10
+and m_sk for k = 10. Its words are listed below.
+
+========= ============== =====================================================
+Word      Field          Content
+========= ============== =====================================================
+0         NOISE_LIMIT    budget limit, bits 15:0
+1         NOISE_K0       ADD and PTADD constants (section 4.3)
+2         NOISE_K1       PTMUL and CTMUL constants
+3         NOISE_K2       ROTATE and MODDROP constants
+4-11      DELTA          [floor(q/t)]_{q_i}, i = 0 to 7
+12-19     BCONV_Y        [m~ (q/q_i)^-1]_{q_i}
+20-115    BCONV_MAT      [q/q_i]_{m_k}, row i of 12 columns, k = 0 to 10 for
+                         Bsk and 11 for m~
+116       NEG_QINV_MT    [-q^-1]_{m~}
+117-127   Q_MOD_BSK      [q]_{m_k}, k = 0 to 10
+128-138   MTINV_BSK      [m~^-1]_{m_k}, k = 0 to 10
+139-146   DROP_INV       [q_(l-1)^-1]_{q_i}
+147-154   P_INV          [P^-1]_{q_i}
+160-383   SKSC           scale-and-round and Shenoy-Kumaresan constants
+========= ============== =====================================================
+
+Words 160 to 383 are defined in the arithmetic specification, section
+8.2 (Per-level record).
+
+5.4 Command
+-----------
+
+A command is 64 bytes in eight words. Its fields are listed below.
+
+==== ====== ========= =======================================================
+Word Bits   Field     Content
+==== ====== ========= =======================================================
+0    7:0    OPCODE    operation (section 4.1)
+0    10:8   SLOT      parameter slot
+0    11     BARRIER   wait for all older jobs before the first read
+0    15:12  reserved
+0    31:16  TAG       host tag, echoed in the completion
+0    63:32  GALOIS    Galois element g of a rotation
+1    63:0   ADDR_A    header address of operand A
+2    63:0   ADDR_B    header address of operand B or the plaintext
+3    63:0   ADDR_KEY  header address of the key
+4    63:0   ADDR_RES  header address of the result
+5-7         reserved
+==== ====== ========= =======================================================
+
+The tag is not interpreted by the engine, and two jobs in flight may
+share one.
+
+5.5 Completion
+--------------
+
+A completion entry is 16 bytes in two words. Its fields are listed
+below.
+
+==== ====== ========= =======================================================
+Word Bits   Field     Content
+==== ====== ========= =======================================================
+0    15:0   TAG       tag of the command, 0 after a fetch error
+0    23:16  STATUS    status code (section 7.1)
+0    24     PHASE     phase bit of the ring pass (section 3.1)
+0    31:25  reserved
+0    47:32  NOISE     result estimate for OK and NOISE, else 0
+0    63:48  reserved
+1    31:0   T_DETECT  cycles from dispatch to detection, or to the checks
+                      passing for a job that ends OK
+1    63:32  T_DONE    cycles from dispatch to the completion write
+==== ====== ========= =======================================================
+
+Both cycle counts saturate at 0xFFFFFFFF. The reference model cannot
+predict them, so verification checks only that T_DETECT is at most
+T_DONE.
+
+6 Registers
+===========
+
+6.1 Access types
+----------------
+
+The access types used in the register tables are defined below.
+
+====== =====================================================================
+Access Meaning
+====== =====================================================================
+RO     read only, a write has no effect
+RW     read and write
+W1C    a 1 written to a bit clears it, a 0 has no effect
+W1S    a 1 written to a bit sets it, and the engine clears it
+W1P    a 1 written to a bit starts an action, the bit reads 0
+WC     read-only count, a write of any value clears it
+====== =====================================================================
+
+Reserved bits read 0 and ignore writes.
+
+6.2 Register map
+----------------
+
+The registers are listed below with byte offsets and reset values.
+
+======= ============= ====== ============ =====================================
+Offset  Name          Access Reset        Content
+======= ============= ====== ============ =====================================
+0x0000  ID            RO     0x42584D31   "BXM1"
+0x0004  VERSION       RO     0x00010000   major 31:16, minor 15:0
+0x0008  BUILD         RO     see 6.3      build parameters
+0x000C  BANK_DEPTH    RO     0x00006000   words per scratchpad bank
+0x0010  CTRL          RW     0x00000000   enable and software reset
+0x0014  STATUS        RO     0x00000000   engine state
+0x0018  WATCHDOG      RW     0x01000000   job watchdog limit in cycles
+0x0020  NTT_CYCLES    WC     0x00000000   cycles with NTT work
+0x0024  NTT_BUSY      WC     0x00000000   cycles with the butterflies busy
+0x0030  ECC_CORR      WC     0x00000000   reads with a corrected lane
+0x0034  ECC_UNCORR    WC     0x00000000   reads with an uncorrectable lane
+0x0044  ERR[c]        WC     0x00000000   jobs ended with status c, at
+                                          0x0040 + 4c for c = 0x01 to 0x0C
+0x0080  SLOT_INDEX    RW     0x00000000   slot to load, bits 2:0
+0x0084  SLOT_ADDR_LO  RW     0x00000000   object address bits 31:6
+0x0088  SLOT_ADDR_HI  RW     0x00000000   object address bits 39:32 in 7:0
+0x008C  SLOT_CTRL     W1P    0x00000000   load start
+0x0090  SLOT_STATUS   RO     0x00000000   loaded slots and load result
+0x0100  RING[r]       n/a    n/a          ring r block at 0x0100 + 0x40 r,
+                                          r = 0 to 3 (section 6.5)
+======= ============= ====== ============ =====================================
+
+Offsets 0x0040, 0x0074 to 0x007C and all offsets not listed are
+reserved.
+
+6.3 Control and status
+----------------------
+
+BUILD reads the build parameters in the fields below. It reads
+0x40408E40 in the large build and 0x20204D10 in the small build.
+
+======= ============ ==============================================
+Bits    Field        Content
+======= ============ ==============================================
+7:0     LANES        butterfly lanes and scratchpad banks
+11:8    LOGN_MAX     largest log2 N
+15:12   LMAX         largest q limb count
+23:16   MAC_LANES    bconv and sksc multiply-accumulate lanes
+31:24   AXI_BYTES    AXI4 data width in bytes
+======= ============ ==============================================
+
+CTRL holds the bits below.
+
+==== ============ ====== ===================================================
+Bit  Field        Access Content
+==== ============ ====== ===================================================
+0    ENABLE       RW     1 lets the engine fetch commands
+1    SOFT_RESET   W1S    starts a software reset and reads 1 until it
+                         ends (section 9.2)
+==== ============ ====== ===================================================
+
+Clearing ENABLE stops further fetches. Commands already fetched and jobs
+in flight run to completion.
+
+STATUS holds the bits below.
+
+==== ============ ==========================================================
+Bit  Field        Content
+==== ============ ==========================================================
+0    JOB0         in-flight index 0 holds a job
+1    JOB1         in-flight index 1 holds a job
+2    SRST         a software reset is in progress
+3    LOADING      a slot load is in progress, equal to SLOT_STATUS.BUSY
+==== ============ ==========================================================
+
+WATCHDOG holds the job limit of section 3.5. Its reset value of
+0x01000000 cycles is about 42 ms.
+
+6.4 Slot load
+-------------
+
+The host writes SLOT_INDEX and the object address (SLOT_ADDR_LO bits 5:0
+read 0, so the address is 64-byte aligned), then writes 1 to
+SLOT_CTRL.START (bit 0). The load reads the object header and body,
+checks them, and writes the body into the slot. SLOT_STATUS holds the
+fields below.
+
+====== ========== =========================================================
+Bits   Field      Content
+====== ========== =========================================================
+7:0    LOADED     bit s is set while slot s holds a verified parameter set
+8      BUSY       a load is in progress
+15:12  RESULT     result of the last load, table below
+====== ========== =========================================================
+
+On the start write, BUSY is set and jobs naming slot s stop being
+dispatched. The load waits until no in-flight job that passed its slot
+check on slot s remains (section 8), then clears LOADED[s] and reads the
+object. When it ends, BUSY is cleared, RESULT is written and LOADED[s]
+is set only if all checks passed. The index and address are taken at
+the start write, so writes to SLOT_INDEX and SLOT_ADDR during a load
+apply to the next load. A start written while BUSY is set is ignored.
+
+The load results are listed below. When several apply, the first in the
+table is reported.
+
+====== ========= ==========================================================
+RESULT Name      Condition
+====== ========= ==========================================================
+4      BUS       SLVERR or DECERR on any read of the load
+5      HEADER    wrong magic, type not PARAM, level not 0, nonzero
+                 reserved, Galois or noise field, or length not 32,768
+1      CRC       body CRC-32C differs from the header's
+2      FIELD     a field out of range (below)
+3      BARRETT   MU of a used modulus differs from floor(2^76 / p)
+0      OK        all checks passed
+====== ========= ==========================================================
+
+The field checks cover LOGN from 12 to LOGN_MAX, L from 1 to LMAX, NB
+and LOG_MTILDE within the ranges of the arithmetic specification
+(section 1, Moduli), T of at least 2, each used modulus odd and between
+2^35 and 2^36, and PSID, LOGN and L equal to the header's PSID, LOGN and
+LIMBS. Primality and the other constants are not checked.
+
+6.5 Ring registers
+------------------
+
+Each ring has a block of registers at 0x0100 + 0x40 r. Its registers
+are listed below with their offsets in the block.
+
+====== ============ ====== ===== ============================================
+Offset Name         Access Reset Content
+====== ============ ====== ===== ============================================
+0x00   BASE_LO      RW     0     ring address bits 31:6, bits 5:0 read 0
+0x04   BASE_HI      RW     0     ring address bits 39:32 in 7:0
+0x08   SIZE_LOG2    RW     0     log2 of the ring size in 3:0
+0x0C   TAIL         RW     0     producer index in 15:0, the doorbell
+0x10   HEAD         RO     0     consumer index in 15:0
+0x14   CQ_LO        RW     0     completion queue address bits 31:4
+0x18   CQ_HI        RW     0     completion queue address bits 39:32 in 7:0
+0x1C   INT_STATUS   W1C    0     bit 0 CPL, a completion was written
+0x20   INT_ENABLE   RW     0     bit 0 CPL, enables ``irq[r]``
+====== ============ ====== ===== ============================================
+
+TAIL keeps only its bits below SIZE_LOG2, and the bits above read 0.
+HEAD reads an index below the ring size. CQ_LO bits 3:0 read 0, so the
+completion queue is 16-byte aligned. ``irq[r]`` is high while
+INT_STATUS.CPL and INT_ENABLE.CPL of ring r are both set.
+INT_STATUS.CPL is set after the write response of each completion of
+the ring, whatever its status.
+
+BASE, SIZE_LOG2 and CQ of a ring must be written only while the ring is
+idle, that is, HEAD equals TAIL and all commands fetched from it have
+their completions. The rule for other writes is given in section 8.
+
+6.6 Counters
+------------
+
+The counters are 32 bits wide and saturate at 0xFFFFFFFF. A write of
+any value clears the counter written. The host clears both NTT counters
+before a measurement.
+
+NTT_CYCLES counts the cycles in which the NTT unit holds work, and
+NTT_BUSY the cycles in which its butterfly lanes process a row. Their
+ratio is the lane use of section 3.5. ECC_CORR and ECC_UNCORR count
+scratchpad row reads with at least one corrected lane and with at least
+one uncorrectable lane. ERR[c] counts the completions written with
+status c, including those after a fetch error. Jobs killed by a software
+reset are not counted.
+
+7 Status and errors
+===================
+
+7.1 Status codes
+----------------
+
+A completion carries one status code. The codes, when each is
+detected, and the event from which the 20,000-cycle bound is measured
+are listed below.
+
+==== ========= ====================================== =========== ===============================
+Code Name      Meaning                                Detected    Bound measured from
+==== ========= ====================================== =========== ===============================
+0x00 OK        result written
+0x01 SLOT      the command names an unloaded slot     dispatch    R beat of the command
+0x02 MALFORMED the command breaks a rule of 7.3       dispatch,   R beat of the command, or the
+                                                      or header   last header beat for the key
+                                                      stage       overlap
+0x03 BUS       SLVERR or DECERR                       response    the R beat or B response
+0x04 PARAM     header does not match the slot, the    header      last header beat of the job
+               operation or the other operands        stage
+0x05 LIMBS     limb count out of range                header      last header beat of the job
+                                                      stage
+0x06 GALOIS    Galois element even, out of range or   header      last header beat of the job
+               not the key's                          stage
+0x07 NOISE     est_out not below NOISE_LIMIT          header      last header beat of the job
+                                                      stage
+0x08 CRC       body CRC-32C differs from its header   end of body last R beat of the body
+0x09 RANGE     a coefficient word at or above its     on arrival  R beat of the word
+               modulus
+0x0A ECC       uncorrectable scratchpad error         on read     the scratchpad read
+0x0B WATCHDOG  job watchdog expired                   at expiry   expiry
+0x0C RESET     reserved for a software-reset abort    never
+==== ========= ====================================== =========== ===============================
+
+A job killed by a software reset gets no completion, so code 0x0C is
+never written.
+
+The findings behind each header class are listed below.
+
+========= ===================================================================
+Status    Findings
+========= ===================================================================
+PARAM     wrong magic, wrong object type for the role (section 4.1), a
+          nonzero reserved field, a nonzero Galois field in an object other
+          than a Galois key, PSID or LOGN different from the slot's, a level
+          different from L - l, operands of different limb counts, a
+          plaintext level other than 0, a key limb count or level different
+          from operand A's, a LENGTH different from section 5.1
+LIMBS     a limb count of A or B outside the range of section 4.1, a
+          plaintext limb count other than 1
+GALOIS    for ROTATE, g even, g outside 1 to 2N - 1 with N of the verified
+          slot, or g different from the key's GALOIS field
+NOISE     the budget test of section 4.3 failed
+========= ===================================================================
+
+The level comparisons of PARAM are made only for limb counts in range,
+so a limb count out of range reports LIMBS.
+
+SLOT and MALFORMED found at dispatch are held to the 20,000-cycle bound
+from the command's R beat when an in-flight index is free as the command
+arrives.
+
+7.2 Priority
+------------
+
+One job reports one status. When several classes apply, it is chosen in
+three stages, each of which ends the job before the next begins:
+
+1. Dispatch. SLOT is decided first. A job naming an unloaded slot
+   reports SLOT whatever else is wrong with the command. Otherwise the
+   decode rules of section 7.3 give MALFORMED.
+2. Header stage. All classes found in the headers (MALFORMED for a
+   result range overlapping the key range, BUS on a header read, PARAM,
+   LIMBS, GALOIS and NOISE) is decided before any body read is issued,
+   and the lowest code is reported.
+3. Body stage. BUS, CRC, RANGE, ECC and WATCHDOG report the first class
+   found. Classes found in the same cycle report the lowest code.
+
+For example, MODDROP of a one-limb ciphertext with an exhausted budget
+reports LIMBS. A range error in the first limb of a body whose CRC is
+also wrong reports RANGE, because it is found before the body ends.
+
+7.3 Malformed commands
+----------------------
+
+A command reports MALFORMED when any of the following holds:
+
+- The opcode is not one of section 4.1.
+- A reserved bit of word 0 or any bit of words 5 to 7 is set.
+- An address field or the Galois field that the opcode does not use is
+  not zero.
+- A used address is not a multiple of 64 or has a bit of 63:40 set.
+- The result range overlaps the key range. This is known once the key
+  header has given the key length, so it is ranked with the header
+  classes.
+
+The result range may overlap the operand ranges. The host must keep
+all object ranges below 2^40, because the engine does not check where
+a range ends. The engine does not check object ranges against the rings
+and completion queues either.
+
+7.4 Abort
+---------
+
+A job that reports any status other than OK is aborted. The engine stops
+issuing its work, lets its outstanding reads drain and discards their
+data, lets its started write bursts finish, and then writes the
+completion with the status and no result header. The other job in
+flight is not affected.
+
+The state of the result memory after an abort is listed below.
+
+=============================== =============================================
+Abort point                     Result memory
+=============================== =============================================
+Before write-back               untouched
+During write-back               all-zero header, body possibly part written
+BUS on the invalid header write body untouched, header undefined
+BUS on the new header write     body written, header undefined
+BUS on the completion write     result written, entry undefined
+=============================== =============================================
+
+A bus error on the completion write is still counted in ERR[0x03], and
+INT_STATUS.CPL is still set.
+
+Units, buffers and constant registers are reloaded before use, and the
+scratchpad region of a job is zeroed after its completion, so no data
+of one job reaches another.
+
+8 Concurrency and ordering
+==========================
+
+The outcome of each case in which requests meet on one address or
+resource is listed below. "Free" means that either order can occur and
+the host must not depend on it.
+
+================================= ===========================================
+Case                              Outcome
+================================= ===========================================
+Doorbell during a fetch of the    The fetch completes normally. Commands
+same ring                         added by the new TAIL are fetched later.
+                                  No command is lost or fetched twice.
+Two or more rings ready in one    Round-robin. The first ready ring after
+cycle                             the ring served last, in index order, is
+                                  served next. Ring 0 is first after reset.
+TAIL written in the cycle HEAD    Both take effect.
+advances
+Doorbell while CTRL.ENABLE is 0   The commands wait until ENABLE is set.
+Slot load started while jobs      Jobs that passed the slot check before
+naming that slot are in flight    the start finish on the old contents,
+                                  and the load waits for them only.
+Job naming a slot whose load has  The job waits at dispatch and then runs
+started                           on the new contents, or reports SLOT if
+                                  the load failed. A stream of such jobs
+                                  does not postpone the load.
+Job fetched around the cycle of   Free. It runs either on the old contents
+the start write                   before the load or on the new contents.
+Order of other jobs behind a job  Free. Later commands may or may not be
+waiting for a slot load           dispatched ahead of it.
+Load start while a load runs      Ignored.
+Two jobs whose ranges overlap     The younger waits before its first read
+(section 3.3)                     until the older counts as done.
+Two jobs with the same result     The younger waits, so the memory ends
+range                             with the younger job's result.
+Job waiting on an older job that  The older counts as done once its reads
+aborts                            have drained and all its started write
+                                  bursts have their responses. The younger then
+                                  proceeds.
+Completion order between jobs     Free. Each completion is written at its
+                                  own index as soon as its job ends.
+Two in-flight jobs with one tag   Each job is handled alone. An abort of
+                                  one does not end the other, and each
+                                  completion carries the tag of its
+                                  command.
+W1C of INT_STATUS.CPL in the      The set wins, so the bit stays 1 and
+cycle a completion sets it        ``irq`` stays high if enabled.
+Counter write in the cycle of an  The counter restarts from the event, so
+event                             it reads 1.
+Write to BASE, SIZE_LOG2 or CQ    The write takes effect at once. Where the
+while the ring is not idle        pending commands of that ring are fetched
+                                  from and where their completions go is
+                                  undefined. The engine does not hang and
+                                  other rings are not affected.
+AXI4-Lite write and read in one   The write is applied first.
+cycle
+AW and W in one cycle             Both are accepted together. Either may
+                                  also arrive first.
+Register write during a software  Accepted and then cleared at the end of
+reset                             the reset. A slot load start is ignored.
+Register read in the cycle the    Returns either the old or the new value.
+engine updates that register
+Software reset in mid-traffic     Jobs in flight end without completions,
+                                  and the engine is cleared once no AXI4
+                                  transaction is outstanding (section 9.2).
+================================= ===========================================
+
+9 Reset
+=======
+
+9.1 Pin reset
+-------------
+
+``rst`` resets the whole block, which is one clock domain, so no part of
+the block is reset alone. All registers and units return to their reset
+values and all ready and valid outputs are low while ``rst`` is high, so
+no port accepts a transfer while the logic behind it is in reset. As
+AXI requires, the memory interconnect and the AXI4-Lite master are reset
+with the block, so no transaction is outstanding across a pin reset.
+Card memory is not changed by a reset.
+
+``rst`` must be high for at least one rising edge of ``clk``. The block
+leaves reset in the first cycle in which ``rst`` is low, and an AXI4-Lite
+request made in that cycle is served with the reset values.
+
+9.2 Software reset
+------------------
+
+A 1 written to CTRL.SOFT_RESET quiesces the engine and then clears it,
+in the steps below:
+
+1. STATUS.SRST is set, fetch stops and slot load starts are ignored.
+2. Jobs in flight are killed without completions and without counting,
+   and a slot load in progress is abandoned.
+3. The engine waits until no AXI4 transaction is outstanding.
+4. For one cycle all registers and units are cleared to their reset
+   values.
+
+The AXI4-Lite channel logic is reset by ``rst`` only, so the slave keeps
+serving requests throughout and does not drop a response. A value written
+before STATUS.SRST reads 0 may be cleared, so the host waits for that
+before it writes.
+
+After the clear, all rings are unsized, no slot is loaded and
+CTRL.ENABLE is 0, so the host sets the engine up again. A job
+killed during write-back leaves its result as in section 7.4. A pin
+reset during a software reset takes effect at once.
