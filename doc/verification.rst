@@ -1,0 +1,672 @@
+==========================
+Brixham-FHE Verification
+==========================
+
+1 Testbench
+===========
+
+The top-level testbench ``bxm_tb`` places ``bxm_top`` as ``dut`` between
+two bus-functional models. An AXI4 slave memory model stands for card
+memory on the master port, and an AXI4-Lite master stands for the host on
+the register port. Both protocol checkers are bound to ``bxm_top``. The
+reference model writes each test case as a folder of memory images and a
+host script, and the testbench loads the image, releases reset and runs
+the script line by line. A case passes when the script reaches its end
+with no failed check, and the run then prints ``TEST PASSED``. Every
+failure stops the run through ``$fatal`` with the script line and a short
+reason.
+
+The clock runs at 400 MHz (2.5 ns). The pin reset is held for 16 cycles
+at the start of a run. The memory model and the AXI4-Lite master are
+reset with the block, as AXI requires, so a pin reset drops every
+transaction in flight. Every cycle count in this document is a count of
+``clk`` rising edges since time zero.
+
+The bench files are listed below. ``dv/tb/files.f`` names them in
+compile order, after the RTL list.
+
+========================== ================== ==========================================
+File                       Module             Role
+========================== ================== ==========================================
+dv/tb/bxm_axi_mem.sv       bxm_axi_mem        AXI4 slave memory model
+dv/tb/bxm_axil_master.sv   bxm_axil_master    AXI4-Lite master
+dv/sva/bxm_axi4_checker.sv bxm_axi4_checker   AXI4 protocol checker
+dv/sva/bxm_axil_checker.sv bxm_axil_checker   AXI4-Lite protocol checker
+dv/sva/bxm_top_sva.sv      (bind statements)  both checkers bound to ``bxm_top``
+dv/tb/bxm_tb.sv            bxm_tb             top level and case script runner
+========================== ================== ==========================================
+
+1.1 Run options
+---------------
+
+The testbench takes the plusargs below. Random choices in the models
+come from their own generators, seeded from ``+seed``, so a run repeats
+exactly.
+
+====================== ============ ================================================
+Plusarg                Default      Meaning
+====================== ============ ================================================
+``+case=DIR``          (required)   case folder holding mem.hex and script.txt
+``+seed=N``            1            seed of the memory model and the lite master
+``+max_cycles=N``      5,000,000    watchdog, the run fails at this cycle
+``+max_job_cycles=N``  0 (off)      fail if a timed job exceeds N cycles
+``+min_lane_use=P``    0 (off)      fail if NTT_BUSY / NTT_CYCLES is below P percent
+====================== ============ ================================================
+
+1.2 Memory model
+----------------
+
+``bxm_axi_mem`` holds card memory as sparse 64-bit words, and words never
+written read as zero. It has the parameters DW (512 or 256), IW (5) and
+AW (40), and its ports carry the AMBA names with the ``s_`` prefix. It
+accepts up to 32 read bursts and 32 write bursts at a time.
+
+Read latency is counted from the AR handshake to the cycle in which the
+first R beat is valid. Write-response latency is counted from the later
+of the AW handshake and the last W beat to the cycle in which B is valid.
+Each burst draws its latency uniformly from the set range.
+
+With reordering off, read bursts are answered in AR order and write
+responses in AW order, each burst without a break. With reordering on,
+any burst whose latency has elapsed and that is the oldest of its ID may
+answer, and R beats of different IDs interleave beat by beat. Order
+within one ID is always kept. Backpressure is a percentage applied each
+cycle to every channel: AWREADY, WREADY and ARREADY drop, and BVALID and
+RVALID gaps appear, with that probability. W beats are taken ahead of
+their AW, up to 16 beats.
+
+Memory is seen through the bus as follows:
+
+* read data is sampled when the AR handshake happens,
+* write data becomes visible when its B handshake happens, with WSTRB
+  applied byte by byte,
+* a burst that touches an error window gets that window's response on
+  every beat, read data is zero and write data is dropped.
+
+A master therefore sees its own write only after the write response,
+which is the strictest ordering AXI allows for device memory.
+
+The model flags the errors below and stops the run, unless
+``fatal_on_error`` is cleared, in which case it only counts them in
+``error_count``.
+
+* a burst type other than INCR,
+* a burst longer than 16 beats, which is the engine's own limit,
+* a burst that crosses a 4 KiB boundary,
+* a beat size wider than the bus,
+* WLAST on any beat but the last of the burst,
+* a body write under a valid header, described in section 1.5.
+
+While ``rst`` is high every ready and valid output of the model is low,
+and outstanding bursts are dropped. Memory contents survive a reset.
+
+The settings and backdoor calls of the model are listed below. The
+testbench reaches them as ``u_mem.<name>``.
+
+=========================================== ==================================================
+Call                                        Effect
+=========================================== ==================================================
+``set_seed(seed)``                          seeds the model's generator
+``set_latency(min, max)``                   read and write-response latency, default 200, 200
+``set_reorder(on)``                         reordering and interleaving by ID, default off
+``set_backpressure(pct)``                   stall percentage on every channel, default 0
+``add_error_window(lo, hi, kind, dir)``     SLVERR or DECERR for bursts touching [lo, hi)
+``clear_error_windows()``                   removes every window
+``load_hex(path)``                          stores an image file
+``compare_hex(path, mismatches)``           counts words that differ from an image file
+``peek(addr)``, ``poke(addr, data)``        reads or writes one 64-bit word
+``watch_read(addr)``                        starts recording the first R beat with that byte
+``read_seen(addr)``                         cycle of that beat, or -1
+``write_seen(addr)``                        cycle of the last W beat to that byte, or -1
+``guard_body(hdr, lo, hi, magic)``          flags writes to [lo, hi) while hdr holds magic
+``unguard_body(hdr)``                       removes that guard
+``inject_fault(name)``                      ``rlast`` or ``bid``, for checker tests only
+=========================================== ==================================================
+
+The counters ``reorder_seen``, ``interleave_seen`` and ``w_lead_seen``
+count bursts answered out of order, R beats taken from another burst
+while one was unfinished, and W beats taken ahead of their AW.
+
+1.3 AXI4-Lite master
+--------------------
+
+``bxm_axil_master`` runs one transaction at a time through the tasks
+``write(addr, data)`` and ``read(addr, data)``, which stop the run on a
+response other than OKAY, and ``write_resp`` and ``read_resp``, which
+return the response. Each valid and ready is delayed by a random 0 to
+``max_delay`` cycles. With skew on, AW and W get separate delays, so
+either can lead. The testbench uses a maximum delay of 2 with skew on.
+The master records the cycle in which both AW and W of the last write
+were accepted (``write_accept_cycle``).
+
+1.4 Protocol checkers
+---------------------
+
+The checkers are modules of concurrent assertions and cover points with
+a little bookkeeping logic. ``dv/sva/bxm_top_sva.sv`` binds
+``bxm_axi4_checker`` to the memory port of ``bxm_top`` as
+``u_axi4_checker`` and ``bxm_axil_checker`` to the register port as
+``u_axil_checker``. The AXI4 checker keeps, per ID, the lengths of the
+read bursts outstanding and, in AW order, the lengths of the writes, so
+W data may lead its address.
+
+The AXI4 checker asserts the properties below. The AXI4-Lite checker
+asserts the same for its five channels, with responses checked against
+the count of accepted requests and at most four transactions of each
+kind outstanding.
+
+====================== ===================================================================
+Assertion              Property
+====================== ===================================================================
+a_reset_quiet          no ready or valid is high from the second cycle of reset on
+a_reset_no_transfer    no handshake in any reset cycle
+a_known                no valid or ready is unknown outside reset
+a_<ch>_hold            a valid stays high until its ready (AW, W, B, AR, R)
+a_<ch>_stable          the payload is stable while valid waits for ready
+a_aw_incr, a_ar_incr   INCR bursts of at most 16 beats
+a_aw_4k, a_ar_4k       no burst crosses a 4 KiB boundary
+a_wlast                WLAST on exactly the beat given by AWLEN
+a_wlast_early_data     a W burst sent ahead of its AW has AWLEN + 1 beats
+a_w_length             no W burst runs past 16 beats
+a_r_requested          an R beat only for an ID with a read outstanding
+a_rlast                RLAST on exactly the beat given by ARLEN of that ID
+a_b_requested          a B only for an ID with a write whose data is complete
+a_read_limit           at most 32 read bursts outstanding
+a_write_limit          at most 32 write bursts outstanding
+====================== ===================================================================
+
+Note that a reset property cannot cover the first reset cycle, because
+synchronous flops hold arbitrary values until the first edge with
+``rst`` high. A request in the first cycle after reset is legal and is
+exercised on purpose.
+
+1.5 Measurements and guards
+---------------------------
+
+The testbench records the ring registers that the host writes. Each
+write to a ring's TAIL register stamps the commands it posts with the
+cycle in which the write was accepted. When ``wait_cpl`` sees a
+completion, the bench matches it to the oldest open command of that
+queue entry and prints the tag, status, noise estimate, T_DETECT, T_DONE
+and the doorbell-to-completion time, measured to the cycle of the
+completion's W beat. The longest such time is printed at the end of the
+case, with the butterfly lane use read from NTT_BUSY and NTT_CYCLES.
+
+``watch`` and ``bound`` measure detection to completion. The event is
+the R beat that carries the faulty word, and the completion is its W
+beat, as in the timing guarantees of the interface specification.
+
+On each doorbell the bench also reads the posted command and, when
+operand A has a valid header, guards the result body, whose length follows
+from the limb count and N of operand A (one limb fewer for MODDROP). Any
+write that lands in a guarded body while the result header still holds
+the magic stops the run. The guard is removed when the job's completion is
+seen and at any reset, so every case checks that the result header is
+invalidated before the body is written.
+
+2 Case format
+=============
+
+The reference model writes each case into a folder under ``build/``, never
+committed. The files of a case folder are listed below.
+
+================== =============================================================
+File               Contents
+================== =============================================================
+mem.hex            initial card memory
+expect_*.hex       words that memory must hold after the case
+script.txt         host actions, one per line
+================== =============================================================
+
+An image line is either ``@`` followed by a hex byte address, which sets
+the current address and must be a multiple of 8, or a 64-bit word of 16
+hex digits, stored little-endian at the current address, after which the
+address advances by 8. A line starting with ``#`` is a comment.
+
+Script numbers are hex unless the table says decimal, and ``#`` starts a
+comment line. The script commands are listed below.
+
+=========================================== ==============================================================
+Command                                     Action
+=========================================== ==============================================================
+``write ADDR DATA``                         AXI4-Lite write, response must be OKAY
+``read ADDR DATA MASK``                     AXI4-Lite read, compared under MASK
+``poll ADDR DATA MASK TIMEOUT``             read until (value & MASK) == DATA, TIMEOUT decimal cycles
+``wait_cpl ADDR PHASE TIMEOUT``             wait until the completion at ADDR holds PHASE, decimal cycles
+``expect_cpl ADDR TAG STATUS NOISE``        compare completion fields, ``-`` for don't care
+``expect_mem FILE``                         compare memory against an image in the case folder
+``expect_irq MASK VALUE``                   compare the irq pins under MASK
+``latency MIN MAX``                         response latency range, decimal cycles
+``reorder 0|1``                             out-of-order and interleaved responses by ID
+``backpressure PCT``                        stall percentage on every channel, decimal
+``error_window LO HI KIND DIR``             KIND slverr or decerr, DIR read, write or both
+``error_clear``                             removes every error window
+``ecc_flip BANK WORD BIT``                  flips one stored bit of a scratchpad bank, decimal
+``watch NAME ADDR``                         records the R beat that carries byte ADDR
+``bound NAME CPLADDR CYCLES``               completion W beat at most CYCLES after event NAME, decimal
+``cycles N``                                waits N cycles, decimal
+``reset N``                                 asserts the pin reset for N cycles, decimal
+``end``                                     ends the case
+=========================================== ==============================================================
+
+``ecc_flip`` calls ``flip_bit(word, bit)`` of the RAM model of bank b,
+which is reached as ``dut.u_spad.g_bank[b].u_ram``. After ``reset`` the
+next command starts in the first cycle after reset, so a register access
+that follows a reset exercises that cycle.
+
+3 Unit benches
+==============
+
+Unit benches live in ``dv/unit/<name>/`` with a ``files.f`` and a top
+module ``tb_<name>``. ``make unit T=<name>`` builds one with the
+parameters of the chosen build and runs it, and it passes when it prints
+``TEST PASSED``. Each bench has a cycle watchdog and fixed seeds.
+
+3.1 Bus models bench
+--------------------
+
+``tb_axi_bfm`` proves the memory model, the lite master and both checkers
+without the engine. A traffic generator in the bench drives random
+reads and writes of 1 to 16 beats on random IDs, keeps its own copy of
+memory and checks every beat and response. It never reads a beat that a
+write in flight covers, so every expected value is defined. The bench
+runs the phases below in order, and the checkers are bound throughout.
+
+======================== ====================================================================
+Phase                    Checks
+======================== ====================================================================
+Image                    load and compare of an image file, one changed word found
+Fixed latency            exactly 200 cycles for a lone read and a lone write, watch and
+                         write-log cycles
+Guard                    body write under a valid header flagged, under a zero header not
+In order                 300 reads and 300 writes at 200 cycles, no burst out of order
+Random                   1,500 of each at 1 to 300 cycles with reordering, 30% backpressure
+                         on all channels and W ahead of AW, reordering, interleaving and
+                         early W data all seen
+Errors                   600 of each with a SLVERR read window and a DECERR write window
+Reset                    pin reset with 20 reads and 8 writes outstanding, read in the
+                         first cycle after reset, no stale response, then 200 more of each
+Lite                     600 register accesses, then the same with random delays and skew
+======================== ====================================================================
+
+``dv/unit/axi_bfm/faults.sh <build folder>`` runs the same binary once per
+injected fault and passes when every run stops on the named assertion. The
+faults and the assertions that must fire are listed below.
+
+================ ====================================================== ======================
+Fault            Injection                                              Assertion
+================ ====================================================== ======================
+aw_hold          AWVALID dropped while AWREADY is low                   a_aw_hold
+ar_stable        ARADDR changed while ARREADY is low                    a_ar_stable
+wlast            WLAST on beat 1 of a 4-beat write                      a_wlast
+rlast            RLAST flipped on one beat by the memory model          a_rlast
+bid              a B with no write outstanding                          a_b_requested
+read_limit       33 reads outstanding                                   a_read_limit
+cross4k          a 2-beat read across a 4 KiB boundary                  a_ar_4k
+valid_in_reset   ARVALID high during reset                              a_reset_quiet
+lite_b           register BVALID dropped before BREADY                  a_b_hold (lite)
+================ ====================================================== ======================
+
+4 Test plan
+===========
+
+A test is existing when its bench, or for a top-level test its case
+generator in the reference model, is in the repository, and planned
+otherwise. Top-level tests run as ``make case C=<case>`` and are reported
+as ``top_<case>``. Where the plan name differs from the generator's name,
+the case column gives the generator's name. Every top-level case checks
+the result body and header bit-exactly against the reference model
+through ``expect_mem``, runs the protocol checkers and the result guard,
+and starts from random register state. Decryption of results, the
+plaintext result and the noise bound are checked by the reference
+model's own tests (row ``model``).
+
+4.1 Operations, limits and targets
+----------------------------------
+
+The tests for correct results, the corner cases and the targets are
+listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 24 36 14
+
+   * - Test
+     - Case
+     - Covers
+     - Status
+   * - top_<op>_n<N>_l<l>
+     - e.g. add_n4096_l1
+     - every operation at every N and limb count of the build, bit-exact
+       result, header and completion
+     - existing
+   * - top_ctmul_max
+     - ctmul_n16384_l8, ctmul_n8192_l4
+     - multiply at the build's maximum size
+     - existing
+   * - top_rotate_max
+     - rotate_n16384_l8, rotate_n8192_l4
+     - rotation at the build's maximum size
+     - existing
+   * - top_ctmul_target_large
+     - ctmul_n16384_l8
+     - 750,000 cycles from doorbell to completion with
+       ``+max_job_cycles=750000`` and ``+min_lane_use=75``
+     - planned
+   * - top_ctmul_target_small
+     - ctmul_n8192_l4
+     - 500,000 cycles with ``+max_job_cycles=500000`` and
+       ``+min_lane_use=75``, lane use reported
+     - planned
+   * - top_ctmul_max_residue
+     -
+     - multiply with every residue at q_i - 1, the worst fast-conversion
+       overflow and lazy sums
+     - planned
+   * - top_galois_edges
+     - rotate_n<N>_l<l>_g<g>, mal_galois_even, mal_galois_range,
+       mal_galois_key
+     - g = 2N - 1 gives a result, g = 2N + 1, an even g and a g that is
+       not the key's report GALOIS
+     - existing
+   * - top_galois_after_reload
+     -
+     - slot reloaded from N = 16,384 to 4,096 under a pending rotation
+     - planned
+   * - top_slot_and_galois
+     -
+     - unloaded slot and bad g together report SLOT
+     - planned
+   * - top_stream
+     - stream, stream_all
+     - 200 jobs on four rings, linear operations and then all but multiply
+     - existing
+   * - top_stream2000
+     - stream2000
+     - 2,000 jobs on fixed seeds, 30% malformed, every valid result exact,
+       every malformed job reports its class
+     - existing
+   * - top_stream_mixed
+     -
+     - stream with multiplies in flight next to ingest of other jobs
+     - planned
+   * - top_ctmul_back_to_back
+     -
+     - two maximum-size multiplies in flight, scratchpad peaks
+     - planned
+   * - top_four_rings_irq
+     - four_rings_irq
+     - one job per ring, each ring's interrupt set and cleared
+     - existing
+   * - top_two_in_flight
+     - two_in_flight
+     - two jobs in flight at once, both complete
+     - existing
+   * - top_barrier
+     - barrier
+     - barrier flag makes a job wait for all older jobs
+     - existing
+   * - top_slot_load
+     - slot_load_good, slot_load_bad_crc, slot_load_bad_field,
+       slot_load_bad_field_l, slot_load_bad_barrett
+     - slot load results and verification by CRC, field ranges and
+       Barrett constants
+     - existing
+   * - top_reset_mid_traffic
+     - reset_mid_traffic
+     - pin reset with jobs in flight, register reads in the first cycle
+       after reset, the same jobs again afterwards
+     - existing
+   * - top_soft_reset_mid_traffic
+     - soft_reset_mid_traffic
+     - software reset with jobs in flight, then the same jobs again
+     - existing
+   * - top_access_after_reset
+     - reset_mid_traffic, soft_reset_mid_traffic
+     - register access in the first cycle after each reset
+     - existing
+   * - top_ecc_single
+     -
+     - single-bit scratchpad error corrected, counted, result exact
+     - planned
+   * - unit_axi_bfm
+     - faults.sh
+     - memory model, lite master and both checkers, nine injected
+       protocol faults
+     - existing
+   * - unit_barrett
+     -
+     - Barrett multiply and reduce against Python integers
+     - existing
+   * - unit_barrett_lazy10
+     -
+     - 10-term sums of (p - 1)^2 over the smallest and largest legal primes
+     - planned
+   * - unit_secded
+     -
+     - SECDED encode and decode, every single and double error
+     - existing
+   * - unit_dma
+     -
+     - ingest, key stream, writes, bus errors, kill with 32 reads
+       outstanding, throughput at 200 cycles
+     - existing
+   * - unit_dma_crc_order
+     - unit_dma
+     - CRC-32C over random transfer orders and 4 KiB splits
+     - existing
+   * - unit_spad, unit_mmul, unit_check, unit_cmd, unit_regs
+     -
+     - unit benches of those units
+     - existing
+   * - unit_ntt
+     -
+     - forward and inverse NTT against the reference model at every N
+     - planned
+   * - unit_bconv
+     -
+     - q to Bsk fast conversion with the m~ step, residues at q_i - 1
+     - planned
+   * - unit_sksc
+     -
+     - exhaustive over every residue tuple of three primes below 2^10
+     - planned
+   * - model
+     -
+     - reference model against galois NTTs over each prime, a schoolbook
+       negacyclic product over the full q and CRT with NumPy object
+       arrays, decrypted results and the estimate against measured noise
+     - existing
+   * - formal_ring
+     -
+     - no ring command lost or duplicated
+     - planned
+   * - formal_bank_writer
+     -
+     - at most one writer reaches a bank per cycle
+     - planned
+
+4.2 Malformed input
+-------------------
+
+Each malformed case ``mal_<kind>`` places one malformed job, which must
+end with its class's status and without a result header. The classes and
+their cases are listed below, and all of them are existing. The bound of
+20,000 cycles from detection to completion is measured with ``watch`` and
+``bound`` only in top_malformed_behind_long_job, for a range error and a
+CRC mismatch. Measuring it in every ``mal_<kind>`` case is planned.
+
+============================= ========================================================= ==========
+Class                         Cases                                                     Status
+============================= ========================================================= ==========
+coefficient at or above q_i   mal_range, mal_range_last (last beat of the last limb),   RANGE
+                              mal_range_pt
+parameter or level mismatch   mal_param_psid, mal_param_logn, mal_param_level,          PARAM
+                              mal_param_limbs_mix, mal_param_type
+unloaded slot                 mal_slot                                                  SLOT
+CRC mismatch                  mal_crc                                                   CRC
+SLVERR or DECERR              mal_bus_read_slverr, mal_bus_read_decerr_last,            BUS
+                              mal_bus_write_slverr, mal_bus_write_decerr_last
+limb count out of range       mal_limbs_zero, mal_limbs_high, mal_limbs_pt,             LIMBS
+                              mal_limbs_moddrop
+Galois element                mal_galois_even, mal_galois_range, mal_galois_key         GALOIS
+noise budget                  mal_noise, mal_noise_edge                                 NOISE
+uncorrectable scratchpad      mal_ecc                                                   ECC
+malformed command             mal_cmd_opcode, mal_cmd_reserved, mal_cmd_word5,          MALFORMED
+                              mal_cmd_align, mal_cmd_high, mal_cmd_unused_key,
+                              mal_cmd_galois, mal_cmd_key_overlap
+============================= ========================================================= ==========
+
+4.3 Review findings
+-------------------
+
+The tests that cover the findings of the design review are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 44 36 14
+
+   * - ID
+     - Test
+     - Check
+     - Status
+   * - R1
+     - unit_barrett_lazy10, top_ctmul_max_residue
+     - lazy sums near 2^75 reduce exactly
+     - planned
+   * - R2
+     - top_ctmul_max, top_rotate_max
+     - reused LP slots keep program order, bit-exact result
+     - existing
+   * - R2
+     - version assertion in the bxm_cmd checker
+     - every micro-op reads the version it was expanded against
+     - planned
+   * - R3
+     - top_ctmul_max, top_rotate_max with ``reorder 1`` and
+       ``backpressure 20`` at 200 cycles
+     - no hang with the key stream and ingest sharing the read port
+     - planned
+   * - R4
+     - top_ctmul_back_to_back, top_stream_mixed, region-bound assertion
+     - two jobs never share scratchpad rows
+     - planned
+   * - R5
+     - top_malformed_behind_long_job (malformed_behind_long_job)
+     - a malformed job behind a long one completes within 20,000 cycles
+       of detection
+     - existing
+   * - R6
+     - top_abort_key_stream, top_ecc_double_relin
+     - abort with 32 key reads outstanding and a double-bit error during
+       relinearization, bound measured
+     - planned
+   * - R7
+     - top_reset_mid_traffic, top_soft_reset_mid_traffic,
+       top_access_after_reset
+     - no stale ID or response after a reset, access in the first cycle
+     - existing
+   * - R8
+     - top_galois_edges
+     - g checked against N of the verified slot and against the key
+     - existing
+   * - R8
+     - top_galois_after_reload, top_slot_and_galois
+     - reload that changes N, priority of SLOT over GALOIS
+     - planned
+   * - R9
+     - top_r9_dependent_ring (dependent_other_ring)
+     - a job on another ring reading a result waits for its header
+       response, with write responses reordered
+     - existing
+   * - R10
+     - top_ctmul_target_small
+     - small-build multiply target, lane use reported
+     - planned
+   * - R11
+     - unit_dma_crc_order
+     - CRC combined in any transfer order
+     - existing
+   * - R11
+     - top_key_crc_mismatch
+     - a key body CRC mismatch reports CRC
+     - planned
+
+4.4 Second-review cases
+-----------------------
+
+The tests for the cases found by the second review are listed below. The
+result guard of section 1.5 runs in every case, so each of them also
+checks that no body is written under a valid header.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 50 14
+
+   * - ID
+     - Test
+     - Check
+     - Status
+   * - C1
+     - top_c1_result_is_operand
+     - ADD naming operand A as its result, with a range error on the last
+       beat. After the abort, A's header is invalid, and no valid header
+       is ever seen over a mixed body.
+     - planned
+   * - C1
+     - top_c1_reused_result
+     - a result buffer reused by a second job, observed by the guard
+       during write-back
+     - planned
+   * - C2
+     - top_c2_shared_tag
+     - two jobs in flight with the same tag, the younger malformed. The
+       older completes OK with its result, the younger reports MALFORMED.
+     - planned
+   * - C3
+     - top_c3_wait_on_abort
+     - a job waiting on an aborting job, by barrier and by range overlap,
+       completes
+     - planned
+   * - C4
+     - top_c4_slot_reload
+     - J1 on slot 3 computing, a load of slot 3 started, J2 on slot 3.
+       No deadlock, the load completes and J2 runs on the new contents.
+     - planned
+   * - C5
+     - top_c5_moddrop_one_limb (mal_limbs_moddrop)
+     - MODDROP of a one-limb ciphertext reports LIMBS
+     - existing
+
+4.5 Cover points
+----------------
+
+The cover points are listed below. Those in the checkers are
+``cover property`` statements and count under ``--coverage``.
+
+============================ ================= ===============================================
+Cover point                  Where             Event
+============================ ================= ===============================================
+c_reads_full                 AXI4 checker      32nd read burst outstanding
+c_writes_full                AXI4 checker      32nd write burst outstanding
+c_read_error                 AXI4 checker      SLVERR or DECERR on an R beat
+c_write_error                AXI4 checker      SLVERR or DECERR on a B
+c_read_stall                 AXI4 checker      RVALID held against RREADY low
+c_data_before_address        AXI4 checker      W beat accepted ahead of its AW
+c_reset_with_reads           AXI4 checker      reset with reads outstanding
+c_reset_with_writes          AXI4 checker      reset with writes outstanding
+every status code            completions       each of the 13 status codes written
+both in-flight indices       STATUS register   JOB0 and JOB1 set together
+phase wrap                   completions       second pass over a ring, phase 0
+every opcode, N and l        case list         each operation at each size of the build
+kill with reads outstanding  bxm_dma checker   kill_valid while 32 reads are outstanding
+============================ ================= ===============================================
+
+The last five rows are planned. The first eight are existing.
+
+5 Runs
+======
+
+``unit_axi_bfm`` and its nine fault runs pass on both builds. No
+top-level case has run yet, because ``bxm_top`` is not yet in the
+repository.

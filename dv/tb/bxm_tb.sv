@@ -1,0 +1,665 @@
+// ============================================================================
+// bxm_tb.sv : top-level testbench and case script runner
+// ============================================================================
+`include "bxm_defs.vh"
+
+module bxm_tb #(
+    parameter int LANES     = 64,
+    parameter int AXI_DW    = 512,
+    parameter int LOGN_MAX  = 14,
+    parameter int LMAX      = 8,
+    parameter int MAC_LANES = 64
+);
+
+  // --------------------------------------------------------------------------
+  // Constants
+  // --------------------------------------------------------------------------
+  localparam int IW = `BXM_AXI_ID_W;
+  localparam int AW = `BXM_ADDR_W;
+  localparam int LITE_AW = `BXM_LITE_ADDR_W;
+  localparam int LITE_DW = `BXM_LITE_DATA_W;
+  localparam int RINGS = `BXM_RINGS;
+  localparam int RESET_CYCLES = 16;
+  localparam longint DEFAULT_MAX_CYCLES = 5_000_000;
+
+  // --------------------------------------------------------------------------
+  // Clock and pin reset, 400 MHz
+  // --------------------------------------------------------------------------
+  logic clk = 1'b0;
+  logic rst = 1'b1;
+  always #1250ps clk = ~clk;
+
+  // --------------------------------------------------------------------------
+  // Register port
+  // --------------------------------------------------------------------------
+  logic                 s_awvalid;
+  logic                 s_awready;
+  logic [  LITE_AW-1:0] s_awaddr;
+  logic                 s_wvalid;
+  logic                 s_wready;
+  logic [  LITE_DW-1:0] s_wdata;
+  logic [LITE_DW/8-1:0] s_wstrb;
+  logic                 s_bvalid;
+  logic                 s_bready;
+  logic [          1:0] s_bresp;
+  logic                 s_arvalid;
+  logic                 s_arready;
+  logic [  LITE_AW-1:0] s_araddr;
+  logic                 s_rvalid;
+  logic                 s_rready;
+  logic [  LITE_DW-1:0] s_rdata;
+  logic [          1:0] s_rresp;
+
+  // --------------------------------------------------------------------------
+  // Memory port
+  // --------------------------------------------------------------------------
+  logic                 m_awvalid;
+  logic                 m_awready;
+  logic [       IW-1:0] m_awid;
+  logic [       AW-1:0] m_awaddr;
+  logic [          7:0] m_awlen;
+  logic [          2:0] m_awsize;
+  logic [          1:0] m_awburst;
+  logic                 m_wvalid;
+  logic                 m_wready;
+  logic [   AXI_DW-1:0] m_wdata;
+  logic [ AXI_DW/8-1:0] m_wstrb;
+  logic                 m_wlast;
+  logic                 m_bvalid;
+  logic                 m_bready;
+  logic [       IW-1:0] m_bid;
+  logic [          1:0] m_bresp;
+  logic                 m_arvalid;
+  logic                 m_arready;
+  logic [       IW-1:0] m_arid;
+  logic [       AW-1:0] m_araddr;
+  logic [          7:0] m_arlen;
+  logic [          2:0] m_arsize;
+  logic [          1:0] m_arburst;
+  logic                 m_rvalid;
+  logic                 m_rready;
+  logic [       IW-1:0] m_rid;
+  logic [   AXI_DW-1:0] m_rdata;
+  logic [          1:0] m_rresp;
+  logic                 m_rlast;
+  logic [    RINGS-1:0] irq;
+
+  // ==========================================================================
+  // Design under test
+  // ==========================================================================
+  bxm_top #(
+      .LANES    (LANES),
+      .AXI_DW   (AXI_DW),
+      .LOGN_MAX (LOGN_MAX),
+      .LMAX     (LMAX),
+      .MAC_LANES(MAC_LANES)
+  ) dut (
+      .clk      (clk),
+      .rst      (rst),
+      .s_awvalid(s_awvalid),
+      .s_awready(s_awready),
+      .s_awaddr (s_awaddr),
+      .s_wvalid (s_wvalid),
+      .s_wready (s_wready),
+      .s_wdata  (s_wdata),
+      .s_wstrb  (s_wstrb),
+      .s_bvalid (s_bvalid),
+      .s_bready (s_bready),
+      .s_bresp  (s_bresp),
+      .s_arvalid(s_arvalid),
+      .s_arready(s_arready),
+      .s_araddr (s_araddr),
+      .s_rvalid (s_rvalid),
+      .s_rready (s_rready),
+      .s_rdata  (s_rdata),
+      .s_rresp  (s_rresp),
+      .m_awvalid(m_awvalid),
+      .m_awready(m_awready),
+      .m_awid   (m_awid),
+      .m_awaddr (m_awaddr),
+      .m_awlen  (m_awlen),
+      .m_awsize (m_awsize),
+      .m_awburst(m_awburst),
+      .m_wvalid (m_wvalid),
+      .m_wready (m_wready),
+      .m_wdata  (m_wdata),
+      .m_wstrb  (m_wstrb),
+      .m_wlast  (m_wlast),
+      .m_bvalid (m_bvalid),
+      .m_bready (m_bready),
+      .m_bid    (m_bid),
+      .m_bresp  (m_bresp),
+      .m_arvalid(m_arvalid),
+      .m_arready(m_arready),
+      .m_arid   (m_arid),
+      .m_araddr (m_araddr),
+      .m_arlen  (m_arlen),
+      .m_arsize (m_arsize),
+      .m_arburst(m_arburst),
+      .m_rvalid (m_rvalid),
+      .m_rready (m_rready),
+      .m_rid    (m_rid),
+      .m_rdata  (m_rdata),
+      .m_rresp  (m_rresp),
+      .m_rlast  (m_rlast),
+      .irq      (irq)
+  );
+
+  // ==========================================================================
+  // Card memory and host register master
+  // ==========================================================================
+  bxm_axi_mem #(
+      .DW(AXI_DW),
+      .IW(IW),
+      .AW(AW)
+  ) u_mem (
+      .clk      (clk),
+      .rst      (rst),
+      .s_awvalid(m_awvalid),
+      .s_awready(m_awready),
+      .s_awid   (m_awid),
+      .s_awaddr (m_awaddr),
+      .s_awlen  (m_awlen),
+      .s_awsize (m_awsize),
+      .s_awburst(m_awburst),
+      .s_wvalid (m_wvalid),
+      .s_wready (m_wready),
+      .s_wdata  (m_wdata),
+      .s_wstrb  (m_wstrb),
+      .s_wlast  (m_wlast),
+      .s_bvalid (m_bvalid),
+      .s_bready (m_bready),
+      .s_bid    (m_bid),
+      .s_bresp  (m_bresp),
+      .s_arvalid(m_arvalid),
+      .s_arready(m_arready),
+      .s_arid   (m_arid),
+      .s_araddr (m_araddr),
+      .s_arlen  (m_arlen),
+      .s_arsize (m_arsize),
+      .s_arburst(m_arburst),
+      .s_rvalid (m_rvalid),
+      .s_rready (m_rready),
+      .s_rid    (m_rid),
+      .s_rdata  (m_rdata),
+      .s_rresp  (m_rresp),
+      .s_rlast  (m_rlast)
+  );
+
+  bxm_axil_master #(
+      .AW(LITE_AW),
+      .DW(LITE_DW)
+  ) u_lite (
+      .clk      (clk),
+      .rst      (rst),
+      .m_awvalid(s_awvalid),
+      .m_awready(s_awready),
+      .m_awaddr (s_awaddr),
+      .m_wvalid (s_wvalid),
+      .m_wready (s_wready),
+      .m_wdata  (s_wdata),
+      .m_wstrb  (s_wstrb),
+      .m_bvalid (s_bvalid),
+      .m_bready (s_bready),
+      .m_bresp  (s_bresp),
+      .m_arvalid(s_arvalid),
+      .m_arready(s_arready),
+      .m_araddr (s_araddr),
+      .m_rvalid (s_rvalid),
+      .m_rready (s_rready),
+      .m_rdata  (s_rdata),
+      .m_rresp  (s_rresp)
+  );
+
+  // ==========================================================================
+  // Scratchpad bit flips, one hook per bank
+  // ==========================================================================
+  int   flip_bank = -1;
+  int   flip_word;
+  int   flip_bit;
+  event flip_event;
+
+  for (genvar bank = 0; bank < LANES; bank++) begin : g_flip
+    always @(flip_event) begin
+      if (flip_bank == bank) dut.u_spad.g_bank[bank].u_ram.flip_bit(flip_word, flip_bit);
+    end
+  end
+
+  // ==========================================================================
+  // Run state
+  // ==========================================================================
+  string           case_dir;
+  string           script_path;
+  int              line_number = 0;
+  longint          max_cycles = DEFAULT_MAX_CYCLES;
+  longint          max_job_cycles = 0;
+  longint unsigned watch_addr                      [string];
+  int              commands = 0;
+  int              jobs_measured = 0;
+  longint          worst_job_cycles = 0;
+
+  // Ring registers as last written by the host, for the latency report
+  longint unsigned ring_base                       [RINGS];
+  longint unsigned ring_cq                         [RINGS];
+  int              ring_size_log2                  [RINGS];
+  int              ring_tail                       [RINGS];
+  longint          ring_issued                     [RINGS];
+  longint          doorbell_cycle                  [RINGS]  [longint];
+  longint unsigned result_header                   [RINGS]  [longint];
+
+  function automatic longint now();
+    return longint'(u_mem.cycle);
+  endfunction
+
+  function automatic void clear_rings();
+    for (int r = 0; r < RINGS; r++) begin
+      ring_base[r]      = 0;
+      ring_cq[r]        = 0;
+      ring_size_log2[r] = 0;
+      ring_tail[r]      = 0;
+      ring_issued[r]    = 0;
+      doorbell_cycle[r].delete();
+      result_header[r].delete();
+    end
+    u_mem.body_guards.delete();
+  endfunction
+
+  // ==========================================================================
+  // Script parsing helpers
+  // ==========================================================================
+  function automatic void fail(input string reason);
+    $fatal(1, "%s line %0d: %s", script_path, line_number, reason);
+  endfunction
+
+  function automatic void split(input string line, ref string words[$]);
+    string word = "";
+    words.delete();
+    for (int i = 0; i < line.len(); i++) begin
+      if (line[i] == " " || line[i] == "\t" || line[i] == "\n" || line[i] == 8'h0D) begin
+        if (word.len() != 0) words.push_back(word);
+        word = "";
+      end else begin
+        word = {word, string'(line[i])};
+      end
+    end
+    if (word.len() != 0) words.push_back(word);
+  endfunction
+
+  function automatic longint unsigned hex(input string text);
+    longint unsigned value;
+    if (text.len() > 2 && text.substr(0, 1) == "0x") text = text.substr(2, text.len() - 1);
+    if ($sscanf(text, "%h", value) != 1) fail($sformatf("bad hex number %s", text));
+    return value;
+  endfunction
+
+  function automatic longint dec(input string text);
+    longint value;
+    if ($sscanf(text, "%d", value) != 1) fail($sformatf("bad decimal number %s", text));
+    return value;
+  endfunction
+
+  function automatic void need(ref string words[$], input int count);
+    if (words.size() != count + 1) fail($sformatf("%s takes %0d arguments", words[0], count));
+  endfunction
+
+  function automatic string case_file(input string name);
+    return (name.len() != 0 && name[0] == "/") ? name : {case_dir, "/", name};
+  endfunction
+
+  // ==========================================================================
+  // Host register access
+  // ==========================================================================
+  // Note the ring registers on the way, so completions can be matched to doorbells
+  task automatic host_write(input longint unsigned addr, input longint unsigned data);
+    int ring;
+    int offset;
+    int advance;
+
+    u_lite.write(LITE_AW'(addr), LITE_DW'(data));
+
+    // Jobs killed by a software reset never complete
+    if (addr == `BXM_REG_CTRL && data[`BXM_CTRL_SOFT_RESET]) clear_rings();
+
+    if (addr >= `BXM_REG_RING_BASE && addr < `BXM_REG_RING_BASE + RINGS * `BXM_REG_RING_STRIDE) begin
+      ring   = int'((addr - `BXM_REG_RING_BASE) / `BXM_REG_RING_STRIDE);
+      offset = int'((addr - `BXM_REG_RING_BASE) % `BXM_REG_RING_STRIDE);
+      case (offset)
+        `BXM_RING_BASE_LO:   ring_base[ring][31:0] = data[31:0];
+        `BXM_RING_BASE_HI:   ring_base[ring][63:32] = data[31:0];
+        `BXM_RING_CQ_LO:     ring_cq[ring][31:0] = data[31:0];
+        `BXM_RING_CQ_HI:     ring_cq[ring][63:32] = data[31:0];
+        `BXM_RING_SIZE_LOG2: ring_size_log2[ring] = int'(data[4:0]);
+        `BXM_RING_TAIL: begin
+          advance = int'((data - longint'(ring_tail[ring])) & ((64'd1 << ring_size_log2[ring]) - 1));
+          for (int k = 0; k < advance; k++) begin
+            doorbell_cycle[ring][ring_issued[ring]+k] = u_lite.write_accept_cycle;
+            guard_result(ring, ring_issued[ring] + k);
+          end
+          ring_issued[ring] += advance;
+          ring_tail[ring] = int'(data);
+        end
+        default:             ;
+      endcase
+    end
+  endtask
+
+  // Guard the result body of a posted command, so no body write can land
+  // under a header that is still valid
+  function automatic void guard_result(input int ring, input longint index);
+    longint unsigned        size = 64'd1 << ring_size_log2[ring];
+    longint unsigned        command = ring_base[ring] + 64 * (longint'(index) % size);
+    logic            [63:0] word0 = u_mem.peek(command);
+    logic            [63:0] a_addr = u_mem.peek(command + 8 * `BXM_CMD_WORD_A);
+    logic            [63:0] r_addr = u_mem.peek(command + 8 * `BXM_CMD_WORD_RES);
+    logic            [63:0] a_word0 = u_mem.peek(a_addr);
+    logic            [63:0] a_word1 = u_mem.peek(a_addr + 8);
+    longint unsigned        limbs = longint'(a_word1[`BXM_HDR_LIMBS]);
+    longint unsigned        logn = longint'(a_word0[`BXM_HDR_LOGN]);
+
+    if (word0[`BXM_CMD_OPCODE] == `BXM_OP_MODDROP) limbs -= 1;
+    if (r_addr == 0 || r_addr[5:0] != 0 || r_addr[63:40] != 0) return;
+    if (a_word0[`BXM_HDR_MAGIC] != `BXM_MAGIC || logn < 12 || logn > 14 || limbs < 1 || limbs > 8)
+      return;
+    u_mem.guard_body(r_addr, r_addr + 64, r_addr + 64 + 16 * limbs * (64'd1 << logn), `BXM_MAGIC);
+    result_header[ring][index] = r_addr;
+  endfunction
+
+  task automatic host_read(input longint unsigned addr, output longint unsigned data);
+    logic [LITE_DW-1:0] value;
+    u_lite.read(LITE_AW'(addr), value);
+    data = longint'(value);
+  endtask
+
+  // ==========================================================================
+  // Completions
+  // ==========================================================================
+  // Report doorbell to completion for the oldest open command of that entry
+  function automatic void report_completion(input longint unsigned addr);
+    longint unsigned        size;
+    longint                 index;
+    longint                 written;
+    logic            [63:0] word0 = u_mem.peek(addr);
+    logic            [63:0] word1 = u_mem.peek(addr + 8);
+
+    for (int r = 0; r < RINGS; r++) begin
+      size = 64'd1 << ring_size_log2[r];
+      if (ring_cq[r] == 0 || addr < ring_cq[r] || addr >= ring_cq[r] + 16 * size) continue;
+      index = longint'((addr - ring_cq[r]) / 16);
+      foreach (doorbell_cycle[r][k]) begin
+        if ((k % longint'(size)) != index) continue;
+        written = u_mem.write_seen(addr);
+        $display(
+            "job ring %0d command %0d tag %04h status %02h noise %04h t_detect %0d t_done %0d: %s %0d cycles",
+            r, k, word0[`BXM_CPL_TAG], word0[`BXM_CPL_STATUS], word0[`BXM_CPL_NOISE],
+            word1[`BXM_CPL_T_DETECT], word1[`BXM_CPL_T_DONE], "doorbell to completion",
+            written - doorbell_cycle[r][k]);
+        if (written - doorbell_cycle[r][k] > worst_job_cycles)
+          worst_job_cycles = written - doorbell_cycle[r][k];
+        jobs_measured++;
+        if (result_header[r].exists(k)) u_mem.unguard_body(result_header[r][k]);
+        doorbell_cycle[r].delete(k);
+        return;
+      end
+    end
+  endfunction
+
+  // ==========================================================================
+  // Script commands
+  // ==========================================================================
+  task automatic run_command(ref string words[$]);
+    string                  op = words[0];
+    longint unsigned        addr;
+    longint unsigned        data;
+    longint unsigned        mask;
+    longint unsigned        value;
+    longint                 limit;
+    longint                 start;
+    longint                 event_cycle;
+    longint                 done_cycle;
+    int                     mismatches;
+    logic            [63:0] word0;
+
+    case (op)
+      "write": begin
+        need(words, 2);
+        host_write(hex(words[1]), hex(words[2]));
+      end
+
+      "read": begin
+        need(words, 3);
+        addr = hex(words[1]);
+        data = hex(words[2]);
+        mask = hex(words[3]);
+        host_read(addr, value);
+        if ((value & mask) != (data & mask))
+          fail($sformatf(
+               "register %04h read %08h, expected %08h under mask %08h", addr, value, data, mask));
+      end
+
+      "poll": begin
+        need(words, 4);
+        addr  = hex(words[1]);
+        data  = hex(words[2]);
+        mask  = hex(words[3]);
+        limit = dec(words[4]);
+        start = now();
+        forever begin
+          host_read(addr, value);
+          if ((value & mask) == (data & mask)) break;
+          if (now() - start > limit)
+            fail($sformatf(
+                 "register %04h still %08h after %0d cycles, waiting for %08h under mask %08h",
+                 addr,
+                 value,
+                 limit,
+                 data,
+                 mask
+                 ));
+        end
+      end
+
+      "wait_cpl": begin
+        need(words, 3);
+        addr  = hex(words[1]);
+        data  = hex(words[2]);
+        limit = dec(words[3]);
+        start = now();
+        forever begin
+          word0 = u_mem.peek(addr);
+          if (word0[`BXM_CPL_PHASE] == data[0]) break;
+          if (now() - start > limit)
+            fail($sformatf("no completion at %010h within %0d cycles", addr, limit));
+          @(posedge clk);
+        end
+        report_completion(addr);
+      end
+
+      "expect_cpl": begin
+        need(words, 4);
+        addr  = hex(words[1]);
+        word0 = u_mem.peek(addr);
+        if (words[2] != "-" && word0[`BXM_CPL_TAG] != 16'(hex(words[2])))
+          fail($sformatf(
+               "completion %010h tag %04h, expected %s", addr, word0[`BXM_CPL_TAG], words[2]));
+        if (words[3] != "-" && word0[`BXM_CPL_STATUS] != 8'(hex(words[3])))
+          fail($sformatf(
+               "completion %010h status %02h, expected %s", addr, word0[`BXM_CPL_STATUS], words[3]
+               ));
+        if (words[4] != "-" && word0[`BXM_CPL_NOISE] != 16'(hex(words[4])))
+          fail($sformatf(
+               "completion %010h noise %04h, expected %s", addr, word0[`BXM_CPL_NOISE], words[4]));
+      end
+
+      "expect_mem": begin
+        need(words, 1);
+        u_mem.compare_hex(case_file(words[1]), mismatches);
+        if (mismatches != 0) fail($sformatf("%0d words differ from %s", mismatches, words[1]));
+      end
+
+      "expect_irq": begin
+        need(words, 2);
+        mask = hex(words[1]);
+        data = hex(words[2]);
+        if ((longint'(irq) & mask) != (data & mask))
+          fail($sformatf("irq %h, expected %h under mask %h", irq, data, mask));
+      end
+
+      "latency": begin
+        need(words, 2);
+        u_mem.set_latency(int'(dec(words[1])), int'(dec(words[2])));
+      end
+
+      "reorder": begin
+        need(words, 1);
+        u_mem.set_reorder(dec(words[1]) != 0);
+      end
+
+      "backpressure": begin
+        need(words, 1);
+        u_mem.set_backpressure(int'(dec(words[1])));
+      end
+
+      "error_window": begin
+        need(words, 4);
+        u_mem.add_error_window(hex(words[1]), hex(words[2]), words[3], words[4]);
+      end
+
+      "error_clear": begin
+        need(words, 0);
+        u_mem.clear_error_windows();
+      end
+
+      "ecc_flip": begin
+        need(words, 3);
+        flip_bank = int'(dec(words[1]));
+        flip_word = int'(dec(words[2]));
+        flip_bit  = int'(dec(words[3]));
+        if (flip_bank < 0 || flip_bank >= LANES)
+          fail($sformatf("no scratchpad bank %0d", flip_bank));
+        ->flip_event;
+        @(posedge clk);
+        flip_bank = -1;
+      end
+
+      "watch": begin
+        need(words, 2);
+        watch_addr[words[1]] = hex(words[2]);
+        u_mem.watch_read(watch_addr[words[1]]);
+      end
+
+      "bound": begin
+        need(words, 3);
+        if (!watch_addr.exists(words[1])) fail($sformatf("no watch named %s", words[1]));
+        addr        = hex(words[2]);
+        limit       = dec(words[3]);
+        event_cycle = u_mem.read_seen(watch_addr[words[1]]);
+        done_cycle  = u_mem.write_seen(addr);
+        if (event_cycle < 0)
+          fail($sformatf("watched byte %010h was never read", watch_addr[words[1]]));
+        if (done_cycle < event_cycle)
+          fail($sformatf("completion %010h not written after event %s", addr, words[1]));
+        $display("bound %s: completion %0d cycles after the event, limit %0d", words[1],
+                 done_cycle - event_cycle, limit);
+        if (done_cycle - event_cycle > limit)
+          fail(
+              $sformatf(
+              "completion %0d cycles after %s, limit %0d", done_cycle - event_cycle, words[1], limit
+              ));
+      end
+
+      "cycles": begin
+        need(words, 1);
+        repeat (dec(words[1])) @(posedge clk);
+      end
+
+      "reset": begin
+        need(words, 1);
+        rst <= 1'b1;
+        repeat (dec(words[1])) @(posedge clk);
+        clear_rings();
+        rst <= 1'b0;
+      end
+
+      default: fail($sformatf("unknown command %s", op));
+    endcase
+  endtask
+
+  task automatic run_script(input string path);
+    int    fd;
+    string line;
+    string words[$];
+
+    script_path = path;
+    fd = $fopen(path, "r");
+    if (fd == 0) $fatal(1, "cannot open %s", path);
+    while ($fgets(
+        line, fd
+    ) > 0) begin
+      line_number++;
+      split(line, words);
+      if (words.size() == 0 || words[0][0] == "#") continue;
+      if (words[0] == "end") break;
+      run_command(words);
+      commands++;
+    end
+    $fclose(fd);
+  endtask
+
+  // Butterfly lane use from the NTT counters, checked against +min_lane_use (percent)
+  task automatic report_lane_use();
+    longint unsigned busy;
+    longint unsigned total;
+    int              minimum = 0;
+    void'($value$plusargs("min_lane_use=%d", minimum));
+    host_read(`BXM_REG_NTT_CYCLES, total);
+    host_read(`BXM_REG_NTT_BUSY, busy);
+    if (total == 0) begin
+      if (minimum != 0) $fatal(1, "no NTT cycles counted, lane use target %0d%%", minimum);
+      return;
+    end
+    $display("butterfly lane use %0d.%0d%% (%0d of %0d NTT cycles)", 100 * busy / total,
+             (1000 * busy / total) % 10, busy, total);
+    if (100 * busy < longint'(minimum) * total)
+      $fatal(1, "butterfly lane use below the %0d%% target", minimum);
+  endtask
+
+  // ==========================================================================
+  // Watchdog
+  // ==========================================================================
+  always @(posedge clk) begin
+    if (now() > max_cycles)
+      $fatal(1, "watchdog: %0d cycles, case %s line %0d", max_cycles, case_dir, line_number);
+  end
+
+  // ==========================================================================
+  // Case run
+  // ==========================================================================
+  initial begin
+    int unsigned seed;
+
+    if (!$value$plusargs("case=%s", case_dir)) $fatal(1, "no +case=DIR given");
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($value$plusargs("max_cycles=%d", max_cycles));
+    void'($value$plusargs("max_job_cycles=%d", max_job_cycles));
+    u_mem.set_seed(seed);
+    u_lite.set_seed(seed);
+    u_lite.set_delays(2, 1'b1);
+    clear_rings();
+    u_mem.load_hex(case_file("mem.hex"));
+
+    repeat (RESET_CYCLES) @(posedge clk);
+    rst <= 1'b0;
+
+    run_script(case_file("script.txt"));
+
+    $display(
+        "case %s: %0d commands, %0d jobs timed, longest doorbell to completion %0d cycles, %0d cycles",
+        case_dir, commands, jobs_measured, worst_job_cycles, now());
+    report_lane_use();
+    if (max_job_cycles != 0 && worst_job_cycles > max_job_cycles)
+      $fatal(1, "doorbell to completion %0d cycles, target %0d", worst_job_cycles, max_job_cycles);
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule
