@@ -1,0 +1,824 @@
+// ============================================================================
+// bxm_cmd.v : control core, rings to completions
+// ============================================================================
+`include "bxm_defs.vh"
+`include "bxm_regs_defs.vh"
+`include "bxm_cmd_defs.vh"
+
+// Build parameters common to every unit, three of them unused here so far
+/* verilator lint_off UNUSEDPARAM */
+module bxm_cmd #(
+    parameter LANES     = 64,
+    parameter AXI_DW    = 512,
+    parameter LOGN_MAX  = 14,
+    parameter LMAX      = 8,
+    parameter MAC_LANES = 64
+) (
+    /* verilator lint_on UNUSEDPARAM */
+    input  wire                                   clk,
+    input  wire                                   rst,
+    // Ring registers
+    input  wire                                   enable,
+    input  wire [     `BXM_RINGS*`BXM_ADDR_W-1:0] ring_base,
+    input  wire [`BXM_RINGS*`BXM_RING_LOG2_W-1:0] ring_size_log2,
+    input  wire [ `BXM_RINGS*`BXM_RING_IDX_W-1:0] ring_tail,
+    input  wire [     `BXM_RINGS*`BXM_ADDR_W-1:0] ring_cq_base,
+    output wire [ `BXM_RINGS*`BXM_RING_IDX_W-1:0] ring_head,
+    input  wire [                           31:0] watchdog_limit,
+    output wire                                   cpl_valid,
+    output wire [            `BXM_CMD_RING_W-1:0] cpl_ring,
+    output wire                                   err_count_valid,
+    output wire [              `BXM_STATUS_W-1:0] err_count_code,
+    output wire [                            1:0] job_active,
+    // Slots
+    input  wire [                `BXM_NSLOTS-1:0] slot_block,
+    input  wire [                `BXM_NSLOTS-1:0] slot_loaded,
+    output wire [                `BXM_NSLOTS-1:0] slot_busy,
+    output wire                                   c_req_valid,
+    input  wire                                   c_req_ready,
+    output wire [             `BXM_CP_ADDR_W-1:0] c_req_addr,
+    input  wire                                   c_rsp_valid,
+    input  wire [                           63:0] c_rsp_data,
+    // Software reset
+    input  wire                                   srst_req,
+    output wire                                   srst_quiet,
+    // Command fetch
+    output wire                                   f_req_valid,
+    input  wire                                   f_req_ready,
+    output wire [                `BXM_ADDR_W-1:0] f_req_addr,
+    output wire [                           23:0] f_req_bytes,
+    input  wire                                   f_rsp_valid,
+    input  wire [                     AXI_DW-1:0] f_rsp_data,
+    input  wire                                   f_rsp_last,
+    input  wire                                   f_rsp_err,
+    // DMA queues
+    output wire                                   din_valid,
+    input  wire                                   din_ready,
+    output wire [                 `BXM_DIN_W-1:0] din_uop,
+    input  wire                                   din_done,
+    output wire                                   dout_valid,
+    input  wire                                   dout_ready,
+    output wire [                `BXM_DOUT_W-1:0] dout_uop,
+    output wire [                          511:0] dout_data,
+    input  wire                                   dout_done,
+    input  wire                                   dma_err_valid,
+    input  wire                                   dma_err_job,
+    input  wire                                   dma_kill_ack,
+    input  wire                                   dma_idle,
+    // Checker
+    output wire                                   chk_start_valid,
+    output wire                                   chk_start_job,
+    output wire [                  `BXM_OP_W-1:0] chk_start_op,
+    output wire [                `BXM_SLOT_W-1:0] chk_start_slot,
+    output wire [                           31:0] chk_start_galois,
+    input  wire                                   chk_hdr_valid,
+    input  wire                                   chk_hdr_job,
+    input  wire [              `BXM_STATUS_W-1:0] chk_hdr_status,
+    input  wire [                            3:0] chk_hdr_limbs,
+    input  wire [           `BXM_LOGN_CODE_W-1:0] chk_hdr_logn,
+    input  wire [                            7:0] chk_hdr_level,
+    input  wire [               `BXM_NOISE_W-1:0] chk_hdr_noise,
+    input  wire                                   chk_err_valid,
+    input  wire                                   chk_err_job,
+    input  wire [              `BXM_STATUS_W-1:0] chk_err_status,
+    input  wire                                   chk_pass_valid,
+    input  wire                                   chk_pass_job,
+    input  wire [                           31:0] chk_res_crc0,
+    input  wire [                           31:0] chk_res_crc1,
+    // Scratchpad scrub and errors
+    output wire                                   scrub_valid,
+    input  wire                                   scrub_ready,
+    output wire [                  `BXM_LP_W-1:0] scrub_lp,
+    output wire [                  `BXM_LP_W-1:0] scrub_count,
+    output wire [           `BXM_LOGN_CODE_W-1:0] scrub_logn,
+    input  wire                                   scrub_done,
+    input  wire                                   ecc_err_valid,
+    input  wire                                   ecc_err_job,
+    // Kill bus
+    output wire                                   kill_valid,
+    output wire                                   kill_job,
+    // bxm_ntt
+    output wire                                   ntt_uop_valid,
+    input  wire                                   ntt_uop_ready,
+    output wire [                 `BXM_UOP_W-1:0] ntt_uop,
+    input  wire                                   ntt_uop_done,
+    input  wire                                   ntt_kill_ack,
+    // bxm_mmul
+    output wire                                   mmul_uop_valid,
+    input  wire                                   mmul_uop_ready,
+    output wire [                 `BXM_UOP_W-1:0] mmul_uop,
+    input  wire                                   mmul_uop_done,
+    input  wire                                   mmul_kill_ack
+);
+
+  localparam AW = `BXM_ADDR_W;
+  localparam SW = `BXM_SBT_W;
+  localparam LOG_LANES = $clog2(LANES);
+  localparam [31:0] SPAD_DEPTH = `BXM_SPAD_DEPTH;
+
+  // Queue indices for the scoreboard
+  localparam Q_DIN = 0, Q_DOUT = 1, Q_MMUL = 2, Q_NTT = 3, NQ = 4;
+
+  // ==========================================================================
+  // Fetch and decode
+  // ==========================================================================
+  wire                       fetch_valid;
+  wire                       fetch_ready;
+  wire [  8*`BXM_WORD_W-1:0] fetch_cmd;
+  wire [`BXM_CMD_RING_W-1:0] fetch_ring;
+  wire                       fetch_phase;
+  wire [             AW-1:0] fetch_cq_addr;
+  wire                       fetch_err;
+  wire                       fetch_idle;
+
+  bxm_cmd_fetch #(
+      .AXI_DW(AXI_DW)
+  ) u_fetch (
+      .clk           (clk),
+      .rst           (rst),
+      .enable        (enable),
+      .stop          (srst_req),
+      .ring_base     (ring_base),
+      .ring_size_log2(ring_size_log2),
+      .ring_tail     (ring_tail),
+      .ring_cq_base  (ring_cq_base),
+      .ring_head     (ring_head),
+      .f_req_valid   (f_req_valid),
+      .f_req_ready   (f_req_ready),
+      .f_req_addr    (f_req_addr),
+      .f_req_bytes   (f_req_bytes),
+      .f_rsp_valid   (f_rsp_valid),
+      .f_rsp_data    (f_rsp_data),
+      .f_rsp_last    (f_rsp_last),
+      .f_rsp_err     (f_rsp_err),
+      .out_valid     (fetch_valid),
+      .out_ready     (fetch_ready),
+      .out_cmd       (fetch_cmd),
+      .out_ring      (fetch_ring),
+      .out_phase     (fetch_phase),
+      .out_cq_addr   (fetch_cq_addr),
+      .out_err       (fetch_err),
+      .idle          (fetch_idle)
+  );
+
+  wire                       dec_valid;
+  wire                       dec_ready;
+  wire [      `BXM_OP_W-1:0] dec_op;
+  wire [    `BXM_SLOT_W-1:0] dec_slot;
+  wire                       dec_barrier;
+  wire [     `BXM_TAG_W-1:0] dec_tag;
+  wire [               31:0] dec_galois;
+  wire [             AW-1:0] dec_addr_a;
+  wire [             AW-1:0] dec_addr_b;
+  wire [             AW-1:0] dec_addr_key;
+  wire [             AW-1:0] dec_addr_res;
+  wire [                3:0] dec_uses;
+  wire                       dec_malformed;
+  wire                       dec_program;
+  wire [`BXM_CMD_RING_W-1:0] dec_ring;
+  wire                       dec_phase;
+  wire [             AW-1:0] dec_cq_addr;
+  wire                       dec_err;
+
+  bxm_cmd_decode u_decode (
+      .clk          (clk),
+      .rst          (rst),
+      .in_valid     (fetch_valid),
+      .in_ready     (fetch_ready),
+      .in_cmd       (fetch_cmd),
+      .in_ring      (fetch_ring),
+      .in_phase     (fetch_phase),
+      .in_cq_addr   (fetch_cq_addr),
+      .in_err       (fetch_err),
+      .out_valid    (dec_valid),
+      .out_ready    (dec_ready),
+      .out_op       (dec_op),
+      .out_slot     (dec_slot),
+      .out_barrier  (dec_barrier),
+      .out_tag      (dec_tag),
+      .out_galois   (dec_galois),
+      .out_addr_a   (dec_addr_a),
+      .out_addr_b   (dec_addr_b),
+      .out_addr_key (dec_addr_key),
+      .out_addr_res (dec_addr_res),
+      .out_uses     (dec_uses),
+      .out_malformed(dec_malformed),
+      .out_program  (dec_program),
+      .out_ring     (dec_ring),
+      .out_phase    (dec_phase),
+      .out_cq_addr  (dec_cq_addr),
+      .out_err      (dec_err)
+  );
+
+  // ==========================================================================
+  // Dispatch
+  // ==========================================================================
+  wire [              1:0] job_idle;
+  wire [              1:0] job_quiet;
+  wire [         4*AW-1:0] job_start     [0:1];
+  wire [         4*AW-1:0] job_end       [0:1];
+  wire [              1:0] assign_valid;
+  wire [         4*AW-1:0] assign_start;
+  wire [         4*AW-1:0] assign_end;
+  wire                     assign_dep;
+  wire                     assign_now;
+  wire [`BXM_STATUS_W-1:0] assign_status;
+  wire [              7:0] assign_psid;
+  wire                     hold_valid;
+  wire [  `BXM_SLOT_W-1:0] hold_slot;
+
+  bxm_cmd_dispatch u_dispatch (
+      .clk          (clk),
+      .rst          (rst),
+      .stop         (srst_req),
+      .in_valid     (dec_valid),
+      .in_ready     (dec_ready),
+      .in_op        (dec_op),
+      .in_slot      (dec_slot),
+      .in_barrier   (dec_barrier),
+      .in_addr_a    (dec_addr_a),
+      .in_addr_b    (dec_addr_b),
+      .in_addr_key  (dec_addr_key),
+      .in_addr_res  (dec_addr_res),
+      .in_uses      (dec_uses),
+      .in_malformed (dec_malformed),
+      .in_program   (dec_program),
+      .in_err       (dec_err),
+      .slot_block   (slot_block),
+      .slot_loaded  (slot_loaded),
+      .hold_valid   (hold_valid),
+      .hold_slot    (hold_slot),
+      .c_req_valid  (c_req_valid),
+      .c_req_ready  (c_req_ready),
+      .c_req_addr   (c_req_addr),
+      .c_rsp_valid  (c_rsp_valid),
+      .c_rsp_data   (c_rsp_data),
+      .job_idle     (job_idle),
+      .job_active   (job_active),
+      .job0_start   (job_start[0]),
+      .job0_end     (job_end[0]),
+      .job1_start   (job_start[1]),
+      .job1_end     (job_end[1]),
+      .assign_valid (assign_valid),
+      .assign_start (assign_start),
+      .assign_end   (assign_end),
+      .assign_dep   (assign_dep),
+      .assign_now   (assign_now),
+      .assign_status(assign_status),
+      .assign_psid  (assign_psid)
+  );
+
+  // Age of the two jobs
+  reg older_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      older_reg <= 1'b0;
+    end else if (assign_valid[0]) begin
+      older_reg <= job_active[1] ? 1'b1 : 1'b0;
+    end else if (assign_valid[1]) begin
+      older_reg <= job_active[0] ? 1'b0 : 1'b1;
+    end
+  end
+
+  wire [1:0] younger;
+  assign younger[0] = job_active[1] && older_reg;
+  assign younger[1] = job_active[0] && !older_reg;
+
+  // ==========================================================================
+  // Queues and scoreboard
+  // ==========================================================================
+  wire [NQ-1:0] q_sb_job;
+  wire [NQ*SW-1:0] q_sb_tag;
+  wire [NQ-1:0] q_sb_ok;
+  wire [NQ-1:0] q_done_valid;
+  wire [NQ-1:0] q_done_job;
+  wire [NQ*SW-1:0] q_done_sbt;
+  wire [NQ-1:0] q_issued;
+  wire [NQ-1:0] q_issued_job;
+  wire [1:0] dout_done_cls;
+  wire dout_head_job;
+  wire [1:0] dout_head_cls;
+
+  wire kill_valid_w;
+  wire kill_job_w;
+  wire [1:0] comp_enable;
+
+  // DMA-in: program bodies ahead of header reads
+  wire prog_din_valid;
+  wire prog_mmul_valid;
+  wire prog_ntt_valid;
+  wire prog_push_job;
+  wire [`BXM_DIN_W-1:0] prog_push_data;
+  wire [SW-1:0] prog_push_sbt;
+  wire prog_comp_push;
+  wire [1:0] hdr_push_valid;
+  wire [`BXM_DIN_W-1:0] hdr_push_uop[0:1];
+  wire din_push_ready;
+  wire din_from_hdr = !prog_din_valid && (hdr_push_valid != 2'b00);
+  wire din_hdr_job = !hdr_push_valid[0];
+  wire din_push_valid = prog_din_valid || din_from_hdr;
+  wire din_push_job = din_from_hdr ? din_hdr_job : prog_push_job;
+  wire [`BXM_DIN_W-1:0] din_push_data = din_from_hdr ? hdr_push_uop[din_hdr_job] : prog_push_data;
+  wire [SW-1:0] din_push_sbt = din_from_hdr ? {SW{1'b0}} : prog_push_sbt;
+  wire unused_din_job;
+  wire [1:0] unused_din_head_cls;
+  wire [1:0] unused_din_cls;
+
+  bxm_cmd_queue #(
+      .PW    (`BXM_DIN_W),
+      .DEPTH (4),
+      .TDEPTH(8)
+  ) u_q_din (
+      .clk         (clk),
+      .rst         (rst),
+      .push_valid  (din_push_valid),
+      .push_ready  (din_push_ready),
+      .push_job    (din_push_job),
+      .push_data   (din_push_data),
+      .push_sbt    (din_push_sbt),
+      .push_cls    (2'd0),
+      .kill_valid  (kill_valid_w),
+      .kill_job    (kill_job_w),
+      .issue_enable(2'b11),
+      .sb_job      (q_sb_job[Q_DIN]),
+      .sb_tag      (q_sb_tag[Q_DIN*SW+:SW]),
+      .sb_ok       (q_sb_ok[Q_DIN]),
+      .uop_valid   (din_valid),
+      .uop_ready   (din_ready),
+      .uop         (din_uop),
+      .head_job    (unused_din_job),
+      .head_cls    (unused_din_head_cls),
+      .unit_done   (din_done),
+      .issued      (q_issued[Q_DIN]),
+      .issued_job  (q_issued_job[Q_DIN]),
+      .done_valid  (q_done_valid[Q_DIN]),
+      .done_job    (q_done_job[Q_DIN]),
+      .done_sbt    (q_done_sbt[Q_DIN*SW+:SW]),
+      .done_cls    (unused_din_cls)
+  );
+
+  // DMA-out: write-back of either job
+  wire [            1:0] wb_push_valid;
+  wire [`BXM_DOUT_W-1:0] wb_push_uop                   [0:1];
+  wire [            1:0] wb_push_cls                   [0:1];
+  wire                   dout_push_ready;
+  wire                   dout_pick = !wb_push_valid[0];
+
+  bxm_cmd_queue #(
+      .PW    (`BXM_DOUT_W),
+      .DEPTH (4),
+      .TDEPTH(8)
+  ) u_q_dout (
+      .clk         (clk),
+      .rst         (rst),
+      .push_valid  (wb_push_valid != 2'b00),
+      .push_ready  (dout_push_ready),
+      .push_job    (dout_pick),
+      .push_data   (wb_push_uop[dout_pick]),
+      .push_sbt    ({SW{1'b0}}),
+      .push_cls    (wb_push_cls[dout_pick]),
+      .kill_valid  (kill_valid_w),
+      .kill_job    (kill_job_w),
+      .issue_enable(2'b11),
+      .sb_job      (q_sb_job[Q_DOUT]),
+      .sb_tag      (q_sb_tag[Q_DOUT*SW+:SW]),
+      .sb_ok       (q_sb_ok[Q_DOUT]),
+      .uop_valid   (dout_valid),
+      .uop_ready   (dout_ready),
+      .uop         (dout_uop),
+      .head_job    (dout_head_job),
+      .head_cls    (dout_head_cls),
+      .unit_done   (dout_done),
+      .issued      (q_issued[Q_DOUT]),
+      .issued_job  (q_issued_job[Q_DOUT]),
+      .done_valid  (q_done_valid[Q_DOUT]),
+      .done_job    (q_done_job[Q_DOUT]),
+      .done_sbt    (q_done_sbt[Q_DOUT*SW+:SW]),
+      .done_cls    (dout_done_cls)
+  );
+
+  // Compute units
+  wire                  mmul_push_ready;
+  wire                  ntt_push_ready;
+  wire [`BXM_UOP_W-1:0] mmul_uop_full;
+  wire                  unused_mmul_job;
+  wire [           1:0] unused_mmul_head_cls;
+  wire [           1:0] unused_mmul_cls;
+  wire                  unused_ntt_job;
+  wire [           1:0] unused_ntt_head_cls;
+  wire [           1:0] unused_ntt_cls;
+
+  bxm_cmd_queue #(
+      .PW    (`BXM_UOP_W),
+      .DEPTH (4),
+      .TDEPTH(8)
+  ) u_q_mmul (
+      .clk         (clk),
+      .rst         (rst),
+      .push_valid  (prog_mmul_valid),
+      .push_ready  (mmul_push_ready),
+      .push_job    (prog_push_job),
+      .push_data   (prog_push_data[`BXM_UOP_W-1:0]),
+      .push_sbt    (prog_push_sbt),
+      .push_cls    (2'd0),
+      .kill_valid  (kill_valid_w),
+      .kill_job    (kill_job_w),
+      .issue_enable(comp_enable),
+      .sb_job      (q_sb_job[Q_MMUL]),
+      .sb_tag      (q_sb_tag[Q_MMUL*SW+:SW]),
+      .sb_ok       (q_sb_ok[Q_MMUL]),
+      .uop_valid   (mmul_uop_valid),
+      .uop_ready   (mmul_uop_ready),
+      .uop         (mmul_uop_full),
+      .head_job    (unused_mmul_job),
+      .head_cls    (unused_mmul_head_cls),
+      .unit_done   (mmul_uop_done),
+      .issued      (q_issued[Q_MMUL]),
+      .issued_job  (q_issued_job[Q_MMUL]),
+      .done_valid  (q_done_valid[Q_MMUL]),
+      .done_job    (q_done_job[Q_MMUL]),
+      .done_sbt    (q_done_sbt[Q_MMUL*SW+:SW]),
+      .done_cls    (unused_mmul_cls)
+  );
+
+  assign mmul_uop = mmul_uop_full;
+
+  bxm_cmd_queue #(
+      .PW    (`BXM_UOP_W),
+      .DEPTH (4),
+      .TDEPTH(8)
+  ) u_q_ntt (
+      .clk         (clk),
+      .rst         (rst),
+      .push_valid  (prog_ntt_valid),
+      .push_ready  (ntt_push_ready),
+      .push_job    (prog_push_job),
+      .push_data   (prog_push_data[`BXM_UOP_W-1:0]),
+      .push_sbt    (prog_push_sbt),
+      .push_cls    (2'd0),
+      .kill_valid  (kill_valid_w),
+      .kill_job    (kill_job_w),
+      .issue_enable(comp_enable),
+      .sb_job      (q_sb_job[Q_NTT]),
+      .sb_tag      (q_sb_tag[Q_NTT*SW+:SW]),
+      .sb_ok       (q_sb_ok[Q_NTT]),
+      .uop_valid   (ntt_uop_valid),
+      .uop_ready   (ntt_uop_ready),
+      .uop         (ntt_uop),
+      .head_job    (unused_ntt_job),
+      .head_cls    (unused_ntt_head_cls),
+      .unit_done   (ntt_uop_done),
+      .issued      (q_issued[Q_NTT]),
+      .issued_job  (q_issued_job[Q_NTT]),
+      .done_valid  (q_done_valid[Q_NTT]),
+      .done_job    (q_done_job[Q_NTT]),
+      .done_sbt    (q_done_sbt[Q_NTT*SW+:SW]),
+      .done_cls    (unused_ntt_cls)
+  );
+
+  wire [1:0] claim_gnt;
+
+  bxm_cmd_sb #(
+      .NQ(NQ)
+  ) u_sb (
+      .clk        (clk),
+      .rst        (rst),
+      .clear_valid(claim_gnt != 2'b00),
+      .clear_job  (claim_gnt[1]),
+      .bump_valid (q_done_valid),
+      .bump_job   (q_done_job),
+      .bump_sbt   (q_done_sbt),
+      .chk_job    (q_sb_job),
+      .chk_sbt    (q_sb_tag),
+      .chk_ok     (q_sb_ok)
+  );
+
+  // ==========================================================================
+  // Jobs
+  // ==========================================================================
+  wire [                 1:0] job_released;
+  wire [                 1:0] job_prog_clear;
+  wire [                 1:0] job_comp_clear;
+  wire [                 1:0] chk_start_req;
+  wire [                 1:0] chk_start_gnt;
+  wire [                 1:0] claim_req;
+  wire [                 7:0] claim_lps      [0:1];
+  wire [       `BXM_LP_W-1:0] claim_base     [0:1];
+  wire [                 1:0] prog_req;
+  wire [                 1:0] prog_done;
+  wire [                 1:0] kill_req;
+  wire [                 1:0] kill_done;
+  wire [                 1:0] scrub_req;
+  wire [                 1:0] scrub_done_job;
+  wire [                 1:0] slot_user;
+  wire [     `BXM_SLOT_W-1:0] job_slot       [0:1];
+  wire [       `BXM_OP_W-1:0] job_op         [0:1];
+  wire [                31:0] job_galois     [0:1];
+  wire [                 3:0] job_limbs      [0:1];
+  wire [`BXM_LOGN_CODE_W-1:0] job_logn       [0:1];
+  wire [       `BXM_LP_W-1:0] job_lp_base    [0:1];
+  wire [ `BXM_CMD_RING_W-1:0] job_ring       [0:1];
+  wire [   `BXM_STATUS_W-1:0] job_status     [0:1];
+  wire [               511:0] hdr_image      [0:1];
+  wire [               127:0] cpl_image      [0:1];
+
+  genvar j;
+  generate
+    for (j = 0; j < 2; j = j + 1) begin : g_job
+      wire [1:0] comp_done_count = {1'b0, q_done_valid[Q_MMUL] && (q_done_job[Q_MMUL] == j)} +
+          {1'b0, q_done_valid[Q_NTT] && (q_done_job[Q_NTT] == j)};
+      wire comp_issue = (q_issued[Q_MMUL] && (q_issued_job[Q_MMUL] == j)) ||
+          (q_issued[Q_NTT] && (q_issued_job[Q_NTT] == j));
+
+      bxm_cmd_job #(
+          .JOB(j)
+      ) u_job (
+          .clk            (clk),
+          .rst            (rst),
+          .srst           (srst_req),
+          .assign_valid   (assign_valid[j]),
+          .assign_op      (dec_op),
+          .assign_slot    (dec_slot),
+          .assign_tag     (dec_tag),
+          .assign_galois  (dec_galois),
+          .assign_start   (assign_start),
+          .assign_end     (assign_end),
+          .assign_uses_b  (dec_uses[1]),
+          .assign_ring    (dec_ring),
+          .assign_phase   (dec_phase),
+          .assign_cq_addr (dec_cq_addr),
+          .assign_dep     (assign_dep),
+          .assign_now     (assign_now),
+          .assign_status  (assign_status),
+          .assign_psid    (assign_psid),
+          .other_released (job_released[1-j]),
+          .chk_start_req  (chk_start_req[j]),
+          .chk_start_gnt  (chk_start_gnt[j]),
+          .chk_hdr_valid  (chk_hdr_valid && (chk_hdr_job == j)),
+          .chk_hdr_status (chk_hdr_status),
+          .chk_hdr_limbs  (chk_hdr_limbs),
+          .chk_hdr_logn   (chk_hdr_logn),
+          .chk_hdr_level  (chk_hdr_level),
+          .chk_hdr_noise  (chk_hdr_noise),
+          .chk_pass       (chk_pass_valid && (chk_pass_job == j)),
+          .res_crc        (j ? chk_res_crc1 : chk_res_crc0),
+          .err_chk_valid  (chk_err_valid && (chk_err_job == j)),
+          .err_chk_status (chk_err_status),
+          .err_dma        (dma_err_valid && (dma_err_job == j)),
+          .err_ecc        (ecc_err_valid && (ecc_err_job == j)),
+          .watchdog_limit (watchdog_limit),
+          .hdr_push_valid (hdr_push_valid[j]),
+          .hdr_push_ready (din_push_ready && din_from_hdr && (din_hdr_job == j)),
+          .hdr_push_uop   (hdr_push_uop[j]),
+          .claim_req      (claim_req[j]),
+          .claim_lps      (claim_lps[j]),
+          .claim_gnt      (claim_gnt[j]),
+          .claim_base     (claim_base[j]),
+          .prog_req       (prog_req[j]),
+          .prog_done      (prog_done[j]),
+          .comp_push      (prog_comp_push && (prog_push_job == j)),
+          .comp_done      (comp_done_count),
+          .comp_issue     (comp_issue),
+          .kill_req       (kill_req[j]),
+          .kill_done      (kill_done[j]),
+          .dout_push_valid(wb_push_valid[j]),
+          .dout_push_ready(dout_push_ready && (dout_pick == j)),
+          .dout_push_uop  (wb_push_uop[j]),
+          .dout_push_cls  (wb_push_cls[j]),
+          .dout_done_valid(q_done_valid[Q_DOUT] && (q_done_job[Q_DOUT] == j)),
+          .dout_done_cls  (dout_done_cls),
+          .hdr_image      (hdr_image[j]),
+          .cpl_image      (cpl_image[j]),
+          .scrub_req      (scrub_req[j]),
+          .scrub_done     (scrub_done_job[j]),
+          .idle           (job_idle[j]),
+          .quiet          (job_quiet[j]),
+          .active         (job_active[j]),
+          .slot_user      (slot_user[j]),
+          .slot           (job_slot[j]),
+          .op             (job_op[j]),
+          .galois         (job_galois[j]),
+          .limbs          (job_limbs[j]),
+          .logn           (job_logn[j]),
+          .lp_base        (job_lp_base[j]),
+          .range_start    (job_start[j]),
+          .range_end      (job_end[j]),
+          .released       (job_released[j]),
+          .prog_clear     (job_prog_clear[j]),
+          .comp_clear     (job_comp_clear[j]),
+          .ring           (job_ring[j]),
+          .status         (job_status[j])
+      );
+
+      // A younger job computes only after the older one has finished its own
+      assign comp_enable[j] = !younger[j] || job_comp_clear[1-j];
+    end
+  endgenerate
+
+  // ==========================================================================
+  // Program generator, jobs in dispatch order
+  // ==========================================================================
+  wire [1:0] prog_offer;
+  assign prog_offer[0] = prog_req[0] && (!younger[0] || job_prog_clear[1]);
+  assign prog_offer[1] = prog_req[1] && (!younger[1] || job_prog_clear[0]);
+
+  bxm_cmd_prog u_prog (
+      .clk        (clk),
+      .rst        (rst),
+      .req        (prog_offer),
+      .done       (prog_done),
+      .job_op     ({job_op[1], job_op[0]}),
+      .job_slot   ({job_slot[1], job_slot[0]}),
+      .job_limbs  ({job_limbs[1], job_limbs[0]}),
+      .job_logn   ({job_logn[1], job_logn[0]}),
+      .job_lp_base({job_lp_base[1], job_lp_base[0]}),
+      .job_addr_a ({job_start[1][0+:AW], job_start[0][0+:AW]}),
+      .job_addr_b ({job_start[1][AW+:AW], job_start[0][AW+:AW]}),
+      .kill_valid (kill_valid_w),
+      .kill_job   (kill_job_w),
+      .din_valid  (prog_din_valid),
+      .din_ready  (din_push_ready),
+      .mmul_valid (prog_mmul_valid),
+      .mmul_ready (mmul_push_ready),
+      .ntt_valid  (prog_ntt_valid),
+      .ntt_ready  (ntt_push_ready),
+      .push_job   (prog_push_job),
+      .push_data  (prog_push_data),
+      .push_sbt   (prog_push_sbt),
+      .comp_push  (prog_comp_push)
+  );
+
+  // ==========================================================================
+  // Checker start
+  // ==========================================================================
+  wire start_pick = !chk_start_req[0];
+
+  assign chk_start_gnt    = {chk_start_req[1] && !chk_start_req[0], chk_start_req[0]};
+  assign chk_start_valid  = (chk_start_req != 2'b00);
+  assign chk_start_job    = start_pick;
+  assign chk_start_op     = job_op[start_pick];
+  assign chk_start_slot   = job_slot[start_pick];
+  assign chk_start_galois = job_galois[start_pick];
+
+  // ==========================================================================
+  // Scratchpad regions, job 0 from the bottom and job 1 from the top
+  // ==========================================================================
+  reg  [31:0] held_words_reg[0:1];
+  wire [31:0] want_words    [0:1];
+  wire [ 1:0] fits;
+
+  generate
+    for (j = 0; j < 2; j = j + 1) begin : g_region
+      wire [          4:0] rows_shift = {3'd0, job_logn[j]} + 5'd12 - LOG_LANES[4:0];
+      wire [          4:0] cap_shift = 5'd1 + LOG_LANES[4:0] - {3'd0, job_logn[j]};
+      wire [`BXM_LP_W-1:0] capacity = {{(`BXM_LP_W - 2) {1'b0}}, 2'd3} << cap_shift;
+      assign want_words[j] = {24'd0, claim_lps[j]} << rows_shift;
+      assign fits[j] = (held_words_reg[1-j] + want_words[j]) <= SPAD_DEPTH;
+      assign claim_base[j] = j ? capacity[`BXM_LP_W-1:0] - {1'b0, claim_lps[j]} : {`BXM_LP_W{1'b0}};
+
+      always @(posedge clk) begin
+        if (rst || job_idle[j]) begin
+          held_words_reg[j] <= 32'd0;
+        end else if (claim_gnt[j]) begin
+          held_words_reg[j] <= want_words[j];
+        end
+      end
+    end
+  endgenerate
+
+  // Regions are claimed in dispatch order. A younger job holding a region
+  // while the older one waits for space would stall both.
+  assign claim_gnt[0] = claim_req[0] && fits[0] && (!younger[0] || job_prog_clear[1]);
+  assign claim_gnt[1] = claim_req[1] && fits[1] && (!younger[1] || job_prog_clear[0]) &&
+      !claim_gnt[0];
+
+  // ==========================================================================
+  // Kill sequence, one job at a time
+  // ==========================================================================
+  reg        kill_busy_reg;
+  reg        kill_job_reg;
+  reg        kill_pulse_reg;
+  reg  [2:0] acks_reg;
+
+  wire [2:0] acks_now = acks_reg | {dma_kill_ack, mmul_kill_ack, ntt_kill_ack};
+  wire       kill_all_acked = kill_busy_reg && (acks_now == 3'b111);
+
+  always @(posedge clk) begin
+    if (rst) begin
+      kill_busy_reg  <= 1'b0;
+      kill_pulse_reg <= 1'b0;
+      kill_job_reg   <= 1'b0;
+      acks_reg       <= 3'b000;
+    end else begin
+      kill_pulse_reg <= 1'b0;
+      if (!kill_busy_reg) begin
+        if (kill_req != 2'b00) begin
+          kill_busy_reg  <= 1'b1;
+          kill_pulse_reg <= 1'b1;
+          kill_job_reg   <= !kill_req[0];
+          acks_reg       <= 3'b000;
+        end
+      end else if (kill_pulse_reg) begin
+        acks_reg <= {dma_kill_ack, mmul_kill_ack, ntt_kill_ack};
+      end else if (kill_all_acked) begin
+        kill_busy_reg <= 1'b0;
+      end else begin
+        acks_reg <= acks_now;
+      end
+    end
+  end
+
+  assign kill_valid_w = kill_pulse_reg;
+  assign kill_job_w = kill_job_reg;
+  assign kill_valid = kill_pulse_reg;
+  assign kill_job = kill_job_reg;
+  assign kill_done = (kill_all_acked && !kill_pulse_reg) ? (kill_job_reg ? 2'b10 : 2'b01) : 2'b00;
+
+  // ==========================================================================
+  // Scrub, one region at a time
+  // ==========================================================================
+  reg [1:0] scrub_state_reg;
+  reg       scrub_job_reg;
+  localparam [1:0] SCRUB_IDLE = 2'd0, SCRUB_REQ = 2'd1, SCRUB_WAIT = 2'd2;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      scrub_state_reg <= SCRUB_IDLE;
+      scrub_job_reg   <= 1'b0;
+    end else begin
+      case (scrub_state_reg)
+        SCRUB_IDLE: begin
+          if (scrub_req != 2'b00) begin
+            scrub_job_reg   <= !scrub_req[0];
+            scrub_state_reg <= SCRUB_REQ;
+          end
+        end
+        SCRUB_REQ: begin
+          if (scrub_ready) begin
+            scrub_state_reg <= SCRUB_WAIT;
+          end
+        end
+        default: begin
+          if (scrub_done) begin
+            scrub_state_reg <= SCRUB_IDLE;
+          end
+        end
+      endcase
+    end
+  end
+
+  assign scrub_valid = (scrub_state_reg == SCRUB_REQ);
+  assign scrub_lp = job_lp_base[scrub_job_reg];
+  assign scrub_count = {1'b0, claim_lps[scrub_job_reg]};
+  assign scrub_logn = job_logn[scrub_job_reg];
+  assign scrub_done_job = ((scrub_state_reg == SCRUB_WAIT) && scrub_done) ?
+      (scrub_job_reg ? 2'b10 : 2'b01) : 2'b00;
+
+  // ==========================================================================
+  // Inline write data, completions and error counts
+  // ==========================================================================
+  assign dout_data = (dout_head_cls == `BXM_WCLS_HDR) ? hdr_image[dout_head_job] :
+      (dout_head_cls == `BXM_WCLS_CPL) ? {384'd0, cpl_image[dout_head_job]} : 512'd0;
+
+  // A bus error on the completion write itself is counted as BUS
+  wire cpl_event = q_done_valid[Q_DOUT] && (dout_done_cls == `BXM_WCLS_CPL);
+  wire cpl_job = q_done_job[Q_DOUT];
+
+  assign cpl_valid = cpl_event;
+  assign cpl_ring  = job_ring[cpl_job];
+  wire cpl_bus = dma_err_valid && (dma_err_job == cpl_job);
+
+  assign err_count_valid = cpl_event && ((job_status[cpl_job] != `BXM_ST_OK) || cpl_bus);
+  assign err_count_code  = cpl_bus ? `BXM_ST_BUS : job_status[cpl_job];
+
+  // ==========================================================================
+  // Slot users and software reset
+  // ==========================================================================
+  reg     [`BXM_NSLOTS-1:0] busy_w;
+  integer                   s;
+
+  always @(*) begin
+    for (s = 0; s < `BXM_NSLOTS; s = s + 1) begin
+      busy_w[s] = (hold_valid && (hold_slot == s[2:0])) ||
+          (slot_user[0] && (job_slot[0] == s[2:0])) || (slot_user[1] && (job_slot[1] == s[2:0]));
+    end
+  end
+
+  assign slot_busy = busy_w;
+
+  reg quiet_sent_reg;
+  wire quiet_now = srst_req && fetch_idle && (job_quiet == 2'b11) && !kill_busy_reg &&
+      dma_idle && !quiet_sent_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      quiet_sent_reg <= 1'b0;
+    end else if (quiet_now) begin
+      quiet_sent_reg <= 1'b1;
+    end
+  end
+
+  assign srst_quiet = quiet_now;
+
+endmodule

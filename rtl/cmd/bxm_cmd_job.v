@@ -1,0 +1,450 @@
+// ============================================================================
+// bxm_cmd_job.v : job control with hazards, watchdog and abort
+// ============================================================================
+`include "bxm_defs.vh"
+`include "bxm_regs_defs.vh"
+`include "bxm_cmd_defs.vh"
+
+module bxm_cmd_job #(
+    parameter JOB = 0
+) (
+    input  wire                        clk,
+    input  wire                        rst,
+    input  wire                        srst,
+    // Assignment from dispatch
+    input  wire                        assign_valid,
+    input  wire [       `BXM_OP_W-1:0] assign_op,
+    input  wire [     `BXM_SLOT_W-1:0] assign_slot,
+    input  wire [      `BXM_TAG_W-1:0] assign_tag,
+    input  wire [                31:0] assign_galois,
+    input  wire [   4*`BXM_ADDR_W-1:0] assign_start,
+    input  wire [   4*`BXM_ADDR_W-1:0] assign_end,
+    input  wire                        assign_uses_b,
+    input  wire [ `BXM_CMD_RING_W-1:0] assign_ring,
+    input  wire                        assign_phase,
+    input  wire [     `BXM_ADDR_W-1:0] assign_cq_addr,
+    input  wire                        assign_dep,
+    input  wire                        assign_now,
+    input  wire [   `BXM_STATUS_W-1:0] assign_status,
+    input  wire [                 7:0] assign_psid,
+    // The other job
+    input  wire                        other_released,
+    // Checker
+    output wire                        chk_start_req,
+    input  wire                        chk_start_gnt,
+    input  wire                        chk_hdr_valid,
+    input  wire [   `BXM_STATUS_W-1:0] chk_hdr_status,
+    input  wire [                 3:0] chk_hdr_limbs,
+    input  wire [`BXM_LOGN_CODE_W-1:0] chk_hdr_logn,
+    input  wire [                 7:0] chk_hdr_level,
+    input  wire [    `BXM_NOISE_W-1:0] chk_hdr_noise,
+    input  wire                        chk_pass,
+    input  wire [                31:0] res_crc,
+    // Errors charged to this job, status per source
+    input  wire                        err_chk_valid,
+    input  wire [   `BXM_STATUS_W-1:0] err_chk_status,
+    input  wire                        err_dma,
+    input  wire                        err_ecc,
+    input  wire [                31:0] watchdog_limit,
+    // Header reads
+    output wire                        hdr_push_valid,
+    input  wire                        hdr_push_ready,
+    output wire [      `BXM_DIN_W-1:0] hdr_push_uop,
+    // Region claim
+    output wire                        claim_req,
+    output wire [                 7:0] claim_lps,
+    input  wire                        claim_gnt,
+    input  wire [       `BXM_LP_W-1:0] claim_base,
+    // Program generator
+    output wire                        prog_req,
+    input  wire                        prog_done,
+    input  wire                        comp_push,
+    input  wire [                 1:0] comp_done,
+    input  wire                        comp_issue,
+    // Kill
+    output wire                        kill_req,
+    input  wire                        kill_done,
+    // Write-back
+    output wire                        dout_push_valid,
+    input  wire                        dout_push_ready,
+    output wire [     `BXM_DOUT_W-1:0] dout_push_uop,
+    output wire [                 1:0] dout_push_cls,
+    input  wire                        dout_done_valid,
+    input  wire [                 1:0] dout_done_cls,
+    output wire [               511:0] hdr_image,
+    output wire [               127:0] cpl_image,
+    // Scrub
+    output wire                        scrub_req,
+    input  wire                        scrub_done,
+    // State seen by the rest of the core
+    output wire                        idle,
+    output wire                        quiet,
+    output wire                        active,
+    output wire                        slot_user,
+    output wire [     `BXM_SLOT_W-1:0] slot,
+    output wire [       `BXM_OP_W-1:0] op,
+    output wire [                31:0] galois,
+    output wire [                 3:0] limbs,
+    output wire [`BXM_LOGN_CODE_W-1:0] logn,
+    output wire [       `BXM_LP_W-1:0] lp_base,
+    output wire [   4*`BXM_ADDR_W-1:0] range_start,
+    output wire [   4*`BXM_ADDR_W-1:0] range_end,
+    output wire                        released,
+    output wire                        prog_clear,
+    output wire                        comp_clear,
+    output wire [ `BXM_CMD_RING_W-1:0] ring,
+    output wire [   `BXM_STATUS_W-1:0] status
+);
+
+  localparam [3:0] ST_IDLE = 4'd0, ST_DEP = 4'd1, ST_START = 4'd2, ST_HDRA = 4'd3,
+      ST_HDRB = 4'd4, ST_HDRWAIT = 4'd5, ST_CLAIM = 4'd6, ST_PROG = 4'd7, ST_RUN = 4'd8,
+      ST_WB = 4'd9, ST_KILL = 4'd10, ST_CPL = 4'd11, ST_SCRUB = 4'd12, ST_HALT = 4'd13;
+  localparam [0:0] JOB_V = JOB;
+  localparam AW = `BXM_ADDR_W;
+
+  reg [3:0] state_reg;
+  reg [`BXM_OP_W-1:0] op_reg;
+  reg [`BXM_SLOT_W-1:0] slot_reg;
+  reg [`BXM_TAG_W-1:0] tag_reg;
+  reg [31:0] galois_reg;
+  reg [4*AW-1:0] start_reg;
+  reg [4*AW-1:0] end_reg;
+  reg uses_b_reg;
+  reg [`BXM_CMD_RING_W-1:0] ring_reg;
+  reg phase_reg;
+  reg [AW-1:0] cq_addr_reg;
+  reg dep_reg;
+  reg now_reg;
+  reg [`BXM_STATUS_W-1:0] status_reg;
+  reg [7:0] psid_reg;
+  reg [3:0] limbs_reg;
+  reg [`BXM_LOGN_CODE_W-1:0] logn_reg;
+  reg [7:0] level_reg;
+  reg [`BXM_NOISE_W-1:0] noise_reg;
+  reg [`BXM_LP_W-1:0] lp_base_reg;
+  reg claimed_reg;
+  reg gen_done_reg;
+  reg killed_reg;
+  reg halt_reg;
+  reg pass_reg;
+  reg cpl_started_reg;
+  reg [7:0] outstanding_reg;
+  reg [31:0] t_now_reg;
+  reg [31:0] t_detect_reg;
+  reg wd_run_reg;
+  reg [31:0] wd_count_reg;
+
+  wire wb_released;
+  wire wb_finished;
+
+  // ==========================================================================
+  // Error intake, lowest status code wins in one cycle
+  // ==========================================================================
+  wire hdr_here = (state_reg == ST_HDRB) || (state_reg == ST_HDRWAIT);
+  wire hdr_bad = hdr_here && chk_hdr_valid && (chk_hdr_status != `BXM_ST_OK);
+  wire watchdog = wd_run_reg && (wd_count_reg >= watchdog_limit);
+  wire can_fail = (state_reg == ST_HDRA) || (state_reg == ST_HDRB) ||
+      (state_reg == ST_HDRWAIT) || (state_reg == ST_CLAIM) || (state_reg == ST_PROG) ||
+      (state_reg == ST_RUN) || ((state_reg == ST_WB) && !wb_released);
+
+  reg [`BXM_STATUS_W-1:0] err_status;
+  reg err_any;
+
+  always @(*) begin
+    err_any    = 1'b1;
+    err_status = `BXM_ST_WATCHDOG;
+    if (err_dma) begin
+      err_status = `BXM_ST_BUS;
+    end else if (hdr_bad) begin
+      err_status = chk_hdr_status;
+    end else if (err_chk_valid) begin
+      err_status = err_chk_status;
+    end else if (err_ecc) begin
+      err_status = `BXM_ST_ECC;
+    end else if (!watchdog) begin
+      err_any = 1'b0;
+    end
+  end
+
+  wire       fail = can_fail && err_any;
+
+  // ==========================================================================
+  // Peak LP count per program
+  // ==========================================================================
+  reg  [7:0] peak;
+
+  always @(*) begin
+    case (op_reg)
+      `BXM_OP_ADD, `BXM_OP_SUB: peak = {2'd0, limbs_reg, 2'd0};
+      `BXM_OP_PTADD:            peak = {3'd0, limbs_reg, 1'b1};
+      default:                  peak = {3'd0, limbs_reg, 1'b0} + {4'd0, limbs_reg} + 8'd1;
+    endcase
+  end
+
+  // ==========================================================================
+  // Sequence
+  // ==========================================================================
+  wire hdr_push = hdr_push_valid && hdr_push_ready;
+  wire stopping = srst && !halt_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      state_reg       <= ST_IDLE;
+      claimed_reg     <= 1'b0;
+      gen_done_reg    <= 1'b0;
+      killed_reg      <= 1'b0;
+      halt_reg        <= 1'b0;
+      pass_reg        <= 1'b0;
+      cpl_started_reg <= 1'b0;
+      wd_run_reg      <= 1'b0;
+      now_reg         <= 1'b0;
+    end else begin
+      cpl_started_reg <= 1'b0;
+      if (chk_pass && (state_reg != ST_IDLE) && !pass_reg) begin
+        pass_reg     <= 1'b1;
+        t_detect_reg <= t_now_reg;
+      end
+      if (comp_issue) begin
+        wd_run_reg <= 1'b1;
+      end
+      if (hdr_here && chk_hdr_valid) begin
+        noise_reg <= chk_hdr_noise;
+      end
+
+      if (stopping && (state_reg != ST_IDLE) && (state_reg != ST_HALT)) begin
+        // Software reset: no completion, no scrub
+        halt_reg   <= 1'b1;
+        wd_run_reg <= 1'b0;
+        state_reg  <= (state_reg == ST_SCRUB) ? ST_HALT : ST_KILL;
+      end else if (fail) begin
+        status_reg   <= err_status;
+        t_detect_reg <= t_now_reg;
+        wd_run_reg   <= 1'b0;
+        state_reg    <= ST_KILL;
+      end else begin
+        case (state_reg)
+          ST_IDLE: begin
+            if (assign_valid) begin
+              op_reg          <= assign_op;
+              slot_reg        <= assign_slot;
+              tag_reg         <= assign_tag;
+              galois_reg      <= assign_galois;
+              uses_b_reg      <= assign_uses_b;
+              start_reg       <= assign_now ? {4 * AW{1'b0}} : assign_start;
+              end_reg         <= assign_now ? {4 * AW{1'b0}} : assign_end;
+              ring_reg        <= assign_ring;
+              phase_reg       <= assign_phase;
+              cq_addr_reg     <= assign_cq_addr;
+              dep_reg         <= assign_dep;
+              now_reg         <= assign_now;
+              status_reg      <= assign_status;
+              psid_reg        <= assign_psid;
+              t_now_reg       <= 32'd0;
+              t_detect_reg    <= 32'd0;
+              claimed_reg     <= 1'b0;
+              gen_done_reg    <= 1'b0;
+              killed_reg      <= 1'b0;
+              pass_reg        <= 1'b0;
+              wd_count_reg    <= 32'd0;
+              state_reg       <= assign_now ? ST_CPL : ST_DEP;
+              cpl_started_reg <= assign_now;
+            end
+          end
+
+          ST_DEP: begin
+            if (!dep_reg || other_released) begin
+              state_reg <= ST_START;
+            end
+          end
+
+          ST_START: begin
+            if (chk_start_gnt) begin
+              state_reg <= ST_HDRA;
+            end
+          end
+
+          ST_HDRA: begin
+            if (hdr_push) begin
+              state_reg <= uses_b_reg ? ST_HDRB : ST_HDRWAIT;
+            end
+          end
+
+          ST_HDRB, ST_HDRWAIT: begin
+            if ((state_reg == ST_HDRB) && hdr_push) begin
+              state_reg <= ST_HDRWAIT;
+            end
+            if (chk_hdr_valid) begin
+              limbs_reg <= chk_hdr_limbs;
+              logn_reg  <= chk_hdr_logn;
+              level_reg <= chk_hdr_level;
+              noise_reg <= chk_hdr_noise;
+              state_reg <= ST_CLAIM;
+            end
+          end
+
+          ST_CLAIM: begin
+            if (claim_gnt) begin
+              claimed_reg <= 1'b1;
+              lp_base_reg <= claim_base;
+              state_reg   <= ST_PROG;
+            end
+          end
+
+          ST_PROG: begin
+            if (prog_done) begin
+              gen_done_reg <= 1'b1;
+              state_reg    <= ST_RUN;
+            end
+          end
+
+          ST_RUN: begin
+            if (pass_reg && (outstanding_reg == 8'd0)) begin
+              state_reg <= ST_WB;
+            end
+          end
+
+          ST_WB: begin
+            if (wb_finished) begin
+              state_reg <= ST_SCRUB;
+            end
+          end
+
+          ST_KILL: begin
+            if (kill_done) begin
+              killed_reg <= 1'b1;
+              if (halt_reg) begin
+                state_reg <= ST_HALT;
+              end else begin
+                cpl_started_reg <= 1'b1;
+                state_reg       <= ST_CPL;
+              end
+            end
+          end
+
+          ST_CPL: begin
+            if (wb_finished) begin
+              state_reg <= claimed_reg ? ST_SCRUB : ST_IDLE;
+            end
+          end
+
+          ST_SCRUB: begin
+            if (scrub_done) begin
+              state_reg <= ST_IDLE;
+            end
+          end
+
+          default: begin
+          end
+        endcase
+      end
+
+      // Cycle counter and watchdog
+      if ((state_reg != ST_IDLE) && (t_now_reg != 32'hFFFF_FFFF)) begin
+        t_now_reg <= t_now_reg + 32'd1;
+      end
+      if (wd_run_reg && (wd_count_reg != 32'hFFFF_FFFF)) begin
+        wd_count_reg <= wd_count_reg + 32'd1;
+      end
+      if ((state_reg == ST_SCRUB) || (state_reg == ST_CPL) || (state_reg == ST_KILL)) begin
+        wd_run_reg <= 1'b0;
+      end
+    end
+  end
+
+  // Compute micro-ops pushed and not yet done
+  always @(posedge clk) begin
+    if (rst || (assign_valid && (state_reg == ST_IDLE)) || kill_done) begin
+      outstanding_reg <= 8'd0;
+    end else begin
+      outstanding_reg <= outstanding_reg + {7'd0, comp_push} - {6'd0, comp_done};
+    end
+  end
+
+  // ==========================================================================
+  // Header read micro-ops
+  // ==========================================================================
+  reg [`BXM_DIN_W-1:0] hdr_uop;
+
+  always @(*) begin
+    hdr_uop                 = {`BXM_DIN_W{1'b0}};
+    hdr_uop[`BXM_DIN_JOB]   = JOB_V;
+    hdr_uop[`BXM_DIN_KIND]  = `BXM_DIN_HEADER;
+    hdr_uop[`BXM_DIN_BODY]  = (state_reg == ST_HDRB) ? `BXM_BODY_B : `BXM_BODY_A;
+    hdr_uop[`BXM_DIN_ADDR]  = (state_reg == ST_HDRB) ? start_reg[1*AW+:AW] : start_reg[0+:AW];
+    hdr_uop[`BXM_DIN_BYTES] = `BXM_HDR_BYTES;
+  end
+
+  assign hdr_push_uop   = hdr_uop;
+  assign hdr_push_valid = ((state_reg == ST_HDRA) || (state_reg == ST_HDRB)) && !fail && !stopping;
+
+  // ==========================================================================
+  // Write-back
+  // ==========================================================================
+  wire wb_start = (state_reg == ST_RUN) && pass_reg && (outstanding_reg == 8'd0) && !fail &&
+      !stopping;
+  wire wb_cancel = (state_reg == ST_KILL) || (state_reg == ST_HALT);
+
+  bxm_cmd_wb #(
+      .JOB(JOB)
+  ) u_wb (
+      .clk       (clk),
+      .rst       (rst),
+      .start_full(wb_start),
+      .start_cpl (cpl_started_reg),
+      .cancel    (wb_cancel),
+      .res_addr  (start_reg[3*AW+:AW]),
+      .cq_addr   (cq_addr_reg),
+      .tag       (tag_reg),
+      .phase     (phase_reg),
+      .status    (status_reg),
+      .psid      (psid_reg),
+      .logn      (logn_reg),
+      .limbs     (limbs_reg),
+      .level     (level_reg),
+      .noise     (noise_reg),
+      .crc       (res_crc),
+      .t_detect  (t_detect_reg),
+      .t_now     (t_now_reg),
+      .lp_base   (lp_base_reg),
+      .push_valid(dout_push_valid),
+      .push_ready(dout_push_ready),
+      .push_uop  (dout_push_uop),
+      .push_cls  (dout_push_cls),
+      .done_valid(dout_done_valid),
+      .done_cls  (dout_done_cls),
+      .hdr_image (hdr_image),
+      .cpl_image (cpl_image),
+      .released  (wb_released),
+      .finished  (wb_finished)
+  );
+
+  // ==========================================================================
+  // Outputs
+  // ==========================================================================
+  wire gone = (state_reg == ST_IDLE) || now_reg || killed_reg || (state_reg == ST_HALT);
+
+  assign chk_start_req = (state_reg == ST_START) && !stopping;
+  assign claim_req     = (state_reg == ST_CLAIM) && !fail && !stopping;
+  assign claim_lps     = peak;
+  assign prog_req      = (state_reg == ST_PROG) && !fail && !stopping;
+  assign kill_req      = (state_reg == ST_KILL);
+  assign scrub_req     = (state_reg == ST_SCRUB) && !stopping;
+  assign idle          = (state_reg == ST_IDLE);
+  assign active        = !idle;
+  assign quiet         = idle || (state_reg == ST_HALT);
+  assign slot_user     = !idle && !now_reg;
+  assign slot          = slot_reg;
+  assign op            = op_reg;
+  assign galois        = galois_reg;
+  assign limbs         = limbs_reg;
+  assign logn          = logn_reg;
+  assign lp_base       = lp_base_reg;
+  assign range_start   = start_reg;
+  assign range_end     = end_reg;
+  assign released      = gone || (wb_released && ((state_reg == ST_WB) || (state_reg == ST_SCRUB)));
+  assign prog_clear    = gone || gen_done_reg || (state_reg == ST_KILL);
+  assign comp_clear    = gone || (gen_done_reg && (outstanding_reg == 8'd0));
+  assign ring          = ring_reg;
+  assign status        = status_reg;
+
+endmodule

@@ -1,0 +1,234 @@
+// ============================================================================
+// bxm_cmd_queue.v : in-order micro-op queue with completion tracker
+// ============================================================================
+`include "bxm_defs.vh"
+`include "bxm_cmd_defs.vh"
+
+module bxm_cmd_queue #(
+    parameter PW     = 96,
+    parameter DEPTH  = 4,
+    parameter TDEPTH = 8
+) (
+    input  wire                  clk,
+    input  wire                  rst,
+    // Push from the program generator or a job
+    input  wire                  push_valid,
+    output wire                  push_ready,
+    input  wire                  push_job,
+    input  wire [        PW-1:0] push_data,
+    input  wire [`BXM_SBT_W-1:0] push_sbt,
+    input  wire [           1:0] push_cls,
+    // Kill bus
+    input  wire                  kill_valid,
+    input  wire                  kill_job,
+    // Issue gate and scoreboard check of the head
+    input  wire [           1:0] issue_enable,
+    output wire                  sb_job,
+    output wire [`BXM_SBT_W-1:0] sb_tag,
+    input  wire                  sb_ok,
+    // Unit side
+    output wire                  uop_valid,
+    input  wire                  uop_ready,
+    output wire [        PW-1:0] uop,
+    output wire                  head_job,
+    output wire [           1:0] head_cls,
+    input  wire                  unit_done,
+    // Events
+    output wire                  issued,
+    output wire                  issued_job,
+    output wire                  done_valid,
+    output wire                  done_job,
+    output wire [`BXM_SBT_W-1:0] done_sbt,
+    output wire [           1:0] done_cls
+);
+
+  localparam AW = (DEPTH <= 2) ? 1 : $clog2(DEPTH);
+  localparam TW = $clog2(TDEPTH + 1);
+  localparam IW = $clog2(TDEPTH);
+  localparam integer LAST_I = DEPTH - 1;
+  localparam [AW-1:0] LAST_V = LAST_I[AW-1:0];
+  localparam [AW:0] DEPTH_V = DEPTH;
+  localparam [TW-1:0] TDEPTH_V = TDEPTH;
+
+  // ==========================================================================
+  // Pending entries
+  // ==========================================================================
+  reg  [        PW-1:0] data_reg                                           [ 0:DEPTH-1];
+  reg  [`BXM_SBT_W-1:0] sbt_reg                                            [ 0:DEPTH-1];
+  reg  [           1:0] cls_reg                                            [ 0:DEPTH-1];
+  reg  [     DEPTH-1:0] job_reg;
+  reg  [     DEPTH-1:0] killed_reg;
+  reg  [        AW-1:0] wr_ptr_reg;
+  reg  [        AW-1:0] rd_ptr_reg;
+  reg  [          AW:0] count_reg;
+  reg                   seen_reg;
+
+  // ==========================================================================
+  // Tracker of issued entries, oldest at index 0
+  // ==========================================================================
+  reg  [`BXM_SBT_W-1:0] t_sbt_reg                                          [0:TDEPTH-1];
+  reg  [           1:0] t_cls_reg                                          [0:TDEPTH-1];
+  reg  [    TDEPTH-1:0] t_job_reg;
+  reg  [    TDEPTH-1:0] t_dead_reg;
+  reg  [        TW-1:0] t_count_reg;
+
+  reg  [`BXM_SBT_W-1:0] t_sbt_next                                         [0:TDEPTH-1];
+  reg  [           1:0] t_cls_next                                         [0:TDEPTH-1];
+  reg  [    TDEPTH-1:0] t_job_next;
+  reg  [    TDEPTH-1:0] t_dead_next;
+  reg  [        TW-1:0] t_count_next;
+
+  wire                  head_valid = (count_reg != {(AW + 1) {1'b0}});
+  wire                  head_killed = killed_reg[rd_ptr_reg];
+  wire                  head_job_w = job_reg[rd_ptr_reg];
+  wire                  kill_head = kill_valid && (kill_job == head_job_w);
+  wire                  track_room = (t_count_reg != TDEPTH_V);
+
+  // An offered micro-op is withdrawn in the cycle that kills its job, because
+  // the unit would take it after its own kill handling and run it.
+  assign uop_valid = head_valid && !head_killed && !kill_head && seen_reg && sb_ok &&
+      issue_enable[head_job_w] && track_room;
+  assign uop = data_reg[rd_ptr_reg];
+  assign head_job = head_job_w;
+  assign head_cls = cls_reg[rd_ptr_reg];
+  assign sb_job = head_job_w;
+  assign sb_tag = sbt_reg[rd_ptr_reg];
+  assign push_ready = (count_reg != DEPTH_V);
+
+  wire issue = uop_valid && uop_ready;
+  wire drop = head_valid && head_killed;
+  wire pop = issue || drop;
+  wire push = push_valid && push_ready;
+
+  assign issued     = issue;
+  assign issued_job = head_job_w;
+
+  // Oldest live tracker entry
+  reg     [IW-1:0] live_index;
+  reg              live_found;
+  integer          i;
+
+  always @(*) begin
+    live_index = {IW{1'b0}};
+    live_found = 1'b0;
+    for (i = TDEPTH - 1; i >= 0; i = i - 1) begin
+      if ((i < t_count_reg) && !t_dead_reg[i]) begin
+        live_index = i[IW-1:0];
+        live_found = 1'b1;
+      end
+    end
+  end
+
+  assign done_valid = unit_done && live_found;
+  assign done_job   = t_job_reg[live_index];
+  assign done_sbt   = t_sbt_reg[live_index];
+  assign done_cls   = t_cls_reg[live_index];
+
+  // Pending pointers and kill marks
+  always @(posedge clk) begin
+    if (rst) begin
+      wr_ptr_reg <= {AW{1'b0}};
+      rd_ptr_reg <= {AW{1'b0}};
+      count_reg  <= {(AW + 1) {1'b0}};
+      killed_reg <= {DEPTH{1'b0}};
+      seen_reg   <= 1'b0;
+    end else begin
+      if (push) begin
+        wr_ptr_reg <= (wr_ptr_reg == LAST_V) ? {AW{1'b0}} : wr_ptr_reg + 1'b1;
+      end
+      if (pop) begin
+        rd_ptr_reg <= (rd_ptr_reg == LAST_V) ? {AW{1'b0}} : rd_ptr_reg + 1'b1;
+      end
+      count_reg <= count_reg + {{AW{1'b0}}, push} - {{AW{1'b0}}, pop};
+      seen_reg  <= head_valid && !pop;
+      for (i = 0; i < DEPTH; i = i + 1) begin
+        if (push && (wr_ptr_reg == i[AW-1:0])) begin
+          killed_reg[i] <= kill_valid && (kill_job == push_job);
+        end else if (kill_valid && (job_reg[i] == kill_job)) begin
+          killed_reg[i] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Pending payload, no reset
+  always @(posedge clk) begin
+    if (push) begin
+      data_reg[wr_ptr_reg] <= push_data;
+      sbt_reg[wr_ptr_reg]  <= push_sbt;
+      cls_reg[wr_ptr_reg]  <= push_cls;
+      job_reg[wr_ptr_reg]  <= push_job;
+    end
+  end
+
+  // ==========================================================================
+  // Tracker update
+  // ==========================================================================
+  reg          remove;
+  reg [IW-1:0] remove_index;
+  reg [TW-1:0] kept;
+
+  always @(*) begin
+    remove       = 1'b0;
+    remove_index = {IW{1'b0}};
+    if (done_valid) begin
+      remove       = 1'b1;
+      remove_index = live_index;
+    end else if ((t_count_reg != {TW{1'b0}}) && t_dead_reg[0]) begin
+      remove = 1'b1;
+    end
+
+    // Compact over the removed entry
+    for (i = 0; i < TDEPTH; i = i + 1) begin
+      if (remove && (i >= remove_index) && (i < TDEPTH - 1)) begin
+        t_sbt_next[i]  = t_sbt_reg[i+1];
+        t_cls_next[i]  = t_cls_reg[i+1];
+        t_job_next[i]  = t_job_reg[i+1];
+        t_dead_next[i] = t_dead_reg[i+1];
+      end else begin
+        t_sbt_next[i]  = t_sbt_reg[i];
+        t_cls_next[i]  = t_cls_reg[i];
+        t_job_next[i]  = t_job_reg[i];
+        t_dead_next[i] = t_dead_reg[i];
+      end
+    end
+    kept = t_count_reg - {{(TW - 1) {1'b0}}, remove};
+
+    // Append the issued entry
+    for (i = 0; i < TDEPTH; i = i + 1) begin
+      if (issue && (kept == i[TW-1:0])) begin
+        t_sbt_next[i]  = sbt_reg[rd_ptr_reg];
+        t_cls_next[i]  = cls_reg[rd_ptr_reg];
+        t_job_next[i]  = head_job_w;
+        t_dead_next[i] = 1'b0;
+      end
+    end
+    t_count_next = kept + {{(TW - 1) {1'b0}}, issue};
+
+    // Kill marks
+    for (i = 0; i < TDEPTH; i = i + 1) begin
+      if (kill_valid && (t_job_next[i] == kill_job)) begin
+        t_dead_next[i] = 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      t_count_reg <= {TW{1'b0}};
+      t_dead_reg  <= {TDEPTH{1'b0}};
+    end else begin
+      t_count_reg <= t_count_next;
+      t_dead_reg  <= t_dead_next;
+    end
+  end
+
+  always @(posedge clk) begin
+    for (i = 0; i < TDEPTH; i = i + 1) begin
+      t_sbt_reg[i] <= t_sbt_next[i];
+      t_cls_reg[i] <= t_cls_next[i];
+      t_job_reg[i] <= t_job_next[i];
+    end
+  end
+
+endmodule
