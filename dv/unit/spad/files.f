@@ -1,0 +1,10 @@
++incdir+rtl/include
+rtl/common/bxm_ram_sp.v
+rtl/common/bxm_secded_enc.v
+rtl/common/bxm_secded_dec.v
+rtl/spad/bxm_spad_arb.v
+rtl/spad/bxm_spad_scrub.v
+rtl/spad/bxm_spad_rotate.v
+rtl/spad/bxm_spad.v
+dv/sva/bxm_spad_sva.sv
+dv/unit/spad/tb_spad.sv

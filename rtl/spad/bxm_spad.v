@@ -1,0 +1,518 @@
+// ============================================================================
+// bxm_spad.v : banked SECDED scratchpad with skewed layout
+// ============================================================================
+`include "bxm_defs.vh"
+`include "bxm_spad_defs.vh"
+
+module bxm_spad #(
+    parameter LANES = 64,
+    parameter NREQ  = `BXM_SPAD_NREQ
+) (
+    input  wire                             clk,
+    input  wire                             rst,
+    // Requesters
+    input  wire [                 NREQ-1:0] req_valid,
+    output wire [                 NREQ-1:0] req_ready,
+    input  wire [                 NREQ-1:0] req_write,
+    input  wire [                 NREQ-1:0] req_mode,
+    input  wire [      NREQ*`BXM_JOB_W-1:0] req_job,
+    input  wire [       NREQ*`BXM_LP_W-1:0] req_lp,
+    input  wire [ NREQ*`BXM_SPAD_ROW_W-1:0] req_row,
+    input  wire [NREQ*`BXM_LOGN_CODE_W-1:0] req_logn,
+    input  wire [   NREQ*LANES*`BXM_MW-1:0] req_wdata,
+    output wire [                 NREQ-1:0] rd_valid,
+    output wire [        LANES*`BXM_MW-1:0] rd_data,
+    // Scrub
+    input  wire                             scrub_valid,
+    output wire                             scrub_ready,
+    input  wire [    `BXM_SPAD_SCRUB_W-1:0] scrub_lp,
+    input  wire [    `BXM_SPAD_SCRUB_W-1:0] scrub_count,
+    input  wire [     `BXM_LOGN_CODE_W-1:0] scrub_logn,
+    output wire                             scrub_done,
+    // ECC events
+    output wire                             ecc_corr,
+    output wire                             ecc_uncorr,
+    output wire                             ecc_err_valid,
+    output wire [           `BXM_JOB_W-1:0] ecc_err_job
+);
+
+  // --------------------------------------------------------------------------
+  // Sizes
+  // --------------------------------------------------------------------------
+  localparam integer BANKS = LANES;
+  localparam integer LB = $clog2(LANES);
+  localparam integer DEPTH = `BXM_SPAD_DEPTH;
+  localparam integer AW = $clog2(DEPTH);
+  localparam integer MW = `BXM_MW;
+  localparam integer CW = `BXM_SPAD_CODE_W;
+  localparam integer JW = `BXM_JOB_W;
+  localparam integer LPW = `BXM_LP_W;
+  localparam integer ROWW = `BXM_SPAD_ROW_W;
+  localparam integer NW = `BXM_LOGN_CODE_W;
+  localparam integer CLW = $clog2(NREQ + 1);
+  localparam integer DW = LANES * MW;
+  localparam integer CDW = LANES * CW;
+  localparam integer SCRUB_CLIENT = NREQ;
+
+  // Pipeline, grant in cycle 0
+  // The banks span several square millimetres, so stages 1, 2, 5 and 6 are
+  // placed along the wires between the requesters and the banks.
+  //   stage  register                  logic in front of it
+  //   1      grant_*                   arbitration, request select
+  //   2      enc_*                     SECDED encode, address fields
+  //   3      bank_*                    lane to bank rotation, bank address
+  //   4      RAM output, ram_*         bank access
+  //   5      return_*                  none
+  //   6      lane_*                    bank to lane rotation
+  //   7      check_*                   SECDED decode and correct
+  //   8      rd_valid, rd_data, ecc_*  flag reduction, client select
+
+  // --------------------------------------------------------------------------
+  // Arbitration
+  // --------------------------------------------------------------------------
+  wire [NREQ-1:0] grant;
+  wire            scrub_grant;
+  wire            any_grant;
+  wire            scrub_row_valid;
+  wire [ LPW-1:0] scrub_row_lp;
+  wire [ROWW-1:0] scrub_row_index;
+  wire [  NW-1:0] scrub_row_logn;
+
+  bxm_spad_arb #(
+      .NREQ(NREQ)
+  ) u_arb (
+      .clk        (clk),
+      .rst        (rst),
+      .req_valid  (req_valid),
+      .scrub_valid(scrub_row_valid),
+      .grant      (grant),
+      .scrub_grant(scrub_grant),
+      .any_grant  (any_grant)
+  );
+
+  bxm_spad_scrub #(
+      .LANES(LANES)
+  ) u_scrub (
+      .clk        (clk),
+      .rst        (rst),
+      .scrub_valid(scrub_valid),
+      .scrub_ready(scrub_ready),
+      .scrub_lp   (scrub_lp),
+      .scrub_count(scrub_count),
+      .scrub_logn (scrub_logn),
+      .scrub_done (scrub_done),
+      .row_valid  (scrub_row_valid),
+      .row_grant  (scrub_grant),
+      .row_lp     (scrub_row_lp),
+      .row_index  (scrub_row_index),
+      .row_logn   (scrub_row_logn)
+  );
+
+  assign req_ready = grant;
+
+  // Request select
+  reg     [ CLW-1:0] select_client;
+  reg                select_write;
+  reg                select_mode;
+  reg     [  JW-1:0] select_job;
+  reg     [ LPW-1:0] select_lp;
+  reg     [ROWW-1:0] select_row;
+  reg     [  NW-1:0] select_logn;
+  reg     [  DW-1:0] select_wdata;
+
+  integer            c;
+
+  always @(*) begin
+    select_client = SCRUB_CLIENT[CLW-1:0];
+    select_write  = scrub_grant;
+    select_mode   = `BXM_SPAD_ROW;
+    select_job    = {JW{1'b0}};
+    select_lp     = scrub_grant ? scrub_row_lp : {LPW{1'b0}};
+    select_row    = scrub_grant ? scrub_row_index : {ROWW{1'b0}};
+    select_logn   = scrub_grant ? scrub_row_logn : {NW{1'b0}};
+    select_wdata  = {DW{1'b0}};
+    for (c = 0; c < NREQ; c = c + 1) begin
+      if (grant[c]) begin
+        select_client = c[CLW-1:0];
+      end
+      select_write = select_write | (grant[c] & req_write[c]);
+      select_mode  = select_mode | (grant[c] & req_mode[c]);
+      select_job   = select_job | ({JW{grant[c]}} & req_job[c*JW+:JW]);
+      select_lp    = select_lp | ({LPW{grant[c]}} & req_lp[c*LPW+:LPW]);
+      select_row   = select_row | ({ROWW{grant[c]}} & req_row[c*ROWW+:ROWW]);
+      select_logn  = select_logn | ({NW{grant[c]}} & req_logn[c*NW+:NW]);
+      select_wdata = select_wdata | ({DW{grant[c]}} & req_wdata[c*DW+:DW]);
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Stage 1, granted request
+  // --------------------------------------------------------------------------
+  reg            grant_valid_reg;
+  reg [ CLW-1:0] grant_client_reg;
+  reg            grant_write_reg;
+  reg            grant_mode_reg;
+  reg [  JW-1:0] grant_job_reg;
+  reg [ LPW-1:0] grant_lp_reg;
+  reg [ROWW-1:0] grant_row_reg;
+  reg [  NW-1:0] grant_logn_reg;
+  reg [  DW-1:0] grant_wdata_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      grant_valid_reg <= 1'b0;
+    end else begin
+      grant_valid_reg <= any_grant;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (any_grant) begin
+      grant_client_reg <= select_client;
+      grant_write_reg  <= select_write;
+      grant_mode_reg   <= select_mode;
+      grant_job_reg    <= select_job;
+      grant_lp_reg     <= select_lp;
+      grant_row_reg    <= select_row;
+      grant_logn_reg   <= select_logn;
+      grant_wdata_reg  <= select_wdata;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Stage 2, encode and address fields
+  // --------------------------------------------------------------------------
+  // Coefficient i = a G + b sits in bank (a + b) mod BANKS at word
+  // lp N / BANKS + i / BANKS. The address fields are whole powers of two and
+  // never overlap, so they are joined with OR rather than added.
+  wire [CDW-1:0] code;
+
+  genvar lane;
+  generate
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_encode
+      wire [MW-1:0] residue = grant_wdata_reg[lane*MW+:MW];
+      wire [CW-MW-1:0] check;
+
+      bxm_secded_enc u_enc (
+          .data (residue),
+          .check(check)
+      );
+
+      assign code[lane*CW+:CW] = {check, residue};
+    end
+  endgenerate
+
+  reg [3:0] words_log;
+  reg [3:0] group_log;
+  wire [3:0] lane_shift = group_log - LB[3:0];
+  wire [3:0] groups_log = words_log - group_log;
+  wire [AW-1:0] lp_base = {{(AW - LPW) {1'b0}}, grant_lp_reg} << words_log;
+  wire [LB-1:0] row_rotate = grant_row_reg[lane_shift+:LB];
+  wire [LB-1:0] stride_rotate = grant_row_reg[groups_log+:LB];
+  wire [ROWW-1:0] stride_k_low = grant_row_reg & ~({ROWW{1'b1}} << groups_log);
+  wire [ROWW-1:0] stride_b_high = grant_row_reg >> (groups_log + LB[3:0]);
+  wire [  AW-1:0] stride_offset = ({{(AW - ROWW) {1'b0}}, stride_k_low} << group_log) |
+                                  {{(AW - ROWW) {1'b0}}, stride_b_high};
+
+  always @(*) begin
+    case (grant_logn_reg)
+      `BXM_LOGN_4K: begin
+        words_log = 4'd12 - LB[3:0];
+        group_log = 4'd6;
+      end
+      `BXM_LOGN_8K: begin
+        words_log = 4'd13 - LB[3:0];
+        group_log = 4'd7;
+      end
+      default: begin
+        words_log = 4'd14 - LB[3:0];
+        group_log = 4'd7;
+      end
+    endcase
+  end
+
+  reg           enc_valid_reg;
+  reg [CLW-1:0] enc_client_reg;
+  reg           enc_write_reg;
+  reg           enc_stride_reg;
+  reg [ JW-1:0] enc_job_reg;
+  reg [ LB-1:0] enc_rotate_reg;
+  reg [ AW-1:0] enc_addr_reg;
+  reg [    3:0] enc_lane_shift_reg;
+  reg [CDW-1:0] enc_code_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      enc_valid_reg <= 1'b0;
+    end else begin
+      enc_valid_reg <= grant_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (grant_valid_reg) begin
+      enc_client_reg     <= grant_client_reg;
+      enc_write_reg      <= grant_write_reg;
+      enc_stride_reg     <= (grant_mode_reg == `BXM_SPAD_STRIDE);
+      enc_job_reg        <= grant_job_reg;
+      enc_lane_shift_reg <= lane_shift;
+      enc_code_reg       <= code;
+      if (grant_mode_reg == `BXM_SPAD_STRIDE) begin
+        enc_rotate_reg <= stride_rotate;
+        enc_addr_reg   <= lp_base | stride_offset;
+      end else begin
+        enc_rotate_reg <= row_rotate;
+        enc_addr_reg   <= lp_base | {{(AW - ROWW) {1'b0}}, grant_row_reg};
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Stage 3, bank inputs
+  // --------------------------------------------------------------------------
+  // A row request uses one word address in every bank. A stride request also
+  // places the lane served by the bank, (bank - rotate) mod BANKS, just above
+  // the b / BANKS field.
+  wire [CDW-1:0] bank_code;
+
+  bxm_spad_rotate #(
+      .LANES(LANES),
+      .WIDTH(CW)
+  ) u_rotate_write (
+      .data_in (enc_code_reg),
+      .amount  (enc_rotate_reg),
+      .data_out(bank_code)
+  );
+
+  // Enables are registered per bank to keep each one next to its macro.
+  reg     [   BANKS-1:0] bank_en_reg;
+  reg     [   BANKS-1:0] bank_we_reg;
+  reg     [BANKS*AW-1:0] bank_addr_reg;
+  reg     [     CDW-1:0] bank_wdata_reg;
+  reg                    bank_read_reg;
+  reg     [     CLW-1:0] bank_client_reg;
+  reg     [      JW-1:0] bank_job_reg;
+  reg     [      LB-1:0] bank_unrotate_reg;
+
+  reg     [BANKS*AW-1:0] bank_addr;
+  reg     [      LB-1:0] bank_lane;
+  reg     [      AW-1:0] bank_lane_field;
+
+  integer                b;
+
+  always @(*) begin
+    for (b = 0; b < BANKS; b = b + 1) begin
+      bank_lane           = b[LB-1:0] - enc_rotate_reg;
+      bank_lane_field     = {{(AW - LB) {1'b0}}, bank_lane} << enc_lane_shift_reg;
+      bank_addr[b*AW+:AW] = enc_stride_reg ? (enc_addr_reg | bank_lane_field) : enc_addr_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      bank_en_reg   <= {BANKS{1'b0}};
+      bank_read_reg <= 1'b0;
+    end else begin
+      bank_en_reg   <= {BANKS{enc_valid_reg}};
+      bank_read_reg <= enc_valid_reg && !enc_write_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (enc_valid_reg) begin
+      bank_we_reg       <= {BANKS{enc_write_reg}};
+      bank_wdata_reg    <= bank_code;
+      bank_client_reg   <= enc_client_reg;
+      bank_job_reg      <= enc_job_reg;
+      bank_unrotate_reg <= {LB{1'b0}} - enc_rotate_reg;
+      bank_addr_reg     <= bank_addr;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Stage 4, banks
+  // --------------------------------------------------------------------------
+  wire [CDW-1:0] ram_rdata;
+
+  genvar bank;
+  generate
+    for (bank = 0; bank < BANKS; bank = bank + 1) begin : g_bank
+      bxm_ram_sp #(
+          .WIDTH(CW),
+          .DEPTH(DEPTH)
+      ) u_ram (
+          .clk  (clk),
+          .en   (bank_en_reg[bank]),
+          .we   (bank_we_reg[bank]),
+          .addr (bank_addr_reg[bank*AW+:AW]),
+          .wdata(bank_wdata_reg[bank*CW+:CW]),
+          .rdata(ram_rdata[bank*CW+:CW])
+      );
+    end
+  endgenerate
+
+  reg           ram_read_reg;
+  reg [CLW-1:0] ram_client_reg;
+  reg [ JW-1:0] ram_job_reg;
+  reg [ LB-1:0] ram_unrotate_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      ram_read_reg <= 1'b0;
+    end else begin
+      ram_read_reg <= bank_read_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (bank_read_reg) begin
+      ram_client_reg   <= bank_client_reg;
+      ram_job_reg      <= bank_job_reg;
+      ram_unrotate_reg <= bank_unrotate_reg;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Stage 5, read data toward the requesters
+  // --------------------------------------------------------------------------
+  reg           return_read_reg;
+  reg [CLW-1:0] return_client_reg;
+  reg [ JW-1:0] return_job_reg;
+  reg [ LB-1:0] return_unrotate_reg;
+  reg [CDW-1:0] return_code_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      return_read_reg <= 1'b0;
+    end else begin
+      return_read_reg <= ram_read_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (ram_read_reg) begin
+      return_client_reg   <= ram_client_reg;
+      return_job_reg      <= ram_job_reg;
+      return_unrotate_reg <= ram_unrotate_reg;
+      return_code_reg     <= ram_rdata;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Stage 6, lane order
+  // --------------------------------------------------------------------------
+  wire [CDW-1:0] lane_code;
+
+  bxm_spad_rotate #(
+      .LANES(LANES),
+      .WIDTH(CW)
+  ) u_rotate_read (
+      .data_in (return_code_reg),
+      .amount  (return_unrotate_reg),
+      .data_out(lane_code)
+  );
+
+  reg           lane_read_reg;
+  reg [CLW-1:0] lane_client_reg;
+  reg [ JW-1:0] lane_job_reg;
+  reg [CDW-1:0] lane_code_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      lane_read_reg <= 1'b0;
+    end else begin
+      lane_read_reg <= return_read_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (return_read_reg) begin
+      lane_client_reg <= return_client_reg;
+      lane_job_reg    <= return_job_reg;
+      lane_code_reg   <= lane_code;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Stage 7, decode
+  // --------------------------------------------------------------------------
+  wire [   DW-1:0] decoded;
+  wire [LANES-1:0] lane_corrected;
+  wire [LANES-1:0] lane_uncorrectable;
+
+  generate
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_decode
+      bxm_secded_dec u_dec (
+          .code         (lane_code_reg[lane*CW+:CW]),
+          .data         (decoded[lane*MW+:MW]),
+          .corrected    (lane_corrected[lane]),
+          .uncorrectable(lane_uncorrectable[lane])
+      );
+    end
+  endgenerate
+
+  reg             check_read_reg;
+  reg [  CLW-1:0] check_client_reg;
+  reg [   JW-1:0] check_job_reg;
+  reg [   DW-1:0] check_data_reg;
+  reg [LANES-1:0] check_corrected_reg;
+  reg [LANES-1:0] check_uncorrectable_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      check_read_reg <= 1'b0;
+    end else begin
+      check_read_reg <= lane_read_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (lane_read_reg) begin
+      check_client_reg        <= lane_client_reg;
+      check_job_reg           <= lane_job_reg;
+      check_data_reg          <= decoded;
+      check_corrected_reg     <= lane_corrected;
+      check_uncorrectable_reg <= lane_uncorrectable;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Stage 8, outputs
+  // --------------------------------------------------------------------------
+  reg     [NREQ-1:0] rd_valid_reg;
+  reg     [  DW-1:0] rd_data_reg;
+  reg                ecc_corr_reg;
+  reg                ecc_uncorr_reg;
+  reg     [  JW-1:0] ecc_err_job_reg;
+
+  integer            r;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      rd_valid_reg   <= {NREQ{1'b0}};
+      ecc_corr_reg   <= 1'b0;
+      ecc_uncorr_reg <= 1'b0;
+    end else begin
+      for (r = 0; r < NREQ; r = r + 1) begin
+        rd_valid_reg[r] <= check_read_reg && (check_client_reg == r[CLW-1:0]);
+      end
+      ecc_corr_reg   <= check_read_reg && (|check_corrected_reg);
+      ecc_uncorr_reg <= check_read_reg && (|check_uncorrectable_reg);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (check_read_reg) begin
+      rd_data_reg     <= check_data_reg;
+      ecc_err_job_reg <= check_job_reg;
+    end
+  end
+
+  assign rd_valid      = rd_valid_reg;
+  assign rd_data       = rd_data_reg;
+  assign ecc_corr      = ecc_corr_reg;
+  assign ecc_uncorr    = ecc_uncorr_reg;
+  assign ecc_err_valid = ecc_uncorr_reg;
+  assign ecc_err_job   = ecc_err_job_reg;
+
+endmodule
