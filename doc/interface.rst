@@ -680,7 +680,7 @@ RESULT Name      Condition
 
 The field checks cover LOGN from 12 to LOGN_MAX, L from 1 to LMAX, NB
 and LOG_MTILDE within the ranges of the arithmetic specification
-(section 1, Moduli), T of at least 2, each used modulus odd and between
+(section 1, Moduli), T of at least 2, each used modulus equal to 1 mod 2N and between
 2^35 and 2^36, and PSID, LOGN and L equal to the header's PSID, LOGN and
 LIMBS. Primality and the other constants are not checked.
 

@@ -1,0 +1,121 @@
+// ============================================================================
+// bxm_regs_sva.sv : AXI4-Lite and slot load assertions
+// ============================================================================
+`include "bxm_defs.vh"
+
+module bxm_regs_sva (
+    input logic                    clk,
+    input logic                    rst,
+    input logic                    s_awvalid,
+    input logic                    s_awready,
+    input logic                    s_wvalid,
+    input logic                    s_wready,
+    input logic                    s_bvalid,
+    input logic                    s_bready,
+    input logic                    s_arvalid,
+    input logic                    s_arready,
+    input logic                    s_rvalid,
+    input logic                    s_rready,
+    input logic [            31:0] s_rdata,
+    input logic                    soft_clear,
+    input logic                    srst_req,
+    input logic                    srst_quiet,
+    input logic [`BXM_NSLOTS-1:0]  slot_block,
+    input logic [`BXM_NSLOTS-1:0]  slot_busy,
+    input logic [`BXM_NSLOTS-1:0]  slot_loaded,
+    input logic                    sl_req_valid,
+    input logic                    sl_req_ready
+);
+
+  // Request and response counts
+  int unsigned aw_count;
+  int unsigned w_count;
+  int unsigned b_count;
+  int unsigned ar_count;
+  int unsigned r_count;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      aw_count <= 0;
+      w_count  <= 0;
+      b_count  <= 0;
+      ar_count <= 0;
+      r_count  <= 0;
+    end else begin
+      aw_count <= aw_count + 32'(s_awvalid && s_awready);
+      w_count  <= w_count + 32'(s_wvalid && s_wready);
+      b_count  <= b_count + 32'(s_bvalid && s_bready);
+      ar_count <= ar_count + 32'(s_arvalid && s_arready);
+      r_count  <= r_count + 32'(s_rvalid && s_rready);
+    end
+  end
+
+  // Ready and valid low in reset
+  a_ready_in_reset :
+  assert property (@(posedge clk) rst |-> !s_awready && !s_wready && !s_arready);
+  a_valid_after_reset :
+  assert property (@(posedge clk) $fell(rst) |-> !s_bvalid && !s_rvalid);
+
+  // Responses held until taken
+  a_b_hold :
+  assert property (@(posedge clk) disable iff (rst) s_bvalid && !s_bready |=> s_bvalid);
+  a_r_hold :
+  assert property (@(posedge clk) disable iff (rst)
+                   s_rvalid && !s_rready |=> s_rvalid && $stable(s_rdata));
+
+  // One response per request
+  a_b_needs_request :
+  assert property (@(posedge clk) disable iff (rst)
+                   s_bvalid |-> (aw_count > b_count) && (w_count > b_count));
+  a_r_needs_request :
+  assert property (@(posedge clk) disable iff (rst) s_rvalid |-> ar_count > r_count);
+  a_write_one_ahead :
+  assert property (@(posedge clk) disable iff (rst)
+                   (aw_count <= b_count + 1) && (w_count <= b_count + 1));
+  a_read_one_ahead :
+  assert property (@(posedge clk) disable iff (rst) ar_count <= r_count + 1);
+
+  // Soft reset handshake
+  a_clear_pulse :
+  assert property (@(posedge clk) disable iff (rst) soft_clear |=> !soft_clear);
+  a_clear_after_quiet :
+  assert property (@(posedge clk) disable iff (rst) soft_clear |-> $past(srst_req && srst_quiet));
+
+  // Slot ownership
+  a_load_waits_for_jobs :
+  assert property (@(posedge clk) disable iff (rst)
+                   $rose(sl_req_valid) |-> $past((slot_block & slot_busy) == '0));
+  a_block_one_slot :
+  assert property (@(posedge clk) disable iff (rst) $onehot0(slot_block));
+  a_loading_slot_not_loaded :
+  assert property (@(posedge clk) disable iff (rst)
+                   sl_req_valid |-> (slot_block & slot_loaded) == '0);
+  a_req_hold :
+  assert property (@(posedge clk) disable iff (rst)
+                   sl_req_valid && !sl_req_ready |=> sl_req_valid);
+
+endmodule
+
+bind bxm_regs bxm_regs_sva u_bxm_regs_sva (
+    .clk         (clk),
+    .rst         (rst),
+    .s_awvalid   (s_awvalid),
+    .s_awready   (s_awready),
+    .s_wvalid    (s_wvalid),
+    .s_wready    (s_wready),
+    .s_bvalid    (s_bvalid),
+    .s_bready    (s_bready),
+    .s_arvalid   (s_arvalid),
+    .s_arready   (s_arready),
+    .s_rvalid    (s_rvalid),
+    .s_rready    (s_rready),
+    .s_rdata     (s_rdata),
+    .soft_clear  (soft_clear),
+    .srst_req    (srst_req),
+    .srst_quiet  (srst_quiet),
+    .slot_block  (slot_block),
+    .slot_busy   (slot_busy),
+    .slot_loaded (slot_loaded),
+    .sl_req_valid(sl_req_valid),
+    .sl_req_ready(sl_req_ready)
+);
