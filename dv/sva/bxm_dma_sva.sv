@@ -1,0 +1,235 @@
+// ============================================================================
+// bxm_dma_sva.sv : ID, burst and kill checks for bxm_dma
+// ============================================================================
+module bxm_dma_sva #(
+    parameter integer AXI_DW = 512
+) (
+    input logic        clk,
+    input logic        rst,
+    input logic        m_arvalid,
+    input logic        m_arready,
+    input logic [ 4:0] m_arid,
+    input logic [39:0] m_araddr,
+    input logic [ 7:0] m_arlen,
+    input logic        m_awvalid,
+    input logic [39:0] m_awaddr,
+    input logic [ 7:0] m_awlen,
+    input logic        m_rvalid,
+    input logic        m_rready,
+    input logic [ 4:0] m_rid,
+    input logic        m_rlast,
+    input logic        kill_valid,
+    input logic        kill_job,
+    input logic        kill_ack,
+    input logic [ 3:0] grant,
+    input logic [ 4:0] grant_id,
+    input logic        din_job,
+    input logic        ks_job,
+    input logic [ 1:0] kill_pending,
+    input logic [31:0] wr_id_busy,
+    input logic [31:0] wr_id_job,
+    input logic [ 1:0] crc_push,
+    input logic [ 1:0] crc_ready,
+    input logic        ks_valid,
+    input logic        ks_ready,
+    input logic        ks_last,
+    input logic        ks_data_parity,
+    input logic        spw_req_valid,
+    input logic        spw_req_ready,
+    input logic [ 9:0] spw_req_row,
+    input logic [ 8:0] spw_req_lp,
+    input logic        spw_wdata_parity,
+    input logic        spr_req_valid,
+    input logic        spr_req_ready,
+    input logic [ 9:0] spr_req_row,
+    input logic [ 8:0] spr_req_lp,
+    input logic        spr_rd_valid,
+    input logic [ 3:0] rows_flight,
+    input logic [ 3:0] rows_alloc
+);
+
+  localparam integer BEAT_BYTES = AXI_DW / 8;
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (rst);
+
+  // --------------------------------------------------------------------------
+  // Outstanding reads per ID, with the owning job
+  // --------------------------------------------------------------------------
+  logic [31:0] issued;
+  logic [31:0] outstanding;
+  logic [31:0] read_job;
+  logic [31:0] issued_job;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      issued      <= '0;
+      outstanding <= '0;
+    end else begin
+      if (grant != 4'd0) begin
+        issued[grant_id]     <= 1'b1;
+        issued_job[grant_id] <= grant[0] ? din_job : (grant[1] ? ks_job : 1'b0);
+      end
+      if (m_arvalid && m_arready) begin
+        outstanding[m_arid] <= 1'b1;
+        read_job[m_arid]    <= issued_job[m_arid];
+      end
+      if (m_rvalid && m_rready && m_rlast) begin
+        outstanding[m_rid] <= 1'b0;
+        issued[m_rid]      <= 1'b0;
+      end
+    end
+  end
+
+  // IDs
+  a_id_unique :
+  assert property (grant != 4'd0 |-> !issued[grant_id]);
+  a_ar_unique :
+  assert property (m_arvalid && m_arready |-> !outstanding[m_arid]);
+  a_r_known :
+  assert property (m_rvalid && m_rready |-> outstanding[m_rid]);
+  a_one_grant :
+  assert property ($onehot0(grant));
+
+  // Shares: ingest 0 to 13, key stream 14 to 27, fetch 28 and 29, slot load 30 and 31
+  a_share_ing :
+  assert property (grant[0] |-> grant_id < 5'd14);
+  a_share_ks :
+  assert property (grant[1] |-> grant_id >= 5'd14 && grant_id < 5'd28);
+  a_share_fetch :
+  assert property (grant[2] |-> grant_id[4:1] == 4'd14);
+  a_share_slot :
+  assert property (grant[3] |-> grant_id[4:1] == 4'd15);
+
+  // Bursts
+  a_ar_len :
+  assert property (m_arvalid |-> m_arlen < 8'd16);
+  a_aw_len :
+  assert property (m_awvalid |-> m_awlen < 8'd16);
+  a_ar_page :
+  assert property (m_arvalid |-> {1'b0, m_araddr[11:0]} + 13'(({5'd0, m_arlen} + 13'd1) * BEAT_BYTES)
+      <= 13'd4096)
+  else $error("AR %010h len %0d", m_araddr, m_arlen);
+  a_aw_page :
+  assert property (m_awvalid |-> {1'b0, m_awaddr[11:0]} + 13'(({5'd0, m_awlen} + 13'd1) * BEAT_BYTES)
+      <= 13'd4096);
+
+  // CRC queues never overflow, their producers hold back on the count
+  a_crc_room :
+  assert property ((crc_push & ~crc_ready) == 2'b00);
+
+  // Handshakes held until taken; a key beat may only be dropped by a kill
+  a_ks_stable :
+  assert property (ks_valid && !ks_ready && !kill_valid && kill_pending == 2'b00 |=>
+      ks_valid && $stable(
+      ks_last
+  ) && $stable(
+      ks_data_parity
+  ));
+  a_spw_stable :
+  assert property (spw_req_valid && !spw_req_ready |=> spw_req_valid && $stable(
+      spw_req_row
+  ) && $stable(
+      spw_req_lp
+  ) && $stable(
+      spw_wdata_parity
+  ));
+  a_spr_stable :
+  assert property (spr_req_valid && !spr_req_ready |=> spr_req_valid && $stable(
+      spr_req_row
+  ) && $stable(
+      spr_req_lp
+  ));
+
+  // Write-back rows always have room when they return
+  a_row_expected :
+  assert property (spr_rd_valid |-> rows_flight != 4'd0);
+  a_row_room :
+  assert property (rows_alloc <= 4'd8);
+
+  // RREADY stays high out of reset
+  a_rready :
+  assert property (!$past(rst) |-> m_rready);
+
+  // --------------------------------------------------------------------------
+  // Kill acknowledged only when nothing of the job is outstanding
+  // --------------------------------------------------------------------------
+  logic [1:0] acked;
+  logic [1:0] read_busy;
+  logic [1:0] write_busy;
+
+  always_comb begin
+    read_busy  = 2'b00;
+    write_busy = 2'b00;
+    for (int id = 0; id < 32; id++) begin
+      if (outstanding[id] && id < 28) read_busy[read_job[id]] = 1'b1;
+      if (issued[id] && id < 28) read_busy[issued_job[id]] = 1'b1;
+      if (wr_id_busy[id]) write_busy[wr_id_job[id]] = 1'b1;
+    end
+  end
+
+  assign acked = $past(kill_pending) & ~kill_pending;
+
+  a_ack_reads :
+  assert property (kill_ack |-> (acked & read_busy) == 2'b00);
+  a_ack_writes :
+  assert property (kill_ack |-> (acked & write_busy) == 2'b00);
+  a_ack_pending :
+  assert property (kill_ack |-> acked != 2'b00);
+  a_kill_stops :
+  assert property (kill_pending[0] && grant[0] |-> din_job != 1'b0);
+
+  c_kill_full :
+  cover property (kill_valid && outstanding == 32'hFFFF_FFFF);
+  c_kill_job :
+  cover property (kill_valid && kill_job);
+
+endmodule
+
+bind bxm_dma bxm_dma_sva #(
+    .AXI_DW(AXI_DW)
+) u_bxm_dma_sva (
+    .clk             (clk),
+    .rst             (rst),
+    .m_arvalid       (m_arvalid),
+    .m_arready       (m_arready),
+    .m_arid          (m_arid),
+    .m_araddr        (m_araddr),
+    .m_arlen         (m_arlen),
+    .m_awvalid       (m_awvalid),
+    .m_awaddr        (m_awaddr),
+    .m_awlen         (m_awlen),
+    .m_rvalid        (m_rvalid),
+    .m_rready        (m_rready),
+    .m_rid           (m_rid),
+    .m_rlast         (m_rlast),
+    .kill_valid      (kill_valid),
+    .kill_job        (kill_job),
+    .kill_ack        (kill_ack),
+    .grant           (grant),
+    .grant_id        (grant_id),
+    .din_job         (din_job_reg),
+    .ks_job          (ks_job_reg),
+    .kill_pending    (kill_pending_reg),
+    .wr_id_busy      (u_wr.id_busy_reg),
+    .wr_id_job       (u_wr.id_job_reg),
+    .crc_push        ({write_crc_push, ingest_crc_push}),
+    .crc_ready       ({u_crc_write.in_ready, u_crc_ingest.in_ready}),
+    .ks_valid        (ks_valid),
+    .ks_ready        (ks_ready),
+    .ks_last         (ks_last),
+    .ks_data_parity  (^ks_data),
+    .spw_req_valid   (spw_req_valid),
+    .spw_req_ready   (spw_req_ready),
+    .spw_req_row     (spw_req_row),
+    .spw_req_lp      (spw_req_lp),
+    .spw_wdata_parity(^spw_req_wdata),
+    .spr_req_valid   (spr_req_valid),
+    .spr_req_ready   (spr_req_ready),
+    .spr_req_row     (spr_req_row),
+    .spr_req_lp      (spr_req_lp),
+    .spr_rd_valid    (spr_rd_valid),
+    .rows_flight     (u_wr.rows_flight_reg),
+    .rows_alloc      (u_wr.rows_alloc_reg)
+);

@@ -1,0 +1,795 @@
+// ============================================================================
+// bxm_dma.v : AXI4 master with per-client reorder buffers
+// ============================================================================
+`include "bxm_defs.vh"
+
+module bxm_dma #(
+    parameter LANES  = 64,
+    parameter AXI_DW = 512
+) (
+    input  wire                   clk,
+    input  wire                   rst,
+    // Command fetch
+    input  wire                   f_req_valid,
+    output wire                   f_req_ready,
+    input  wire [           39:0] f_req_addr,
+    input  wire [           23:0] f_req_bytes,
+    output wire                   f_rsp_valid,
+    output wire [     AXI_DW-1:0] f_rsp_data,
+    output wire                   f_rsp_last,
+    output wire                   f_rsp_err,
+    // Slot load
+    input  wire                   sl_req_valid,
+    output wire                   sl_req_ready,
+    input  wire [           39:0] sl_req_addr,
+    input  wire [           23:0] sl_req_bytes,
+    output wire                   sl_rsp_valid,
+    output wire [     AXI_DW-1:0] sl_rsp_data,
+    output wire                   sl_rsp_last,
+    output wire                   sl_rsp_err,
+    // Ingest queue
+    input  wire                   din_valid,
+    output wire                   din_ready,
+    input  wire [ `BXM_DIN_W-1:0] din_uop,
+    output wire                   din_done,
+    output wire                   ing_valid,
+    output wire [     AXI_DW-1:0] ing_data,
+    output wire                   ing_hdr,
+    output wire                   ing_job,
+    output wire [            1:0] ing_body,
+    output wire [            4:0] ing_mi,
+    output wire                   ing_first,
+    output wire                   ing_last,
+    // Key stream
+    input  wire                   ks_req_valid,
+    output wire                   ks_req_ready,
+    input  wire                   ks_req_job,
+    input  wire [           39:0] ks_req_addr,
+    input  wire [           23:0] ks_req_bytes,
+    input  wire [           31:0] ks_req_after,
+    input  wire                   ks_req_first,
+    output wire                   ks_valid,
+    input  wire                   ks_ready,
+    output wire [     AXI_DW-1:0] ks_data,
+    output wire                   ks_last,
+    // Write queue
+    input  wire                   dout_valid,
+    output wire                   dout_ready,
+    input  wire [`BXM_DOUT_W-1:0] dout_uop,
+    input  wire [          511:0] dout_data,
+    output wire                   dout_done,
+    // Scratchpad port for ingest rows
+    output wire                   spw_req_valid,
+    input  wire                   spw_req_ready,
+    output wire                   spw_req_write,
+    output wire                   spw_req_mode,
+    output wire                   spw_req_job,
+    output wire [  `BXM_LP_W-1:0] spw_req_lp,
+    output wire [            9:0] spw_req_row,
+    output wire [            1:0] spw_req_logn,
+    output wire [   LANES*36-1:0] spw_req_wdata,
+    // Scratchpad port for write-back rows
+    output wire                   spr_req_valid,
+    input  wire                   spr_req_ready,
+    output wire                   spr_req_write,
+    output wire                   spr_req_mode,
+    output wire                   spr_req_job,
+    output wire [  `BXM_LP_W-1:0] spr_req_lp,
+    output wire [            9:0] spr_req_row,
+    output wire [            1:0] spr_req_logn,
+    output wire [   LANES*36-1:0] spr_req_wdata,
+    input  wire                   spr_rd_valid,
+    input  wire [   LANES*36-1:0] spr_rd_data,
+    // CRC, errors and kill
+    output wire                   crc_valid,
+    output wire                   crc_job,
+    output wire [            1:0] crc_body,
+    output wire [           31:0] crc_value,
+    output reg                    dma_err_valid,
+    output reg                    dma_err_job,
+    input  wire                   kill_valid,
+    input  wire                   kill_job,
+    output reg                    kill_ack,
+    output wire                   dma_idle,
+    // AXI4 master
+    output wire                   m_awvalid,
+    input  wire                   m_awready,
+    output wire [            4:0] m_awid,
+    output wire [           39:0] m_awaddr,
+    output wire [            7:0] m_awlen,
+    output wire [            2:0] m_awsize,
+    output wire [            1:0] m_awburst,
+    output wire                   m_wvalid,
+    input  wire                   m_wready,
+    output wire [     AXI_DW-1:0] m_wdata,
+    output wire [   AXI_DW/8-1:0] m_wstrb,
+    output wire                   m_wlast,
+    input  wire                   m_bvalid,
+    output wire                   m_bready,
+    input  wire [            4:0] m_bid,
+    input  wire [            1:0] m_bresp,
+    output reg                    m_arvalid,
+    input  wire                   m_arready,
+    output reg  [            4:0] m_arid,
+    output reg  [           39:0] m_araddr,
+    output reg  [            7:0] m_arlen,
+    output wire [            2:0] m_arsize,
+    output wire [            1:0] m_arburst,
+    input  wire                   m_rvalid,
+    output reg                    m_rready,
+    input  wire [            4:0] m_rid,
+    input  wire [     AXI_DW-1:0] m_rdata,
+    input  wire [            1:0] m_rresp,
+    input  wire                   m_rlast
+);
+
+  // --------------------------------------------------------------------------
+  // Read ID shares
+  // --------------------------------------------------------------------------
+  // Fourteen IDs of 16 beats keep 224 beats in flight, enough for one beat per
+  // cycle at 200 cycles of read latency on the ingest and key-stream clients.
+  localparam integer CLIENTS = 4;
+  localparam integer INGEST = 0;
+  localparam integer KEYS = 1;
+  localparam integer FETCH = 2;
+  localparam integer SLOT_LOAD = 3;
+
+  localparam integer INGEST_IDS = 14;
+  localparam integer KEY_IDS = 14;
+  localparam integer FETCH_IDS = 2;
+  localparam integer SLOT_IDS = 2;
+
+  localparam [4:0] INGEST_BASE = 5'd0;
+  localparam [4:0] KEY_BASE = 5'd14;
+  localparam [4:0] FETCH_BASE = 5'd28;
+  localparam [4:0] SLOT_BASE = 5'd30;
+
+  localparam integer BEAT_LOG = $clog2(AXI_DW / 8);
+  localparam integer CRC_DEPTH = 4;
+
+  // ==========================================================================
+  // Kill tracking
+  // ==========================================================================
+  reg  [1:0] kill_pending_reg;
+  wire [1:0] kill_now = {kill_valid && kill_job, kill_valid && !kill_job};
+  wire [1:0] kill_mask = kill_pending_reg | kill_now;
+  wire [1:0] job_busy;
+  wire [1:0] ack_ready = kill_pending_reg & ~job_busy;
+  wire [1:0] ack_now = ack_ready[0] ? 2'b01 : ack_ready;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      kill_pending_reg <= 2'b00;
+      kill_ack         <= 1'b0;
+    end else begin
+      kill_pending_reg <= (kill_pending_reg & ~ack_now) | kill_now;
+      kill_ack         <= (ack_now != 2'b00);
+    end
+  end
+
+  // ==========================================================================
+  // Request splitters
+  // ==========================================================================
+  wire [CLIENTS-1:0] split_valid;
+  wire [CLIENTS-1:0] split_take;
+  wire [CLIENTS-1:0] split_last;
+  wire [       39:0] split_addr                         [0:CLIENTS-1];
+  wire [        3:0] split_len                          [0:CLIENTS-1];
+  wire [CLIENTS-1:0] split_abort;
+  wire [CLIENTS-1:0] split_req_valid;
+  wire [CLIENTS-1:0] split_req_ready;
+  wire [       39:0] split_req_addr                     [0:CLIENTS-1];
+  wire [       23:0] split_req_bytes                    [0:CLIENTS-1];
+
+  // Ingest and key-stream front ends
+  wire               din_uop_ready;
+  wire               ks_request_ready;
+  reg                din_job_reg;
+  reg                ks_job_reg;
+
+  wire               din_job_in = din_uop[`BXM_DIN_JOB];
+  assign din_ready = split_req_ready[INGEST] && din_uop_ready && !rst;
+  wire din_take = din_valid && din_ready && !kill_mask[din_job_in];
+
+  assign ks_req_ready = split_req_ready[KEYS] && ks_request_ready && !rst;
+  wire ks_take = ks_req_valid && ks_req_ready && !kill_mask[ks_req_job];
+
+  always @(posedge clk) begin
+    if (din_take) begin
+      din_job_reg <= din_job_in;
+    end
+    if (ks_take) begin
+      ks_job_reg <= ks_req_job;
+    end
+  end
+
+  assign split_req_valid[INGEST]    = din_take;
+  assign split_req_addr[INGEST]     = din_uop[`BXM_DIN_ADDR];
+  assign split_req_bytes[INGEST]    = din_uop[`BXM_DIN_BYTES];
+  assign split_abort[INGEST]        = kill_mask[din_job_reg];
+
+  assign split_req_valid[KEYS]      = ks_take;
+  assign split_req_addr[KEYS]       = ks_req_addr;
+  assign split_req_bytes[KEYS]      = ks_req_bytes;
+  assign split_abort[KEYS]          = kill_mask[ks_job_reg];
+
+  assign split_req_valid[FETCH]     = f_req_valid;
+  assign split_req_addr[FETCH]      = f_req_addr;
+  assign split_req_bytes[FETCH]     = f_req_bytes;
+  assign split_abort[FETCH]         = 1'b0;
+  assign f_req_ready                = split_req_ready[FETCH] && !rst;
+
+  assign split_req_valid[SLOT_LOAD] = sl_req_valid;
+  assign split_req_addr[SLOT_LOAD]  = sl_req_addr;
+  assign split_req_bytes[SLOT_LOAD] = sl_req_bytes;
+  assign split_abort[SLOT_LOAD]     = 1'b0;
+  assign sl_req_ready               = split_req_ready[SLOT_LOAD] && !rst;
+
+  genvar client;
+  generate
+    for (client = 0; client < CLIENTS; client = client + 1) begin : g_split
+      /* verilator lint_off PINCONNECTEMPTY */
+      bxm_dma_split #(
+          .AXI_DW(AXI_DW)
+      ) u_split (
+          .clk        (clk),
+          .rst        (rst),
+          .req_valid  (split_req_valid[client]),
+          .req_ready  (split_req_ready[client]),
+          .req_addr   (split_req_addr[client]),
+          .req_bytes  (split_req_bytes[client]),
+          .abort      (split_abort[client]),
+          .burst_valid(split_valid[client]),
+          .burst_take (split_take[client]),
+          .burst_addr (split_addr[client]),
+          .burst_len  (split_len[client]),
+          .burst_first(),
+          .burst_last (split_last[client])
+      );
+      /* verilator lint_on PINCONNECTEMPTY */
+    end
+  endgenerate
+
+  // ==========================================================================
+  // Read address arbitration
+  // ==========================================================================
+  wire [CLIENTS-1:0] rob_alloc_ready;
+  wire [        4:0] rob_alloc_id    [0:CLIENTS-1];
+  wire [CLIENTS-1:0] request;
+  reg  [CLIENTS-1:0] grant;
+  reg  [        1:0] turn_reg;
+
+  assign request = split_valid & rob_alloc_ready & ~{1'b0, 1'b0, kill_mask[ks_job_reg], kill_mask[din_job_reg]};
+
+  wire ar_free = !m_arvalid || m_arready;
+
+  // Round-robin from the client after the last grant
+  integer offset;
+  reg [1:0] pick;
+  always @(*) begin
+    grant = {CLIENTS{1'b0}};
+    for (offset = CLIENTS; offset >= 1; offset = offset - 1) begin
+      pick = turn_reg + offset[1:0];
+      if (request[pick] && ar_free) begin
+        grant = {CLIENTS{1'b0}};
+        grant[pick] = 1'b1;
+      end
+    end
+  end
+
+  assign split_take = grant;
+
+  reg [4:0] grant_id;
+  reg [39:0] grant_addr;
+  reg [3:0] grant_len;
+  reg [1:0] grant_index;
+  integer index;
+  always @(*) begin
+    grant_id    = 5'd0;
+    grant_addr  = 40'd0;
+    grant_len   = 4'd0;
+    grant_index = 2'd0;
+    for (index = 0; index < CLIENTS; index = index + 1) begin
+      if (grant[index]) begin
+        grant_id    = rob_alloc_id[index];
+        grant_addr  = split_addr[index];
+        grant_len   = split_len[index];
+        grant_index = index[1:0];
+      end
+    end
+  end
+
+  assign m_arsize  = BEAT_LOG[2:0];
+  assign m_arburst = 2'b01;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      m_arvalid <= 1'b0;
+      turn_reg  <= 2'd0;
+    end else begin
+      if (grant != {CLIENTS{1'b0}}) begin
+        m_arvalid <= 1'b1;
+        turn_reg  <= grant_index;
+      end else if (m_arready) begin
+        m_arvalid <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (grant != {CLIENTS{1'b0}}) begin
+      m_arid   <= grant_id;
+      m_araddr <= grant_addr;
+      m_arlen  <= {4'd0, grant_len};
+    end
+  end
+
+  // ==========================================================================
+  // Read data input register and routing
+  // ==========================================================================
+  reg              r_valid_reg;
+  reg [       4:0] r_id_reg;
+  reg [AXI_DW-1:0] r_data_reg;
+  reg              r_err_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      m_rready    <= 1'b0;
+      r_valid_reg <= 1'b0;
+    end else begin
+      m_rready    <= 1'b1;
+      r_valid_reg <= m_rvalid && m_rready;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (m_rvalid && m_rready) begin
+      r_id_reg   <= m_rid;
+      r_data_reg <= m_rdata;
+      r_err_reg  <= m_rresp[1];
+    end
+  end
+
+  wire [       4:0] key_offset = r_id_reg - KEY_BASE;
+
+  // Slots count beats, so RLAST adds nothing, and both error codes count alike
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire              unused_ok = ^{m_rlast, m_rresp[0], key_offset[4]};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  wire              r_ingest = r_valid_reg && (r_id_reg < KEY_BASE);
+  wire              r_key = r_valid_reg && (r_id_reg >= KEY_BASE) && (r_id_reg < FETCH_BASE);
+  wire              r_fetch = r_valid_reg && (r_id_reg[4:1] == FETCH_BASE[4:1]);
+  wire              r_slot_load = r_valid_reg && (r_id_reg[4:1] == SLOT_BASE[4:1]);
+
+  // ==========================================================================
+  // Reorder buffers
+  // ==========================================================================
+  wire [       3:0] ingest_slot;
+  wire [       3:0] key_slot;
+  wire              fetch_slot;
+  wire              slot_load_slot;
+  wire [       1:0] ingest_rob_busy;
+  wire [       1:0] key_rob_busy;
+  wire [       3:0] rob_idle;
+
+  wire              din_beat_valid;
+  wire              din_beat_ready;
+  wire [AXI_DW-1:0] din_beat_data;
+  wire              din_beat_err;
+  wire              din_beat_last;
+  wire              din_beat_job;
+  wire              din_beat_end;
+
+  wire              ks_beat_valid;
+  wire              ks_beat_ready;
+  wire [AXI_DW-1:0] ks_beat_data;
+  wire              ks_beat_err;
+  wire              ks_beat_last;
+  wire              ks_beat_job;
+  wire              ks_beat_end;
+
+  wire              f_rsp_end;
+  wire              sl_rsp_end;
+  wire              f_rsp_last_slot;
+  wire              sl_rsp_last_slot;
+
+  assign rob_alloc_id[INGEST]   = INGEST_BASE + {1'b0, ingest_slot};
+  assign rob_alloc_id[KEYS]    = KEY_BASE + {1'b0, key_slot};
+  assign rob_alloc_id[FETCH] = FETCH_BASE + {4'd0, fetch_slot};
+  assign rob_alloc_id[SLOT_LOAD]  = SLOT_BASE + {4'd0, slot_load_slot};
+
+  bxm_dma_rob #(
+      .DW    (AXI_DW),
+      .SLOTS (INGEST_IDS),
+      .USER_W(1)
+  ) u_rob_ingest (
+      .clk        (clk),
+      .rst        (rst),
+      .discard_job(kill_pending_reg),
+      .alloc_ready(rob_alloc_ready[INGEST]),
+      .alloc_valid(grant[INGEST]),
+      .alloc_len  (split_len[INGEST]),
+      .alloc_job  (din_job_reg),
+      .alloc_user (split_last[INGEST]),
+      .alloc_slot (ingest_slot),
+      .wr_valid   (r_ingest),
+      .wr_slot    (r_id_reg[3:0]),
+      .wr_data    (r_data_reg),
+      .wr_err     (r_err_reg),
+      .out_valid  (din_beat_valid),
+      .out_ready  (din_beat_ready),
+      .out_data   (din_beat_data),
+      .out_err    (din_beat_err),
+      .out_last   (din_beat_last),
+      .out_job    (din_beat_job),
+      .out_user   (din_beat_end),
+      .job_busy   (ingest_rob_busy),
+      .idle       (rob_idle[INGEST])
+  );
+
+  bxm_dma_rob #(
+      .DW    (AXI_DW),
+      .SLOTS (KEY_IDS),
+      .USER_W(1)
+  ) u_rob_key (
+      .clk        (clk),
+      .rst        (rst),
+      .discard_job(kill_pending_reg),
+      .alloc_ready(rob_alloc_ready[KEYS]),
+      .alloc_valid(grant[KEYS]),
+      .alloc_len  (split_len[KEYS]),
+      .alloc_job  (ks_job_reg),
+      .alloc_user (split_last[KEYS]),
+      .alloc_slot (key_slot),
+      .wr_valid   (r_key),
+      .wr_slot    (key_offset[3:0]),
+      .wr_data    (r_data_reg),
+      .wr_err     (r_err_reg),
+      .out_valid  (ks_beat_valid),
+      .out_ready  (ks_beat_ready),
+      .out_data   (ks_beat_data),
+      .out_err    (ks_beat_err),
+      .out_last   (ks_beat_last),
+      .out_job    (ks_beat_job),
+      .out_user   (ks_beat_end),
+      .job_busy   (key_rob_busy),
+      .idle       (rob_idle[KEYS])
+  );
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  bxm_dma_rob #(
+      .DW    (AXI_DW),
+      .SLOTS (FETCH_IDS),
+      .USER_W(1)
+  ) u_rob_fetch (
+      .clk        (clk),
+      .rst        (rst),
+      .discard_job(2'b00),
+      .alloc_ready(rob_alloc_ready[FETCH]),
+      .alloc_valid(grant[FETCH]),
+      .alloc_len  (split_len[FETCH]),
+      .alloc_job  (1'b0),
+      .alloc_user (split_last[FETCH]),
+      .alloc_slot (fetch_slot),
+      .wr_valid   (r_fetch),
+      .wr_slot    (r_id_reg[0]),
+      .wr_data    (r_data_reg),
+      .wr_err     (r_err_reg),
+      .out_valid  (f_rsp_valid),
+      .out_ready  (1'b1),
+      .out_data   (f_rsp_data),
+      .out_err    (f_rsp_err),
+      .out_last   (f_rsp_last_slot),
+      .out_job    (),
+      .out_user   (f_rsp_end),
+      .job_busy   (),
+      .idle       (rob_idle[FETCH])
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  bxm_dma_rob #(
+      .DW    (AXI_DW),
+      .SLOTS (SLOT_IDS),
+      .USER_W(1)
+  ) u_rob_slot_load (
+      .clk        (clk),
+      .rst        (rst),
+      .discard_job(2'b00),
+      .alloc_ready(rob_alloc_ready[SLOT_LOAD]),
+      .alloc_valid(grant[SLOT_LOAD]),
+      .alloc_len  (split_len[SLOT_LOAD]),
+      .alloc_job  (1'b0),
+      .alloc_user (split_last[SLOT_LOAD]),
+      .alloc_slot (slot_load_slot),
+      .wr_valid   (r_slot_load),
+      .wr_slot    (r_id_reg[0]),
+      .wr_data    (r_data_reg),
+      .wr_err     (r_err_reg),
+      .out_valid  (sl_rsp_valid),
+      .out_ready  (1'b1),
+      .out_data   (sl_rsp_data),
+      .out_err    (sl_rsp_err),
+      .out_last   (sl_rsp_last_slot),
+      .out_job    (),
+      .out_user   (sl_rsp_end),
+      .job_busy   (),
+      .idle       (rob_idle[SLOT_LOAD])
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  assign f_rsp_last  = f_rsp_last_slot && f_rsp_end;
+  assign sl_rsp_last = sl_rsp_last_slot && sl_rsp_end;
+
+  // ==========================================================================
+  // Ingest bus and key-stream hand-off
+  // ==========================================================================
+  wire        ingest_crc_push;
+  wire        ingest_crc_job;
+  wire [ 1:0] ingest_crc_body;
+  wire [31:0] ingest_crc_value;
+  wire [31:0] ingest_crc_after;
+  wire [ 2:0] ingest_crc_count;
+  wire        ingest_err_valid;
+  wire        ingest_err_job;
+  wire [ 1:0] ingest_busy;
+
+  bxm_dma_ingest #(
+      .LANES (LANES),
+      .AXI_DW(AXI_DW)
+  ) u_ingest (
+      .clk             (clk),
+      .rst             (rst),
+      .kill_pending    (kill_pending_reg),
+      .din_uop_push    (din_take),
+      .din_uop_in      (din_uop),
+      .din_uop_ready   (din_uop_ready),
+      .din_done        (din_done),
+      .ks_request_push (ks_take),
+      .ks_request_job  (ks_req_job),
+      .ks_request_after(ks_req_after),
+      .ks_request_first(ks_req_first),
+      .ks_request_ready(ks_request_ready),
+      .din_beat_valid  (din_beat_valid),
+      .din_beat_ready  (din_beat_ready),
+      .din_beat_data   (din_beat_data),
+      .din_beat_err    (din_beat_err),
+      .din_beat_last   (din_beat_last),
+      .din_beat_job    (din_beat_job),
+      .din_beat_end    (din_beat_end),
+      .ks_beat_valid   (ks_beat_valid),
+      .ks_beat_ready   (ks_beat_ready),
+      .ks_beat_data    (ks_beat_data),
+      .ks_beat_err     (ks_beat_err),
+      .ks_beat_last    (ks_beat_last),
+      .ks_beat_job     (ks_beat_job),
+      .ks_beat_end     (ks_beat_end),
+      .ks_valid        (ks_valid),
+      .ks_ready        (ks_ready),
+      .ks_data         (ks_data),
+      .ks_last         (ks_last),
+      .ing_valid       (ing_valid),
+      .ing_data        (ing_data),
+      .ing_hdr         (ing_hdr),
+      .ing_job         (ing_job),
+      .ing_body        (ing_body),
+      .ing_mi          (ing_mi),
+      .ing_first       (ing_first),
+      .ing_last        (ing_last),
+      .spw_req_valid   (spw_req_valid),
+      .spw_req_ready   (spw_req_ready),
+      .spw_req_write   (spw_req_write),
+      .spw_req_mode    (spw_req_mode),
+      .spw_req_job     (spw_req_job),
+      .spw_req_lp      (spw_req_lp),
+      .spw_req_row     (spw_req_row),
+      .spw_req_logn    (spw_req_logn),
+      .spw_req_wdata   (spw_req_wdata),
+      .crc_push        (ingest_crc_push),
+      .crc_count       (ingest_crc_count),
+      .crc_push_job    (ingest_crc_job),
+      .crc_push_body   (ingest_crc_body),
+      .crc_push_value  (ingest_crc_value),
+      .crc_push_after  (ingest_crc_after),
+      .err_valid       (ingest_err_valid),
+      .err_job         (ingest_err_job),
+      .job_busy        (ingest_busy)
+  );
+
+  // ==========================================================================
+  // Write queue
+  // ==========================================================================
+  wire        write_crc_push;
+  wire        write_crc_job;
+  wire [31:0] write_crc_value;
+  wire [31:0] write_crc_after;
+  wire [ 2:0] write_crc_count;
+  wire        write_err_valid;
+  wire        write_err_job;
+  wire [ 1:0] write_busy;
+  wire        write_idle;
+
+  bxm_dma_wr #(
+      .LANES (LANES),
+      .AXI_DW(AXI_DW)
+  ) u_wr (
+      .clk           (clk),
+      .rst           (rst),
+      .kill_mask     (kill_mask),
+      .kill_pending  (kill_pending_reg),
+      .dout_valid    (dout_valid),
+      .dout_ready    (dout_ready),
+      .dout_uop      (dout_uop),
+      .dout_data     (dout_data),
+      .dout_done     (dout_done),
+      .spr_req_valid (spr_req_valid),
+      .spr_req_ready (spr_req_ready),
+      .spr_req_write (spr_req_write),
+      .spr_req_mode  (spr_req_mode),
+      .spr_req_job   (spr_req_job),
+      .spr_req_lp    (spr_req_lp),
+      .spr_req_row   (spr_req_row),
+      .spr_req_logn  (spr_req_logn),
+      .spr_req_wdata (spr_req_wdata),
+      .spr_rd_valid  (spr_rd_valid),
+      .spr_rd_data   (spr_rd_data),
+      .m_awvalid     (m_awvalid),
+      .m_awready     (m_awready),
+      .m_awid        (m_awid),
+      .m_awaddr      (m_awaddr),
+      .m_awlen       (m_awlen),
+      .m_awsize      (m_awsize),
+      .m_awburst     (m_awburst),
+      .m_wvalid      (m_wvalid),
+      .m_wready      (m_wready),
+      .m_wdata       (m_wdata),
+      .m_wstrb       (m_wstrb),
+      .m_wlast       (m_wlast),
+      .m_bvalid      (m_bvalid),
+      .m_bready      (m_bready),
+      .m_bid         (m_bid),
+      .m_bresp       (m_bresp),
+      .crc_push      (write_crc_push),
+      .crc_count     (write_crc_count),
+      .crc_push_job  (write_crc_job),
+      .crc_push_value(write_crc_value),
+      .crc_push_after(write_crc_after),
+      .err_valid     (write_err_valid),
+      .err_job       (write_err_job),
+      .job_busy      (write_busy),
+      .idle          (write_idle)
+  );
+
+  // ==========================================================================
+  // Transfer CRC, scaled by the bytes that follow
+  // ==========================================================================
+  localparam integer CRC_ITEM_W = 67;
+
+  wire                  ingest_item_valid;
+  wire                  ingest_item_pop;
+  wire [CRC_ITEM_W-1:0] ingest_item;
+  wire                  write_item_valid;
+  wire                  write_item_pop;
+  wire [CRC_ITEM_W-1:0] write_item;
+  reg                   crc_turn_reg;
+
+  // Producers hold back on the count, so in_ready is left open
+  /* verilator lint_off PINCONNECTEMPTY */
+  bxm_fifo #(
+      .WIDTH(CRC_ITEM_W),
+      .DEPTH(CRC_DEPTH)
+  ) u_crc_ingest (
+      .clk      (clk),
+      .rst      (rst),
+      .in_valid (ingest_crc_push),
+      .in_ready (),
+      .in_data  ({ingest_crc_job, ingest_crc_body, ingest_crc_after, ingest_crc_value}),
+      .out_valid(ingest_item_valid),
+      .out_ready(ingest_item_pop),
+      .out_data (ingest_item),
+      .count    (ingest_crc_count)
+  );
+
+  bxm_fifo #(
+      .WIDTH(CRC_ITEM_W),
+      .DEPTH(CRC_DEPTH)
+  ) u_crc_write (
+      .clk      (clk),
+      .rst      (rst),
+      .in_valid (write_crc_push),
+      .in_ready (),
+      .in_data  ({write_crc_job, `BXM_BODY_RES, write_crc_after, write_crc_value}),
+      .out_valid(write_item_valid),
+      .out_ready(write_item_pop),
+      .out_data (write_item),
+      .count    (write_crc_count)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  assign ingest_item_pop = ingest_item_valid && (!write_item_valid || !crc_turn_reg);
+  assign write_item_pop  = write_item_valid && !ingest_item_pop;
+
+  wire [CRC_ITEM_W-1:0] shift_item = ingest_item_pop ? ingest_item : write_item;
+  wire                  shift_out_valid;
+  wire [          31:0] shift_out_crc;
+  wire [           2:0] shift_out_tag;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      crc_turn_reg <= 1'b0;
+    end else if (ingest_item_pop) begin
+      crc_turn_reg <= 1'b1;
+    end else if (write_item_pop) begin
+      crc_turn_reg <= 1'b0;
+    end
+  end
+
+  bxm_crc32c_shift #(
+      .TAG_W(3)
+  ) u_crc_shift (
+      .clk      (clk),
+      .rst      (rst),
+      .in_valid (ingest_item_pop || write_item_pop),
+      .in_crc   (shift_item[31:0]),
+      .in_bytes (shift_item[63:32]),
+      .in_tag   (shift_item[66:64]),
+      .out_valid(shift_out_valid),
+      .out_crc  (shift_out_crc),
+      .out_tag  (shift_out_tag)
+  );
+
+  // Reports of a job under kill are dropped, since its index can be handed to a
+  // new job as soon as kill_ack is seen
+  assign crc_valid = shift_out_valid && !kill_pending_reg[shift_out_tag[2]];
+  assign crc_job   = shift_out_tag[2];
+  assign crc_body  = shift_out_tag[1:0];
+  assign crc_value = shift_out_crc;
+
+  // CRC items per job, from push to report
+  reg [5:0] crc_jobs_reg[0:1];
+  integer job;
+  always @(posedge clk) begin
+    if (rst) begin
+      crc_jobs_reg[0] <= 6'd0;
+      crc_jobs_reg[1] <= 6'd0;
+    end else begin
+      for (job = 0; job < 2; job = job + 1) begin
+        crc_jobs_reg[job] <= crc_jobs_reg[job] + {5'd0, ingest_crc_push && (ingest_crc_job == job[0])}
+            + {5'd0, write_crc_push && (write_crc_job == job[0])} - {5'd0, shift_out_valid && (shift_out_tag[2] == job[0])};
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Bus errors, one report per cycle
+  // ==========================================================================
+  reg [1:0] err_pending_reg;
+  wire [1:0] err_new = {ingest_err_valid && ingest_err_job, ingest_err_valid && !ingest_err_job}
+      | {write_err_valid && write_err_job, write_err_valid && !write_err_job};
+  wire [1:0] err_all = (err_pending_reg | err_new) & ~kill_pending_reg;
+  wire [1:0] err_out = err_all[0] ? 2'b01 : err_all;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      err_pending_reg <= 2'b00;
+      dma_err_valid   <= 1'b0;
+      dma_err_job     <= 1'b0;
+    end else begin
+      err_pending_reg <= err_all & ~err_out;
+      dma_err_valid   <= (err_out != 2'b00);
+      dma_err_job     <= err_out[1];
+    end
+  end
+
+  // ==========================================================================
+  // Job occupancy and idle
+  // ==========================================================================
+  assign job_busy[0] = ingest_rob_busy[0] || key_rob_busy[0] || ingest_busy[0] || write_busy[0] || (crc_jobs_reg[0] != 6'd0)
+      || (!split_req_ready[INGEST] && !din_job_reg) || (!split_req_ready[KEYS] && !ks_job_reg);
+  assign job_busy[1] = ingest_rob_busy[1] || key_rob_busy[1] || ingest_busy[1] || write_busy[1] || (crc_jobs_reg[1] != 6'd0)
+      || (!split_req_ready[INGEST] && din_job_reg) || (!split_req_ready[KEYS] && ks_job_reg);
+
+  assign dma_idle = (rob_idle == 4'hF) && write_idle && !m_arvalid;
+
+endmodule

@@ -1,0 +1,553 @@
+// ============================================================================
+// bxm_dma_wr.v : write queue, row buffer and AXI write channels
+// ============================================================================
+`include "bxm_defs.vh"
+
+module bxm_dma_wr #(
+    parameter LANES  = 64,
+    parameter AXI_DW = 512
+) (
+    input  wire                   clk,
+    input  wire                   rst,
+    input  wire [            1:0] kill_mask,
+    input  wire [            1:0] kill_pending,
+    // DMA-out micro-ops
+    input  wire                   dout_valid,
+    output wire                   dout_ready,
+    input  wire [`BXM_DOUT_W-1:0] dout_uop,
+    input  wire [          511:0] dout_data,
+    output wire                   dout_done,
+    // Scratchpad row reads
+    output reg                    spr_req_valid,
+    input  wire                   spr_req_ready,
+    output wire                   spr_req_write,
+    output wire                   spr_req_mode,
+    output reg                    spr_req_job,
+    output reg  [  `BXM_LP_W-1:0] spr_req_lp,
+    output reg  [            9:0] spr_req_row,
+    output reg  [            1:0] spr_req_logn,
+    output wire [   LANES*36-1:0] spr_req_wdata,
+    input  wire                   spr_rd_valid,
+    input  wire [   LANES*36-1:0] spr_rd_data,
+    // AXI4 write channels
+    output reg                    m_awvalid,
+    input  wire                   m_awready,
+    output reg  [            4:0] m_awid,
+    output reg  [           39:0] m_awaddr,
+    output reg  [            7:0] m_awlen,
+    output wire [            2:0] m_awsize,
+    output wire [            1:0] m_awburst,
+    output reg                    m_wvalid,
+    input  wire                   m_wready,
+    output reg  [     AXI_DW-1:0] m_wdata,
+    output reg  [   AXI_DW/8-1:0] m_wstrb,
+    output reg                    m_wlast,
+    input  wire                   m_bvalid,
+    output reg                    m_bready,
+    input  wire [            4:0] m_bid,
+    input  wire [            1:0] m_bresp,
+    // Result CRC and write errors
+    output wire                   crc_push,
+    input  wire [            2:0] crc_count,
+    output wire                   crc_push_job,
+    output wire [           31:0] crc_push_value,
+    output wire [           31:0] crc_push_after,
+    output wire                   err_valid,
+    output wire                   err_job,
+    output wire [            1:0] job_busy,
+    output wire                   idle
+);
+
+  localparam integer BEAT_BYTES = AXI_DW / 8;
+  localparam integer BEAT_LOG = $clog2(BEAT_BYTES);
+  localparam integer WORDS = AXI_DW / 64;
+  localparam integer ROW_BEATS = LANES / WORDS;
+  localparam integer ROW_W = LANES * 36;
+  localparam integer ROW_LOG = $clog2(LANES * 8);
+  localparam integer ROW_DEPTH = 8;
+  localparam integer BEAT_IDX_W = (ROW_BEATS <= 2) ? 1 : $clog2(ROW_BEATS);
+  localparam integer ROW_BEAT_LAST_I = ROW_BEATS - 1;
+  localparam [BEAT_IDX_W-1:0] ROW_BEAT_LAST = ROW_BEAT_LAST_I[BEAT_IDX_W-1:0];
+  localparam integer READY_W = $clog2(ROW_DEPTH * ROW_BEATS) + 1;
+  localparam [READY_W-1:0] ROW_BEATS_V = ROW_BEATS[READY_W-1:0];
+  localparam [23:0] HDR_BYTES = 24'd64;
+  localparam [23:0] CPL_BYTES = BEAT_BYTES[23:0];
+  localparam integer IDS = 32;
+  localparam integer BURST_W = 44;
+  localparam integer LANE16_W = (BEAT_BYTES / 16 <= 2) ? 1 : $clog2(BEAT_BYTES / 16);
+
+  assign m_awsize      = BEAT_LOG[2:0];
+  assign m_awburst     = 2'b01;
+  assign spr_req_write = 1'b0;
+  assign spr_req_mode  = `BXM_SPAD_ROW;
+  assign spr_req_wdata = {ROW_W{1'b0}};
+
+  // ==========================================================================
+  // Front: the micro-op being issued
+  // ==========================================================================
+  reg          front_valid_reg;
+  reg  [  1:0] front_kind_reg;
+  reg          front_job_reg;
+  reg  [  8:0] front_lp_reg;
+  reg  [  1:0] front_logn_reg;
+  reg  [ 31:0] front_after_reg;
+  reg          front_seed_reg;
+  reg  [  9:0] front_rows_reg;
+  reg  [  9:0] front_row_reg;
+  reg  [  1:0] front_lane_reg;
+  reg          flush_reg;
+  reg          inline_valid_reg;
+  reg  [511:0] inline_reg;
+
+  wire [  1:0] in_kind = dout_uop[`BXM_DOUT_KIND];
+  wire         in_job = dout_uop[`BXM_DOUT_JOB];
+  wire [ 39:0] in_addr = dout_uop[`BXM_DOUT_ADDR];
+  wire [ 23:0] in_bytes = dout_uop[`BXM_DOUT_BYTES];
+  wire         in_body = (in_kind == `BXM_DOUT_BODYLP);
+  wire         in_cpl = (in_kind == `BXM_DOUT_CPL);
+
+  assign dout_ready = !front_valid_reg && !flush_reg && !inline_valid_reg && !rst;
+  wire        accept = dout_valid && dout_ready && !kill_mask[in_job];
+
+  wire        front_body = (front_kind_reg == `BXM_DOUT_BODYLP);
+  wire        front_kill = front_valid_reg && kill_mask[front_job_reg];
+
+  // Burst splitting
+  wire        split_valid;
+  wire        split_take;
+  wire [39:0] split_addr;
+  wire [ 3:0] split_len;
+  wire        split_first;
+  wire        split_last;
+  wire [39:0] split_req_addr = in_cpl ? {in_addr[39:BEAT_LOG], {BEAT_LOG{1'b0}}} : in_addr;
+  wire [23:0] split_req_bytes = in_body ? in_bytes : (in_cpl ? CPL_BYTES : HDR_BYTES);
+
+  // The front is free exactly when the splitter is
+  /* verilator lint_off PINCONNECTEMPTY */
+  bxm_dma_split #(
+      .AXI_DW(AXI_DW)
+  ) u_split (
+      .clk        (clk),
+      .rst        (rst),
+      .req_valid  (accept),
+      .req_ready  (),
+      .req_addr   (split_req_addr),
+      .req_bytes  (split_req_bytes),
+      .abort      (front_kill),
+      .burst_valid(split_valid),
+      .burst_take (split_take),
+      .burst_addr (split_addr),
+      .burst_len  (split_len),
+      .burst_first(split_first),
+      .burst_last (split_last)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // ==========================================================================
+  // Row buffer
+  // ==========================================================================
+  reg [2:0] row_wr_ptr_reg;
+  reg [2:0] row_rd_ptr_reg;
+  reg [3:0] rows_alloc_reg;
+  reg [3:0] rows_stored_reg;
+  reg [3:0] rows_flight_reg;
+  reg [READY_W-1:0] beats_ready_reg;
+  reg fetch_busy_reg;
+  reg next_valid_reg;
+  reg current_valid_reg;
+  reg [ROW_W-1:0] current_row_reg;
+  reg [BEAT_IDX_W-1:0] row_beat_reg;
+  wire [ROW_W-1:0] ram_rdata;
+
+  wire row_request = front_valid_reg && !front_kill && front_body && (front_rows_reg != 10'd0) && (!spr_req_valid || spr_req_ready)
+      && (rows_alloc_reg != ROW_DEPTH[3:0]);
+  wire row_fetch = !next_valid_reg && !fetch_busy_reg && (rows_stored_reg != 4'd0) && !spr_rd_valid;
+
+  bxm_ram_sp #(
+      .WIDTH(ROW_W),
+      .DEPTH(ROW_DEPTH)
+  ) u_rows (
+      .clk  (clk),
+      .en   (spr_rd_valid || row_fetch),
+      .we   (spr_rd_valid),
+      .addr (spr_rd_valid ? row_wr_ptr_reg : row_rd_ptr_reg),
+      .wdata(spr_rd_data),
+      .rdata(ram_rdata)
+  );
+
+  // ==========================================================================
+  // Burst issue
+  // ==========================================================================
+  reg  [    IDS-1:0] id_busy_reg;
+  reg  [    IDS-1:0] id_done_reg;
+  reg  [    IDS-1:0] id_err_reg;
+  reg  [    IDS-1:0] id_job_reg;
+  reg  [    IDS-1:0] id_first_reg;
+  reg  [    IDS-1:0] id_last_reg;
+  reg  [        4:0] id_alloc_reg;
+  reg  [        4:0] id_retire_reg;
+
+  wire               burst_ready;
+  wire               burst_valid;
+  wire               burst_pop;
+  wire [BURST_W-1:0] burst_out;
+
+  wire [READY_W-1:0] split_beats = {{(READY_W - 4) {1'b0}}, split_len} + 1'b1;
+  wire               data_ready = !front_body || (beats_ready_reg >= split_beats);
+  wire               aw_free = !m_awvalid || m_awready;
+
+  assign split_take = front_valid_reg && !front_kill && split_valid && data_ready && aw_free && !id_busy_reg[id_alloc_reg]
+      && burst_ready;
+
+  wire [BURST_W-1:0] burst_in = {
+    front_after_reg,
+    front_seed_reg,
+    front_kind_reg,
+    split_first,
+    split_last,
+    front_job_reg,
+    front_lane_reg,
+    split_len
+  };
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  bxm_fifo #(
+      .WIDTH(BURST_W),
+      .DEPTH(4)
+  ) u_bursts (
+      .clk      (clk),
+      .rst      (rst),
+      .in_valid (split_take),
+      .in_ready (burst_ready),
+      .in_data  (burst_in),
+      .out_valid(burst_valid),
+      .out_ready(burst_pop),
+      .out_data (burst_out),
+      .count    ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  wire [ 3:0] burst_len = burst_out[3:0];
+  wire [ 1:0] burst_lane = burst_out[5:4];
+  wire        burst_job = burst_out[6];
+  wire        burst_last = burst_out[7];
+  wire        burst_first = burst_out[8];
+  wire [ 1:0] burst_kind = burst_out[10:9];
+  wire        burst_inline = (burst_kind != `BXM_DOUT_BODYLP);
+  wire        burst_seed = burst_out[11];
+  wire [31:0] burst_after = burst_out[43:12];
+
+  // Both error codes count alike, and the narrow bus has two completion lanes
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire        unused_ok = ^{dout_uop[`BXM_DOUT_W-1:`BXM_DOUT_FIRST+1], m_bresp[0], burst_lane};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Front and row request state
+  always @(posedge clk) begin
+    if (rst) begin
+      front_valid_reg  <= 1'b0;
+      flush_reg        <= 1'b0;
+      inline_valid_reg <= 1'b0;
+      spr_req_valid    <= 1'b0;
+      front_rows_reg   <= 10'd0;
+    end else begin
+      if (accept) begin
+        front_valid_reg  <= 1'b1;
+        inline_valid_reg <= !in_body;
+        front_rows_reg   <= in_body ? in_bytes[ROW_LOG+9:ROW_LOG] : 10'd0;
+      end else if (front_kill) begin
+        front_valid_reg <= 1'b0;
+        flush_reg       <= front_body;
+        if (!front_body) begin
+          inline_valid_reg <= 1'b0;
+        end
+      end else if (split_take && split_last) begin
+        front_valid_reg <= 1'b0;
+      end
+
+      if (row_request) begin
+        spr_req_valid  <= 1'b1;
+        front_rows_reg <= front_rows_reg - 10'd1;
+      end else if (spr_req_ready) begin
+        spr_req_valid <= 1'b0;
+      end
+
+      if (flush_reg && !spr_req_valid && (rows_flight_reg == 4'd0) && !burst_valid && !fetch_busy_reg) begin
+        flush_reg <= 1'b0;
+      end
+
+      if (burst_pop && burst_inline) begin
+        inline_valid_reg <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (accept) begin
+      front_kind_reg  <= in_kind;
+      front_job_reg   <= in_job;
+      front_lp_reg    <= dout_uop[`BXM_DOUT_LP];
+      front_logn_reg  <= dout_uop[`BXM_DOUT_LOGN];
+      front_after_reg <= dout_uop[`BXM_DOUT_AFTER];
+      front_seed_reg  <= dout_uop[`BXM_DOUT_FIRST];
+      front_row_reg   <= 10'd0;
+      front_lane_reg  <= in_cpl ? in_addr[5:4] : 2'd0;
+    end else if (row_request) begin
+      front_row_reg <= front_row_reg + 10'd1;
+    end
+    if (accept && !in_body) begin
+      inline_reg <= dout_data;
+    end
+    if (row_request) begin
+      spr_req_job  <= front_job_reg;
+      spr_req_lp   <= front_lp_reg;
+      spr_req_row  <= front_row_reg;
+      spr_req_logn <= front_logn_reg;
+    end
+  end
+
+  // AW register
+  always @(posedge clk) begin
+    if (rst) begin
+      m_awvalid <= 1'b0;
+    end else if (split_take) begin
+      m_awvalid <= 1'b1;
+    end else if (m_awready) begin
+      m_awvalid <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (split_take) begin
+      m_awid   <= id_alloc_reg;
+      m_awaddr <= split_addr;
+      m_awlen  <= {4'd0, split_len};
+    end
+  end
+
+  // ==========================================================================
+  // W channel
+  // ==========================================================================
+
+  reg [3:0] w_beat_reg;
+  reg crc_valid_reg;
+  reg crc_first_reg;
+  reg crc_last_reg;
+  reg crc_seed_reg;
+  reg crc_job_reg;
+  reg [31:0] crc_after_reg;
+  reg [31:0] crc_run_reg;
+
+  wire w_end = (w_beat_reg == burst_len);
+  wire w_crc_last = !burst_inline && burst_last && w_end;
+  wire crc_room = ({1'b0, crc_count} + {3'd0, crc_push}) < 4'd3;
+  wire        w_load = burst_valid && (!m_wvalid || m_wready) && (burst_inline || current_valid_reg)
+      && (!w_crc_last || crc_room);
+  wire row_done = w_load && !burst_inline && (row_beat_reg == ROW_BEAT_LAST);
+  wire promote = next_valid_reg && (!current_valid_reg || row_done);
+
+  assign burst_pop = w_load && w_end;
+
+  // Beat data
+  reg [AXI_DW-1:0] beat_data;
+  reg [AXI_DW/8-1:0] beat_strb;
+  integer word;
+  integer lane;
+  always @(*) begin
+    beat_data = {AXI_DW{1'b0}};
+    beat_strb = {(AXI_DW / 8) {1'b1}};
+    if (burst_kind == `BXM_DOUT_BODYLP) begin
+      for (word = 0; word < WORDS; word = word + 1) begin
+        beat_data[word*64+:36] = current_row_reg[(row_beat_reg*WORDS+word)*36+:36];
+      end
+    end else if (burst_kind == `BXM_DOUT_CPL) begin
+      beat_strb = {(AXI_DW / 8) {1'b0}};
+      for (lane = 0; lane < BEAT_BYTES / 16; lane = lane + 1) begin
+        if (burst_lane[LANE16_W-1:0] == lane[LANE16_W-1:0]) begin
+          beat_data[lane*128+:128] = inline_reg[127:0];
+          beat_strb[lane*16+:16]   = 16'hFFFF;
+        end
+      end
+    end else begin
+      beat_data = inline_reg[w_beat_reg[0]*AXI_DW+:AXI_DW];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      m_wvalid      <= 1'b0;
+      w_beat_reg    <= 4'd0;
+      crc_valid_reg <= 1'b0;
+    end else begin
+      if (w_load) begin
+        m_wvalid   <= 1'b1;
+        w_beat_reg <= w_end ? 4'd0 : w_beat_reg + 4'd1;
+      end else if (m_wready) begin
+        m_wvalid <= 1'b0;
+      end
+      crc_valid_reg <= w_load && !burst_inline;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (w_load) begin
+      m_wdata       <= beat_data;
+      m_wstrb       <= beat_strb;
+      m_wlast       <= w_end;
+      crc_first_reg <= burst_first && (w_beat_reg == 4'd0);
+      crc_last_reg  <= burst_last && w_end;
+      crc_seed_reg  <= burst_seed;
+      crc_job_reg   <= burst_job;
+      crc_after_reg <= burst_after;
+    end
+  end
+
+  // Result CRC over the beats as sent
+  wire [31:0] crc_prior = crc_first_reg ? (crc_seed_reg ? 32'hFFFF_FFFF : 32'd0) : crc_run_reg;
+  wire [31:0] crc_next;
+
+  bxm_crc32c_step #(
+      .DW(AXI_DW)
+  ) u_crc_step (
+      .crc_in (crc_prior),
+      .data   (m_wdata),
+      .crc_out(crc_next)
+  );
+
+  always @(posedge clk) begin
+    if (crc_valid_reg) begin
+      crc_run_reg <= crc_next;
+    end
+  end
+
+  assign crc_push       = crc_valid_reg && crc_last_reg;
+  assign crc_push_job   = crc_job_reg;
+  assign crc_push_value = crc_next;
+  assign crc_push_after = crc_after_reg;
+
+  // ==========================================================================
+  // Row buffer state
+  // ==========================================================================
+  always @(posedge clk) begin
+    if (rst || (flush_reg && !spr_req_valid && (rows_flight_reg == 4'd0) && !burst_valid && !fetch_busy_reg)) begin
+      row_wr_ptr_reg  <= 3'd0;
+      row_rd_ptr_reg  <= 3'd0;
+      rows_alloc_reg  <= 4'd0;
+      rows_stored_reg <= 4'd0;
+      beats_ready_reg <= {READY_W{1'b0}};
+      fetch_busy_reg  <= 1'b0;
+      next_valid_reg  <= 1'b0;
+      current_valid_reg   <= 1'b0;
+      row_beat_reg    <= {BEAT_IDX_W{1'b0}};
+    end else begin
+      if (spr_rd_valid) begin
+        row_wr_ptr_reg <= row_wr_ptr_reg + 3'd1;
+      end
+      if (row_fetch) begin
+        row_rd_ptr_reg <= row_rd_ptr_reg + 3'd1;
+      end
+      rows_alloc_reg <= rows_alloc_reg + {3'd0, row_request} - {3'd0, row_done};
+      rows_stored_reg <= rows_stored_reg + {3'd0, spr_rd_valid} - {3'd0, row_fetch};
+      beats_ready_reg <= beats_ready_reg + (spr_rd_valid ? ROW_BEATS_V : {READY_W{1'b0}})
+          - ((split_take && front_body) ? split_beats : {READY_W{1'b0}});
+      fetch_busy_reg <= row_fetch;
+      if (fetch_busy_reg) begin
+        next_valid_reg <= 1'b1;
+      end else if (promote) begin
+        next_valid_reg <= 1'b0;
+      end
+      if (promote) begin
+        current_valid_reg <= 1'b1;
+      end else if (row_done) begin
+        current_valid_reg <= 1'b0;
+      end
+      if (w_load && !burst_inline) begin
+        row_beat_reg <= (row_beat_reg == ROW_BEAT_LAST) ? {BEAT_IDX_W{1'b0}} : row_beat_reg + 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (promote) begin
+      current_row_reg <= ram_rdata;
+    end
+  end
+
+  // Rows requested and not yet returned
+  always @(posedge clk) begin
+    if (rst) begin
+      rows_flight_reg <= 4'd0;
+    end else begin
+      rows_flight_reg <= rows_flight_reg + {3'd0, row_request} - {3'd0, spr_rd_valid};
+    end
+  end
+
+  // ==========================================================================
+  // Write responses, retired in issue order
+  // ==========================================================================
+  wire retire = id_busy_reg[id_retire_reg] && id_done_reg[id_retire_reg];
+  wire retire_job = id_job_reg[id_retire_reg];
+  wire retire_err = id_err_reg[id_retire_reg];
+  reg  err_seen_reg;
+  wire err_prior = id_first_reg[id_retire_reg] ? 1'b0 : err_seen_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      id_busy_reg   <= {IDS{1'b0}};
+      id_done_reg   <= {IDS{1'b0}};
+      id_alloc_reg  <= 5'd0;
+      id_retire_reg <= 5'd0;
+      m_bready      <= 1'b0;
+      err_seen_reg  <= 1'b0;
+    end else begin
+      m_bready <= 1'b1;
+      if (split_take) begin
+        id_busy_reg[id_alloc_reg] <= 1'b1;
+        id_done_reg[id_alloc_reg] <= 1'b0;
+        id_alloc_reg              <= id_alloc_reg + 5'd1;
+      end
+      if (m_bvalid && m_bready) begin
+        id_done_reg[m_bid] <= 1'b1;
+      end
+      if (retire) begin
+        id_busy_reg[id_retire_reg] <= 1'b0;
+        id_retire_reg              <= id_retire_reg + 5'd1;
+        err_seen_reg               <= err_prior || retire_err;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (split_take) begin
+      id_job_reg[id_alloc_reg]   <= front_job_reg;
+      id_first_reg[id_alloc_reg] <= split_first;
+      id_last_reg[id_alloc_reg]  <= split_last;
+    end
+    if (m_bvalid && m_bready) begin
+      id_err_reg[m_bid] <= m_bresp[1];
+    end
+  end
+
+  assign dout_done = retire && id_last_reg[id_retire_reg] && !kill_pending[retire_job];
+  assign err_valid = retire && retire_err && !err_prior && !kill_pending[retire_job];
+  assign err_job   = retire_job;
+
+  // ==========================================================================
+  // Status
+  // ==========================================================================
+  reg [1:0] id_job_busy;
+  integer id;
+  always @(*) begin
+    id_job_busy = 2'b00;
+    for (id = 0; id < IDS; id = id + 1) begin
+      if (id_busy_reg[id]) begin
+        id_job_busy[id_job_reg[id]] = 1'b1;
+      end
+    end
+  end
+
+  assign job_busy[0] = id_job_busy[0] || (front_valid_reg && !front_job_reg) || flush_reg || (crc_valid_reg && !crc_job_reg);
+  assign job_busy[1] = id_job_busy[1] || (front_valid_reg && front_job_reg) || flush_reg || (crc_valid_reg && crc_job_reg);
+  assign idle = (id_busy_reg == {IDS{1'b0}}) && !m_awvalid && !m_wvalid && !burst_valid;
+
+endmodule
