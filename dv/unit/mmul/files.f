@@ -1,0 +1,8 @@
++incdir+rtl/include
+rtl/common/bxm_fifo.v
+rtl/common/bxm_mul.v
+rtl/common/bxm_barrett.v
+rtl/mmul/bxm_mmul_lane.v
+rtl/mmul/bxm_mmul.v
+dv/sva/bxm_mmul_sva.sv
+dv/unit/mmul/tb_mmul.sv
