@@ -1,0 +1,149 @@
+// ============================================================================
+// bxm_ntt_sva.sv : handshake and batch-order checks for bxm_ntt
+// ============================================================================
+module bxm_ntt_sva #(
+    parameter integer KW = 7,
+    parameter integer LOGN_MAX = 14
+) (
+    input logic       clk,
+    input logic       rst,
+    input logic       uop_valid,
+    input logic       uop_ready,
+    input logic [1:0] uop_logn,
+    input logic       uop_done,
+    input logic       kill_valid,
+    input logic       kill_ack,
+    input logic       req_valid,
+    input logic       req_ready,
+    input logic       req_write,
+    input logic       req_mode,
+    input logic [8:0] req_lp,
+    input logic [9:0] req_row,
+    input logic       c_req_valid,
+    input logic       c_req_ready,
+    input logic [14:0] c_req_addr,
+    input logic       ntt_active,
+    input logic       ntt_fire,
+    input logic [KW-1:0] load_done_reg,
+    input logic [KW-1:0] compute_next_reg,
+    input logic [KW-1:0] compute_done_reg,
+    input logic [KW-1:0] store_done_reg
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (rst);
+
+  // Request held until granted
+  a_req_stable: assert property (req_valid && !req_ready |=>
+      req_valid && $stable(req_write) && $stable(req_mode) && $stable(req_lp) && $stable(req_row));
+  a_c_req_stable: assert property (c_req_valid && !c_req_ready |=> c_req_valid && $stable(c_req_addr));
+
+  // Batches move through load, compute and store in order
+  a_compute_after_load: assert property (compute_next_reg <= load_done_reg);
+  a_store_after_compute: assert property (store_done_reg <= compute_done_reg);
+  a_compute_order: assert property (compute_done_reg <= compute_next_reg);
+
+  // The buffer and batch counters are sized for N up to 2^LOGN_MAX
+  a_logn_supported: assert property (uop_valid && uop_ready |-> 32'(uop_logn) + 12 <= LOGN_MAX);
+
+  // Bookkeeping
+  a_fire_active: assert property (ntt_fire |-> ntt_active);
+  a_accept_idle: assert property (uop_valid && uop_ready |-> !ntt_active);
+  a_no_accept_on_kill: assert property (kill_valid |-> !uop_ready);
+  a_kill_ack: assert property (kill_valid |-> ##[1:100] kill_ack);
+
+  c_kill_while_active: cover property (kill_valid && ntt_active);
+
+endmodule
+
+bind bxm_ntt bxm_ntt_sva #(
+    .KW      (KW),
+    .LOGN_MAX(LOGN_MAX)
+) u_bxm_ntt_sva (
+    .clk             (clk),
+    .rst             (rst),
+    .uop_valid       (uop_valid),
+    .uop_ready       (uop_ready),
+    .uop_logn        (uop[`BXM_UOP_LOGN]),
+    .uop_done        (uop_done),
+    .kill_valid      (kill_valid),
+    .kill_ack        (kill_ack),
+    .req_valid       (req_valid),
+    .req_ready       (req_ready),
+    .req_write       (req_write),
+    .req_mode        (req_mode),
+    .req_lp          (req_lp),
+    .req_row         (req_row),
+    .c_req_valid     (c_req_valid),
+    .c_req_ready     (c_req_ready),
+    .c_req_addr      (c_req_addr),
+    .ntt_active      (ntt_active),
+    .ntt_fire        (ntt_fire),
+    .load_done_reg   (load_done_reg),
+    .compute_next_reg(compute_next_reg),
+    .compute_done_reg(compute_done_reg),
+    .store_done_reg  (store_done_reg)
+);
+
+// ----------------------------------------------------------------------------
+// Batch buffer: one access per RAM and cycle
+// ----------------------------------------------------------------------------
+module bxm_ntt_buffer_sva (
+    input logic       clk,
+    input logic       load_valid,
+    input logic       store_valid,
+    input logic       read_valid,
+    input logic       read_two,
+    input logic       write_valid,
+    input logic       write_two,
+    input logic [4:0] load_ram,
+    input logic [4:0] store_ram,
+    input logic [4:0] read_ram_a,
+    input logic [4:0] read_ram_b,
+    input logic [4:0] write_ram_a,
+    input logic [4:0] write_ram_b
+);
+
+  function automatic bit clash;
+    input logic [5:0] active;
+    input logic [4:0] ram[6];
+    clash = 1'b0;
+    for (int i = 0; i < 6; i++) begin
+      for (int j = i + 1; j < 6; j++) begin
+        if (active[i] && active[j] && (ram[i] == ram[j])) clash = 1'b1;
+      end
+    end
+  endfunction
+
+  logic [5:0] active;
+  logic [4:0] ram    [6];
+
+  assign active = {store_valid, read_valid && read_two, read_valid, load_valid,
+                   write_valid && write_two, write_valid};
+  assign ram[0] = write_ram_a;
+  assign ram[1] = write_ram_b;
+  assign ram[2] = load_ram;
+  assign ram[3] = read_ram_a;
+  assign ram[4] = read_ram_b;
+  assign ram[5] = store_ram;
+
+  a_one_access: assert property (@(posedge clk) !clash(active, ram));
+
+endmodule
+
+bind bxm_ntt_buffer bxm_ntt_buffer_sva u_bxm_ntt_buffer_sva (
+    .clk        (clk),
+    .load_valid (load_valid),
+    .store_valid(store_valid),
+    .read_valid (read_valid),
+    .read_two   (read_two),
+    .write_valid(write_valid),
+    .write_two  (write_two),
+    .load_ram   (load_ram),
+    .store_ram  (store_ram),
+    .read_ram_a (read_ram_a),
+    .read_ram_b (read_ram_b),
+    .write_ram_a(write_ram_a),
+    .write_ram_b(write_ram_b)
+);

@@ -1,0 +1,160 @@
+// ============================================================================
+// bxm_ntt_bfly.v : Cooley-Tukey, Gentleman-Sande and scale butterfly lane
+// ============================================================================
+module bxm_ntt_bfly #(
+    parameter MW = 36
+) (
+    input  wire          clk,
+    input  wire          rst,
+    input  wire [MW-1:0] p,
+    input  wire [MW+4:0] mu,
+    input  wire          in_valid,
+    input  wire [   1:0] in_mode,
+    input  wire [MW-1:0] in_x,
+    input  wire [MW-1:0] in_y,
+    input  wire [MW-1:0] in_w,
+    output wire [MW-1:0] out_u,
+    output wire [MW-1:0] out_v
+);
+
+  localparam [1:0] MODE_CT = 2'd0;
+  localparam [1:0] MODE_GS = 2'd1;
+  localparam integer MUL_LAT = 8;
+
+  // Input stage
+  reg  [MW-1:0] x_reg;
+  reg  [MW-1:0] y_reg;
+  reg  [MW-1:0] w_reg;
+  reg  [   1:0] mode_reg;
+  wire [MW-1:0] sum;
+  wire [MW-1:0] difference;
+  wire          unused_add_valid;
+  wire          unused_sub_valid;
+
+  bxm_modadd #(
+      .MW(MW)
+  ) u_pre_add (
+      .clk      (clk),
+      .rst      (rst),
+      .en       (1'b1),
+      .p        (p),
+      .in_valid (in_valid),
+      .in_a     (in_x),
+      .in_b     (in_y),
+      .out_valid(unused_add_valid),
+      .out_r    (sum)
+  );
+
+  bxm_modsub #(
+      .MW(MW)
+  ) u_pre_sub (
+      .clk      (clk),
+      .rst      (rst),
+      .en       (1'b1),
+      .p        (p),
+      .in_valid (in_valid),
+      .in_a     (in_x),
+      .in_b     (in_y),
+      .out_valid(unused_sub_valid),
+      .out_r    (difference)
+  );
+
+  always @(posedge clk) begin
+    x_reg    <= in_x;
+    y_reg    <= in_y;
+    w_reg    <= in_w;
+    mode_reg <= in_mode;
+  end
+
+  // Product and the operand that bypasses it
+  wire [MW-1:0] mul_in = (mode_reg == MODE_CT) ? y_reg : (mode_reg == MODE_GS) ? difference : x_reg;
+  wire [MW-1:0] keep_in = (mode_reg == MODE_CT) ? x_reg : sum;
+  wire [MW-1:0] product;
+  wire unused_product_valid;
+
+  reg [MW-1:0] keep_pipe_reg[0:MUL_LAT-1];
+  reg [1:0] mode_pipe_reg[0:MUL_LAT-1];
+
+  integer stage;
+
+  bxm_mulred #(
+      .MW(MW)
+  ) u_mulred (
+      .clk      (clk),
+      .rst      (rst),
+      .en       (1'b1),
+      .p        (p),
+      .mu       (mu),
+      .in_valid (1'b0),
+      .in_a     (mul_in),
+      .in_b     (w_reg),
+      .out_valid(unused_product_valid),
+      .out_r    (product)
+  );
+
+  always @(posedge clk) begin
+    keep_pipe_reg[0] <= keep_in;
+    mode_pipe_reg[0] <= mode_reg;
+    for (stage = 1; stage < MUL_LAT; stage = stage + 1) begin
+      keep_pipe_reg[stage] <= keep_pipe_reg[stage-1];
+      mode_pipe_reg[stage] <= mode_pipe_reg[stage-1];
+    end
+  end
+
+  // Output stage
+  wire [MW-1:0] keep_out = keep_pipe_reg[MUL_LAT-1];
+  wire [   1:0] mode_out = mode_pipe_reg[MUL_LAT-1];
+  wire [MW-1:0] post_sum;
+  wire [MW-1:0] post_difference;
+  wire          unused_post_add_valid;
+  wire          unused_post_sub_valid;
+  reg  [MW-1:0] keep_last_reg;
+  reg  [MW-1:0] product_last_reg;
+  reg  [   1:0] mode_last_reg;
+
+  bxm_modadd #(
+      .MW(MW)
+  ) u_post_add (
+      .clk      (clk),
+      .rst      (rst),
+      .en       (1'b1),
+      .p        (p),
+      .in_valid (1'b0),
+      .in_a     (keep_out),
+      .in_b     (product),
+      .out_valid(unused_post_add_valid),
+      .out_r    (post_sum)
+  );
+
+  bxm_modsub #(
+      .MW(MW)
+  ) u_post_sub (
+      .clk      (clk),
+      .rst      (rst),
+      .en       (1'b1),
+      .p        (p),
+      .in_valid (1'b0),
+      .in_a     (keep_out),
+      .in_b     (product),
+      .out_valid(unused_post_sub_valid),
+      .out_r    (post_difference)
+  );
+
+  always @(posedge clk) begin
+    keep_last_reg    <= keep_out;
+    product_last_reg <= product;
+    mode_last_reg    <= mode_out;
+  end
+
+  // Scale mode returns the plain product on u
+  assign out_u = (mode_last_reg == MODE_CT) ? post_sum :
+                 (mode_last_reg == MODE_GS) ? keep_last_reg : product_last_reg;
+  assign out_v = (mode_last_reg == MODE_CT) ? post_difference : product_last_reg;
+
+  // Valid flags of the shared primitives are not needed, the caller tracks timing
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire unused_ok = &{1'b0, unused_add_valid, unused_sub_valid, unused_product_valid,
+                     unused_post_add_valid, unused_post_sub_valid};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+endmodule
