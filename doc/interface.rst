@@ -811,7 +811,9 @@ three stages, each of which ends the job before the next begins:
 
 For example, MODDROP of a one-limb ciphertext with an exhausted budget
 reports LIMBS. A range error in the first limb of a body whose CRC is
-also wrong reports RANGE, because it is found before the body ends.
+also wrong reports RANGE, because it is found before the body ends. A
+CRC mismatch counts as found on the last beat of its body, so a range
+error on that beat, or on any later beat of the job, reports CRC.
 
 7.3 Malformed commands
 ----------------------

@@ -70,6 +70,8 @@ module bxm_check_sva (
   assert property (@(posedge clk) disable iff (rst) chk_err_valid |-> !ended_reg[chk_err_job]);
   a_err_open :
   assert property (@(posedge clk) disable iff (rst) chk_err_valid |-> open_reg[chk_err_job]);
+  a_err_after_ok :
+  assert property (@(posedge clk) disable iff (rst) chk_err_valid |-> ok_reg[chk_err_job]);
   a_err_class :
   assert property (@(posedge clk) disable iff (rst)
                    chk_err_valid |-> chk_err_status inside {`BXM_ST_CRC, `BXM_ST_RANGE});

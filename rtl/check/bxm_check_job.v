@@ -383,26 +383,35 @@ module bxm_check_job #(
   reg [31:0] acc_reg[0:BODIES-1];
   reg [BODIES-1:0] matched_reg;
   reg [31:0] res_acc_reg;
+  reg open_reg;
+  reg range_hit_reg;
+  reg range_wait_reg;
+  reg [BODIES-1:0] wait_mask_reg;
   reg failed_reg;
   reg passed_reg;
 
   // Body beats are counted after their range check, so a body never
   // completes ahead of the range verdict of its last beat.
   wire body_beat = beat_valid && (beat_job == JOB_V) && active && (beat_body != `BXM_BODY_RES);
-  wire range_fail = body_beat && beat_fail;
   wire my_crc = crc_valid && (crc_job == JOB_V) && active;
   wire [BODIES-1:0] expected = {op_key, op_b_ct || op_b_pt, 1'b1};
 
+  // A body with no bytes has no transfer to carry the seed, so its CRC is zero
+  reg [31:0] body_crc;
+  reg [BODIES-1:0] ended;
   reg [BODIES-1:0] complete;
   reg [BODIES-1:0] mismatch;
   always @(*) begin
     for (b = 0; b < BODIES; b = b + 1) begin
-      complete[b] = expected[b] && hv_reg[b] && !matched_reg[b] &&
-                    (bytes_reg[b] == len_h_reg[b]) && (xfer_reg[b] == 8'd0);
-      mismatch[b] = complete[b] && (~acc_reg[b] != crc_h_reg[b]);
+      body_crc    = (len_h_reg[b] == 26'd0) ? 32'd0 : ~acc_reg[b];
+      ended[b]    = expected[b] && hv_reg[b] && (bytes_reg[b] == len_h_reg[b]);
+      complete[b] = open_reg && ended[b] && !matched_reg[b] && (xfer_reg[b] == 8'd0);
+      mismatch[b] = complete[b] && (body_crc != crc_h_reg[b]);
     end
   end
-  wire crc_fail = |mismatch;
+
+  wire [BODIES-1:0] cleared = matched_reg | (complete & ~mismatch);
+  wire [BODIES-1:0] range_mask = ended & ~cleared;
 
   always @(posedge clk) begin
     if (rst || start) begin
@@ -435,23 +444,56 @@ module bxm_check_job #(
 
   assign res_crc = ~res_acc_reg;
 
-  // Body class, the first one found is reported
+  // Bodies open once an OK header verdict has been handed out
+  always @(posedge clk) begin
+    if (rst || start) begin
+      open_reg      <= 1'b0;
+      range_hit_reg <= 1'b0;
+    end else begin
+      if (hdr_grant && (hdr_status == `BXM_ST_OK)) begin
+        open_reg <= 1'b1;
+      end
+      range_hit_reg <= body_beat && beat_fail;
+    end
+  end
+
+  // A CRC mismatch counts as found on the last beat of its body. A range
+  // error therefore waits for the CRC of every body that had ended by its
+  // beat, and reports RANGE only if all of them match.
+  wire deciding = active && !failed_reg && !passed_reg;
+  wire crc_first = range_wait_reg ? |(mismatch & wait_mask_reg) : |mismatch;
+  wire range_first = open_reg && (range_wait_reg ? ((wait_mask_reg & ~cleared) == {BODIES{1'b0}}) :
+                                  (range_hit_reg && (range_mask == {BODIES{1'b0}})));
+
+  always @(posedge clk) begin
+    if (range_hit_reg && !range_wait_reg) begin
+      wait_mask_reg <= range_mask;
+    end
+  end
+
   always @(posedge clk) begin
     if (rst || start || kill) begin
-      failed_reg   <= 1'b0;
-      passed_reg   <= 1'b0;
-      err_pending  <= 1'b0;
-      pass_pending <= 1'b0;
+      failed_reg     <= 1'b0;
+      passed_reg     <= 1'b0;
+      range_wait_reg <= 1'b0;
+      err_pending    <= 1'b0;
+      pass_pending   <= 1'b0;
     end else begin
-      if (active && !failed_reg && !passed_reg && (crc_fail || range_fail)) begin
+      if (deciding && crc_first) begin
         failed_reg  <= 1'b1;
         err_pending <= 1'b1;
-        err_status  <= crc_fail ? `BXM_ST_CRC : `BXM_ST_RANGE;
+        err_status  <= `BXM_ST_CRC;
+      end else if (deciding && range_first) begin
+        failed_reg  <= 1'b1;
+        err_pending <= 1'b1;
+        err_status  <= `BXM_ST_RANGE;
+      end else if (deciding && range_hit_reg) begin
+        range_wait_reg <= 1'b1;
       end else if (err_grant) begin
         err_pending <= 1'b0;
       end
 
-      if (active && !failed_reg && !passed_reg && !crc_fail && !range_fail &&
+      if (deciding && !crc_first && !range_hit_reg && !range_wait_reg &&
           (matched_reg == expected)) begin
         passed_reg   <= 1'b1;
         pass_pending <= 1'b1;

@@ -16,6 +16,7 @@ module tb_check #(
   localparam int WATCHDOG_CYCLES = 3_000_000;
   localparam int SLOT_A = 2;  // log2 N 12, L = LMAX
   localparam int SLOT_B = 4;  // log2 N 13, L = 2
+  localparam int SLOT_C = 5;  // log2 N 12, L = 2
   localparam logic [63:0] T_VALUE = 64'd65537;
 
   logic clk = 1'b0;
@@ -364,6 +365,8 @@ module tb_check #(
   } report_t;
   report_t reports[$];
   bit      early_reports = 1'b0;
+  int      late_body = -1;
+  int      late_cycles = 0;
 
   initial begin
     report_t r;
@@ -410,7 +413,8 @@ module tb_check #(
         for (int w = 0; w < WPB; w++) ing_data[w*64+:64] = body_words[t*n+beat*WPB+w];
       end
       if (!early_reports || n / WPB < 2) begin
-        reports.push_back('{cycle + $urandom_range(1, 6), job, body, share});
+        int lag = (int'(body) == late_body) ? late_cycles : 0;
+        reports.push_back('{cycle + $urandom_range(1, 6) + lag, job, body, share});
       end
     end
     @(negedge clk);
@@ -663,10 +667,11 @@ module tb_check #(
                 make_header(`BXM_OBJ_GLK, SLOT_B, 2, 9, 0));
   endtask
 
-  // Full job with bodies, with an optional bad word or bad CRC
+  // Full job with bodies, with an optional bad word and an optional bad CRC
   task automatic body_case(input string what, input int job, input logic [7:0] op,
                            input int slot, input int limbs, input int bad_body, input int bad_word,
-                           input logic [63:0] bad_value, input bit bad_crc, input int want_err);
+                           input logic [63:0] bad_value, input int bad_crc_body,
+                           input int want_err);
     int          n = 1 << slot_logn[slot];
     logic [31:0] galois = (op == `BXM_OP_ROTATE) ? 32'd3 : 32'd0;
     bit          b_plain = op inside {`BXM_OP_PTADD, `BXM_OP_PTMUL};
@@ -689,7 +694,7 @@ module tb_check #(
       if (body == bad_body) body_words[bad_word] = bad_value;
       crcs[body] = body_crc();
       header_crc = crcs[body];
-      if (body == bad_body && bad_crc) header_crc ^= 32'h0000_1000;
+      if (body == bad_crc_body) header_crc ^= 32'h0000_1000;
       h[body][3][`BXM_HDR_CRC] = header_crc;
       words[body] = body_words;
       mis[body] = body_mi;
@@ -713,32 +718,85 @@ module tb_check #(
   task automatic test_bodies();
     int L = slot_limbs[SLOT_A];
     int n = 1 << slot_logn[SLOT_A];
+    int n_b = 1 << slot_logn[SLOT_B];
     int ct_words = 2 * L * n;
-    body_case("add bodies", 0, `BXM_OP_ADD, SLOT_A, L, -1, 0, 0, 0, -1);
+    body_case("add bodies", 0, `BXM_OP_ADD, SLOT_A, L, -1, 0, 0, -1, -1);
 
     // Every residue at q_i - 1 passes, q_i on the last word fails
     body_case("q on last word", 1, `BXM_OP_ADD, SLOT_A, L, 1, ct_words - 1,
-              modulus(SLOT_A, L - 1), 0, int'(`BXM_ST_RANGE));
+              modulus(SLOT_A, L - 1), -1, int'(`BXM_ST_RANGE));
     early_reports = 1'b1;
     body_case("q on last word, early report", 0, `BXM_OP_ADD, SLOT_A, 1, 0, 2 * n - 1,
-              modulus(SLOT_A, 0), 0, int'(`BXM_ST_RANGE));
-    body_case("early reports", 1, `BXM_OP_SUB, SLOT_A, 1, -1, 0, 0, 0, -1);
+              modulus(SLOT_A, 0), -1, int'(`BXM_ST_RANGE));
+    body_case("early reports", 1, `BXM_OP_SUB, SLOT_A, 1, -1, 0, 0, -1, -1);
     early_reports = 1'b0;
-    body_case("q on first word", 0, `BXM_OP_SUB, SLOT_A, 1, 0, 0, modulus(SLOT_A, 0), 0,
+    body_case("q on first word", 0, `BXM_OP_SUB, SLOT_A, 1, 0, 0, modulus(SLOT_A, 0), -1,
               int'(`BXM_ST_RANGE));
-    body_case("high bits", 1, `BXM_OP_SUB, SLOT_A, 1, 0, 5, 64'h1 << 40, 0,
+    body_case("high bits", 1, `BXM_OP_SUB, SLOT_A, 1, 0, 5, 64'h1 << 40, -1,
               int'(`BXM_ST_RANGE));
-    body_case("plaintext t - 1", 0, `BXM_OP_PTADD, SLOT_A, 1, 1, 0, T_VALUE - 1, 0, -1);
-    body_case("plaintext t", 1, `BXM_OP_PTMUL, SLOT_A, 1, 1, n - 1, T_VALUE, 0,
+    body_case("plaintext t - 1", 0, `BXM_OP_PTADD, SLOT_A, 1, 1, 0, T_VALUE - 1, -1, -1);
+    body_case("plaintext t", 1, `BXM_OP_PTMUL, SLOT_A, 1, 1, n - 1, T_VALUE, -1,
               int'(`BXM_ST_RANGE));
     body_case("crc", 0, `BXM_OP_ADD, SLOT_A, 2, 1, 0, 0, 1, int'(`BXM_ST_CRC));
-    body_case("crc of A", 1, `BXM_OP_MODDROP, SLOT_A, 2, 0, 0, 0, 1, int'(`BXM_ST_CRC));
+    body_case("crc of A", 1, `BXM_OP_MODDROP, SLOT_A, 2, 0, 0, 0, 0, int'(`BXM_ST_CRC));
 
-    // Keys, range at P and at q_i
-    body_case("rotate bodies", 0, `BXM_OP_ROTATE, SLOT_B, 1, -1, 0, 0, 0, -1);
-    body_case("key at P", 1, `BXM_OP_ROTATE, SLOT_B, 1, 2, 3, modulus(SLOT_B, 8), 0,
+    // Range and CRC faults in one body, RANGE only when found before the body ends
+    body_case("range on last word, crc", 0, `BXM_OP_ADD, SLOT_A, 2, 1, 4 * n - 1,
+              modulus(SLOT_A, 1), 1, int'(`BXM_ST_CRC));
+    body_case("range in last beat, crc", 1, `BXM_OP_ADD, SLOT_A, 1, 0, 2 * n - WPB,
+              modulus(SLOT_A, 0), 0, int'(`BXM_ST_CRC));
+    early_reports = 1'b1;
+    body_case("range on last word, crc, early report", 0, `BXM_OP_SUB, SLOT_A, 1, 1,
+              2 * n - 1, modulus(SLOT_A, 0), 1, int'(`BXM_ST_CRC));
+    early_reports = 1'b0;
+    body_case("range before last beat, crc", 1, `BXM_OP_ADD, SLOT_A, 1, 1, 2 * n - WPB - 1,
+              modulus(SLOT_A, 0), 1, int'(`BXM_ST_RANGE));
+    body_case("range on first word, crc", 0, `BXM_OP_ADD, SLOT_A, 1, 0, 0, modulus(SLOT_A, 0),
+              0, int'(`BXM_ST_RANGE));
+    body_case("range on last word of A, crc of B", 1, `BXM_OP_ADD, SLOT_A, 1, 0, 2 * n - 1,
+              modulus(SLOT_A, 0), 1, int'(`BXM_ST_RANGE));
+
+    // The CRC report of A lags past the first beats of B
+    late_body   = 0;
+    late_cycles = 60;
+    body_case("late crc of A, range on B", 0, `BXM_OP_ADD, SLOT_A, 1, 1, 0, modulus(SLOT_A, 0),
+              0, int'(`BXM_ST_CRC));
+    body_case("late good A, range on B", 1, `BXM_OP_ADD, SLOT_A, 1, 1, 0, modulus(SLOT_A, 0),
+              -1, int'(`BXM_ST_RANGE));
+    body_case("late crc of A", 0, `BXM_OP_SUB, SLOT_A, 1, -1, 0, 0, 0, int'(`BXM_ST_CRC));
+    late_body = -1;
+    late_cycles = 0;
+
+    // Keys, range at P and at q_0 by the beat's modulus index, and the key CRC
+    body_case("rotate bodies", 0, `BXM_OP_ROTATE, SLOT_B, 1, -1, 0, 0, -1, -1);
+    body_case("key at P", 1, `BXM_OP_ROTATE, SLOT_B, 1, 2, 3, modulus(SLOT_B, 8), -1,
               int'(`BXM_ST_RANGE));
-    body_case("ctmul bodies", 0, `BXM_OP_CTMUL, SLOT_B, 1, -1, 0, 0, 0, -1);
+    body_case("key q_0 value under P", 0, `BXM_OP_ROTATE, SLOT_B, 1, 2, 3, modulus(SLOT_B, 0),
+              -1, -1);
+    body_case("key at q_0", 1, `BXM_OP_ROTATE, SLOT_B, 1, 2, 2 * n_b + 5, modulus(SLOT_B, 0),
+              -1, int'(`BXM_ST_RANGE));
+    body_case("key crc", 0, `BXM_OP_ROTATE, SLOT_B, 1, -1, 0, 0, 2, int'(`BXM_ST_CRC));
+    body_case("key range on last word, crc", 1, `BXM_OP_CTMUL, SLOT_B, 1, 2, 4 * n_b - 1,
+              modulus(SLOT_B, 0), 2, int'(`BXM_ST_CRC));
+    body_case("ctmul bodies", 0, `BXM_OP_CTMUL, SLOT_B, 1, -1, 0, 0, -1, -1);
+  endtask
+
+  // Operands of limb count 0 with empty bodies end at the header stage
+  task automatic test_empty_bodies();
+    header_t a;
+    header_t b;
+    a = make_header(`BXM_OBJ_CT, SLOT_C, 2, 0, 16'h0100);
+    a[1][`BXM_HDR_LIMBS] = 8'd0;
+    a[1][`BXM_HDR_LEVEL] = 8'd2;
+    a[4] = 64'd0;
+    a[3][`BXM_HDR_CRC] = 32'd0;
+    b = a;
+    header_case("limbs 0, empty bodies", 0, `BXM_OP_ADD, SLOT_C, 0, a, b, none);
+    expect_end("limbs 0, empty bodies", 0, -1, 0);
+    header_case("limbs 0, empty bodies, job 1", 1, `BXM_OP_ADD, SLOT_C, 0, a, b, none);
+    expect_end("limbs 0, empty bodies, job 1", 1, -1, 0);
+    kill(0);
+    kill(1);
   endtask
 
   task automatic test_kill_and_overlap();
@@ -798,10 +856,12 @@ module tb_check #(
   initial begin
     build_slot(SLOT_A, 12, LMAX, 8'h33);
     build_slot(SLOT_B, 13, 2, 8'h44);
+    build_slot(SLOT_C, 12, 2, 8'h55);
     repeat (4) @(negedge clk);
     rst = 1'b0;
 
     test_header_classes();
+    test_empty_bodies();
     test_bodies();
     test_kill_and_overlap();
     expect_eq("no stray verdicts", hdr_events.size(), 0);
