@@ -1,0 +1,11 @@
++incdir+rtl/include
+rtl/common/bxm_fifo.v
+rtl/common/bxm_mul.v
+rtl/common/bxm_barrett.v
+rtl/common/bxm_ram_sp.v
+rtl/bconv/bxm_bconv_lane.v
+rtl/bconv/bxm_bconv_io.v
+rtl/bconv/bxm_bconv_const.v
+rtl/bconv/bxm_bconv.v
+dv/sva/bxm_bconv_sva.sv
+dv/unit/bconv/tb_bconv.sv

@@ -1,0 +1,400 @@
+// ============================================================================
+// tb_bconv.sv : bxm_bconv unit bench
+// ============================================================================
+`include "bxm_defs.vh"
+`include "bxm_regs_defs.vh"
+
+module tb_bconv;
+
+  parameter integer LANES = 64;
+  parameter integer AXI_DW = 512;
+  parameter integer LOGN_MAX = 14;
+  parameter integer LMAX = 8;
+  parameter integer MAC_LANES = 64;
+
+  localparam integer MW = `BXM_MW;
+  localparam integer ROW_W = LANES * MW;
+  localparam integer NMAX = 1 << 13;
+  localparam integer LPS = 40;
+  localparam integer SLOTS = 2;
+  localparam integer VEC_MAX = 2_000_000;
+  localparam integer RD_LAT = `BXM_SPAD_RD_LAT;
+  localparam integer CP_LAT = `BXM_CP_LATENCY;
+  localparam integer WATCHDOG_CYCLES = 3_000_000;
+  localparam integer KILL_BOUND = 100;
+  localparam integer SRC_LP = 3;
+  localparam integer DST_LP = 20;
+  localparam logic [35:0] MARK = 36'hFFFFFFFFF;
+
+  // --------------------------------------------------------------------------
+  // Clock, reset, watchdog
+  // --------------------------------------------------------------------------
+  logic clk = 1'b0;
+  logic rst = 1'b1;
+  int   cycle = 0;
+
+  always #1 clk = ~clk;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG_CYCLES) $fatal(1, "watchdog expired at cycle %0d", cycle);
+  end
+
+  // --------------------------------------------------------------------------
+  // Device under test
+  // --------------------------------------------------------------------------
+  logic                   uop_valid;
+  logic                   uop_ready;
+  logic [ `BXM_UOP_W-1:0] uop;
+  logic                   uop_done;
+  logic                   kill_valid;
+  logic                   kill_job;
+  logic                   kill_ack;
+  logic                   req_valid;
+  logic                   req_ready;
+  logic                   req_write;
+  logic                   req_mode;
+  logic                   req_job;
+  logic [  `BXM_LP_W-1:0] req_lp;
+  logic [            9:0] req_row;
+  logic [            1:0] req_logn;
+  logic [      ROW_W-1:0] req_wdata;
+  logic                   rd_valid;
+  logic [      ROW_W-1:0] rd_data;
+  logic                   c_req_valid;
+  logic                   c_req_ready;
+  logic [           14:0] c_req_addr;
+  logic                   c_rsp_valid;
+  logic [           63:0] c_rsp_data;
+
+  bxm_bconv #(
+      .LANES    (LANES),
+      .MAC_LANES(MAC_LANES),
+      .LMAX     (LMAX),
+      .MW       (MW)
+  ) u_dut (
+      .clk        (clk),
+      .rst        (rst),
+      .uop_valid  (uop_valid),
+      .uop_ready  (uop_ready),
+      .uop        (uop),
+      .uop_done   (uop_done),
+      .kill_valid (kill_valid),
+      .kill_job   (kill_job),
+      .kill_ack   (kill_ack),
+      .req_valid  (req_valid),
+      .req_ready  (req_ready),
+      .req_write  (req_write),
+      .req_mode   (req_mode),
+      .req_job    (req_job),
+      .req_lp     (req_lp),
+      .req_row    (req_row),
+      .req_logn   (req_logn),
+      .req_wdata  (req_wdata),
+      .rd_valid   (rd_valid),
+      .rd_data    (rd_data),
+      .c_req_valid(c_req_valid),
+      .c_req_ready(c_req_ready),
+      .c_req_addr (c_req_addr),
+      .c_rsp_valid(c_rsp_valid),
+      .c_rsp_data (c_rsp_data)
+  );
+
+  // --------------------------------------------------------------------------
+  // Scratchpad responder, fixed read latency and random grant gaps
+  // --------------------------------------------------------------------------
+  logic [35:0] mem         [LPS*NMAX];
+  logic        rd_ring_valid[16];
+  logic [ROW_W-1:0] rd_ring_data[16];
+  int          grant_percent = 70;
+  int          read_lo, read_hi, write_lo, write_hi;
+  int          row_reads, row_writes;
+  int          case_n;
+
+  initial begin
+    for (int i = 0; i < 16; i++) rd_ring_valid[i] = 1'b0;
+  end
+
+  always @(posedge clk) begin
+    int slot_now;
+    slot_now = cycle % 16;
+    if (rst) begin
+      req_ready <= 1'b0;
+      rd_valid  <= 1'b0;
+    end else begin
+      if (req_valid && req_ready) begin
+        int base;
+        if (req_mode != `BXM_SPAD_ROW) $fatal(1, "non-row request");
+        if (int'(req_row) * LANES >= case_n) $fatal(1, "row %0d beyond N", req_row);
+        if ((4096 << req_logn) != case_n) $fatal(1, "wrong logn code %0d", req_logn);
+        base = int'(req_lp) * NMAX + int'(req_row) * LANES;
+        if (req_write) begin
+          if (req_lp < write_lo || req_lp > write_hi) $fatal(1, "write to LP %0d", req_lp);
+          for (int j = 0; j < LANES; j++) mem[base+j] = req_wdata[j*MW+:MW];
+          row_writes++;
+        end else begin
+          logic [ROW_W-1:0] row;
+          if (req_lp < read_lo || req_lp > read_hi) $fatal(1, "read of LP %0d", req_lp);
+          for (int j = 0; j < LANES; j++) row[j*MW+:MW] = mem[base+j];
+          rd_ring_valid[(slot_now+RD_LAT)%16] = 1'b1;
+          rd_ring_data[(slot_now+RD_LAT)%16]  = row;
+          row_reads++;
+        end
+      end
+      req_ready <= ($urandom_range(99) < grant_percent);
+      rd_valid  <= rd_ring_valid[(slot_now+1)%16];
+      rd_data   <= rd_ring_data[(slot_now+1)%16];
+      rd_ring_valid[(slot_now+1)%16] = 1'b0;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Constant port responder
+  // --------------------------------------------------------------------------
+  logic [63:0] slot_words [SLOTS*`BXM_SLOT_WORDS];
+  logic        c_ring_valid[8];
+  logic [63:0] c_ring_data [8];
+  int          const_reads;
+
+  initial begin
+    for (int i = 0; i < 8; i++) c_ring_valid[i] = 1'b0;
+  end
+
+  always @(posedge clk) begin
+    int slot_now;
+    slot_now = cycle % 8;
+    if (rst) begin
+      c_req_ready <= 1'b0;
+      c_rsp_valid <= 1'b0;
+    end else begin
+      if (c_req_valid && c_req_ready) begin
+        int slot;
+        slot = int'(c_req_addr[14:12]);
+        if (slot >= SLOTS) $fatal(1, "constant read of slot %0d", slot);
+        c_ring_valid[(slot_now+CP_LAT)%8] = 1'b1;
+        c_ring_data[(slot_now+CP_LAT)%8]  = slot_words[slot*`BXM_SLOT_WORDS+int'(c_req_addr[11:0])];
+        const_reads++;
+      end
+      c_req_ready <= ($urandom_range(99) < 60);
+      c_rsp_valid <= c_ring_valid[(slot_now+1)%8];
+      c_rsp_data  <= c_ring_data[(slot_now+1)%8];
+      c_ring_valid[(slot_now+1)%8] = 1'b0;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Done and kill_ack counters
+  // --------------------------------------------------------------------------
+  int done_count;
+  int ack_count;
+
+  always @(posedge clk) begin
+    if (!rst && uop_done) done_count++;
+    if (!rst && kill_ack) ack_count++;
+  end
+
+  // --------------------------------------------------------------------------
+  // Vectors and tasks
+  // --------------------------------------------------------------------------
+  logic [63:0] vec[VEC_MAX];
+  int          position;
+  int          case_slot, case_limbs, case_logn, case_outs;
+  int          input_position, expect_position;
+  string       vec_dir;
+
+  task automatic load_case();
+    case_slot      = int'(vec[position]);
+    case_limbs     = int'(vec[position+1]);
+    case_logn      = int'(vec[position+2]);
+    case_outs      = int'(vec[position+3]);
+    case_n         = 4096 << case_logn;
+    input_position = position + 4;
+    expect_position = input_position + case_limbs * case_n;
+    position       = expect_position + case_outs * case_n;
+  endtask
+
+  task automatic place_case(input int src, input int dst);
+    for (int i = 0; i < case_limbs; i++) begin
+      for (int c = 0; c < case_n; c++) begin
+        mem[(src+i)*NMAX+c] = vec[input_position+i*case_n+c][35:0];
+      end
+    end
+    for (int k = 0; k < case_outs; k++) begin
+      for (int c = 0; c < case_n; c++) mem[(dst+k)*NMAX+c] = MARK;
+    end
+    read_lo  = src;
+    read_hi  = src + case_limbs - 1;
+    write_lo = dst;
+    write_hi = dst + case_outs - 1;
+  endtask
+
+  function automatic logic [`BXM_UOP_W-1:0] make_uop(input int src, input int dst, input bit job);
+    logic [`BXM_UOP_W-1:0] word;
+    word = '0;
+    word[`BXM_UOP_JOB]   = job;
+    word[`BXM_UOP_SRC0]  = src[8:0];
+    word[`BXM_UOP_DST]   = dst[8:0];
+    word[`BXM_UOP_LOGN]  = case_logn[1:0];
+    word[`BXM_UOP_SLOT]  = case_slot[2:0];
+    word[`BXM_UOP_LIMBS] = case_limbs[3:0];
+    return word;
+  endfunction
+
+  task automatic send_uop(input logic [`BXM_UOP_W-1:0] word);
+    uop_valid <= 1'b1;
+    uop       <= word;
+    @(posedge clk);
+    while (!uop_ready) @(posedge clk);
+    uop_valid <= 1'b0;
+  endtask
+
+  task automatic wait_done(input int limit);
+    int start;
+    start = cycle;
+    while (done_count == 0) begin
+      @(posedge clk);
+      if (cycle - start > limit) $fatal(1, "no uop_done within %0d cycles", limit);
+    end
+  endtask
+
+  task automatic check_memory(input int index, input int dst);
+    int errors;
+    errors = 0;
+    for (int k = 0; k < case_outs; k++) begin
+      for (int c = 0; c < case_n; c++) begin
+        logic [35:0] got, want;
+        got  = mem[(dst+k)*NMAX+c];
+        want = vec[expect_position+k*case_n+c][35:0];
+        if (got !== want) begin
+          if (errors < 8) begin
+            $display("case %0d: output %0d coef %0d got %h want %h", index, k, c, got, want);
+          end
+          errors++;
+        end
+      end
+    end
+    if (errors != 0) $fatal(1, "case %0d: %0d wrong residues", index, errors);
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Test sequence
+  // --------------------------------------------------------------------------
+  initial begin
+    int    cases;
+    int    rc;
+    int    start;
+    int    first_position;
+    int    rows;
+    string command;
+
+    uop_valid  = 1'b0;
+    uop        = '0;
+    kill_valid = 1'b0;
+    kill_job   = 1'b0;
+    case_n     = 4096;
+    done_count = 0;
+    ack_count  = 0;
+
+    // Vectors go to the run folder. The generator is found by walking up from
+    // there, because the simulation runs inside the build tree.
+    if (!$value$plusargs("outdir=%s", vec_dir)) vec_dir = ".";
+    command = {
+      "d=$PWD; while [ ! -f $d/dv/unit/bconv/gen_vectors.py ] && [ $d != / ]; do d=$(dirname $d); done; ",
+      $sformatf("python3 $d/dv/unit/bconv/gen_vectors.py --lmax %0d --logn-max %0d --out %s",
+                LMAX, LOGN_MAX, vec_dir)
+    };
+    rc = $system(command);
+    if (rc != 0) $fatal(1, "vector generator failed (%0d)", rc);
+    $readmemh({vec_dir, "/slots.hex"}, slot_words);
+    $readmemh({vec_dir, "/cases.hex"}, vec);
+
+    repeat (5) @(posedge clk);
+    rst <= 1'b0;
+    repeat (3) @(posedge clk);
+
+    // Every case with random grant gaps
+    cases = int'(vec[0]);
+    position = 1;
+    first_position = position;
+    for (int c = 0; c < cases; c++) begin
+      int src, dst;
+      load_case();
+      src = SRC_LP + (c % 3);
+      dst = DST_LP + (c % 5);
+      place_case(src, dst);
+      done_count = 0;
+      row_reads  = 0;
+      row_writes = 0;
+      start      = cycle;
+      send_uop(make_uop(src, dst, c[0]));
+      wait_done(400_000);
+      repeat (2) @(posedge clk);
+      if (done_count != 1) $fatal(1, "case %0d: %0d uop_done pulses", c, done_count);
+      check_memory(c, dst);
+      rows = case_n / LANES;
+      if (row_reads != rows * case_limbs) $fatal(1, "case %0d: %0d row reads", c, row_reads);
+      if (row_writes != rows * case_outs) $fatal(1, "case %0d: %0d row writes", c, row_writes);
+      $display("case %2d slot %0d l=%0d N=%5d |Bsk|=%2d: %6d cycles", c, case_slot, case_limbs,
+               case_n, case_outs, cycle - start);
+    end
+
+    // Full grant rate, largest limb count of the first slot, for throughput
+    grant_percent = 100;
+    position = first_position;
+    for (int c = 0; c < LMAX; c++) load_case();
+    place_case(SRC_LP, DST_LP);
+    done_count = 0;
+    start = cycle;
+    send_uop(make_uop(SRC_LP, DST_LP, 1'b0));
+    wait_done(400_000);
+    check_memory(100, DST_LP);
+    $display("l=%0d |Bsk|=%0d N=%0d at full grant: %0d cycles", case_limbs, case_outs, case_n,
+             cycle - start);
+
+    // Kill during the constant load and in mid-operation, then run again
+    grant_percent = 70;
+    for (int trial = 0; trial < 2; trial++) begin
+      position = first_position;
+      for (int c = 0; c < LMAX; c++) load_case();
+      place_case(SRC_LP, DST_LP);
+      done_count = 0;
+      ack_count  = 0;
+      send_uop(make_uop(SRC_LP, DST_LP, 1'b1));
+      repeat (trial == 0 ? 20 : 2500) @(posedge clk);
+      kill_valid <= 1'b1;
+      kill_job   <= 1'b1;
+      @(posedge clk);
+      kill_valid <= 1'b0;
+      start = cycle;
+      while (ack_count == 0) begin
+        @(posedge clk);
+        if (cycle - start > KILL_BOUND) $fatal(1, "no kill_ack within %0d cycles", KILL_BOUND);
+      end
+      repeat (50) @(posedge clk);
+      if (done_count != 0) $fatal(1, "uop_done after kill");
+      if (ack_count != 1) $fatal(1, "%0d kill_ack pulses", ack_count);
+    end
+
+    // Kill of a job the unit does not hold
+    ack_count = 0;
+    kill_valid <= 1'b1;
+    kill_job   <= 1'b0;
+    @(posedge clk);
+    kill_valid <= 1'b0;
+    repeat (5) @(posedge clk);
+    if (ack_count != 1) $fatal(1, "idle kill answered %0d times", ack_count);
+
+    // The killed case again, complete
+    position = first_position;
+    for (int c = 0; c < LMAX; c++) load_case();
+    place_case(SRC_LP, DST_LP);
+    done_count = 0;
+    send_uop(make_uop(SRC_LP, DST_LP, 1'b0));
+    wait_done(400_000);
+    check_memory(101, DST_LP);
+
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule

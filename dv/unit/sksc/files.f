@@ -1,0 +1,12 @@
++incdir+rtl/include
+rtl/common/bxm_fifo.v
+rtl/common/bxm_mul.v
+rtl/common/bxm_barrett.v
+rtl/common/bxm_mulred.v
+rtl/common/bxm_ram_sp.v
+rtl/bconv/bxm_bconv_lane.v
+rtl/bconv/bxm_bconv_io.v
+rtl/sksc/bxm_sksc_const.v
+rtl/sksc/bxm_sksc.v
+dv/sva/bxm_sksc_sva.sv
+dv/unit/sksc/tb_sksc.sv

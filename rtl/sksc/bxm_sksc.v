@@ -1,0 +1,687 @@
+// ============================================================================
+// bxm_sksc.v : t/q scale and round, Shenoy-Kumaresan Bsk to q
+// ============================================================================
+`include "bxm_defs.vh"
+`include "bxm_slot_defs.vh"
+
+module bxm_sksc #(
+    parameter LANES     = 64,
+    parameter MAC_LANES = 64,
+    parameter LMAX      = 8,
+    parameter MW        = 36
+) (
+    input  wire                     clk,
+    input  wire                     rst,
+    // Micro-ops
+    input  wire                     uop_valid,
+    output wire                     uop_ready,
+    input  wire [   `BXM_UOP_W-1:0] uop,
+    output wire                     uop_done,
+    input  wire                     kill_valid,
+    input  wire                     kill_job,
+    output wire                     kill_ack,
+    // Scratchpad
+    output wire                     req_valid,
+    input  wire                     req_ready,
+    output wire                     req_write,
+    output wire                     req_mode,
+    output wire                     req_job,
+    output wire [    `BXM_LP_W-1:0] req_lp,
+    output wire [              9:0] req_row,
+    output wire [              1:0] req_logn,
+    output wire [LANES*`BXM_MW-1:0] req_wdata,
+    input  wire                     rd_valid,
+    input  wire [LANES*`BXM_MW-1:0] rd_data,
+    // Slot constants
+    output wire                     c_req_valid,
+    input  wire                     c_req_ready,
+    output wire [             14:0] c_req_addr,
+    input  wire                     c_rsp_valid,
+    input  wire [             63:0] c_rsp_data
+);
+
+  // --------------------------------------------------------------------------
+  // Sizes and codes
+  // --------------------------------------------------------------------------
+  localparam integer SLOTS = 8;
+  localparam integer NBSK = `BXM_BSK_COUNT;
+  localparam integer NBMAX = `BXM_SLOT_NB_MAX;
+  localparam integer NMOD = LMAX + NBSK;
+  localparam integer NMAT = `BXM_BCONV_COLS * LMAX;
+  localparam integer XROWS = LMAX + NBSK;
+  localparam integer XAW = $clog2(XROWS * SLOTS);
+  localparam integer YAW = $clog2(LMAX * SLOTS);
+  localparam integer WAW = $clog2(NBSK * SLOTS);
+  localparam integer MROW_W = MAC_LANES * MW;
+  localparam integer XW = 2 * MW + 4;
+  localparam integer MUW = MW + 5;
+  localparam integer PIPE = 11;
+  localparam integer MODW = $clog2(NMOD);
+  localparam integer SLOT_LAST_I = SLOTS - 1;
+
+  localparam [1:0] ST_IDLE = 2'd0;
+  localparam [1:0] ST_CONST = 2'd1;
+  localparam [1:0] ST_RUN = 2'd2;
+  localparam [1:0] ST_FLUSH = 2'd3;
+
+  // Program phases
+  localparam [3:0] PH_WAIT = 4'd0;
+  localparam [3:0] PH_S = 4'd1;
+  localparam [3:0] PH_DRAIN = 4'd2;
+  localparam [3:0] PH_V = 4'd3;
+  localparam [3:0] PH_W = 4'd4;
+  localparam [3:0] PH_G = 4'd5;
+  localparam [3:0] PH_O = 4'd6;
+  localparam [3:0] PH_FINISH = 4'd7;
+
+  // Operand sources
+  localparam [2:0] SRC_X = 3'd0;
+  localparam [2:0] SRC_Y = 3'd1;
+  localparam [2:0] SRC_V = 3'd2;
+  localparam [2:0] SRC_W = 3'd3;
+  localparam [2:0] SRC_G = 3'd4;
+
+  // Result destinations
+  localparam [2:0] DST_NONE = 3'd0;
+  localparam [2:0] DST_Y = 3'd1;
+  localparam [2:0] DST_V = 3'd2;
+  localparam [2:0] DST_W = 3'd3;
+  localparam [2:0] DST_G = 3'd4;
+  localparam [2:0] DST_OUT = 3'd5;
+
+  localparam [3:0] BSK_MSK = `BXM_BSK_MSK;
+  localparam [7:0] COLS_V = `BXM_BCONV_COLS;
+  localparam [4:0] LMAX_V = LMAX[4:0];
+  localparam [2:0] SLOT_LAST = SLOT_LAST_I[2:0];
+  localparam [MW-1:0] ONE = {{(MW - 1) {1'b0}}, 1'b1};
+
+  // Pipeline record fields
+  localparam integer R_VALID = 0;
+  localparam integer R_FIRST = 1;
+  localparam integer R_LAST = 2;
+  localparam integer R_REDUCE = 3;
+  localparam integer R_DST = 4;
+  localparam integer R_IDX = 7;
+  localparam integer R_SLOT = 12;
+  localparam integer R_BUF = 15;
+  localparam integer R_MI = 16;
+  localparam integer R_SRC = 21;
+  localparam integer REC_W = 24;
+
+  // --------------------------------------------------------------------------
+  // Micro-op registers
+  // --------------------------------------------------------------------------
+  reg  [          1:0] state_reg;
+  reg                  job_reg;
+  reg  [          1:0] logn_reg;
+  reg  [`BXM_LP_W-1:0] src0_reg;
+  reg  [`BXM_LP_W-1:0] src1_reg;
+  reg  [`BXM_LP_W-1:0] dst_reg;
+  reg  [          4:0] limbs_reg;
+  reg  [          9:0] batch_last_reg;
+
+  reg                  done_reg;
+  reg                  ack_reg;
+  reg                  other_ack_reg;
+
+  wire                 accept = uop_valid && uop_ready;
+  wire                 kill_hit = kill_valid && (state_reg != ST_IDLE) && (kill_job == job_reg);
+  wire [          3:0] uop_limbs = uop[`BXM_UOP_LIMBS];
+  wire [         15:0] uop_coefs = 16'd4096 << uop[`BXM_UOP_LOGN];
+  wire [         15:0] uop_batches = uop_coefs >> $clog2(SLOTS * MAC_LANES);
+
+  assign uop_ready = (state_reg == ST_IDLE) && !kill_valid;
+
+  always @(posedge clk) begin
+    if (accept) begin
+      job_reg        <= uop[`BXM_UOP_JOB];
+      logn_reg       <= uop[`BXM_UOP_LOGN];
+      src0_reg       <= uop[`BXM_UOP_SRC0];
+      src1_reg       <= uop[`BXM_UOP_SRC1];
+      dst_reg        <= uop[`BXM_UOP_DST];
+      limbs_reg      <= {1'b0, uop_limbs};
+      batch_last_reg <= uop_batches[9:0] - 10'd1;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Constants
+  // --------------------------------------------------------------------------
+  wire                     c_ready;
+  wire                     c_quiet;
+  wire [              3:0] nb;
+  wire [      NMOD*MW-1:0] mod_p;
+  wire [     NMOD*MUW-1:0] mod_mu;
+  wire [      LMAX*MW-1:0] tw;
+  wire [      LMAX*MW-1:0] hw;
+  wire [      NMAT*MW-1:0] mat;
+  wire [      NBSK*MW-1:0] tq_fold;
+  wire [      NBSK*MW-1:0] h_fold;
+  wire [      NBSK*MW-1:0] nq_fold;
+  wire [     NBMAX*MW-1:0] binv;
+  wire [NBMAX*LMAX*MW-1:0] mbq;
+  wire [      LMAX*MW-1:0] mq;
+  wire [      LMAX*MW-1:0] nmq;
+
+  bxm_sksc_const #(
+      .LMAX(LMAX),
+      .MW  (MW)
+  ) u_const (
+      .clk        (clk),
+      .rst        (rst),
+      .start      (accept),
+      .abort      (kill_hit),
+      .slot       (uop[`BXM_UOP_SLOT]),
+      .limbs      (uop_limbs),
+      .ready      (c_ready),
+      .quiet      (c_quiet),
+      .c_req_valid(c_req_valid),
+      .c_req_ready(c_req_ready),
+      .c_req_addr (c_req_addr),
+      .c_rsp_valid(c_rsp_valid),
+      .c_rsp_data (c_rsp_data),
+      .nb         (nb),
+      .mod_p      (mod_p),
+      .mod_mu     (mod_mu),
+      .tw         (tw),
+      .hw         (hw),
+      .mat        (mat),
+      .tq_fold    (tq_fold),
+      .h_fold     (h_fold),
+      .nq_fold    (nq_fold),
+      .binv       (binv),
+      .mbq        (mbq),
+      .mq         (mq),
+      .nmq        (nmq)
+  );
+
+  // --------------------------------------------------------------------------
+  // Program walk
+  // --------------------------------------------------------------------------
+  reg  [   3:0] phase_reg;
+  reg  [   3:0] after_drain_reg;
+  reg  [   9:0] batch_reg;
+  reg  [   3:0] block_reg;
+  reg  [   2:0] slot_idx_reg;
+  reg  [   4:0] term_reg;
+  reg           prev_red_reg;
+  reg  [   4:0] prev_mi_reg;
+  reg  [MW-1:0] operand_b_reg;
+  reg  [MW-1:0] operand_alt_reg;
+
+  wire          x_full;
+  wire          out_room;
+  wire          wr_last;
+  wire          io_idle;
+
+  wire [   4:0] l_last = limbs_reg - 5'd1;
+  wire [   3:0] v_col = (block_reg == nb) ? BSK_MSK : block_reg;
+  wire [   7:0] mat_index = {3'd0, term_reg} * COLS_V + {4'd0, v_col};
+  wire [   7:0] mbq_index = {4'd0, block_reg} * 8'd10 + {3'd0, term_reg};
+  wire [   3:0] w_col = (block_reg == nb) ? BSK_MSK : block_reg;
+
+  reg           op_valid;
+  reg  [   2:0] op_src;
+  reg  [   2:0] op_dst;
+  reg  [   4:0] op_idx;
+  reg           op_buf;
+  reg           op_first;
+  reg           op_last;
+  reg           op_reduce;
+  reg  [   4:0] op_mi;
+  reg  [MW-1:0] op_b;
+  reg  [MW-1:0] op_alt;
+  reg  [MW-1:0] op_addend;
+  reg           op_end;
+
+  always @(*) begin
+    op_valid  = 1'b0;
+    op_src    = SRC_X;
+    op_dst    = DST_NONE;
+    op_idx    = term_reg;
+    op_buf    = 1'b0;
+    op_first  = 1'b1;
+    op_last   = 1'b1;
+    op_reduce = 1'b1;
+    op_mi     = {1'b0, block_reg};
+    op_b      = {MW{1'b0}};
+    op_alt    = {MW{1'b0}};
+    op_addend = {MW{1'b0}};
+    op_end    = 1'b1;
+    case (phase_reg)
+      // s_i = e_i t (q/q_i)^-1 + h (q/q_i)^-1 mod q_i
+      PH_S: begin
+        op_valid  = 1'b1;
+        op_idx    = {1'b0, block_reg};
+        op_dst    = DST_Y;
+        op_b      = tw[block_reg*MW+:MW];
+        op_addend = hw[block_reg*MW+:MW];
+      end
+      // v_k = sum_i s_i [q/q_i]_(m_k)
+      PH_V: begin
+        op_valid = 1'b1;
+        op_src   = SRC_Y;
+        op_first = (term_reg == 5'd0);
+        op_last  = (term_reg == l_last);
+        op_end   = op_last;
+        op_buf   = block_reg[0];
+        op_mi    = LMAX_V + {1'b0, v_col};
+        op_dst   = op_last ? DST_V : DST_NONE;
+        op_b     = mat[mat_index*MW+:MW];
+      end
+      // w_j from e_j and v_j with the folded factors, and the m_sk share of gamma
+      PH_W: begin
+        op_valid  = 1'b1;
+        op_first  = (term_reg == 5'd0);
+        op_last   = (term_reg == 5'd1);
+        op_end    = op_last;
+        op_src    = op_last ? SRC_V : SRC_X;
+        op_idx    = op_last ? {1'b0, block_reg} : LMAX_V + {1'b0, block_reg};
+        op_buf    = block_reg[0];
+        op_mi     = LMAX_V + {1'b0, w_col};
+        op_dst    = op_last ? DST_W : DST_NONE;
+        op_b      = op_last ? nq_fold[w_col*MW+:MW] : tq_fold[w_col*MW+:MW];
+        op_addend = h_fold[w_col*MW+:MW];
+      end
+      // gamma through m_sk, the last term carries the m_sk share with weight one
+      PH_G: begin
+        op_valid = 1'b1;
+        op_src   = SRC_W;
+        op_first = (term_reg == 5'd0);
+        op_last  = (term_reg == {1'b0, nb});
+        op_end   = op_last;
+        op_mi    = LMAX_V + {1'b0, BSK_MSK};
+        op_dst   = op_last ? DST_G : DST_NONE;
+        op_b     = op_last ? ONE : binv[term_reg[3:0]*MW+:MW];
+      end
+      // out_i = sum_j w_j [M/b_j]_(q_i) - gamma [M]_(q_i)
+      PH_O: begin
+        op_valid = out_room;
+        op_first = (term_reg == 5'd0);
+        op_last  = (term_reg == {1'b0, nb});
+        op_end   = op_last;
+        op_src   = op_last ? SRC_G : SRC_W;
+        op_dst   = op_last ? DST_OUT : DST_NONE;
+        op_b     = op_last ? nmq[block_reg*MW+:MW] : mbq[mbq_index*MW+:MW];
+        op_alt   = mq[block_reg*MW+:MW];
+      end
+      default: ;
+    endcase
+  end
+
+  // A reduction whose modulus differs from the one issued a cycle earlier
+  // waits one cycle, because the reducer reads p in two successive stages.
+  wire bubble = op_reduce && op_last && prev_red_reg && (prev_mi_reg != op_mi);
+  wire running = (state_reg == ST_RUN);
+  wire issue = running && op_valid && !bubble;
+  wire slot_end = issue && op_end && (slot_idx_reg == SLOT_LAST);
+  wire x_release = slot_end && (phase_reg == PH_W) && (block_reg == nb);
+  wire out_issue = issue && (op_dst == DST_OUT);
+
+  reg [REC_W-1:0] pipe_reg[1:PIPE];
+  reg [MW-1:0] addend_reg[1:5];
+  reg pipe_busy;
+  integer busy_stage;
+  integer stage;
+  integer addend_stage;
+
+  always @(*) begin
+    pipe_busy = 1'b0;
+    for (busy_stage = 1; busy_stage <= PIPE; busy_stage = busy_stage + 1) begin
+      pipe_busy = pipe_busy | pipe_reg[busy_stage][R_VALID];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      phase_reg    <= PH_WAIT;
+      prev_red_reg <= 1'b0;
+      for (stage = 1; stage <= PIPE; stage = stage + 1) begin
+        pipe_reg[stage] <= {REC_W{1'b0}};
+      end
+    end else begin
+      prev_red_reg <= issue && op_reduce && op_last;
+      prev_mi_reg <= op_mi;
+
+      // Record pipeline
+      pipe_reg[1] <= {
+        op_src, op_mi, op_buf, slot_idx_reg, op_idx, op_dst, op_reduce, op_last, op_first, issue
+      };
+      for (stage = 2; stage <= PIPE; stage = stage + 1) begin
+        pipe_reg[stage] <= pipe_reg[stage-1];
+      end
+
+      if (accept) begin
+        phase_reg    <= PH_WAIT;
+        batch_reg    <= 10'd0;
+        block_reg    <= 4'd0;
+        slot_idx_reg <= 3'd0;
+        term_reg     <= 5'd0;
+      end else if (running) begin
+        if (issue) begin
+          if (!op_end) begin
+            term_reg <= term_reg + 5'd1;
+          end else begin
+            term_reg     <= 5'd0;
+            slot_idx_reg <= slot_idx_reg + 3'd1;
+          end
+        end
+
+        case (phase_reg)
+          PH_WAIT: begin
+            if (x_full) begin
+              phase_reg <= PH_S;
+              block_reg <= 4'd0;
+            end
+          end
+          PH_S: begin
+            if (slot_end) begin
+              block_reg <= block_reg + 4'd1;
+              if ({1'b0, block_reg} == l_last) begin
+                phase_reg       <= PH_DRAIN;
+                after_drain_reg <= PH_V;
+                block_reg       <= 4'd0;
+              end
+            end
+          end
+          PH_DRAIN: begin
+            if (!pipe_busy) phase_reg <= after_drain_reg;
+          end
+          // The w step of limb k follows the sums of limb k + 1, by which time
+          // every v_k has left the reducer. The v buffer alternates for the
+          // same reason.
+          PH_V: begin
+            if (slot_end) begin
+              if (block_reg == 4'd0) begin
+                block_reg <= 4'd1;
+              end else begin
+                phase_reg <= PH_W;
+                block_reg <= block_reg - 4'd1;
+              end
+            end
+          end
+          PH_W: begin
+            if (slot_end) begin
+              if (block_reg == nb) begin
+                phase_reg       <= PH_DRAIN;
+                after_drain_reg <= PH_G;
+              end else if (block_reg == nb - 4'd1) begin
+                block_reg <= nb;
+              end else begin
+                phase_reg <= PH_V;
+                block_reg <= block_reg + 4'd2;
+              end
+            end
+          end
+          PH_G: begin
+            if (slot_end) begin
+              phase_reg <= PH_O;
+              block_reg <= 4'd0;
+            end
+          end
+          PH_O: begin
+            if (slot_end) begin
+              block_reg <= block_reg + 4'd1;
+              if ({1'b0, block_reg} == l_last) begin
+                batch_reg <= batch_reg + 10'd1;
+                phase_reg <= (batch_reg == batch_last_reg) ? PH_FINISH : PH_WAIT;
+              end
+            end
+          end
+          default: ;
+        endcase
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    operand_b_reg   <= op_b;
+    operand_alt_reg <= op_alt;
+    addend_reg[1]   <= op_addend;
+    for (addend_stage = 2; addend_stage <= 5; addend_stage = addend_stage + 1) begin
+      addend_reg[addend_stage] <= addend_reg[addend_stage-1];
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Pipeline stages seen by the lanes
+  // --------------------------------------------------------------------------
+  wire [ REC_W-1:0] rec1 = pipe_reg[1];
+  wire [ REC_W-1:0] rec5 = pipe_reg[5];
+  wire [ REC_W-1:0] rec7 = pipe_reg[7];
+  wire [ REC_W-1:0] rec9 = pipe_reg[9];
+  wire [ REC_W-1:0] rec10 = pipe_reg[10];
+  wire [ REC_W-1:0] rec11 = pipe_reg[11];
+
+  wire [       2:0] s1_src = rec1[R_SRC+:3];
+  wire [       2:0] s1_slot = rec1[R_SLOT+:3];
+  wire              s1_buf = rec1[R_BUF];
+  wire              s7_red = rec7[R_VALID] && rec7[R_LAST] && rec7[R_REDUCE];
+  wire              s9_red = rec9[R_VALID] && rec9[R_LAST] && rec9[R_REDUCE];
+  wire [       4:0] red_mu_mi = rec7[R_MI+:5];
+  wire [       4:0] red_p_mi = s9_red ? rec9[R_MI+:5] : rec10[R_MI+:5];
+  wire              s11_done = rec11[R_VALID] && rec11[R_LAST] && rec11[R_REDUCE];
+  wire [       2:0] s11_dst = rec11[R_DST+:3];
+  wire [       2:0] s11_slot = rec11[R_SLOT+:3];
+  wire              s11_buf = rec11[R_BUF];
+  wire [       4:0] s11_idx = rec11[R_IDX+:5];
+
+  wire [   MUW-1:0] red_mu = mod_mu[red_mu_mi[MODW-1:0]*MUW+:MUW];
+  wire [    MW-1:0] red_p = mod_p[red_p_mi[MODW-1:0]*MW+:MW];
+  wire [    MW-1:0] msk = mod_p[(LMAX+NBSK-1)*MW+:MW];
+
+  // --------------------------------------------------------------------------
+  // Working buffers of the s_i and the w_j
+  // --------------------------------------------------------------------------
+  wire              y_write = s11_done && (s11_dst == DST_Y);
+  wire              y_read = issue && (op_src == SRC_Y);
+  wire              w_write = s11_done && (s11_dst == DST_W);
+  wire              w_read = issue && (op_src == SRC_W);
+  wire [MROW_W-1:0] y_rd_data;
+  wire [MROW_W-1:0] w_rd_data;
+  wire [MROW_W-1:0] x_rd_data;
+  wire [MROW_W-1:0] lane_out;
+
+  bxm_ram_sp #(
+      .WIDTH(MROW_W),
+      .DEPTH(LMAX * SLOTS),
+      .AW   (YAW)
+  ) u_y_ram (
+      .clk  (clk),
+      .en   (y_write || y_read),
+      .we   (y_write),
+      .addr (y_write ? {s11_idx[YAW-4:0], s11_slot} : {op_idx[YAW-4:0], slot_idx_reg}),
+      .wdata(lane_out),
+      .rdata(y_rd_data)
+  );
+
+  bxm_ram_sp #(
+      .WIDTH(MROW_W),
+      .DEPTH(NBSK * SLOTS),
+      .AW   (WAW)
+  ) u_w_ram (
+      .clk  (clk),
+      .en   (w_write || w_read),
+      .we   (w_write),
+      .addr (w_write ? {s11_idx[WAW-4:0], s11_slot} : {op_idx[WAW-4:0], slot_idx_reg}),
+      .wdata(lane_out),
+      .rdata(w_rd_data)
+  );
+
+  // --------------------------------------------------------------------------
+  // Lanes
+  // --------------------------------------------------------------------------
+  genvar lane;
+  generate
+    for (lane = 0; lane < MAC_LANES; lane = lane + 1) begin : g_lane
+      reg  [   MW-1:0] v_reg        [0:2*SLOTS-1];
+      reg  [   MW-1:0] gamma_reg    [  0:SLOTS-1];
+      reg  [SLOTS-1:0] negative_reg;
+      reg  [   MW-1:0] operand_a;
+      reg  [   MW-1:0] operand_b;
+      wire [   XW-1:0] sum;
+      wire [   MW-1:0] out_r;
+
+      always @(*) begin
+        operand_b = operand_b_reg;
+        case (s1_src)
+          SRC_X: operand_a = x_rd_data[lane*MW+:MW];
+          SRC_Y: operand_a = y_rd_data[lane*MW+:MW];
+          SRC_V: operand_a = v_reg[{s1_buf, s1_slot}];
+          SRC_W: operand_a = w_rd_data[lane*MW+:MW];
+          default: begin
+            operand_a = gamma_reg[s1_slot];
+            if (negative_reg[s1_slot]) operand_b = operand_alt_reg;
+          end
+        endcase
+      end
+
+      bxm_bconv_lane #(
+          .MW(MW)
+      ) u_lane (
+          .clk       (clk),
+          .rst       (rst),
+          .mul_valid (rec1[R_VALID]),
+          .mul_a     (operand_a),
+          .mul_b     (operand_b),
+          .acc_valid (rec5[R_VALID]),
+          .acc_first (rec5[R_FIRST]),
+          .acc_addend(addend_reg[5]),
+          .red_valid (s7_red),
+          .red_mu    (red_mu),
+          .red_p     (red_p),
+          .sum       (sum),
+          .out_r     (out_r)
+      );
+
+      // Centred gamma, kept as a magnitude and the constant it takes
+      wire [  MW:0] twice = {out_r, 1'b0};
+      wire          above = (twice > {1'b0, msk});
+      wire [MW-1:0] flipped = msk - out_r;
+
+      always @(posedge clk) begin
+        if (s11_done && (s11_dst == DST_V)) v_reg[{s11_buf, s11_slot}] <= out_r;
+        if (s11_done && (s11_dst == DST_G)) begin
+          gamma_reg[s11_slot]    <= above ? flipped : out_r;
+          negative_reg[s11_slot] <= above;
+        end
+      end
+
+      assign lane_out[lane*MW+:MW] = out_r;
+
+      // Every sum here is reduced
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire unused_sum = &{1'b0, sum};
+      /* verilator lint_on UNUSEDSIGNAL */
+    end
+  endgenerate
+
+  // --------------------------------------------------------------------------
+  // Scratchpad side
+  // --------------------------------------------------------------------------
+  wire flushing = (state_reg == ST_FLUSH);
+  wire run_start = (state_reg == ST_CONST) && c_ready && !kill_hit;
+
+  bxm_bconv_io #(
+      .LANES    (LANES),
+      .MAC_LANES(MAC_LANES),
+      .MW       (MW),
+      .SLOTS    (SLOTS),
+      .XROWS    (XROWS),
+      .XAW      (XAW)
+  ) u_io (
+      .clk        (clk),
+      .rst        (rst),
+      .start      (run_start),
+      .flush      (flushing),
+      .job        (job_reg),
+      .logn       (logn_reg),
+      .rd_base_a  (src0_reg),
+      .rd_count_a (limbs_reg),
+      .rd_base_b  (src1_reg),
+      .rd_count_b ({1'b0, nb} + 5'd1),
+      .rd_index_b (LMAX_V),
+      .wr_base    (dst_reg),
+      .wr_count   (limbs_reg),
+      .x_full     (x_full),
+      .x_release  (x_release),
+      .x_rd_en    (issue && (op_src == SRC_X)),
+      .x_rd_addr  ({op_idx[XAW-4:0], slot_idx_reg}),
+      .x_rd_data  (x_rd_data),
+      .out_reserve(out_issue),
+      .out_room   (out_room),
+      .out_valid  (s11_done && (s11_dst == DST_OUT) && running),
+      .out_data   (lane_out),
+      .wr_last    (wr_last),
+      .idle       (io_idle),
+      .req_valid  (req_valid),
+      .req_ready  (req_ready),
+      .req_write  (req_write),
+      .req_mode   (req_mode),
+      .req_job    (req_job),
+      .req_lp     (req_lp),
+      .req_row    (req_row),
+      .req_logn   (req_logn),
+      .req_wdata  (req_wdata),
+      .rd_valid   (rd_valid),
+      .rd_data    (rd_data)
+  );
+
+  // --------------------------------------------------------------------------
+  // Control state
+  // --------------------------------------------------------------------------
+  wire quiet = io_idle && !pipe_busy && c_quiet;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      state_reg     <= ST_IDLE;
+      done_reg      <= 1'b0;
+      ack_reg       <= 1'b0;
+      other_ack_reg <= 1'b0;
+    end else begin
+      done_reg <= wr_last && running && !kill_hit;
+
+      // A kill of the held job is answered once everything is quiet, any
+      // other kill one cycle later, so two answers never share a pulse
+      ack_reg  <= (flushing && quiet) || other_ack_reg;
+      if (kill_valid && !kill_hit) begin
+        other_ack_reg <= 1'b1;
+      end else if (!(flushing && quiet)) begin
+        other_ack_reg <= 1'b0;
+      end
+
+      case (state_reg)
+        ST_IDLE: begin
+          if (accept) state_reg <= ST_CONST;
+        end
+        ST_CONST: begin
+          if (kill_hit) begin
+            state_reg <= ST_FLUSH;
+          end else if (c_ready) begin
+            state_reg <= ST_RUN;
+          end
+        end
+        ST_RUN: begin
+          if (kill_hit) begin
+            state_reg <= ST_FLUSH;
+          end else if (wr_last) begin
+            state_reg <= ST_IDLE;
+          end
+        end
+        default: begin
+          if (quiet) state_reg <= ST_IDLE;
+        end
+      endcase
+    end
+  end
+
+  assign uop_done = done_reg;
+  assign kill_ack = ack_reg;
+
+  // Fields that this unit leaves unread
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire unused_ok = &{1'b0, uop[`BXM_UOP_W-1:46], uop[`BXM_UOP_MI], uop[`BXM_UOP_OP],
+                     uop_coefs, uop_batches[15:10], rec10, s11_idx, red_p_mi, red_mu_mi};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+endmodule
