@@ -26,6 +26,18 @@ module bxm_cmd_sva (
     input logic                   ntt_uop_valid,
     input logic                   ntt_uop_ready,
     input logic [ `BXM_UOP_W-1:0] ntt_uop,
+    input logic                   bconv_uop_valid,
+    input logic                   bconv_uop_ready,
+    input logic [ `BXM_UOP_W-1:0] bconv_uop,
+    input logic                   sksc_uop_valid,
+    input logic                   sksc_uop_ready,
+    input logic [ `BXM_UOP_W-1:0] sksc_uop,
+    input logic                   ksw_uop_valid,
+    input logic                   ksw_uop_ready,
+    input logic [ `BXM_UOP_W-1:0] ksw_uop,
+    input logic                   auto_uop_valid,
+    input logic                   auto_uop_ready,
+    input logic [ `BXM_UOP_W-1:0] auto_uop,
     input logic                   scrub_valid,
     input logic                   scrub_ready,
     input logic [  `BXM_LP_W-1:0] scrub_lp,
@@ -34,6 +46,10 @@ module bxm_cmd_sva (
     input logic                   kill_job,
     input logic                   ntt_kill_ack,
     input logic                   mmul_kill_ack,
+    input logic                   bconv_kill_ack,
+    input logic                   sksc_kill_ack,
+    input logic                   ksw_kill_ack,
+    input logic                   auto_kill_ack,
     input logic                   dma_kill_ack,
     input logic                   chk_start_valid,
     input logic                   chk_start_job,
@@ -83,6 +99,30 @@ module bxm_cmd_sva (
   ) || kill_valid && kill_job == $past(
       ntt_uop[`BXM_UOP_JOB]
   ));
+  a_bconv_hold :
+  assert property (bconv_uop_valid && !bconv_uop_ready |=> bconv_uop_valid && $stable(
+      bconv_uop
+  ) || kill_valid && kill_job == $past(
+      bconv_uop[`BXM_UOP_JOB]
+  ));
+  a_sksc_hold :
+  assert property (sksc_uop_valid && !sksc_uop_ready |=> sksc_uop_valid && $stable(
+      sksc_uop
+  ) || kill_valid && kill_job == $past(
+      sksc_uop[`BXM_UOP_JOB]
+  ));
+  a_ksw_hold :
+  assert property (ksw_uop_valid && !ksw_uop_ready |=> ksw_uop_valid && $stable(
+      ksw_uop
+  ) || kill_valid && kill_job == $past(
+      ksw_uop[`BXM_UOP_JOB]
+  ));
+  a_auto_hold :
+  assert property (auto_uop_valid && !auto_uop_ready |=> auto_uop_valid && $stable(
+      auto_uop
+  ) || kill_valid && kill_job == $past(
+      auto_uop[`BXM_UOP_JOB]
+  ));
   a_scrub_hold :
   assert property (scrub_valid && !scrub_ready |=> scrub_valid && $stable(
       scrub_lp
@@ -94,33 +134,46 @@ module bxm_cmd_sva (
   // Kill bookkeeping, kept apart from the kill sequencer of the design
   // ==========================================================================
   logic [1:0] draining;
-  logic [2:0] acks;
+  logic [6:0] acks;
   logic [1:0] passed;
   logic [1:0] header_seen;
 
-  wire        din_issue = din_valid && din_ready;
-  wire        dout_issue = dout_valid && dout_ready;
-  wire        mmul_issue = mmul_uop_valid && mmul_uop_ready;
-  wire        ntt_issue = ntt_uop_valid && ntt_uop_ready;
-  wire        dout_job = dout_uop[`BXM_DOUT_JOB];
-  wire        dout_header = dout_uop[`BXM_DOUT_KIND] == `BXM_DOUT_HEADER;
-  wire        dout_cpl = dout_uop[`BXM_DOUT_KIND] == `BXM_DOUT_CPL;
-  wire        dout_body = dout_uop[`BXM_DOUT_KIND] == `BXM_DOUT_BODYLP;
-  wire  [2:0] acks_now = acks | {dma_kill_ack, mmul_kill_ack, ntt_kill_ack};
+  wire din_issue = din_valid && din_ready;
+  wire dout_issue = dout_valid && dout_ready;
+  wire mmul_issue = mmul_uop_valid && mmul_uop_ready;
+  wire ntt_issue = ntt_uop_valid && ntt_uop_ready;
+  wire dout_job = dout_uop[`BXM_DOUT_JOB];
+  wire dout_header = dout_uop[`BXM_DOUT_KIND] == `BXM_DOUT_HEADER;
+  wire dout_cpl = dout_uop[`BXM_DOUT_KIND] == `BXM_DOUT_CPL;
+  wire dout_body = dout_uop[`BXM_DOUT_KIND] == `BXM_DOUT_BODYLP;
+  wire [6:0] acks_in = {
+    dma_kill_ack,
+    auto_kill_ack,
+    ksw_kill_ack,
+    sksc_kill_ack,
+    bconv_kill_ack,
+    mmul_kill_ack,
+    ntt_kill_ack
+  };
+  wire [6:0] acks_now = acks | acks_in;
+  wire bconv_issue = bconv_uop_valid && bconv_uop_ready;
+  wire sksc_issue = sksc_uop_valid && sksc_uop_ready;
+  wire ksw_issue = ksw_uop_valid && ksw_uop_ready;
+  wire auto_issue = auto_uop_valid && auto_uop_ready;
 
   always_ff @(posedge clk) begin
     if (rst) begin
       draining    <= 2'b00;
-      acks        <= 3'b000;
+      acks        <= 7'd0;
       passed      <= 2'b00;
       header_seen <= 2'b00;
     end else begin
       if (kill_valid) begin
         draining[kill_job] <= 1'b1;
-        acks               <= {dma_kill_ack, mmul_kill_ack, ntt_kill_ack};
+        acks               <= acks_in;
       end else if (draining != 2'b00) begin
         acks <= acks_now;
-        if (acks_now == 3'b111) draining <= 2'b00;
+        if (&acks_now) draining <= 2'b00;
       end
       if (chk_start_valid) begin
         passed[chk_start_job]      <= 1'b0;
@@ -142,12 +195,24 @@ module bxm_cmd_sva (
   assert property (mmul_issue |-> !draining[mmul_uop[`BXM_UOP_JOB]]);
   a_no_ntt_after_kill :
   assert property (ntt_issue |-> !draining[ntt_uop[`BXM_UOP_JOB]]);
+  a_no_bconv_after_kill :
+  assert property (bconv_issue |-> !draining[bconv_uop[`BXM_UOP_JOB]]);
+  a_no_sksc_after_kill :
+  assert property (sksc_issue |-> !draining[sksc_uop[`BXM_UOP_JOB]]);
+  a_no_ksw_after_kill :
+  assert property (ksw_issue |-> !draining[ksw_uop[`BXM_UOP_JOB]]);
+  a_no_auto_after_kill :
+  assert property (auto_issue |-> !draining[auto_uop[`BXM_UOP_JOB]]);
   a_no_dout_after_kill :
   assert property (dout_issue |-> !draining[dout_job]);
   a_no_issue_in_kill :
   assert property (kill_valid |-> !(din_issue && din_uop[`BXM_DIN_JOB] == kill_job) &&
                    !(mmul_issue && mmul_uop[`BXM_UOP_JOB] == kill_job) &&
                    !(ntt_issue && ntt_uop[`BXM_UOP_JOB] == kill_job) &&
+                   !(bconv_issue && bconv_uop[`BXM_UOP_JOB] == kill_job) &&
+                   !(sksc_issue && sksc_uop[`BXM_UOP_JOB] == kill_job) &&
+                   !(ksw_issue && ksw_uop[`BXM_UOP_JOB] == kill_job) &&
+                   !(auto_issue && auto_uop[`BXM_UOP_JOB] == kill_job) &&
                    !(dout_issue && dout_job == kill_job));
 
   // ==========================================================================
@@ -173,3 +238,66 @@ module bxm_cmd_sva (
 endmodule
 
 bind bxm_cmd bxm_cmd_sva u_sva (.*);
+
+// ============================================================================
+// Program generator set versions
+// ============================================================================
+module bxm_cmd_prog_sva (
+    input logic                       clk,
+    input logic                       rst,
+    input logic                       emit,
+    input logic [     `BXM_TGT_W-1:0] target_reg,
+    input logic [  `BXM_CMD_LLPS-1:0] s0_mask,
+    input logic [  `BXM_CMD_LLPS-1:0] s1_mask,
+    input logic [  `BXM_CMD_LLPS-1:0] d_mask,
+    input logic [ `BXM_CMD_LLP_W-1:0] s0_lp_reg,
+    input logic [ `BXM_CMD_LLP_W-1:0] s1_lp_reg,
+    input logic [ `BXM_CMD_LLP_W-1:0] d_lp_reg,
+    input logic [`BXM_CMD_SETN_W-1:0] s0_n_reg,
+    input logic [`BXM_CMD_SETS_W-1:0] s0_st_reg,
+    input logic [`BXM_CMD_SETN_W-1:0] s1_n_reg,
+    input logic [`BXM_CMD_SETS_W-1:0] s1_st_reg,
+    input logic [`BXM_CMD_SETN_W-1:0] d_n_reg,
+    input logic [`BXM_CMD_SETS_W-1:0] d_st_reg,
+    input logic [ `BXM_CMD_CNT_W-1:0] ew_reg    [`BXM_CMD_LLPS],
+    input logic [ `BXM_CMD_CNT_W-1:0] er_reg    [`BXM_CMD_LLPS]
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (rst);
+
+  logic mixed;
+
+  always_comb begin
+    mixed = 1'b0;
+    for (int e = 0; e < `BXM_CMD_LLPS; e++) begin
+      if (s0_mask[e] && ew_reg[e] != ew_reg[s0_lp_reg]) mixed = 1'b1;
+      if (s1_mask[e] && ew_reg[e] != ew_reg[s1_lp_reg]) mixed = 1'b1;
+      if (d_mask[e] && (ew_reg[e] != ew_reg[d_lp_reg] || er_reg[e] != er_reg[d_lp_reg]))
+        mixed = 1'b1;
+    end
+  end
+
+  // Every member of a set has the version the tag records for its first LP
+  a_set_versions :
+  assert property (emit |-> !mixed);
+
+  // A stride other than one covers at most four members
+  a_set_stride :
+  assert property (emit |-> (s0_st_reg == 5'd1 || s0_n_reg <= 4'd4) && (s1_st_reg == 5'd1 || s1_n_reg <= 4'd4) &&
+                   (d_st_reg == 5'd1 || d_n_reg <= 4'd4));
+
+  // Sets never wrap past the last local LP
+  a_set_bounds :
+  assert property (emit |-> int'(s0_lp_reg) + int'(s0_n_reg) * int'(s0_st_reg) <= `BXM_CMD_LLPS + int'(s0_st_reg) &&
+                   int'(d_lp_reg) + int'(d_n_reg) * int'(d_st_reg) <= `BXM_CMD_LLPS + int'(d_st_reg));
+
+  c_tensor :
+  cover property (emit && target_reg == `BXM_TGT_MMUL && d_n_reg == 4'd3);
+  c_key_stream :
+  cover property (emit && target_reg == `BXM_TGT_KSW && s0_n_reg > 4'd1);
+
+endmodule
+
+bind bxm_cmd_prog bxm_cmd_prog_sva u_prog_sva (.*);

@@ -108,7 +108,31 @@ module bxm_cmd #(
     input  wire                                   mmul_uop_ready,
     output wire [                 `BXM_UOP_W-1:0] mmul_uop,
     input  wire                                   mmul_uop_done,
-    input  wire                                   mmul_kill_ack
+    input  wire                                   mmul_kill_ack,
+    // bxm_bconv
+    output wire                                   bconv_uop_valid,
+    input  wire                                   bconv_uop_ready,
+    output wire [                 `BXM_UOP_W-1:0] bconv_uop,
+    input  wire                                   bconv_uop_done,
+    input  wire                                   bconv_kill_ack,
+    // bxm_sksc
+    output wire                                   sksc_uop_valid,
+    input  wire                                   sksc_uop_ready,
+    output wire [                 `BXM_UOP_W-1:0] sksc_uop,
+    input  wire                                   sksc_uop_done,
+    input  wire                                   sksc_kill_ack,
+    // bxm_ksw
+    output wire                                   ksw_uop_valid,
+    input  wire                                   ksw_uop_ready,
+    output wire [                 `BXM_UOP_W-1:0] ksw_uop,
+    input  wire                                   ksw_uop_done,
+    input  wire                                   ksw_kill_ack,
+    // bxm_auto
+    output wire                                   auto_uop_valid,
+    input  wire                                   auto_uop_ready,
+    output wire [                 `BXM_UOP_W-1:0] auto_uop,
+    input  wire                                   auto_uop_done,
+    input  wire                                   auto_kill_ack
 );
 
   localparam AW = `BXM_ADDR_W;
@@ -116,8 +140,8 @@ module bxm_cmd #(
   localparam LOG_LANES = $clog2(LANES);
   localparam [31:0] SPAD_DEPTH = `BXM_SPAD_DEPTH;
 
-  // Queue indices for the scoreboard
-  localparam Q_DIN = 0, Q_DOUT = 1, Q_MMUL = 2, Q_NTT = 3, NQ = 4;
+  // Queue indices, the compute queues in target code order from Q_MMUL
+  localparam Q_DIN = 0, Q_DOUT = 1, Q_MMUL = 2, NQ = 8, NCQ = NQ - Q_MMUL;
 
   // ==========================================================================
   // Fetch and decode
@@ -224,6 +248,7 @@ module bxm_cmd #(
   wire                     assign_now;
   wire [`BXM_STATUS_W-1:0] assign_status;
   wire [              7:0] assign_psid;
+  wire [              3:0] assign_bsk;
   wire                     hold_valid;
   wire [  `BXM_SLOT_W-1:0] hold_slot;
 
@@ -265,7 +290,8 @@ module bxm_cmd #(
       .assign_dep   (assign_dep),
       .assign_now   (assign_now),
       .assign_status(assign_status),
-      .assign_psid  (assign_psid)
+      .assign_psid  (assign_psid),
+      .assign_bsk   (assign_bsk)
   );
 
   // Age of the two jobs
@@ -305,13 +331,14 @@ module bxm_cmd #(
   wire [1:0] comp_enable;
 
   // DMA-in: program bodies ahead of header reads
-  wire prog_din_valid;
-  wire prog_mmul_valid;
-  wire prog_ntt_valid;
+  wire prog_push_valid;
+  wire [`BXM_TGT_W-1:0] prog_push_target;
+  wire prog_push_ready;
   wire prog_push_job;
   wire [`BXM_DIN_W-1:0] prog_push_data;
   wire [SW-1:0] prog_push_sbt;
   wire prog_comp_push;
+  wire prog_din_valid = prog_push_valid && (prog_push_target == `BXM_TGT_DIN);
   wire [1:0] hdr_push_valid;
   wire [`BXM_DIN_W-1:0] hdr_push_uop[0:1];
   wire din_push_ready;
@@ -398,84 +425,87 @@ module bxm_cmd #(
       .done_cls    (dout_done_cls)
   );
 
-  // Compute units
-  wire                  mmul_push_ready;
-  wire                  ntt_push_ready;
-  wire [`BXM_UOP_W-1:0] mmul_uop_full;
-  wire                  unused_mmul_job;
-  wire [           1:0] unused_mmul_head_cls;
-  wire [           1:0] unused_mmul_cls;
-  wire                  unused_ntt_job;
-  wire [           1:0] unused_ntt_head_cls;
-  wire [           1:0] unused_ntt_cls;
+  // Compute units, in target code order: mmul, ntt, bconv, sksc, ksw, auto
+  wire [           NCQ-1:0] cq_uop_valid;
+  wire [           NCQ-1:0] cq_uop_ready;
+  wire [NCQ*`BXM_UOP_W-1:0] cq_uop;
+  wire [           NCQ-1:0] cq_uop_done;
+  wire [           NCQ-1:0] cq_push_ready;
 
-  bxm_cmd_queue #(
-      .PW    (`BXM_UOP_W),
-      .DEPTH (4),
-      .TDEPTH(8)
-  ) u_q_mmul (
-      .clk         (clk),
-      .rst         (rst),
-      .push_valid  (prog_mmul_valid),
-      .push_ready  (mmul_push_ready),
-      .push_job    (prog_push_job),
-      .push_data   (prog_push_data[`BXM_UOP_W-1:0]),
-      .push_sbt    (prog_push_sbt),
-      .push_cls    (2'd0),
-      .kill_valid  (kill_valid_w),
-      .kill_job    (kill_job_w),
-      .issue_enable(comp_enable),
-      .sb_job      (q_sb_job[Q_MMUL]),
-      .sb_tag      (q_sb_tag[Q_MMUL*SW+:SW]),
-      .sb_ok       (q_sb_ok[Q_MMUL]),
-      .uop_valid   (mmul_uop_valid),
-      .uop_ready   (mmul_uop_ready),
-      .uop         (mmul_uop_full),
-      .head_job    (unused_mmul_job),
-      .head_cls    (unused_mmul_head_cls),
-      .unit_done   (mmul_uop_done),
-      .issued      (q_issued[Q_MMUL]),
-      .issued_job  (q_issued_job[Q_MMUL]),
-      .done_valid  (q_done_valid[Q_MMUL]),
-      .done_job    (q_done_job[Q_MMUL]),
-      .done_sbt    (q_done_sbt[Q_MMUL*SW+:SW]),
-      .done_cls    (unused_mmul_cls)
-  );
+  assign cq_uop_ready = {
+    auto_uop_ready, ksw_uop_ready, sksc_uop_ready, bconv_uop_ready, ntt_uop_ready, mmul_uop_ready
+  };
+  assign cq_uop_done = {
+    auto_uop_done, ksw_uop_done, sksc_uop_done, bconv_uop_done, ntt_uop_done, mmul_uop_done
+  };
+  assign {auto_uop_valid, ksw_uop_valid, sksc_uop_valid, bconv_uop_valid, ntt_uop_valid,
+          mmul_uop_valid} = cq_uop_valid;
+  assign mmul_uop = cq_uop[0*`BXM_UOP_W+:`BXM_UOP_W];
+  assign ntt_uop = cq_uop[1*`BXM_UOP_W+:`BXM_UOP_W];
+  assign bconv_uop = cq_uop[2*`BXM_UOP_W+:`BXM_UOP_W];
+  assign sksc_uop = cq_uop[3*`BXM_UOP_W+:`BXM_UOP_W];
+  assign ksw_uop = cq_uop[4*`BXM_UOP_W+:`BXM_UOP_W];
+  assign auto_uop = cq_uop[5*`BXM_UOP_W+:`BXM_UOP_W];
 
-  assign mmul_uop = mmul_uop_full;
+  genvar u;
+  generate
+    for (u = 0; u < NCQ; u = u + 1) begin : g_cq
+      localparam [`BXM_TGT_W-1:0] TGT = `BXM_TGT_MMUL + u;
+      wire       unused_job;
+      wire [1:0] unused_head_cls;
+      wire [1:0] unused_cls;
 
-  bxm_cmd_queue #(
-      .PW    (`BXM_UOP_W),
-      .DEPTH (4),
-      .TDEPTH(8)
-  ) u_q_ntt (
-      .clk         (clk),
-      .rst         (rst),
-      .push_valid  (prog_ntt_valid),
-      .push_ready  (ntt_push_ready),
-      .push_job    (prog_push_job),
-      .push_data   (prog_push_data[`BXM_UOP_W-1:0]),
-      .push_sbt    (prog_push_sbt),
-      .push_cls    (2'd0),
-      .kill_valid  (kill_valid_w),
-      .kill_job    (kill_job_w),
-      .issue_enable(comp_enable),
-      .sb_job      (q_sb_job[Q_NTT]),
-      .sb_tag      (q_sb_tag[Q_NTT*SW+:SW]),
-      .sb_ok       (q_sb_ok[Q_NTT]),
-      .uop_valid   (ntt_uop_valid),
-      .uop_ready   (ntt_uop_ready),
-      .uop         (ntt_uop),
-      .head_job    (unused_ntt_job),
-      .head_cls    (unused_ntt_head_cls),
-      .unit_done   (ntt_uop_done),
-      .issued      (q_issued[Q_NTT]),
-      .issued_job  (q_issued_job[Q_NTT]),
-      .done_valid  (q_done_valid[Q_NTT]),
-      .done_job    (q_done_job[Q_NTT]),
-      .done_sbt    (q_done_sbt[Q_NTT*SW+:SW]),
-      .done_cls    (unused_ntt_cls)
-  );
+      bxm_cmd_queue #(
+          .PW    (`BXM_UOP_W),
+          .DEPTH (4),
+          .TDEPTH(8)
+      ) u_q (
+          .clk         (clk),
+          .rst         (rst),
+          .push_valid  (prog_push_valid && (prog_push_target == TGT)),
+          .push_ready  (cq_push_ready[u]),
+          .push_job    (prog_push_job),
+          .push_data   (prog_push_data[`BXM_UOP_W-1:0]),
+          .push_sbt    (prog_push_sbt),
+          .push_cls    (2'd0),
+          .kill_valid  (kill_valid_w),
+          .kill_job    (kill_job_w),
+          .issue_enable(comp_enable),
+          .sb_job      (q_sb_job[Q_MMUL+u]),
+          .sb_tag      (q_sb_tag[(Q_MMUL+u)*SW+:SW]),
+          .sb_ok       (q_sb_ok[Q_MMUL+u]),
+          .uop_valid   (cq_uop_valid[u]),
+          .uop_ready   (cq_uop_ready[u]),
+          .uop         (cq_uop[u*`BXM_UOP_W+:`BXM_UOP_W]),
+          .head_job    (unused_job),
+          .head_cls    (unused_head_cls),
+          .unit_done   (cq_uop_done[u]),
+          .issued      (q_issued[Q_MMUL+u]),
+          .issued_job  (q_issued_job[Q_MMUL+u]),
+          .done_valid  (q_done_valid[Q_MMUL+u]),
+          .done_job    (q_done_job[Q_MMUL+u]),
+          .done_sbt    (q_done_sbt[(Q_MMUL+u)*SW+:SW]),
+          .done_cls    (unused_cls)
+      );
+    end
+  endgenerate
+
+  reg prog_ready_w;
+
+  always @(*) begin
+    case (prog_push_target)
+      `BXM_TGT_DIN:   prog_ready_w = din_push_ready;
+      `BXM_TGT_MMUL:  prog_ready_w = cq_push_ready[0];
+      `BXM_TGT_NTT:   prog_ready_w = cq_push_ready[1];
+      `BXM_TGT_BCONV: prog_ready_w = cq_push_ready[2];
+      `BXM_TGT_SKSC:  prog_ready_w = cq_push_ready[3];
+      `BXM_TGT_KSW:   prog_ready_w = cq_push_ready[4];
+      `BXM_TGT_AUTO:  prog_ready_w = cq_push_ready[5];
+      default:        prog_ready_w = 1'b0;
+    endcase
+  end
+
+  assign prog_push_ready = prog_ready_w;
 
   wire [1:0] claim_gnt;
 
@@ -516,6 +546,7 @@ module bxm_cmd #(
   wire [       `BXM_OP_W-1:0] job_op         [0:1];
   wire [                31:0] job_galois     [0:1];
   wire [                 3:0] job_limbs      [0:1];
+  wire [                 3:0] job_bsk        [0:1];
   wire [`BXM_LOGN_CODE_W-1:0] job_logn       [0:1];
   wire [       `BXM_LP_W-1:0] job_lp_base    [0:1];
   wire [ `BXM_CMD_RING_W-1:0] job_ring       [0:1];
@@ -526,10 +557,18 @@ module bxm_cmd #(
   genvar j;
   generate
     for (j = 0; j < 2; j = j + 1) begin : g_job
-      wire [1:0] comp_done_count = {1'b0, q_done_valid[Q_MMUL] && (q_done_job[Q_MMUL] == j)} +
-          {1'b0, q_done_valid[Q_NTT] && (q_done_job[Q_NTT] == j)};
-      wire comp_issue = (q_issued[Q_MMUL] && (q_issued_job[Q_MMUL] == j)) ||
-          (q_issued[Q_NTT] && (q_issued_job[Q_NTT] == j));
+      reg     [2:0] comp_done_count;
+      reg           comp_issue;
+      integer       c;
+
+      always @(*) begin
+        comp_done_count = 3'd0;
+        comp_issue      = 1'b0;
+        for (c = Q_MMUL; c < NQ; c = c + 1) begin
+          comp_done_count = comp_done_count + {2'd0, q_done_valid[c] && (q_done_job[c] == j)};
+          comp_issue      = comp_issue || (q_issued[c] && (q_issued_job[c] == j));
+        end
+      end
 
       bxm_cmd_job #(
           .JOB(j)
@@ -545,6 +584,8 @@ module bxm_cmd #(
           .assign_start   (assign_start),
           .assign_end     (assign_end),
           .assign_uses_b  (dec_uses[1]),
+          .assign_uses_key(dec_uses[2]),
+          .assign_bsk     (assign_bsk),
           .assign_ring    (dec_ring),
           .assign_phase   (dec_phase),
           .assign_cq_addr (dec_cq_addr),
@@ -600,6 +641,7 @@ module bxm_cmd #(
           .op             (job_op[j]),
           .galois         (job_galois[j]),
           .limbs          (job_limbs[j]),
+          .bsk            (job_bsk[j]),
           .logn           (job_logn[j]),
           .lp_base        (job_lp_base[j]),
           .range_start    (job_start[j]),
@@ -624,29 +666,29 @@ module bxm_cmd #(
   assign prog_offer[1] = prog_req[1] && (!younger[1] || job_prog_clear[0]);
 
   bxm_cmd_prog u_prog (
-      .clk        (clk),
-      .rst        (rst),
-      .req        (prog_offer),
-      .done       (prog_done),
-      .job_op     ({job_op[1], job_op[0]}),
-      .job_slot   ({job_slot[1], job_slot[0]}),
-      .job_limbs  ({job_limbs[1], job_limbs[0]}),
-      .job_logn   ({job_logn[1], job_logn[0]}),
-      .job_lp_base({job_lp_base[1], job_lp_base[0]}),
-      .job_addr_a ({job_start[1][0+:AW], job_start[0][0+:AW]}),
-      .job_addr_b ({job_start[1][AW+:AW], job_start[0][AW+:AW]}),
-      .kill_valid (kill_valid_w),
-      .kill_job   (kill_job_w),
-      .din_valid  (prog_din_valid),
-      .din_ready  (din_push_ready),
-      .mmul_valid (prog_mmul_valid),
-      .mmul_ready (mmul_push_ready),
-      .ntt_valid  (prog_ntt_valid),
-      .ntt_ready  (ntt_push_ready),
-      .push_job   (prog_push_job),
-      .push_data  (prog_push_data),
-      .push_sbt   (prog_push_sbt),
-      .comp_push  (prog_comp_push)
+      .clk         (clk),
+      .rst         (rst),
+      .req         (prog_offer),
+      .done        (prog_done),
+      .job_op      ({job_op[1], job_op[0]}),
+      .job_slot    ({job_slot[1], job_slot[0]}),
+      .job_limbs   ({job_limbs[1], job_limbs[0]}),
+      .job_bsk     ({job_bsk[1], job_bsk[0]}),
+      .job_galois  ({job_galois[1], job_galois[0]}),
+      .job_logn    ({job_logn[1], job_logn[0]}),
+      .job_lp_base ({job_lp_base[1], job_lp_base[0]}),
+      .job_addr_a  ({job_start[1][0+:AW], job_start[0][0+:AW]}),
+      .job_addr_b  ({job_start[1][AW+:AW], job_start[0][AW+:AW]}),
+      .job_addr_key({job_start[1][2*AW+:AW], job_start[0][2*AW+:AW]}),
+      .kill_valid  (kill_valid_w),
+      .kill_job    (kill_job_w),
+      .push_valid  (prog_push_valid),
+      .push_target (prog_push_target),
+      .push_ready  (prog_push_ready),
+      .push_job    (prog_push_job),
+      .push_data   (prog_push_data),
+      .push_sbt    (prog_push_sbt),
+      .comp_push   (prog_comp_push)
   );
 
   // ==========================================================================
@@ -696,20 +738,31 @@ module bxm_cmd #(
   // ==========================================================================
   // Kill sequence, one job at a time
   // ==========================================================================
-  reg        kill_busy_reg;
-  reg        kill_job_reg;
-  reg        kill_pulse_reg;
-  reg  [2:0] acks_reg;
+  localparam NACK = 7;
 
-  wire [2:0] acks_now = acks_reg | {dma_kill_ack, mmul_kill_ack, ntt_kill_ack};
-  wire       kill_all_acked = kill_busy_reg && (acks_now == 3'b111);
+  reg kill_busy_reg;
+  reg kill_job_reg;
+  reg kill_pulse_reg;
+  reg [NACK-1:0] acks_reg;
+
+  wire [NACK-1:0] acks_in = {
+    dma_kill_ack,
+    auto_kill_ack,
+    ksw_kill_ack,
+    sksc_kill_ack,
+    bconv_kill_ack,
+    mmul_kill_ack,
+    ntt_kill_ack
+  };
+  wire [NACK-1:0] acks_now = acks_reg | acks_in;
+  wire kill_all_acked = kill_busy_reg && (&acks_now);
 
   always @(posedge clk) begin
     if (rst) begin
       kill_busy_reg  <= 1'b0;
       kill_pulse_reg <= 1'b0;
       kill_job_reg   <= 1'b0;
-      acks_reg       <= 3'b000;
+      acks_reg       <= {NACK{1'b0}};
     end else begin
       kill_pulse_reg <= 1'b0;
       if (!kill_busy_reg) begin
@@ -717,10 +770,10 @@ module bxm_cmd #(
           kill_busy_reg  <= 1'b1;
           kill_pulse_reg <= 1'b1;
           kill_job_reg   <= !kill_req[0];
-          acks_reg       <= 3'b000;
+          acks_reg       <= {NACK{1'b0}};
         end
       end else if (kill_pulse_reg) begin
-        acks_reg <= {dma_kill_ack, mmul_kill_ack, ntt_kill_ack};
+        acks_reg <= acks_in;
       end else if (kill_all_acked) begin
         kill_busy_reg <= 1'b0;
       end else begin

@@ -58,13 +58,20 @@ module bxm_cmd_decode (
         uses        = 4'b1011;
         has_program = 1'b1;
       end
-      `BXM_OP_CTMUL:   uses = 4'b1111;
+      `BXM_OP_CTMUL: begin
+        uses        = 4'b1111;
+        has_program = 1'b1;
+      end
       `BXM_OP_ROTATE: begin
         uses        = 4'b1101;
         uses_galois = 1'b1;
+        has_program = 1'b1;
       end
-      `BXM_OP_MODDROP: uses = 4'b1001;
-      default:         known = 1'b0;
+      `BXM_OP_MODDROP: begin
+        uses        = 4'b1001;
+        has_program = 1'b1;
+      end
+      default: known = 1'b0;
     endcase
   end
 

@@ -47,7 +47,8 @@ module bxm_cmd_dispatch (
     output reg                       assign_dep,
     output reg                       assign_now,
     output reg  [ `BXM_STATUS_W-1:0] assign_status,
-    output reg  [               7:0] assign_psid
+    output reg  [               7:0] assign_psid,
+    output reg  [               3:0] assign_bsk
 );
 
   localparam [2:0] ST_IDLE = 3'd0, ST_SLOT = 3'd1, ST_CREQ = 3'd2, ST_CRSP = 3'd3,
@@ -60,7 +61,8 @@ module bxm_cmd_dispatch (
   reg  [   7:0] limbs_reg;
 
   wire [  23:0] slot_info = c_rsp_data[23:0];
-  wire [  42:0] unused_slot_info = {c_rsp_data[63:24], slot_info[15:13]};
+  wire [   7:0] slot_nb = c_rsp_data[`BXM_SLOT_NB];
+  wire [  38:0] unused_slot_info = {c_rsp_data[63:32], slot_nb[7:4], slot_info[15:13]};
   wire          free_any = job_idle[0] || job_idle[1];
   wire          free_index = !job_idle[0];
   wire          blocked = slot_block[in_slot];
@@ -86,7 +88,7 @@ module bxm_cmd_dispatch (
   wire [4*AW-1:0] other_end = index_reg ? job0_end : job1_end;
   wire            other_active = index_reg ? job_active[0] : job_active[1];
 
-  function overlap;
+  function automatic overlap;
     input [AW-1:0] a_start;
     input [AW-1:0] a_end;
     input [AW-1:0] b_start;
@@ -168,6 +170,7 @@ module bxm_cmd_dispatch (
             assign_psid <= slot_info[`BXM_SLOT_PSID];
             logn_reg    <= slot_info[12:8];
             limbs_reg   <= slot_info[`BXM_SLOT_L];
+            assign_bsk  <= slot_nb[3:0] + 4'd1;
             state_reg   <= ST_RANGE;
           end
         end
@@ -181,8 +184,20 @@ module bxm_cmd_dispatch (
         end
 
         ST_DEP: begin
-          assign_dep <= other_active && (in_barrier || hazard);
-          state_reg  <= ST_ASSIGN;
+          // A result over the key range is malformed and never waits
+          if (in_uses[2] && overlap(
+                  assign_start[2*AW+:AW],
+                  assign_end[2*AW+:AW],
+                  assign_start[3*AW+:AW],
+                  assign_end[3*AW+:AW]
+              )) begin
+            assign_status <= `BXM_ST_MALFORMED;
+            assign_now    <= 1'b1;
+            assign_psid   <= 8'd0;
+          end else begin
+            assign_dep <= other_active && (in_barrier || hazard);
+          end
+          state_reg <= ST_ASSIGN;
         end
 
         default: begin

@@ -57,6 +57,8 @@ module bxm_cmd_fetch #(
   reg                           cmd_phase_reg;
 
   integer                       r;
+  integer                       k;
+  integer                       h;
 
   // ==========================================================================
   // Pending rings and round-robin pick
@@ -78,8 +80,8 @@ module bxm_cmd_fetch #(
   always @(*) begin
     pick       = last_ring_reg;
     pick_found = 1'b0;
-    for (r = `BXM_RINGS; r >= 1; r = r - 1) begin
-      cand = last_ring_reg + r[`BXM_CMD_RING_W-1:0];
+    for (k = `BXM_RINGS; k >= 1; k = k - 1) begin
+      cand = last_ring_reg + k[`BXM_CMD_RING_W-1:0];
       if (pending[cand]) begin
         pick       = cand;
         pick_found = 1'b1;
@@ -104,8 +106,8 @@ module bxm_cmd_fetch #(
       phase_reg     <= {`BXM_RINGS{1'b1}};
       beat_reg      <= {BCW{1'b0}};
       err_reg       <= 1'b0;
-      for (r = 0; r < `BXM_RINGS; r = r + 1) begin
-        head_reg[r] <= {IW{1'b0}};
+      for (h = 0; h < `BXM_RINGS; h = h + 1) begin
+        head_reg[h] <= {IW{1'b0}};
       end
     end else begin
       case (state_reg)

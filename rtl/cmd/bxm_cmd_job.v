@@ -20,6 +20,8 @@ module bxm_cmd_job #(
     input  wire [   4*`BXM_ADDR_W-1:0] assign_start,
     input  wire [   4*`BXM_ADDR_W-1:0] assign_end,
     input  wire                        assign_uses_b,
+    input  wire                        assign_uses_key,
+    input  wire [                 3:0] assign_bsk,
     input  wire [ `BXM_CMD_RING_W-1:0] assign_ring,
     input  wire                        assign_phase,
     input  wire [     `BXM_ADDR_W-1:0] assign_cq_addr,
@@ -59,7 +61,7 @@ module bxm_cmd_job #(
     output wire                        prog_req,
     input  wire                        prog_done,
     input  wire                        comp_push,
-    input  wire [                 1:0] comp_done,
+    input  wire [                 2:0] comp_done,
     input  wire                        comp_issue,
     // Kill
     output wire                        kill_req,
@@ -85,6 +87,7 @@ module bxm_cmd_job #(
     output wire [       `BXM_OP_W-1:0] op,
     output wire [                31:0] galois,
     output wire [                 3:0] limbs,
+    output wire [                 3:0] bsk,
     output wire [`BXM_LOGN_CODE_W-1:0] logn,
     output wire [       `BXM_LP_W-1:0] lp_base,
     output wire [   4*`BXM_ADDR_W-1:0] range_start,
@@ -98,7 +101,8 @@ module bxm_cmd_job #(
 
   localparam [3:0] ST_IDLE = 4'd0, ST_DEP = 4'd1, ST_START = 4'd2, ST_HDRA = 4'd3,
       ST_HDRB = 4'd4, ST_HDRWAIT = 4'd5, ST_CLAIM = 4'd6, ST_PROG = 4'd7, ST_RUN = 4'd8,
-      ST_WB = 4'd9, ST_KILL = 4'd10, ST_CPL = 4'd11, ST_SCRUB = 4'd12, ST_HALT = 4'd13;
+      ST_WB = 4'd9, ST_KILL = 4'd10, ST_CPL = 4'd11, ST_SCRUB = 4'd12, ST_HALT = 4'd13,
+      ST_HDRK = 4'd14;
   localparam [0:0] JOB_V = JOB;
   localparam AW = `BXM_ADDR_W;
 
@@ -110,6 +114,8 @@ module bxm_cmd_job #(
   reg [4*AW-1:0] start_reg;
   reg [4*AW-1:0] end_reg;
   reg uses_b_reg;
+  reg uses_key_reg;
+  reg [3:0] bsk_reg;
   reg [`BXM_CMD_RING_W-1:0] ring_reg;
   reg phase_reg;
   reg [AW-1:0] cq_addr_reg;
@@ -140,10 +146,13 @@ module bxm_cmd_job #(
   // ==========================================================================
   // Error intake, lowest status code wins in one cycle
   // ==========================================================================
-  wire hdr_here = (state_reg == ST_HDRB) || (state_reg == ST_HDRWAIT);
-  wire hdr_bad = hdr_here && chk_hdr_valid && (chk_hdr_status != `BXM_ST_OK);
+  wire hdr_here = (state_reg == ST_HDRB) || (state_reg == ST_HDRK) || (state_reg == ST_HDRWAIT);
+  // A one-limb modulus drop has no program, so it fails here even if the
+  // checker passed it
+  wire drop_short = (op_reg == `BXM_OP_MODDROP) && (chk_hdr_limbs < 4'd2);
+  wire hdr_bad = hdr_here && chk_hdr_valid && ((chk_hdr_status != `BXM_ST_OK) || drop_short);
   wire watchdog = wd_run_reg && (wd_count_reg >= watchdog_limit);
-  wire can_fail = (state_reg == ST_HDRA) || (state_reg == ST_HDRB) ||
+  wire can_fail = (state_reg == ST_HDRA) || (state_reg == ST_HDRB) || (state_reg == ST_HDRK) ||
       (state_reg == ST_HDRWAIT) || (state_reg == ST_CLAIM) || (state_reg == ST_PROG) ||
       (state_reg == ST_RUN) || ((state_reg == ST_WB) && !wb_released);
 
@@ -156,7 +165,7 @@ module bxm_cmd_job #(
     if (err_dma) begin
       err_status = `BXM_ST_BUS;
     end else if (hdr_bad) begin
-      err_status = chk_hdr_status;
+      err_status = (chk_hdr_status != `BXM_ST_OK) ? chk_hdr_status : `BXM_ST_LIMBS;
     end else if (err_chk_valid) begin
       err_status = err_chk_status;
     end else if (err_ecc) begin
@@ -169,23 +178,48 @@ module bxm_cmd_job #(
   wire       fail = can_fail && err_any;
 
   // ==========================================================================
-  // Peak LP count per program
+  // Peak LP count and result LPs per program
   // ==========================================================================
+  // These follow the local LP map of the program generator.
+  wire [7:0] l = {4'd0, limbs_reg};
+  wire [7:0] n = l + {4'd0, bsk_reg};
+  wire [7:0] mul_tensor = {n[5:0], 2'd0};
+  wire [7:0] mul_switch = {n[6:0], 1'b0} + n + {l[6:0], 1'b0} + l + 8'd2 + {7'd0, bsk_reg[0]};
+
   reg  [7:0] peak;
+  reg  [6:0] res_c1;
+  reg        res_step2;
 
   always @(*) begin
+    res_c1    = l[6:0];
+    res_step2 = 1'b0;
     case (op_reg)
-      `BXM_OP_ADD, `BXM_OP_SUB: peak = {2'd0, limbs_reg, 2'd0};
-      `BXM_OP_PTADD:            peak = {3'd0, limbs_reg, 1'b1};
-      default:                  peak = {3'd0, limbs_reg, 1'b0} + {4'd0, limbs_reg} + 8'd1;
+      `BXM_OP_ADD, `BXM_OP_SUB: peak = {l[5:0], 2'd0};
+      `BXM_OP_PTADD:            peak = {l[6:0], 1'b1};
+      `BXM_OP_MODDROP:          peak = {l[6:0], 1'b0};
+      `BXM_OP_ROTATE: begin
+        peak      = {l[5:0], 2'd0} + {l[6:0], 1'b0} + 8'd2;
+        res_c1    = {l[4:0], 2'd0} + 7'd3;
+        res_step2 = 1'b1;
+      end
+      `BXM_OP_CTMUL: begin
+        peak   = (mul_switch > mul_tensor) ? mul_switch : mul_tensor;
+        res_c1 = n[6:0];
+      end
+      default:                  peak = {l[6:0], 1'b0} + l + 8'd1;
     endcase
   end
+
+  wire [6:0] res_c0 = (op_reg == `BXM_OP_ROTATE) ? {l[5:0], 1'b0} + l[6:0] : 7'd0;
+  wire       drop = (op_reg == `BXM_OP_MODDROP);
+  wire [3:0] res_limbs = drop ? limbs_reg - 4'd1 : limbs_reg;
+  wire [7:0] res_level = drop ? level_reg + 8'd1 : level_reg;
 
   // ==========================================================================
   // Sequence
   // ==========================================================================
-  wire hdr_push = hdr_push_valid && hdr_push_ready;
-  wire stopping = srst && !halt_reg;
+  wire       hdr_push = hdr_push_valid && hdr_push_ready;
+  wire       stopping = srst && !halt_reg;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -230,6 +264,8 @@ module bxm_cmd_job #(
               tag_reg         <= assign_tag;
               galois_reg      <= assign_galois;
               uses_b_reg      <= assign_uses_b;
+              uses_key_reg    <= assign_uses_key;
+              bsk_reg         <= assign_bsk;
               start_reg       <= assign_now ? {4 * AW{1'b0}} : assign_start;
               end_reg         <= assign_now ? {4 * AW{1'b0}} : assign_end;
               ring_reg        <= assign_ring;
@@ -265,12 +301,15 @@ module bxm_cmd_job #(
 
           ST_HDRA: begin
             if (hdr_push) begin
-              state_reg <= uses_b_reg ? ST_HDRB : ST_HDRWAIT;
+              state_reg <= uses_b_reg ? ST_HDRB : uses_key_reg ? ST_HDRK : ST_HDRWAIT;
             end
           end
 
-          ST_HDRB, ST_HDRWAIT: begin
+          ST_HDRB, ST_HDRK, ST_HDRWAIT: begin
             if ((state_reg == ST_HDRB) && hdr_push) begin
+              state_reg <= uses_key_reg ? ST_HDRK : ST_HDRWAIT;
+            end
+            if ((state_reg == ST_HDRK) && hdr_push) begin
               state_reg <= ST_HDRWAIT;
             end
             if (chk_hdr_valid) begin
@@ -356,7 +395,7 @@ module bxm_cmd_job #(
     if (rst || (assign_valid && (state_reg == ST_IDLE)) || kill_done) begin
       outstanding_reg <= 8'd0;
     end else begin
-      outstanding_reg <= outstanding_reg + {7'd0, comp_push} - {6'd0, comp_done};
+      outstanding_reg <= outstanding_reg + {7'd0, comp_push} - {5'd0, comp_done};
     end
   end
 
@@ -366,16 +405,29 @@ module bxm_cmd_job #(
   reg [`BXM_DIN_W-1:0] hdr_uop;
 
   always @(*) begin
-    hdr_uop                 = {`BXM_DIN_W{1'b0}};
-    hdr_uop[`BXM_DIN_JOB]   = JOB_V;
-    hdr_uop[`BXM_DIN_KIND]  = `BXM_DIN_HEADER;
-    hdr_uop[`BXM_DIN_BODY]  = (state_reg == ST_HDRB) ? `BXM_BODY_B : `BXM_BODY_A;
-    hdr_uop[`BXM_DIN_ADDR]  = (state_reg == ST_HDRB) ? start_reg[1*AW+:AW] : start_reg[0+:AW];
+    hdr_uop                = {`BXM_DIN_W{1'b0}};
+    hdr_uop[`BXM_DIN_JOB]  = JOB_V;
+    hdr_uop[`BXM_DIN_KIND] = `BXM_DIN_HEADER;
+    case (state_reg)
+      ST_HDRB: begin
+        hdr_uop[`BXM_DIN_BODY] = `BXM_BODY_B;
+        hdr_uop[`BXM_DIN_ADDR] = start_reg[1*AW+:AW];
+      end
+      ST_HDRK: begin
+        hdr_uop[`BXM_DIN_BODY] = `BXM_BODY_KEY;
+        hdr_uop[`BXM_DIN_ADDR] = start_reg[2*AW+:AW];
+      end
+      default: begin
+        hdr_uop[`BXM_DIN_BODY] = `BXM_BODY_A;
+        hdr_uop[`BXM_DIN_ADDR] = start_reg[0+:AW];
+      end
+    endcase
     hdr_uop[`BXM_DIN_BYTES] = `BXM_HDR_BYTES;
   end
 
-  assign hdr_push_uop   = hdr_uop;
-  assign hdr_push_valid = ((state_reg == ST_HDRA) || (state_reg == ST_HDRB)) && !fail && !stopping;
+  assign hdr_push_uop = hdr_uop;
+  assign hdr_push_valid = ((state_reg == ST_HDRA) || (state_reg == ST_HDRB) ||
+      (state_reg == ST_HDRK)) && !fail && !stopping;
 
   // ==========================================================================
   // Write-back
@@ -399,8 +451,11 @@ module bxm_cmd_job #(
       .status    (status_reg),
       .psid      (psid_reg),
       .logn      (logn_reg),
-      .limbs     (limbs_reg),
-      .level     (level_reg),
+      .limbs     (res_limbs),
+      .level     (res_level),
+      .res_c0    (res_c0),
+      .res_c1    (res_c1),
+      .res_step2 (res_step2),
       .noise     (noise_reg),
       .crc       (res_crc),
       .t_detect  (t_detect_reg),
@@ -437,6 +492,7 @@ module bxm_cmd_job #(
   assign op            = op_reg;
   assign galois        = galois_reg;
   assign limbs         = limbs_reg;
+  assign bsk           = bsk_reg;
   assign logn          = logn_reg;
   assign lp_base       = lp_base_reg;
   assign range_start   = start_reg;

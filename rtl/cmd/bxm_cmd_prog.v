@@ -2,6 +2,8 @@
 // bxm_cmd_prog.v : micro-op program generator
 // ============================================================================
 `include "bxm_defs.vh"
+`include "bxm_ksw_defs.vh"
+`include "bxm_auto_defs.vh"
 `include "bxm_cmd_defs.vh"
 
 module bxm_cmd_prog (
@@ -13,19 +15,19 @@ module bxm_cmd_prog (
     input  wire [       2*`BXM_OP_W-1:0] job_op,
     input  wire [     2*`BXM_SLOT_W-1:0] job_slot,
     input  wire [                   7:0] job_limbs,
+    input  wire [                   7:0] job_bsk,
+    input  wire [                  63:0] job_galois,
     input  wire [2*`BXM_LOGN_CODE_W-1:0] job_logn,
     input  wire [       2*`BXM_LP_W-1:0] job_lp_base,
     input  wire [     2*`BXM_ADDR_W-1:0] job_addr_a,
     input  wire [     2*`BXM_ADDR_W-1:0] job_addr_b,
+    input  wire [     2*`BXM_ADDR_W-1:0] job_addr_key,
     input  wire                          kill_valid,
     input  wire                          kill_job,
     // Queue pushes
-    output wire                          din_valid,
-    input  wire                          din_ready,
-    output wire                          mmul_valid,
-    input  wire                          mmul_ready,
-    output wire                          ntt_valid,
-    input  wire                          ntt_ready,
+    output wire                          push_valid,
+    output wire [        `BXM_TGT_W-1:0] push_target,
+    input  wire                          push_ready,
     output wire                          push_job,
     output reg  [        `BXM_DIN_W-1:0] push_data,
     output reg  [        `BXM_SBT_W-1:0] push_sbt,
@@ -33,205 +35,236 @@ module bxm_cmd_prog (
 );
 
   localparam [1:0] ST_IDLE = 2'd0, ST_CLEAR = 2'd1, ST_RUN = 2'd2;
-  localparam [1:0] Q_NONE = 2'd0, Q_DIN = 2'd1, Q_MMUL = 2'd2, Q_NTT = 2'd3;
   localparam LW = `BXM_CMD_LLP_W;
   localparam CW = `BXM_CMD_CNT_W;
+  localparam LLPS = `BXM_CMD_LLPS;
   localparam [LW:0] LLPS_V = `BXM_CMD_LLPS;
 
   reg [1:0] state_reg;
   reg job_reg;
-  reg pre_reg;
-  reg poly_reg;
-  reg [3:0] limb_reg;
-  reg [2:0] step_reg;
+  reg [3:0] phase_reg;
+  reg [4:0] i_reg;
+  reg [4:0] j_reg;
   reg [LW:0] clear_reg;
 
   // Expansion counts of the job being expanded
-  reg [CW-1:0] ew_reg[0:`BXM_CMD_LLPS-1];
-  reg [CW-1:0] er_reg[0:`BXM_CMD_LLPS-1];
+  reg [CW-1:0] ew_reg[0:LLPS-1];
+  reg [CW-1:0] er_reg[0:LLPS-1];
 
   wire [`BXM_OP_W-1:0] op = job_op[job_reg*`BXM_OP_W+:`BXM_OP_W];
   wire [`BXM_SLOT_W-1:0] slot = job_slot[job_reg*`BXM_SLOT_W+:`BXM_SLOT_W];
   wire [3:0] limbs = job_limbs[job_reg*4+:4];
+  wire [3:0] bsk = job_bsk[job_reg*4+:4];
+  wire [14:0] galois = job_galois[job_reg*32+:15];
   wire [`BXM_LOGN_CODE_W-1:0] logn = job_logn[job_reg*`BXM_LOGN_CODE_W+:`BXM_LOGN_CODE_W];
   wire [`BXM_LP_W-1:0] lp_base = job_lp_base[job_reg*`BXM_LP_W+:`BXM_LP_W];
   wire [`BXM_ADDR_W-1:0] addr_a = job_addr_a[job_reg*`BXM_ADDR_W+:`BXM_ADDR_W];
   wire [`BXM_ADDR_W-1:0] addr_b = job_addr_b[job_reg*`BXM_ADDR_W+:`BXM_ADDR_W];
-
-  wire add_like = (op == `BXM_OP_ADD) || (op == `BXM_OP_SUB);
-  wire pt_mul = (op == `BXM_OP_PTMUL);
-  wire [2:0] last_step = add_like ? 3'd2 : pt_mul ? 3'd4 : 3'd1;
+  wire [`BXM_ADDR_W-7:0] key_field = job_addr_key[job_reg*`BXM_ADDR_W+6+:`BXM_ADDR_W-6];
 
   // ==========================================================================
-  // Local LP map
+  // Plan of the next step, registered into the step being pushed
   // ==========================================================================
-  wire [4:0] limbs2 = {limbs, 1'b0};
-  wire [4:0] k_index = (poly_reg ? {1'b0, limbs} : 5'd0) + {1'b0, limb_reg};
-  wire [LW-1:0] lp_a = {{(LW - 5) {1'b0}}, k_index};
-  wire [LW-1:0] lp_b = {{(LW - 5) {1'b0}}, limbs2 + k_index};
-  wire [LW-1:0] lp_pt = {{(LW - 5) {1'b0}}, limbs2};
-  wire [LW-1:0] lp_lift = {{(LW - 5) {1'b0}}, limbs2 + 5'd1 + {1'b0, limb_reg}};
+  wire [4:0] i_last;
+  wire [4:0] j_last;
+  wire phase_last;
+  wire [`BXM_TGT_W-1:0] plan_target;
+  wire [3:0] plan_unit_op;
+  wire [`BXM_MI_W-1:0] plan_mi;
+  wire [3:0] plan_idx;
+  wire [8:0] plan_count;
+  wire [1:0] plan_aux_sel;
+  wire plan_din_b;
+  wire plan_din_pt;
+  wire [4:0] plan_din_k;
+  wire plan_s0_v;
+  wire [LW-1:0] plan_s0_lp;
+  wire [`BXM_CMD_SETN_W-1:0] plan_s0_n;
+  wire [`BXM_CMD_SETS_W-1:0] plan_s0_st;
+  wire plan_s1_v;
+  wire [LW-1:0] plan_s1_lp;
+  wire [`BXM_CMD_SETN_W-1:0] plan_s1_n;
+  wire [`BXM_CMD_SETS_W-1:0] plan_s1_st;
+  wire plan_s2_v;
+  wire [LW-1:0] plan_s2_lp;
+  wire plan_d_v;
+  wire [LW-1:0] plan_d_lp;
+  wire [`BXM_CMD_SETN_W-1:0] plan_d_n;
+  wire [`BXM_CMD_SETS_W-1:0] plan_d_st;
 
-  // ==========================================================================
-  // Current micro-op
-  // ==========================================================================
-  reg [1:0] target;
-  reg din_b;
-  reg din_pt;
-  reg [3:0] unit_op;
-  reg has_s0;
-  reg has_s1;
-  reg [LW-1:0] s0;
-  reg [LW-1:0] s1;
-  reg [LW-1:0] dst;
+  reg [`BXM_TGT_W-1:0] target_reg;
+  reg [3:0] unit_op_reg;
+  reg [`BXM_MI_W-1:0] mi_reg;
+  reg [3:0] idx_reg;
+  reg [8:0] count_reg;
+  reg [1:0] aux_sel_reg;
+  reg din_b_reg;
+  reg din_pt_reg;
+  reg [4:0] din_k_reg;
+  reg s0_v_reg;
+  reg [LW-1:0] s0_lp_reg;
+  reg [`BXM_CMD_SETN_W-1:0] s0_n_reg;
+  reg [`BXM_CMD_SETS_W-1:0] s0_st_reg;
+  reg s1_v_reg;
+  reg [LW-1:0] s1_lp_reg;
+  reg [`BXM_CMD_SETN_W-1:0] s1_n_reg;
+  reg [`BXM_CMD_SETS_W-1:0] s1_st_reg;
+  reg s2_v_reg;
+  reg [LW-1:0] s2_lp_reg;
+  reg d_v_reg;
+  reg [LW-1:0] d_lp_reg;
+  reg [`BXM_CMD_SETN_W-1:0] d_n_reg;
+  reg [`BXM_CMD_SETS_W-1:0] d_st_reg;
+  reg step_valid_reg;
+  reg end_reg;
 
-  always @(*) begin
-    target  = Q_NONE;
-    din_b   = 1'b0;
-    din_pt  = 1'b0;
-    unit_op = `BXM_MMUL_ADD;
-    has_s0  = 1'b0;
-    has_s1  = 1'b0;
-    s0      = lp_a;
-    s1      = lp_b;
-    dst     = lp_a;
-    if (pre_reg) begin
-      target = Q_DIN;
-      din_pt = 1'b1;
-      dst    = lp_pt;
-    end else if (add_like) begin
-      case (step_reg)
-        3'd0: target = Q_DIN;
-        3'd1: begin
-          target = Q_DIN;
-          din_b  = 1'b1;
-          dst    = lp_b;
-        end
-        default: begin
-          target  = Q_MMUL;
-          unit_op = (op == `BXM_OP_SUB) ? `BXM_MMUL_SUB : `BXM_MMUL_ADD;
-          has_s0  = 1'b1;
-          has_s1  = 1'b1;
-        end
-      endcase
-    end else if (pt_mul) begin
-      case (step_reg)
-        3'd0: begin
-          target  = poly_reg ? Q_NONE : Q_NTT;
-          unit_op = `BXM_NTT_FWD_LIFT;
-          has_s0  = 1'b1;
-          s0      = lp_pt;
-          dst     = lp_lift;
-        end
-        3'd1: target = Q_DIN;
-        3'd2: begin
-          target  = Q_NTT;
-          unit_op = `BXM_NTT_FWD;
-          has_s0  = 1'b1;
-        end
-        3'd3: begin
-          target  = Q_MMUL;
-          unit_op = `BXM_MMUL_MUL;
-          has_s0  = 1'b1;
-          has_s1  = 1'b1;
-          s1      = lp_lift;
-        end
-        default: begin
-          target  = Q_NTT;
-          unit_op = `BXM_NTT_INV;
-          has_s0  = 1'b1;
-        end
-      endcase
-    end else begin
-      case (step_reg)
-        3'd0: target = Q_DIN;
-        default: begin
-          target  = poly_reg ? Q_NONE : Q_MMUL;
-          unit_op = `BXM_MMUL_PTADD;
-          has_s0  = 1'b1;
-          has_s1  = 1'b1;
-          s1      = lp_pt;
-        end
-      endcase
-    end
-  end
+  bxm_cmd_plan u_plan (
+      .op        (op),
+      .limbs     (limbs),
+      .bsk       (bsk),
+      .phase     (phase_reg),
+      .i         (i_reg),
+      .j         (j_reg),
+      .i_last    (i_last),
+      .j_last    (j_last),
+      .phase_last(phase_last),
+      .target    (plan_target),
+      .unit_op   (plan_unit_op),
+      .mi        (plan_mi),
+      .idx       (plan_idx),
+      .count     (plan_count),
+      .aux_sel   (plan_aux_sel),
+      .din_b     (plan_din_b),
+      .din_pt    (plan_din_pt),
+      .din_k     (plan_din_k),
+      .s0_v      (plan_s0_v),
+      .s0_lp     (plan_s0_lp),
+      .s0_n      (plan_s0_n),
+      .s0_st     (plan_s0_st),
+      .s1_v      (plan_s1_v),
+      .s1_lp     (plan_s1_lp),
+      .s1_n      (plan_s1_n),
+      .s1_st     (plan_s1_st),
+      .s2_v      (plan_s2_v),
+      .s2_lp     (plan_s2_lp),
+      .d_v       (plan_d_v),
+      .d_lp      (plan_d_lp),
+      .d_n       (plan_d_n),
+      .d_st      (plan_d_st)
+  );
 
   // ==========================================================================
   // Payload and scoreboard tag
   // ==========================================================================
+  wire [            4:0] limbs2 = {limbs, 1'b0};
   wire [            4:0] lp_shift = {3'd0, logn} + 5'd15;
   wire [           23:0] lp_bytes = 24'd1 << lp_shift;
-  wire [`BXM_ADDR_W-1:0] offset = {{(`BXM_ADDR_W - 5) {1'b0}}, k_index} << lp_shift;
-  wire [           31:0] after = {27'd0, limbs2 - 5'd1 - k_index} << lp_shift;
-  wire [  `BXM_LP_W-1:0] phys_s0 = lp_base + {{(`BXM_LP_W - LW) {1'b0}}, s0};
-  wire [  `BXM_LP_W-1:0] phys_s1 = lp_base + {{(`BXM_LP_W - LW) {1'b0}}, s1};
-  wire [  `BXM_LP_W-1:0] phys_dst = lp_base + {{(`BXM_LP_W - LW) {1'b0}}, dst};
+  wire [`BXM_ADDR_W-1:0] offset = {{(`BXM_ADDR_W - 5) {1'b0}}, din_k_reg} << lp_shift;
+  wire [           31:0] after = {27'd0, limbs2 - 5'd1 - din_k_reg} << lp_shift;
+  wire [  `BXM_LP_W-1:0] phys_s0 = lp_base + {{(`BXM_LP_W - LW) {1'b0}}, s0_lp_reg};
+  wire [  `BXM_LP_W-1:0] phys_s1 = lp_base + {{(`BXM_LP_W - LW) {1'b0}}, s1_lp_reg};
+  wire [  `BXM_LP_W-1:0] phys_s2 = lp_base + {{(`BXM_LP_W - LW) {1'b0}}, s2_lp_reg};
+  wire [  `BXM_LP_W-1:0] phys_dst = lp_base + {{(`BXM_LP_W - LW) {1'b0}}, d_lp_reg};
+
+  reg  [           31:0] aux;
+  reg  [            4:0] flags;
+
+  always @(*) begin
+    aux   = 32'd0;
+    flags = 5'd0;
+    case (aux_sel_reg)
+      `BXM_AUX_GALOIS: aux[`BXM_AUTO_AUX_G] = galois;
+      `BXM_AUX_KEY: begin
+        aux[`BXM_KSW_KEY_LO]   = key_field[31:0];
+        flags[`BXM_KSW_KEY_HI] = key_field[33:32];
+      end
+      `BXM_AUX_PLP: aux[`BXM_KSW_AUX_PLP] = phys_s2;
+      default: ;
+    endcase
+  end
 
   always @(*) begin
     push_data = {`BXM_DIN_W{1'b0}};
-    if (target == Q_DIN) begin
+    if (target_reg == `BXM_TGT_DIN) begin
       push_data[`BXM_DIN_JOB] = job_reg;
       push_data[`BXM_DIN_KIND] = `BXM_DIN_BODYLP;
-      push_data[`BXM_DIN_BODY] = (din_b || din_pt) ? `BXM_BODY_B : `BXM_BODY_A;
-      push_data[`BXM_DIN_MI] = din_pt ? `BXM_MI_T : {1'b0, limb_reg};
+      push_data[`BXM_DIN_BODY] = din_b_reg ? `BXM_BODY_B : `BXM_BODY_A;
+      push_data[`BXM_DIN_MI] = mi_reg;
       push_data[`BXM_DIN_LP] = phys_dst;
       push_data[`BXM_DIN_LOGN] = logn;
-      push_data[`BXM_DIN_ADDR]  = (din_pt || din_b ? addr_b : addr_a) + `BXM_HDR_BYTES +
-          (din_pt ? {`BXM_ADDR_W{1'b0}} : offset);
+      push_data[`BXM_DIN_ADDR]  = (din_b_reg ? addr_b : addr_a) + `BXM_HDR_BYTES +
+          (din_pt_reg ? {`BXM_ADDR_W{1'b0}} : offset);
       push_data[`BXM_DIN_BYTES] = lp_bytes;
-      push_data[`BXM_DIN_AFTER] = din_pt ? 32'd0 : after;
-      push_data[`BXM_DIN_FIRST] = din_pt || (k_index == 5'd0);
+      push_data[`BXM_DIN_AFTER] = din_pt_reg ? 32'd0 : after;
+      push_data[`BXM_DIN_FIRST] = din_pt_reg || (din_k_reg == 5'd0);
     end else begin
       push_data[`BXM_UOP_JOB]   = job_reg;
-      push_data[`BXM_UOP_OP]    = unit_op;
+      push_data[`BXM_UOP_OP]    = unit_op_reg;
       push_data[`BXM_UOP_SRC0]  = phys_s0;
-      push_data[`BXM_UOP_SRC1]  = has_s1 ? phys_s1 : {`BXM_LP_W{1'b0}};
+      push_data[`BXM_UOP_SRC1]  = s1_v_reg ? phys_s1 : {`BXM_LP_W{1'b0}};
       push_data[`BXM_UOP_DST]   = phys_dst;
-      push_data[`BXM_UOP_MI]    = {1'b0, limb_reg};
+      push_data[`BXM_UOP_MI]    = mi_reg;
       push_data[`BXM_UOP_LOGN]  = logn;
       push_data[`BXM_UOP_SLOT]  = slot;
       push_data[`BXM_UOP_LIMBS] = limbs;
-      push_data[`BXM_UOP_IDX]   = limb_reg;
-      push_data[`BXM_UOP_COUNT] = 9'd1;
+      push_data[`BXM_UOP_IDX]   = idx_reg;
+      push_data[`BXM_UOP_COUNT] = count_reg;
+      push_data[`BXM_UOP_AUX]   = aux;
+      push_data[`BXM_UOP_FLAGS] = flags;
     end
 
+    // Every member of a set shares the version of its first LP
     push_sbt                = {`BXM_SBT_W{1'b0}};
-    push_sbt[`BXM_SBT_S0V]  = has_s0;
-    push_sbt[`BXM_SBT_S0LP] = s0;
-    push_sbt[`BXM_SBT_S0W]  = ew_reg[s0];
-    push_sbt[`BXM_SBT_S1V]  = has_s1;
-    push_sbt[`BXM_SBT_S1LP] = s1;
-    push_sbt[`BXM_SBT_S1W]  = ew_reg[s1];
-    push_sbt[`BXM_SBT_DV]   = 1'b1;
-    push_sbt[`BXM_SBT_DLP]  = dst;
-    push_sbt[`BXM_SBT_DR]   = er_reg[dst];
-    push_sbt[`BXM_SBT_DW]   = ew_reg[dst];
+    push_sbt[`BXM_SBT_S0V]  = s0_v_reg;
+    push_sbt[`BXM_SBT_S0LP] = s0_lp_reg;
+    push_sbt[`BXM_SBT_S0N]  = s0_n_reg;
+    push_sbt[`BXM_SBT_S0ST] = s0_st_reg;
+    push_sbt[`BXM_SBT_S0W]  = ew_reg[s0_lp_reg];
+    push_sbt[`BXM_SBT_S1V]  = s1_v_reg;
+    push_sbt[`BXM_SBT_S1LP] = s1_lp_reg;
+    push_sbt[`BXM_SBT_S1N]  = s1_n_reg;
+    push_sbt[`BXM_SBT_S1ST] = s1_st_reg;
+    push_sbt[`BXM_SBT_S1W]  = ew_reg[s1_lp_reg];
+    push_sbt[`BXM_SBT_S2V]  = s2_v_reg;
+    push_sbt[`BXM_SBT_S2LP] = s2_lp_reg;
+    push_sbt[`BXM_SBT_S2W]  = ew_reg[s2_lp_reg];
+    push_sbt[`BXM_SBT_DV]   = d_v_reg;
+    push_sbt[`BXM_SBT_DLP]  = d_lp_reg;
+    push_sbt[`BXM_SBT_DN]   = d_n_reg;
+    push_sbt[`BXM_SBT_DST]  = d_st_reg;
+    push_sbt[`BXM_SBT_DR]   = er_reg[d_lp_reg];
+    push_sbt[`BXM_SBT_DW]   = ew_reg[d_lp_reg];
   end
 
   // ==========================================================================
   // Sequence
   // ==========================================================================
-  wire running = (state_reg == ST_RUN) && !(kill_valid && (kill_job == job_reg));
-  wire ready = (target == Q_DIN) ? din_ready : (target == Q_MMUL) ? mmul_ready :
-      (target == Q_NTT) ? ntt_ready : 1'b1;
-  wire advance = running && ready;
-  wire emit = advance && (target != Q_NONE);
-  wire last_limb = (limb_reg == limbs - 4'd1);
-  wire finish = advance && !pre_reg && (step_reg == last_step) && last_limb && poly_reg;
+  // The plan of the next step is registered, and a step with nothing to push
+  // is dropped there.
+  wire killed = kill_valid && (kill_job == job_reg);
+  wire running = (state_reg == ST_RUN) && !killed;
+  wire advance = running && step_valid_reg && push_ready;
+  wire emit = advance;
+  wire load = running && !end_reg && (!step_valid_reg || advance);
+  wire last_step = phase_last && (i_reg == i_last) && (j_reg == j_last);
+  wire finish = running && end_reg && (!step_valid_reg || advance);
   reg [1:0] done_reg;
-  integer e;
 
   // A request stays up for a cycle after its done pulse
   wire [1:0] offer = req & ~done_reg;
 
   always @(posedge clk) begin
     if (rst) begin
-      state_reg <= ST_IDLE;
-      done_reg  <= 2'b00;
+      state_reg      <= ST_IDLE;
+      done_reg       <= 2'b00;
+      step_valid_reg <= 1'b0;
+      end_reg        <= 1'b0;
     end else begin
       done_reg <= 2'b00;
       case (state_reg)
         ST_IDLE: begin
+          step_valid_reg <= 1'b0;
+          end_reg        <= 1'b0;
           if (offer != 2'b00) begin
             job_reg   <= !offer[0];
             clear_reg <= {(LW + 1) {1'b0}};
@@ -241,37 +274,40 @@ module bxm_cmd_prog (
 
         ST_CLEAR: begin
           clear_reg <= clear_reg + 1'b1;
-          if (kill_valid && (kill_job == job_reg)) begin
+          if (killed) begin
             state_reg <= ST_IDLE;
           end else if (clear_reg == LLPS_V - 1'b1) begin
             state_reg <= ST_RUN;
           end
-          pre_reg  <= (op == `BXM_OP_PTADD) || pt_mul;
-          poly_reg <= 1'b0;
-          limb_reg <= 4'd0;
-          step_reg <= 3'd0;
+          phase_reg <= 4'd0;
+          i_reg     <= 5'd0;
+          j_reg     <= 5'd0;
         end
 
         default: begin
-          if (kill_valid && (kill_job == job_reg)) begin
+          if (killed) begin
             state_reg <= ST_IDLE;
-          end else if (advance) begin
-            if (pre_reg) begin
-              pre_reg <= 1'b0;
-            end else if (step_reg != last_step) begin
-              step_reg <= step_reg + 3'd1;
-            end else begin
-              step_reg <= 3'd0;
-              if (!last_limb) begin
-                limb_reg <= limb_reg + 4'd1;
-              end else begin
-                limb_reg <= 4'd0;
-                poly_reg <= 1'b1;
-              end
+          end else if (finish) begin
+            done_reg[job_reg] <= 1'b1;
+            state_reg         <= ST_IDLE;
+          end else begin
+            if (advance) begin
+              step_valid_reg <= 1'b0;
             end
-            if (finish) begin
-              done_reg[job_reg] <= 1'b1;
-              state_reg         <= ST_IDLE;
+            if (load) begin
+              step_valid_reg <= (plan_target != `BXM_TGT_NONE);
+              end_reg        <= last_step;
+              if (j_reg != j_last) begin
+                j_reg <= j_reg + 5'd1;
+              end else begin
+                j_reg <= 5'd0;
+                if (i_reg != i_last) begin
+                  i_reg <= i_reg + 5'd1;
+                end else begin
+                  i_reg     <= 5'd0;
+                  phase_reg <= phase_reg + 4'd1;
+                end
+              end
             end
           end
         end
@@ -279,28 +315,91 @@ module bxm_cmd_prog (
     end
   end
 
+  // Step fields, no reset
+  always @(posedge clk) begin
+    if (load) begin
+      target_reg  <= plan_target;
+      unit_op_reg <= plan_unit_op;
+      mi_reg      <= plan_mi;
+      idx_reg     <= plan_idx;
+      count_reg   <= plan_count;
+      aux_sel_reg <= plan_aux_sel;
+      din_b_reg   <= plan_din_b;
+      din_pt_reg  <= plan_din_pt;
+      din_k_reg   <= plan_din_k;
+      s0_v_reg    <= plan_s0_v;
+      s0_lp_reg   <= plan_s0_lp;
+      s0_n_reg    <= plan_s0_n;
+      s0_st_reg   <= plan_s0_st;
+      s1_v_reg    <= plan_s1_v;
+      s1_lp_reg   <= plan_s1_lp;
+      s1_n_reg    <= plan_s1_n;
+      s1_st_reg   <= plan_s1_st;
+      s2_v_reg    <= plan_s2_v;
+      s2_lp_reg   <= plan_s2_lp;
+      d_v_reg     <= plan_d_v;
+      d_lp_reg    <= plan_d_lp;
+      d_n_reg     <= plan_d_n;
+      d_st_reg    <= plan_d_st;
+    end
+  end
+
+  // ==========================================================================
   // Expansion counts, cleared one entry per cycle before a program
+  // ==========================================================================
+  wire [LLPS-1:0] s0_mask;
+  wire [LLPS-1:0] s1_mask;
+  wire [LLPS-1:0] s2_mask;
+  wire [LLPS-1:0] d_mask;
+
+  bxm_cmd_set u_s0_set (
+      .valid (s0_v_reg),
+      .first (s0_lp_reg),
+      .count (s0_n_reg),
+      .stride(s0_st_reg),
+      .mask  (s0_mask)
+  );
+  bxm_cmd_set u_s1_set (
+      .valid (s1_v_reg),
+      .first (s1_lp_reg),
+      .count (s1_n_reg),
+      .stride(s1_st_reg),
+      .mask  (s1_mask)
+  );
+  bxm_cmd_set u_s2_set (
+      .valid (s2_v_reg),
+      .first (s2_lp_reg),
+      .count (4'd1),
+      .stride(5'd1),
+      .mask  (s2_mask)
+  );
+  bxm_cmd_set u_d_set (
+      .valid (d_v_reg),
+      .first (d_lp_reg),
+      .count (d_n_reg),
+      .stride(d_st_reg),
+      .mask  (d_mask)
+  );
+
+  integer e;
+
   always @(posedge clk) begin
     if (state_reg == ST_CLEAR) begin
       ew_reg[clear_reg[LW-1:0]] <= {CW{1'b0}};
       er_reg[clear_reg[LW-1:0]] <= {CW{1'b0}};
     end else if (emit) begin
-      for (e = 0; e < `BXM_CMD_LLPS; e = e + 1) begin
-        if (e[LW-1:0] == dst) begin
-          ew_reg[e] <= ew_reg[e] + 1'b1;
-        end
-        if ((has_s0 && (e[LW-1:0] == s0)) || (has_s1 && (e[LW-1:0] == s1))) begin
-          er_reg[e] <= er_reg[e] + 1'b1;
-        end
+      for (e = 0; e < LLPS; e = e + 1) begin
+        ew_reg[e] <= ew_reg[e] + {{(CW - 1) {1'b0}}, d_mask[e]};
+        er_reg[e] <= er_reg[e] + {{(CW - 1) {1'b0}}, s0_mask[e]} +
+            {{(CW - 1) {1'b0}}, s1_mask[e]} + {{(CW - 1) {1'b0}}, s2_mask[e]};
       end
     end
   end
 
-  assign done       = done_reg;
-  assign push_job   = job_reg;
-  assign din_valid  = running && (target == Q_DIN);
-  assign mmul_valid = running && (target == Q_MMUL);
-  assign ntt_valid  = running && (target == Q_NTT);
-  assign comp_push  = emit && ((target == Q_MMUL) || (target == Q_NTT));
+  assign done        = done_reg;
+  assign push_job    = job_reg;
+  assign push_valid  = running && step_valid_reg;
+  assign push_target = target_reg;
+  assign comp_push   = emit && (target_reg != `BXM_TGT_DIN);
 
 endmodule

@@ -106,14 +106,17 @@ module bxm_cmd_queue #(
   // Oldest live tracker entry
   reg     [IW-1:0] live_index;
   reg              live_found;
-  integer          i;
+  integer          li;
+  integer          pi;
+  integer          ti;
+  integer          si;
 
   always @(*) begin
     live_index = {IW{1'b0}};
     live_found = 1'b0;
-    for (i = TDEPTH - 1; i >= 0; i = i - 1) begin
-      if ((i < t_count_reg) && !t_dead_reg[i]) begin
-        live_index = i[IW-1:0];
+    for (li = TDEPTH - 1; li >= 0; li = li - 1) begin
+      if ((li < t_count_reg) && !t_dead_reg[li]) begin
+        live_index = li[IW-1:0];
         live_found = 1'b1;
       end
     end
@@ -141,11 +144,11 @@ module bxm_cmd_queue #(
       end
       count_reg <= count_reg + {{AW{1'b0}}, push} - {{AW{1'b0}}, pop};
       seen_reg  <= head_valid && !pop;
-      for (i = 0; i < DEPTH; i = i + 1) begin
-        if (push && (wr_ptr_reg == i[AW-1:0])) begin
-          killed_reg[i] <= kill_valid && (kill_job == push_job);
-        end else if (kill_valid && (job_reg[i] == kill_job)) begin
-          killed_reg[i] <= 1'b1;
+      for (pi = 0; pi < DEPTH; pi = pi + 1) begin
+        if (push && (wr_ptr_reg == pi[AW-1:0])) begin
+          killed_reg[pi] <= kill_valid && (kill_job == push_job);
+        end else if (kill_valid && (job_reg[pi] == kill_job)) begin
+          killed_reg[pi] <= 1'b1;
         end
       end
     end
@@ -179,36 +182,36 @@ module bxm_cmd_queue #(
     end
 
     // Compact over the removed entry
-    for (i = 0; i < TDEPTH; i = i + 1) begin
-      if (remove && (i >= remove_index) && (i < TDEPTH - 1)) begin
-        t_sbt_next[i]  = t_sbt_reg[i+1];
-        t_cls_next[i]  = t_cls_reg[i+1];
-        t_job_next[i]  = t_job_reg[i+1];
-        t_dead_next[i] = t_dead_reg[i+1];
+    for (ti = 0; ti < TDEPTH; ti = ti + 1) begin
+      if (remove && (ti >= remove_index) && (ti < TDEPTH - 1)) begin
+        t_sbt_next[ti]  = t_sbt_reg[ti+1];
+        t_cls_next[ti]  = t_cls_reg[ti+1];
+        t_job_next[ti]  = t_job_reg[ti+1];
+        t_dead_next[ti] = t_dead_reg[ti+1];
       end else begin
-        t_sbt_next[i]  = t_sbt_reg[i];
-        t_cls_next[i]  = t_cls_reg[i];
-        t_job_next[i]  = t_job_reg[i];
-        t_dead_next[i] = t_dead_reg[i];
+        t_sbt_next[ti]  = t_sbt_reg[ti];
+        t_cls_next[ti]  = t_cls_reg[ti];
+        t_job_next[ti]  = t_job_reg[ti];
+        t_dead_next[ti] = t_dead_reg[ti];
       end
     end
     kept = t_count_reg - {{(TW - 1) {1'b0}}, remove};
 
     // Append the issued entry
-    for (i = 0; i < TDEPTH; i = i + 1) begin
-      if (issue && (kept == i[TW-1:0])) begin
-        t_sbt_next[i]  = sbt_reg[rd_ptr_reg];
-        t_cls_next[i]  = cls_reg[rd_ptr_reg];
-        t_job_next[i]  = head_job_w;
-        t_dead_next[i] = 1'b0;
+    for (ti = 0; ti < TDEPTH; ti = ti + 1) begin
+      if (issue && (kept == ti[TW-1:0])) begin
+        t_sbt_next[ti]  = sbt_reg[rd_ptr_reg];
+        t_cls_next[ti]  = cls_reg[rd_ptr_reg];
+        t_job_next[ti]  = head_job_w;
+        t_dead_next[ti] = 1'b0;
       end
     end
     t_count_next = kept + {{(TW - 1) {1'b0}}, issue};
 
     // Kill marks
-    for (i = 0; i < TDEPTH; i = i + 1) begin
-      if (kill_valid && (t_job_next[i] == kill_job)) begin
-        t_dead_next[i] = 1'b1;
+    for (ti = 0; ti < TDEPTH; ti = ti + 1) begin
+      if (kill_valid && (t_job_next[ti] == kill_job)) begin
+        t_dead_next[ti] = 1'b1;
       end
     end
   end
@@ -224,10 +227,10 @@ module bxm_cmd_queue #(
   end
 
   always @(posedge clk) begin
-    for (i = 0; i < TDEPTH; i = i + 1) begin
-      t_sbt_reg[i] <= t_sbt_next[i];
-      t_cls_reg[i] <= t_cls_next[i];
-      t_job_reg[i] <= t_job_next[i];
+    for (si = 0; si < TDEPTH; si = si + 1) begin
+      t_sbt_reg[si] <= t_sbt_next[si];
+      t_cls_reg[si] <= t_cls_next[si];
+      t_job_reg[si] <= t_job_next[si];
     end
   end
 

@@ -27,6 +27,9 @@ module bxm_cmd_wb #(
     input  wire [                31:0] t_detect,
     input  wire [                31:0] t_now,
     input  wire [       `BXM_LP_W-1:0] lp_base,
+    input  wire [  `BXM_CMD_LLP_W-1:0] res_c0,
+    input  wire [  `BXM_CMD_LLP_W-1:0] res_c1,
+    input  wire                        res_step2,
     // DMA-out queue
     output wire                        push_valid,
     input  wire                        push_ready,
@@ -59,7 +62,11 @@ module bxm_cmd_wb #(
   wire [            4:0] shift = {3'd0, logn} + 5'd15;
   wire [           23:0] lp_bytes = 24'd1 << shift;
   wire [           23:0] body_len = {20'd0, limbs} << (shift + 5'd1);
-  wire [  `BXM_LP_W-1:0] lp_now = lp_base + {4'd0, issued_reg};
+  // Limb k of c0 and of c1 sit at their own first LPs, c1 possibly every other LP
+  wire                   in_c1 = (issued_reg >= {1'b0, limbs});
+  wire [            4:0] limb_now = in_c1 ? issued_reg - {1'b0, limbs} : issued_reg;
+  wire [            5:0] limb_off = res_step2 && in_c1 ? {limb_now, 1'b0} : {1'b0, limb_now};
+  wire [  `BXM_LP_W-1:0] lp_now = lp_base + {2'd0, in_c1 ? res_c1 : res_c0} + {3'd0, limb_off};
   wire                   push = push_valid && push_ready;
   wire                   body_answer = done_valid && (done_cls == `BXM_WCLS_BODY);
 

@@ -15,7 +15,7 @@ module tb_cmd #(
 );
 
   localparam AW = `BXM_ADDR_W;
-  localparam int WATCHDOG_CYCLES = 400_000;
+  localparam int WATCHDOG_CYCLES = 3_000_000;
   localparam int ABORT_BOUND = 20_000;
   localparam logic [63:0] CPL_MARK = 64'hFFFF_FFFF_FFFF_FFFF;
 
@@ -109,15 +109,35 @@ module tb_cmd #(
   wire kill_valid;
   wire kill_job;
   wire ntt_uop_valid;
-  logic ntt_uop_ready;
+  wire ntt_uop_ready;
   wire [`BXM_UOP_W-1:0] ntt_uop;
-  logic ntt_uop_done;
-  logic ntt_kill_ack;
+  wire ntt_uop_done;
+  wire ntt_kill_ack;
   wire mmul_uop_valid;
-  logic mmul_uop_ready;
+  wire mmul_uop_ready;
   wire [`BXM_UOP_W-1:0] mmul_uop;
-  logic mmul_uop_done;
-  logic mmul_kill_ack;
+  wire mmul_uop_done;
+  wire mmul_kill_ack;
+  wire bconv_uop_valid;
+  wire bconv_uop_ready;
+  wire [`BXM_UOP_W-1:0] bconv_uop;
+  wire bconv_uop_done;
+  wire bconv_kill_ack;
+  wire sksc_uop_valid;
+  wire sksc_uop_ready;
+  wire [`BXM_UOP_W-1:0] sksc_uop;
+  wire sksc_uop_done;
+  wire sksc_kill_ack;
+  wire ksw_uop_valid;
+  wire ksw_uop_ready;
+  wire [`BXM_UOP_W-1:0] ksw_uop;
+  wire ksw_uop_done;
+  wire ksw_kill_ack;
+  wire auto_uop_valid;
+  wire auto_uop_ready;
+  wire [`BXM_UOP_W-1:0] auto_uop;
+  wire auto_uop_done;
+  wire auto_kill_ack;
 
   bxm_cmd #(
       .LANES    (LANES),
@@ -209,8 +229,51 @@ module tb_cmd #(
       .mmul_uop_ready  (mmul_uop_ready),
       .mmul_uop        (mmul_uop),
       .mmul_uop_done   (mmul_uop_done),
-      .mmul_kill_ack   (mmul_kill_ack)
+      .mmul_kill_ack   (mmul_kill_ack),
+      .bconv_uop_valid (bconv_uop_valid),
+      .bconv_uop_ready (bconv_uop_ready),
+      .bconv_uop       (bconv_uop),
+      .bconv_uop_done  (bconv_uop_done),
+      .bconv_kill_ack  (bconv_kill_ack),
+      .sksc_uop_valid  (sksc_uop_valid),
+      .sksc_uop_ready  (sksc_uop_ready),
+      .sksc_uop        (sksc_uop),
+      .sksc_uop_done   (sksc_uop_done),
+      .sksc_kill_ack   (sksc_kill_ack),
+      .ksw_uop_valid   (ksw_uop_valid),
+      .ksw_uop_ready   (ksw_uop_ready),
+      .ksw_uop         (ksw_uop),
+      .ksw_uop_done    (ksw_uop_done),
+      .ksw_kill_ack    (ksw_kill_ack),
+      .auto_uop_valid  (auto_uop_valid),
+      .auto_uop_ready  (auto_uop_ready),
+      .auto_uop        (auto_uop),
+      .auto_uop_done   (auto_uop_done),
+      .auto_kill_ack   (auto_kill_ack)
   );
+
+  // Compute units in one array: mmul, ntt, bconv, sksc, ksw, auto
+  localparam int NU = 6;
+  localparam int U_MMUL = 0, U_NTT = 1, U_BCONV = 2, U_SKSC = 3, U_KSW = 4, U_AUTO = 5;
+  wire [NU-1:0] u_valid = {
+    auto_uop_valid, ksw_uop_valid, sksc_uop_valid, bconv_uop_valid, ntt_uop_valid, mmul_uop_valid
+  };
+  logic [NU-1:0] u_ready;
+  logic [NU-1:0] u_done;
+  logic [NU-1:0] u_ack;
+  wire [`BXM_UOP_W-1:0] u_uop[NU];
+  assign u_uop[U_MMUL] = mmul_uop;
+  assign u_uop[U_NTT] = ntt_uop;
+  assign u_uop[U_BCONV] = bconv_uop;
+  assign u_uop[U_SKSC] = sksc_uop;
+  assign u_uop[U_KSW] = ksw_uop;
+  assign u_uop[U_AUTO] = auto_uop;
+  assign {auto_uop_ready, ksw_uop_ready, sksc_uop_ready, bconv_uop_ready, ntt_uop_ready,
+          mmul_uop_ready} = u_ready;
+  assign {auto_uop_done, ksw_uop_done, sksc_uop_done, bconv_uop_done, ntt_uop_done,
+          mmul_uop_done} = u_done;
+  assign {auto_kill_ack, ksw_kill_ack, sksc_kill_ack, bconv_kill_ack, ntt_kill_ack,
+          mmul_kill_ack} = u_ack;
 
   // ==========================================================================
   // Card memory, 64-bit words
@@ -229,23 +292,24 @@ module tb_cmd #(
     logic [2:0]    slot;
     logic          barrier;
     logic [15:0]   tag;
-    logic [AW-1:0] a,             b, r;
+    logic [AW-1:0] a,             b, r, k;
+    logic [14:0]   galois;
     int            limbs;
     logic [1:0]    logn;
     logic [7:0]    level;
     logic [15:0]   noise;
     logic [7:0]    hdr_status;
-    int            err_kind;             // ERR_NONE and the other codes below
-    int            err_after;            // body reads done before the error
+    int            err_kind;                // ERR_NONE and the other codes below
+    int            err_after;               // body reads done before the error
     logic [7:0]    err_status;
     logic [7:0]    want;
     int            ring;
     int            index;
     logic          phase;
-    longint        hdr_done_at;          // cycle of the result header response
+    longint        hdr_done_at;             // cycle of the result header response
     longint        first_read_at;
     longint        detect_at;
-    longint        drained_at;           // every kill_ack of its abort collected
+    longint        drained_at;              // every kill_ack of its abort collected
     longint        cpl_at;
     int            cpl_count;
   } script_t;
@@ -255,14 +319,25 @@ module tb_cmd #(
   int by_slot_index[int];  // ring * 65536 + index
 
   localparam ERR_NONE = 0, ERR_CHK = 1, ERR_BUS = 2, ERR_ECC = 3, ERR_HANG = 4, ERR_WB_BUS = 5;
+  localparam ERR_KEY = 6;  // ECC error once err_after key streams have started
 
   int slot_logn[8];
   int slot_limbs[8];
+  int slot_nb[8];  // |B|, so Bsk holds slot_nb + 1 limbs
 
   // ==========================================================================
   // Token model of the scratchpad, one token per physical LP
   // ==========================================================================
-  int unsigned lp_token[512];
+  // Indexed by the LP's first bank row, so LPs of jobs at different N never alias
+  int unsigned lp_token[`BXM_SPAD_DEPTH];
+
+  function automatic int rows_per_lp(input int logn);
+    return (4096 << logn) / LANES;
+  endfunction
+
+  function automatic int row_of(input int lp, input int logn);
+    return lp * rows_per_lp(logn);
+  endfunction
 
   function automatic int unsigned mix(input int unsigned a, input int unsigned b,
                                       input int unsigned c);
@@ -342,7 +417,9 @@ module tb_cmd #(
         int s;
         s = creq_slot.pop_front();
         c_rsp_valid <= 1'b1;
-        c_rsp_data  <= {40'd0, 8'(slot_limbs[s]), 8'(slot_logn[s] + 12), 8'(8'h30 + s)};
+        c_rsp_data <= {
+          32'd0, 8'(slot_nb[s]), 8'(slot_limbs[s]), 8'(slot_logn[s] + 12), 8'(8'h30 + s)
+        };
       end
       if (c_req_valid && c_req_ready) begin
         if (c_req_addr[11:0] != 12'd0) $fatal(1, "constant read of word %0d", c_req_addr[11:0]);
@@ -370,17 +447,42 @@ module tb_cmd #(
 
   function automatic int body_count(input script_t s);
     case (s.op)
-      `BXM_OP_ADD, `BXM_OP_SUB: return 4 * s.limbs;
+      `BXM_OP_ADD, `BXM_OP_SUB, `BXM_OP_CTMUL: return 4 * s.limbs;
+      `BXM_OP_MODDROP, `BXM_OP_ROTATE: return 2 * s.limbs;
       default: return 2 * s.limbs + 1;
     endcase
   endfunction
 
-  function automatic int peak_lps(input script_t s);
+  function automatic int header_count(input script_t s);
     case (s.op)
-      `BXM_OP_ADD, `BXM_OP_SUB: return 4 * s.limbs;
-      `BXM_OP_PTADD: return 2 * s.limbs + 1;
-      default: return 3 * s.limbs + 1;
+      `BXM_OP_MODDROP: return 1;
+      `BXM_OP_CTMUL: return 3;
+      default: return 2;
     endcase
+  endfunction
+
+  // Peak LP counts: a multiply holds four polynomials of l + |Bsk| LPs, then
+  // e0, e1, e2 and the key switch area of two digit sets and l + 1 pairs
+  function automatic int peak_lps(input script_t s);
+    int l, n, nbsk, sw;
+    l = s.limbs;
+    nbsk = slot_nb[s.slot] + 1;
+    n = l + nbsk;
+    case (s.op)
+      `BXM_OP_ADD, `BXM_OP_SUB: return 4 * l;
+      `BXM_OP_PTADD: return 2 * l + 1;
+      `BXM_OP_MODDROP: return 2 * l;
+      `BXM_OP_ROTATE: return 6 * l + 2;
+      `BXM_OP_CTMUL: begin
+        sw = 3 * n + 3 * l + 2 + nbsk % 2;
+        return sw > 4 * n ? sw : 4 * n;
+      end
+      default: return 3 * l + 1;
+    endcase
+  endfunction
+
+  function automatic int result_limbs(input script_t s);
+    return s.op == `BXM_OP_MODDROP ? s.limbs - 1 : s.limbs;
   endfunction
 
   function automatic int region_base(input int j, input script_t s);
@@ -388,16 +490,23 @@ module tb_cmd #(
   endfunction
 
   // Every LP written by a job lies in its own region and in no other job's
-  int lp_owner[512];
+  bit region_live[2];
 
   function automatic void check_lp(input int j, input int lp);
     script_t s;
+    script_t o;
+    int first, last;
     s = scripts[job_script[j]];
     if (lp < region_base(j, s) || lp >= region_base(j, s) + peak_lps(s))
       $fatal(1, "job %0d wrote LP %0d outside its region", j, lp);
-    if (lp_owner[lp] != 0 && lp_owner[lp] != j + 1)
-      $fatal(1, "job %0d wrote LP %0d of the other job", j, lp);
-    lp_owner[lp] = j + 1;
+    region_live[j] = 1;
+    if (region_live[1-j] && job_script[1-j] >= 0) begin
+      o = scripts[job_script[1-j]];
+      first = row_of(region_base(1 - j, o), o.logn);
+      last = row_of(region_base(1 - j, o) + peak_lps(o), o.logn);
+      if (row_of(lp, s.logn) < last && row_of(lp + 1, s.logn) > first)
+        $fatal(1, "job %0d wrote LP %0d inside the region of the other job", j, lp);
+    end
   endfunction
 
   // ==========================================================================
@@ -419,52 +528,217 @@ module tb_cmd #(
   // ==========================================================================
   // Datapath unit responders
   // ==========================================================================
+  // Each unit reads and writes the LPs that its own fields name, as the unit
+  // would. A result token hashes the operation, its modulus and every source
+  // token in the unit's order.
   typedef struct {
     logic [95:0] uop;
-    int unsigned s0_token;
-    int unsigned s1_token;
+    int src_lp[$];
+    int unsigned src_tok[$];
+    int dst_lp[$];
     longint due;
   } uq_t;
-  uq_t mmul_q[$];
-  uq_t ntt_q[$];
-  longint mmul_kill_due;
-  longint ntt_kill_due;
+  uq_t unit_q[NU][$];
+  longint unit_kill_due[NU];
   bit hang_job[2];
   longint ecc_due[2];
   longint bus_due[2];
 
-  function automatic int unsigned unit_result(input bit is_ntt, input logic [95:0] u,
-                                              input int unsigned t0, input int unsigned t1);
-    int unsigned op;
-    op = {27'd0, is_ntt, u[`BXM_UOP_OP]};
-    return mix(op * 16 + u[`BXM_UOP_MI], t0, t1);
+  // Last writer of each LP, unit and operation and modulus
+  int lp_writer[`BXM_SPAD_DEPTH];
+
+  // Key rows streamed and not yet consumed, per job
+  typedef struct {
+    int target;
+    int unsigned token;
+    int index;
+  } key_t;
+  key_t key_q[2][$];
+  int key_issued[2];
+  int key_streams;
+  int key_taken[2];
+
+  function automatic int unsigned key_token(input logic [AW-1:0] key, input int target);
+    return mix(key[31:0], 32'(target), 32'h4B45);
   endfunction
 
-  task automatic accept_unit(input bit is_ntt, input logic [95:0] u, ref uq_t q[$]);
+  function automatic int unsigned op_token(input int unit, input int op, input int mi,
+                                           input int sub, input int unsigned toks[$]);
+    int unsigned h;
+    h = mix(32'(unit * 4096 + op * 64 + mi), 32'(sub), 32'h5A);
+    foreach (toks[k]) h = mix(h, toks[k], 32'(k));
+    return h;
+  endfunction
+
+  function automatic int writer_code(input int unit, input int op, input int mi);
+    return unit * 4096 + op * 64 + mi + 1;
+  endfunction
+
+  // Modulus of key-switch target limb t, P first
+  function automatic int target_mi(input int t);
+    return t == 0 ? 8 : t - 1;
+  endfunction
+
+  // LPs read and written by a micro-op, from the unit's own field use
+  function automatic void op_lps(input int unit, input logic [95:0] u, output int srcs[$],
+                                 output int dsts[$]);
+    int s0, s1, d, cnt, l, nbsk;
+    script_t sc;
+    sc = scripts[job_script[u[`BXM_UOP_JOB]]];
+    s0 = u[`BXM_UOP_SRC0];
+    s1 = u[`BXM_UOP_SRC1];
+    d = u[`BXM_UOP_DST];
+    cnt = u[`BXM_UOP_COUNT];
+    l = u[`BXM_UOP_LIMBS];
+    nbsk = slot_nb[sc.slot] + 1;
+    srcs = {};
+    dsts = {};
+    case (unit)
+      U_MMUL: begin
+        case (u[`BXM_UOP_OP])
+          `BXM_MMUL_COPY: begin
+            srcs = {s0};
+            dsts = {d};
+          end
+          `BXM_MMUL_TENSOR: begin
+            srcs = {s0, s0 + cnt, s1, s1 + cnt};
+            dsts = {d, d + cnt, d + 2 * cnt};
+          end
+          `BXM_MMUL_KEYMAC: begin
+            for (int k = 0; k < cnt; k++) srcs.push_back(s0 + k);
+            dsts = {d, d + 1};
+          end
+          default: begin
+            srcs = {s0, s1};
+            dsts = {d};
+          end
+        endcase
+      end
+      U_BCONV: begin
+        for (int k = 0; k < l; k++) srcs.push_back(s0 + k);
+        for (int k = 0; k < nbsk; k++) dsts.push_back(d + k);
+      end
+      U_SKSC: begin
+        for (int k = 0; k < l; k++) srcs.push_back(s0 + k);
+        for (int k = 0; k < nbsk; k++) srcs.push_back(s1 + k);
+        for (int k = 0; k < l; k++) dsts.push_back(d + k);
+      end
+      U_KSW: begin
+        case (u[`BXM_UOP_OP])
+          `BXM_KSW_KSTREAM: ;
+          `BXM_KSW_MODDROP: begin
+            srcs = {s0, s1};
+            dsts = {d};
+          end
+          `BXM_KSW_MODDOWN: begin
+            srcs = {s0, int'(u[`BXM_UOP_AUX] & 32'h1FF)};
+            dsts = {d};
+          end
+          default: begin
+            srcs = {s0, int'(u[`BXM_UOP_AUX] & 32'h1FF), s1};
+            dsts = {d};
+          end
+        endcase
+      end
+      default: begin
+        srcs = {s0};
+        dsts = {d};
+      end
+    endcase
+  endfunction
+
+  task automatic accept_unit(input int unit, input logic [95:0] u);
     uq_t e;
+    bit j;
+    script_t sc;
+    j = u[`BXM_UOP_JOB];
     e.uop = u;
-    e.s0_token = lp_token[u[`BXM_UOP_SRC0]];
-    e.s1_token = lp_token[u[`BXM_UOP_SRC1]];
-    e.due = hang_job[u[`BXM_UOP_JOB]] ? 64'h7FFF_FFFF_FFFF : cycle + $urandom_range(8, 60);
-    if (kill_valid && kill_job == u[`BXM_UOP_JOB])
-      $fatal(1, "micro-op issued in the kill cycle of job %0d", kill_job);
-    if (job_killed[u[`BXM_UOP_JOB]])
-      $fatal(1, "micro-op issued for killed job %0d", u[`BXM_UOP_JOB]);
-    foreach (mmul_q[i])
-      if (mmul_q[i].uop[`BXM_UOP_JOB] != u[`BXM_UOP_JOB]) $fatal(1, "units hold two jobs at once");
-    foreach (ntt_q[i])
-      if (ntt_q[i].uop[`BXM_UOP_JOB] != u[`BXM_UOP_JOB]) $fatal(1, "units hold two jobs at once");
-    q.push_back(e);
+    e.due = hang_job[j] ? 64'h7FFF_FFFF_FFFF : cycle + $urandom_range(8, 60);
+    if (kill_valid && kill_job == j) $fatal(1, "micro-op issued in the kill cycle of job %0d", j);
+    if (job_killed[j]) $fatal(1, "micro-op issued for killed job %0d", j);
+    for (int k = 0; k < NU; k++)
+      foreach (unit_q[k][i])
+        if (unit_q[k][i].uop[`BXM_UOP_JOB] != j) $fatal(1, "units hold two jobs at once");
+    sc = scripts[job_script[j]];
+    if (u[`BXM_UOP_LIMBS] != sc.limbs || u[`BXM_UOP_LOGN] != sc.logn || u[`BXM_UOP_SLOT] != sc.slot)
+      $fatal(1, "unit %0d micro-op carries the wrong limbs, N or slot", unit);
+    op_lps(unit, u, e.src_lp, e.dst_lp);
+    foreach (e.src_lp[k]) e.src_tok.push_back(lp_token[row_of(e.src_lp[k], sc.logn)]);
+    if (unit == U_KSW && u[`BXM_UOP_OP] == `BXM_KSW_KSTREAM) begin
+      logic [AW-1:0] key;
+      int t;
+      key = {u[`BXM_UOP_FLAGS] & 5'h3, u[`BXM_UOP_AUX], 6'd0};
+      t   = u[`BXM_UOP_IDX];
+      if (key != sc.k) $fatal(1, "key stream from %h, key at %h", key, sc.k);
+      // Key rows are requested only once every digit of the target limb is in
+      for (int d = 0; d < sc.limbs; d++)
+      if (lp_writer[row_of(
+              u[`BXM_UOP_SRC0]+d, sc.logn
+          )] != writer_code(
+              U_NTT, `BXM_NTT_FWD_RED, target_mi(t)
+          ))
+        $fatal(1, "key rows of target %0d requested before digit %0d", t, d);
+      if (t != key_issued[j]) $fatal(1, "key stream of target %0d out of order", t);
+      key_issued[j]++;
+      key_streams++;
+      if (sc.err_kind == ERR_KEY && key_issued[j] == sc.err_after) begin
+        job_err_due[j]  = cycle + $urandom_range(1, 40);
+        job_err_kind[j] = ERR_ECC;
+      end
+      key_q[j].push_back('{target: t, token: key_token(key, t), index: 0});
+    end
+    if (unit == U_KSW && u[`BXM_UOP_OP] != `BXM_KSW_KSTREAM && u[`BXM_UOP_IDX] != u[`BXM_UOP_MI])
+      $fatal(1, "mod-down limb index and modulus differ");
+    unit_q[unit].push_back(e);
   endtask
 
-  task automatic finish_unit(input bit is_ntt, ref uq_t q[$]);
+  // A micro-op finishes once its inputs are there: key rows for a key MAC, and
+  // for a key stream, its rows taken by the key MAC
+  function automatic bit unit_ready(input int unit);
+    logic [95:0] u;
+    bit j;
+    u = unit_q[unit][0].uop;
+    j = u[`BXM_UOP_JOB];
+    if (unit == U_MMUL && u[`BXM_UOP_OP] == `BXM_MMUL_KEYMAC) return key_q[j].size() > 0;
+    if (unit == U_KSW && u[`BXM_UOP_OP] == `BXM_KSW_KSTREAM) return key_taken[j] > u[`BXM_UOP_IDX];
+    return 1;
+  endfunction
+
+  task automatic finish_unit(input int unit);
     uq_t e;
-    e = q.pop_front();
-    if (lp_token[e.uop[`BXM_UOP_SRC0]] != e.s0_token)
-      $fatal(1, "unit %0d source LP %0d changed while in use", is_ntt, e.uop[`BXM_UOP_SRC0]);
-    check_lp(e.uop[`BXM_UOP_JOB], e.uop[`BXM_UOP_DST]);
-    lp_token[e.uop[`BXM_UOP_DST]] =
-        unit_result(is_ntt, e.uop, e.s0_token, (is_ntt ? 0 : e.s1_token));
+    int unsigned toks[$];
+    int op, mi, logn;
+    bit j;
+    e = unit_q[unit].pop_front();
+    j = e.uop[`BXM_UOP_JOB];
+    logn = scripts[job_script[j]].logn;
+    op = e.uop[`BXM_UOP_OP];
+    mi = e.uop[`BXM_UOP_MI];
+    foreach (e.src_lp[k])
+      if (lp_token[row_of(e.src_lp[k], logn)] != e.src_tok[k])
+        $fatal(1, "unit %0d op %0d source LP %0d changed while in use", unit, op, e.src_lp[k]);
+    toks = e.src_tok;
+    case (unit)
+      U_MMUL:
+      if (op == `BXM_MMUL_KEYMAC) begin
+        key_t kr;
+        kr = key_q[j].pop_front();
+        key_taken[j]++;
+        if (kr.target != e.uop[`BXM_UOP_IDX] || target_mi(kr.target) != mi)
+          $fatal(
+              1, "key MAC of target %0d took the rows of target %0d", e.uop[`BXM_UOP_IDX], kr.target
+          );
+        toks.push_back(kr.token);
+      end
+      U_BCONV, U_SKSC: mi = 0;
+      U_AUTO: toks.push_back(32'(e.uop[`BXM_UOP_AUX] & 32'h7FFF));
+      default: ;
+    endcase
+    foreach (e.dst_lp[k]) begin
+      check_lp(j, e.dst_lp[k]);
+      lp_token[row_of(e.dst_lp[k], logn)]  = op_token(unit, op, mi, k, toks);
+      lp_writer[row_of(e.dst_lp[k], logn)] = writer_code(unit, op, mi);
+    end
   endtask
 
   always @(posedge clk) begin
@@ -475,12 +749,9 @@ module tb_cmd #(
       dout_done <= 1'b0;
       dma_kill_ack <= 1'b0;
       dma_err_valid <= 1'b0;
-      mmul_uop_ready <= 1'b0;
-      ntt_uop_ready <= 1'b0;
-      mmul_uop_done <= 1'b0;
-      ntt_uop_done <= 1'b0;
-      mmul_kill_ack <= 1'b0;
-      ntt_kill_ack <= 1'b0;
+      u_ready <= '0;
+      u_done <= '0;
+      u_ack <= '0;
       ecc_err_valid <= 1'b0;
       chk_hdr_valid <= 1'b0;
       chk_err_valid <= 1'b0;
@@ -489,13 +760,16 @@ module tb_cmd #(
       scrub_done <= 1'b0;
       din_q.delete();
       dout_q.delete();
-      mmul_q.delete();
-      ntt_q.delete();
-      dma_kill_due  = 0;
-      kill_pending  = '{0, 0};
-      mmul_kill_due = 0;
-      ntt_kill_due  = 0;
+      for (int k = 0; k < NU; k++) begin
+        unit_q[k].delete();
+        unit_kill_due[k] = 0;
+      end
+      dma_kill_due = 0;
+      kill_pending = '{0, 0};
       for (int j = 0; j < 2; j++) begin
+        key_q[j].delete();
+        key_issued[j] = 0;
+        key_taken[j] = 0;
         job_script[j] = -1;
         job_started[j] = 0;
         job_hdr_due[j] = 0;
@@ -507,17 +781,14 @@ module tb_cmd #(
         bus_due[j] = 0;
       end
     end else begin
-      din_ready <= ($urandom_range(0, 3) != 0);
+      din_ready  <= ($urandom_range(0, 3) != 0);
       dout_ready <= ($urandom_range(0, 3) != 0);
-      mmul_uop_ready <= ($urandom_range(0, 2) != 0);
-      ntt_uop_ready <= ($urandom_range(0, 2) != 0);
+      for (int k = 0; k < NU; k++) u_ready[k] <= ($urandom_range(0, 2) != 0);
       din_done <= 1'b0;
       dout_done <= 1'b0;
-      mmul_uop_done <= 1'b0;
-      ntt_uop_done <= 1'b0;
+      u_done <= '0;
       dma_kill_ack <= 1'b0;
-      mmul_kill_ack <= 1'b0;
-      ntt_kill_ack <= 1'b0;
+      u_ack <= '0;
       dma_err_valid <= 1'b0;
       ecc_err_valid <= 1'b0;
       chk_hdr_valid <= 1'b0;
@@ -536,17 +807,17 @@ module tb_cmd #(
         keep  = {};
         foreach (dout_q[i]) if (dout_q[i].job != kill_job) keep.push_back(dout_q[i]);
         dout_q = keep;
-        ukeep  = {};
-        foreach (mmul_q[i]) if (mmul_q[i].uop[`BXM_UOP_JOB] != kill_job) ukeep.push_back(mmul_q[i]);
-        mmul_q = ukeep;
-        ukeep  = {};
-        foreach (ntt_q[i]) if (ntt_q[i].uop[`BXM_UOP_JOB] != kill_job) ukeep.push_back(ntt_q[i]);
-        ntt_q = ukeep;
+        for (int k = 0; k < NU; k++) begin
+          ukeep = {};
+          foreach (unit_q[k][i])
+          if (unit_q[k][i].uop[`BXM_UOP_JOB] != kill_job) ukeep.push_back(unit_q[k][i]);
+          unit_q[k] = ukeep;
+          unit_kill_due[k] = cycle + $urandom_range(2, 100);
+        end
+        key_q[kill_job].delete();
         if (kill_pending[!kill_job]) $fatal(1, "second kill before the first was acknowledged");
         kill_pending[kill_job] = 1;
         dma_kill_due = cycle + $urandom_range(20, 700);
-        mmul_kill_due = cycle + $urandom_range(2, 100);
-        ntt_kill_due = cycle + $urandom_range(2, 100);
         job_hdr_due[kill_job] = 0;
         job_pass_due[kill_job] = 0;
         job_err_due[kill_job] = 0;
@@ -558,15 +829,13 @@ module tb_cmd #(
         dma_kill_ack <= 1'b1;
         dma_kill_due = 0;
       end
-      if (mmul_kill_due != 0 && cycle >= mmul_kill_due) begin
-        mmul_kill_ack <= 1'b1;
-        mmul_kill_due = 0;
+      for (int k = 0; k < NU; k++) begin
+        if (unit_kill_due[k] != 0 && cycle >= unit_kill_due[k]) begin
+          u_ack[k] <= 1'b1;
+          unit_kill_due[k] = 0;
+        end
       end
-      if (ntt_kill_due != 0 && cycle >= ntt_kill_due) begin
-        ntt_kill_ack <= 1'b1;
-        ntt_kill_due = 0;
-      end
-      if (dma_kill_due == 0 && mmul_kill_due == 0 && ntt_kill_due == 0) begin
+      if (dma_kill_due == 0 && unit_kill_due.sum() == 0) begin
         for (int j = 0; j < 2; j++) begin
           if (kill_pending[j] && job_script[j] >= 0) scripts[job_script[j]].drained_at = cycle;
         end
@@ -581,6 +850,9 @@ module tb_cmd #(
         job_body_seen[chk_start_job] = 0;
         job_passed[chk_start_job] = 0;
         job_killed[chk_start_job] = 0;
+        key_q[chk_start_job].delete();
+        key_issued[chk_start_job] = 0;
+        key_taken[chk_start_job]  = 0;
       end
 
       // DMA-in
@@ -606,7 +878,10 @@ module tb_cmd #(
         if (e.uop[`BXM_DIN_KIND] == `BXM_DIN_HEADER) begin
           if (e.uop[`BXM_DIN_BODY] == `BXM_BODY_A) begin
             job_script[j]   = by_addr[e.uop[`BXM_DIN_ADDR]];
-            job_hdr_need[j] = 2;
+            job_hdr_need[j] = header_count(scripts[job_script[j]]);
+          end else if (e.uop[`BXM_DIN_BODY] == `BXM_BODY_KEY) begin
+            if (e.uop[`BXM_DIN_ADDR] != scripts[job_script[j]].k)
+              $fatal(1, "key header read at %h", e.uop[`BXM_DIN_ADDR]);
           end
           job_hdr_seen[j]++;
           if (job_script[j] >= 0 && job_hdr_seen[j] == job_hdr_need[j])
@@ -615,9 +890,10 @@ module tb_cmd #(
           script_t s;
           s = scripts[job_script[j]];
           check_lp(j, e.uop[`BXM_DIN_LP]);
-          lp_token[e.uop[`BXM_DIN_LP]] = body_token(e.uop[`BXM_DIN_ADDR]);
+          lp_token[row_of(e.uop[`BXM_DIN_LP], s.logn)]  = body_token(e.uop[`BXM_DIN_ADDR]);
+          lp_writer[row_of(e.uop[`BXM_DIN_LP], s.logn)] = 0;
           job_body_seen[j]++;
-          if (s.err_kind != ERR_NONE && job_body_seen[j] == s.err_after) begin
+          if (s.err_kind != ERR_NONE && s.err_kind != ERR_KEY && job_body_seen[j] == s.err_after) begin
             job_err_due[j]  = cycle + $urandom_range(1, 20);
             job_err_kind[j] = s.err_kind;
           end
@@ -640,7 +916,7 @@ module tb_cmd #(
           chk_hdr_noise  <= s.noise;
           if (s.hdr_status != 0) scripts[job_script[j]].detect_at = cycle;
           if (s.err_kind == ERR_HANG) hang_job[j] = 1;
-          if (s.err_kind != ERR_NONE && s.err_kind != ERR_HANG && s.err_after == 0) begin
+          if (s.err_kind != ERR_NONE && s.err_kind != ERR_HANG && s.err_kind != ERR_KEY && s.err_after == 0) begin
             job_err_due[j]  = cycle + $urandom_range(30, 200);
             job_err_kind[j] = s.err_kind;
           end
@@ -688,15 +964,12 @@ module tb_cmd #(
       chk_res_crc1 <= 32'hC1C1_0000 + 32'(job_script[1]);
 
       // Units
-      if (mmul_uop_valid && mmul_uop_ready) accept_unit(0, mmul_uop, mmul_q);
-      if (ntt_uop_valid && ntt_uop_ready) accept_unit(1, ntt_uop, ntt_q);
-      if (mmul_q.size() > 0 && mmul_q[0].due <= cycle) begin
-        finish_unit(0, mmul_q);
-        mmul_uop_done <= 1'b1;
-      end
-      if (ntt_q.size() > 0 && ntt_q[0].due <= cycle) begin
-        finish_unit(1, ntt_q);
-        ntt_uop_done <= 1'b1;
+      for (int k = 0; k < NU; k++) if (u_valid[k] && u_ready[k]) accept_unit(k, u_uop[k]);
+      for (int k = 0; k < NU; k++) begin
+        if (unit_q[k].size() > 0 && unit_q[k][0].due <= cycle && unit_ready(k)) begin
+          finish_unit(k);
+          u_done[k] <= 1'b1;
+        end
       end
 
       // DMA-out
@@ -705,7 +978,7 @@ module tb_cmd #(
         e.uop   = dout_uop;
         e.data  = dout_data;
         e.job   = dout_uop[`BXM_DOUT_JOB];
-        e.token = lp_token[dout_uop[`BXM_DOUT_LP]];
+        e.token = lp_token[row_of(dout_uop[`BXM_DOUT_LP], dout_uop[`BXM_DOUT_LOGN])];
         e.due   = cycle + $urandom_range(4, 60);
         if (job_killed[e.job] && dout_uop[`BXM_DOUT_KIND] != `BXM_DOUT_CPL)
           $fatal(1, "DMA-out micro-op for killed job %0d", e.job);
@@ -746,7 +1019,8 @@ module tb_cmd #(
             end
             a  = e.uop[`BXM_DOUT_ADDR];
             lp = e.uop[`BXM_DOUT_LP];
-            if (lp_token[lp] != e.token) $fatal(1, "result LP %0d changed during write-back", lp);
+            if (lp_token[row_of(lp, e.uop[`BXM_DOUT_LOGN])] != e.token)
+              $fatal(1, "result LP %0d changed during write-back", lp);
             mem[a] = {32'd0, e.token};
           end
         endcase
@@ -770,8 +1044,10 @@ module tb_cmd #(
                   j, scripts[job_script[j]]
               ) && scrub_count == peak_lps(
                   scripts[job_script[j]]
-              ) && lp_owner[scrub_lp] != 2 - j)
+              ) && scrub_logn == scripts[job_script[j]].logn) begin
             hit = 1;
+            region_live[j] = 0;
+          end
         end
         if (!hit)
           $fatal(
@@ -781,8 +1057,8 @@ module tb_cmd #(
               scrub_lp + scrub_count - 1
           );
         for (int i = 0; i < scrub_count; i++) begin
-          lp_token[scrub_lp+i] = 0;
-          lp_owner[scrub_lp+i] = 0;
+          lp_token[row_of(scrub_lp+i, scrub_logn)]  = 0;
+          lp_writer[row_of(scrub_lp+i, scrub_logn)] = 0;
         end
         scrub_due = cycle + $urandom_range(5, 60);
       end
@@ -871,6 +1147,14 @@ module tb_cmd #(
     return 40'h40_0000_0000 + 40'(next_obj) * 40'h40_0000;
   endfunction
 
+  // Keys reach 18 MiB and get their own area
+  int next_key = 0;
+
+  function automatic logic [AW-1:0] new_key();
+    next_key++;
+    return 40'h80_0000_0000 + 40'(next_key) * 40'h200_0000;
+  endfunction
+
   // Writes one command into ring r and records its script
   function automatic int post(input int r, input logic [63:0] w[8], input script_t s);
     int idx;
@@ -904,6 +1188,8 @@ module tb_cmd #(
     s.tag = 16'h1000 + 16'(scripts.size());
     s.a = new_obj();
     s.b = (op == `BXM_OP_MODDROP || op == `BXM_OP_ROTATE) ? 40'd0 : new_obj();
+    s.k = (op == `BXM_OP_CTMUL || op == `BXM_OP_ROTATE) ? new_key() : 40'd0;
+    s.galois = (op == `BXM_OP_ROTATE) ? 15'(2 * $urandom_range(0, 4000) + 1) : 15'd0;
     s.r = new_obj();
     s.limbs = limbs;
     s.logn = 2'(slot_logn[slot]);
@@ -918,10 +1204,10 @@ module tb_cmd #(
   endfunction
 
   function automatic void cmd_words(input script_t s, output logic [63:0] w[8]);
-    w[0] = {32'd0, s.tag, 4'd0, s.barrier, s.slot, s.op};
+    w[0] = {17'd0, s.galois, s.tag, 4'd0, s.barrier, s.slot, s.op};
     w[1] = {24'd0, s.a};
     w[2] = {24'd0, s.b};
-    w[3] = 64'd0;
+    w[3] = {24'd0, s.k};
     w[4] = {24'd0, s.r};
     w[5] = 64'd0;
     w[6] = 64'd0;
@@ -952,42 +1238,123 @@ module tb_cmd #(
   endtask
 
   // Expected result tokens of a good job, from the program definition
+  function automatic int unsigned body_of(input script_t s, input logic [AW-1:0] obj, input int c,
+                                          input int i);
+    return body_token(obj + 64 + (c * s.limbs + i) * (8 << (12 + s.logn)));
+  endfunction
+
+  // Key switch of the digits src (l limbs in q), component c, limb i, with an
+  // optional joined term
+  function automatic int unsigned switched(input script_t s, input int unsigned src[$], input int c,
+                                           input int i, input bit joined, input int unsigned term);
+    int unsigned acc [$];
+    int unsigned toks[$];
+    for (int t = 0; t <= s.limbs; t++) begin
+      toks = {};
+      for (int d = 0; d < s.limbs; d++)
+      toks.push_back(op_token(U_NTT, `BXM_NTT_FWD_RED, target_mi(t), 0, {src[d]}));
+      toks.push_back(key_token(s.k, t));
+      acc.push_back(op_token(
+                    U_NTT,
+                    `BXM_NTT_INV,
+                    target_mi(
+                        t
+                    ),
+                    0,
+                    {
+                      op_token(U_MMUL, `BXM_MMUL_KEYMAC, target_mi(t), c, toks)
+                    }
+                    ));
+    end
+    if (joined) return op_token(U_KSW, `BXM_KSW_MODDOWN_ADD, i, 0, {acc[i+1], acc[0], term});
+    return op_token(U_KSW, `BXM_KSW_MODDOWN, i, 0, {acc[i+1], acc[0]});
+  endfunction
+
+  // Modulus of LP j of a polynomial in q and Bsk: q limbs, B, then m_sk
+  function automatic int poly_mi(input script_t s, input int j);
+    if (j < s.limbs) return j;
+    if (j - s.limbs < slot_nb[s.slot]) return 9 + j - s.limbs;
+    return 19;
+  endfunction
+
+  // Multiply: e_c after the tensor, INTT and scale-and-convert, limb i
+  function automatic int unsigned scaled(input script_t s, input int c, input int i);
+    int unsigned q[4][$];
+    int unsigned full[4][$];
+    int unsigned e[$];
+    int n;
+    n = s.limbs + slot_nb[s.slot] + 1;
+    for (int p = 0; p < 4; p++) begin
+      for (int k = 0; k < s.limbs; k++) q[p].push_back(body_of(s, p < 2 ? s.a : s.b, p % 2, k));
+      full[p] = q[p];
+      for (int k = 0; k <= slot_nb[s.slot]; k++)
+      full[p].push_back(op_token(U_BCONV, `BXM_BCONV_MAP, 0, k, q[p]));
+      for (int j = 0; j < n; j++)
+      full[p][j] = op_token(U_NTT, `BXM_NTT_FWD, poly_mi(s, j), 0, {full[p][j]});
+    end
+    for (int j = 0; j < n; j++) begin
+      int unsigned t;
+      t = op_token(
+          U_MMUL,
+          `BXM_MMUL_TENSOR,
+          poly_mi(
+              s, j
+          ),
+          c,
+          {
+            full[0][j], full[1][j], full[2][j], full[3][j]
+          }
+      );
+      e.push_back(op_token(U_NTT, `BXM_NTT_INV, poly_mi(s, j), 0, {t}));
+    end
+    return op_token(U_SKSC, `BXM_SKSC_SCALE, 0, i, e);
+  endfunction
+
   function automatic int unsigned expect_token(input script_t s, input int c, input int i);
-    logic [AW-1:0] off;
     int unsigned ta;
     int unsigned tb;
     int unsigned tp;
-    logic [95:0] u;
-    int lp_bytes;
-    lp_bytes = 8 << (12 + s.logn);
-    off = 64 + (c * s.limbs + i) * lp_bytes;
-    ta = body_token(s.a + off);
-    tb = body_token(s.b + off);
+    int unsigned src[$];
+    ta = body_of(s, s.a, c, i);
+    tb = body_of(s, s.b, c, i);
     tp = body_token(s.b + 64);
-    u = '0;
-    u[`BXM_UOP_MI] = 5'(i);
     case (s.op)
-      `BXM_OP_ADD, `BXM_OP_SUB: begin
-        u[`BXM_UOP_OP] = (s.op == `BXM_OP_ADD) ? `BXM_MMUL_ADD : `BXM_MMUL_SUB;
-        return unit_result(0, u, ta, tb);
-      end
+      `BXM_OP_ADD, `BXM_OP_SUB:
+      return op_token(
+          U_MMUL, (s.op == `BXM_OP_ADD) ? `BXM_MMUL_ADD : `BXM_MMUL_SUB, i, 0, {ta, tb}
+      );
       `BXM_OP_PTADD: begin
         if (c == 1) return ta;
-        u[`BXM_UOP_OP] = `BXM_MMUL_PTADD;
-        return unit_result(0, u, ta, tp);
+        return op_token(U_MMUL, `BXM_MMUL_PTADD, i, 0, {ta, tp});
       end
-      default: begin
+      `BXM_OP_PTMUL: begin
         int unsigned lift;
         int unsigned fwd;
-        int unsigned prod;
-        u[`BXM_UOP_OP] = `BXM_NTT_FWD_LIFT;
-        lift = unit_result(1, u, tp, 0);
-        u[`BXM_UOP_OP] = `BXM_NTT_FWD;
-        fwd = unit_result(1, u, ta, 0);
-        u[`BXM_UOP_OP] = `BXM_MMUL_MUL;
-        prod = unit_result(0, u, fwd, lift);
-        u[`BXM_UOP_OP] = `BXM_NTT_INV;
-        return unit_result(1, u, prod, 0);
+        lift = op_token(U_NTT, `BXM_NTT_FWD_LIFT, i, 0, {tp});
+        fwd  = op_token(U_NTT, `BXM_NTT_FWD, i, 0, {ta});
+        return op_token(
+            U_NTT, `BXM_NTT_INV, i, 0, {op_token(U_MMUL, `BXM_MMUL_MUL, i, 0, {fwd, lift})}
+        );
+      end
+      `BXM_OP_MODDROP:
+      return op_token(U_KSW, `BXM_KSW_MODDROP, i, 0, {ta, body_of(s, s.a, c, s.limbs - 1)});
+      `BXM_OP_ROTATE: begin
+        for (int d = 0; d < s.limbs; d++)
+        src.push_back(op_token(U_AUTO, `BXM_AUTO_MAP, d, 0, {body_of(s, s.a, 1, d), 32'(s.galois)}
+                      ));
+        return switched(
+            s,
+            src,
+            c,
+            i,
+            c == 0,
+            op_token(
+                U_AUTO, `BXM_AUTO_MAP, i, 0, {body_of(s, s.a, 0, i), 32'(s.galois)})
+        );
+      end
+      default: begin
+        for (int d = 0; d < s.limbs; d++) src.push_back(scaled(s, 2, d));
+        return switched(s, src, c, i, 1, scaled(s, c, i));
       end
     endcase
   endfunction
@@ -1011,17 +1378,19 @@ module tb_cmd #(
       h4 = rd64(s.r + 32);
       if (h0 != {8'd0, 8'(12 + s.logn), 8'(8'h30 + s.slot), `BXM_OBJ_CT, `BXM_MAGIC})
         $fatal(1, "command %0d header word 0 %h", i, h0);
-      if (h1 != {48'd0, s.level, 4'd0, 4'(s.limbs)}) $fatal(1, "command %0d header word 1", i);
+      if (h1 != {48'd0, s.level + 8'(s.op == `BXM_OP_MODDROP), 4'd0, 4'(result_limbs(s))})
+        $fatal(1, "command %0d header word 1 %h", i, h1);
       if (h2 != {48'd0, s.noise}) $fatal(1, "command %0d header noise", i);
       if (h3[63:32] != 0 || h3[31:16] != 16'hC0C0 && h3[31:16] != 16'hC1C1)
         $fatal(1, "command %0d header CRC %h", i, h3);
-      if (h4 != 64'(s.limbs * (16 << (12 + s.logn)))) $fatal(1, "command %0d body length", i);
+      if (h4 != 64'(result_limbs(s) * (16 << (12 + s.logn))))
+        $fatal(1, "command %0d body length", i);
       if (hdr_writes[s.r] != 2)
         $fatal(1, "command %0d header written %0d times", i, hdr_writes[s.r]);
       for (int c = 0; c < 2; c++) begin
-        for (int k = 0; k < s.limbs; k++) begin
+        for (int k = 0; k < result_limbs(s); k++) begin
           logic [AW-1:0] a;
-          a = s.r + 64 + (c * s.limbs + k) * (8 << (12 + s.logn));
+          a = s.r + 64 + (c * result_limbs(s) + k) * (8 << (12 + s.logn));
           if (rd64(a) != {32'd0, expect_token(s, c, k)})
             $fatal(1, "command %0d op %0h poly %0d limb %0d result token wrong", i, s.op, c, k);
         end
@@ -1073,13 +1442,65 @@ module tb_cmd #(
     $display("round robin and programs: %0d commands", scripts.size());
   endtask
 
+  // Modulus drop, rotation and multiply at the smallest and largest limb
+  // counts, on slots with odd and even |Bsk| and with fewer Bsk limbs than q
+  // limbs, two of them in flight at once
+  task automatic test_key_programs();
+    script_t s;
+    int si;
+    clear_scripts();
+    void'(post_script(0, base_script(`BXM_OP_MODDROP, 0, 2)));
+    void'(post_script(1, base_script(`BXM_OP_MODDROP, 1, LMAX)));
+    s = base_script(`BXM_OP_ROTATE, 1, LMAX);
+    s.galois = 15'((2 << (12 + slot_logn[1])) - 1);
+    void'(post_script(2, s));
+    void'(post_script(3, base_script(`BXM_OP_ROTATE, 0, 1)));
+    void'(post_script(0, base_script(`BXM_OP_CTMUL, 1, LMAX)));
+    void'(post_script(1, base_script(`BXM_OP_CTMUL, 2, LMAX)));
+    void'(post_script(2, base_script(`BXM_OP_CTMUL, 3, LMAX)));
+    void'(post_script(3, base_script(`BXM_OP_CTMUL, 0, 1)));
+    void'(post_script(0, base_script(`BXM_OP_ROTATE, 3, 2)));
+    for (int r = 0; r < 4; r++) ring_doorbell(r);
+    wait_all(1_000_000);
+    check_results();
+
+    // Abort during key streaming, and a watchdog expiry in a multiply
+    s = base_script(`BXM_OP_ROTATE, 1, LMAX);
+    s.err_kind = ERR_KEY;
+    s.err_after = 3;
+    s.want = `BXM_ST_ECC;
+    void'(post_script(0, s));
+    s = base_script(`BXM_OP_CTMUL, 1, LMAX);
+    s.err_kind = ERR_KEY;
+    s.err_after = 1;
+    s.want = `BXM_ST_ECC;
+    void'(post_script(1, s));
+    s = base_script(`BXM_OP_MODDROP, 0, 3);
+    void'(post_script(1, s));
+    // a one-limb drop that the checker passed
+    s = base_script(`BXM_OP_MODDROP, 0, 1);
+    s.want = `BXM_ST_LIMBS;
+    void'(post_script(0, s));
+    watchdog_limit = 3000;
+    s = base_script(`BXM_OP_CTMUL, 0, 2);
+    s.err_kind = ERR_HANG;
+    s.want = `BXM_ST_WATCHDOG;
+    si = post_script(2, s);
+    for (int r = 0; r < 3; r++) ring_doorbell(r);
+    wait_all(1_000_000);
+    check_results();
+    watchdog_limit = 32'h0100_0000;
+    $display("modulus drop, rotation and multiply: %0d commands, %0d key streams", scripts.size(),
+             key_streams);
+  endtask
+
   // Every malformed form, the unloaded slot and a fetch bus error
   task automatic test_malformed();
     logic [63:0] w[8];
     script_t s;
     int si;
     clear_scripts();
-    for (int form = 0; form < 13; form++) begin
+    for (int form = 0; form < 14; form++) begin
       s = base_script(`BXM_OP_ADD, 0, 1);
       s.want = `BXM_ST_MALFORMED;
       cmd_words(s, w);
@@ -1093,20 +1514,30 @@ module tb_cmd #(
         6: w[1][5] = 1'b1;
         7: w[4][40] = 1'b1;
         8: w[2][63] = 1'b1;
-        9: w[0][7:0] = `BXM_OP_CTMUL;
+        9: begin
+          w[0][7:0] = `BXM_OP_CTMUL;
+          w[3] = 64'h8010;
+        end
         10: begin
+          // result range over the key
           w[0][7:0] = `BXM_OP_ROTATE;
           w[2] = 64'd0;
-          w[3] = 64'h8000;
+          w[3] = w[4] - 64'h40;
           w[0][63:32] = 32'd5;
         end
         11: begin
           w[0][7:0] = `BXM_OP_MODDROP;
           w[2] = 64'd0;
+          w[3] = 64'h8000;
         end
-        default: begin
+        12: begin
           w[0][7:0] = `BXM_OP_ROTATE;
           w[3] = 64'h8000;
+        end
+        default: begin
+          // key range over the result
+          w[0][7:0] = `BXM_OP_CTMUL;
+          w[3] = w[4] + 64'h1000;
         end
       endcase
       void'(post(form % 4, w, s));
@@ -1298,19 +1729,27 @@ module tb_cmd #(
   // Random stream over all rings: programs, header and body errors, shared
   // ranges and barriers
   task automatic test_random();
-    logic [7:0] ops[4];
+    logic [7:0] ops[7];
     script_t s;
     int first;
-    ops = '{`BXM_OP_ADD, `BXM_OP_SUB, `BXM_OP_PTADD, `BXM_OP_PTMUL};
+    ops = '{
+        `BXM_OP_ADD,
+        `BXM_OP_SUB,
+        `BXM_OP_PTADD,
+        `BXM_OP_PTMUL,
+        `BXM_OP_MODDROP,
+        `BXM_OP_ROTATE,
+        `BXM_OP_CTMUL
+    };
     clear_scripts();
-    watchdog_limit = 20_000;
+    watchdog_limit = 200_000;
     for (int batch = 0; batch < 4; batch++) begin
       first = scripts.size();
       for (int k = 0; k < 12; k++) begin
         int r;
         int pick;
         r = $urandom_range(0, 3);
-        s = base_script(ops[$urandom_range(0, 3)], $urandom_range(0, 1), $urandom_range(1, LMAX));
+        s = base_script(ops[$urandom_range(0, 6)], $urandom_range(0, 3), $urandom_range(1, LMAX));
         s.barrier = ($urandom_range(0, 7) == 0);
         pick = $urandom_range(0, 9);
         if (pick == 0 && scripts.size() > first) begin
@@ -1344,10 +1783,16 @@ module tb_cmd #(
           end
           default: ;
         endcase
+        // a one-limb modulus drop fails its limb count at header parse
+        if (s.op == `BXM_OP_MODDROP && s.limbs == 1 && s.want != `BXM_ST_SLOT) begin
+          s.hdr_status = `BXM_ST_LIMBS;
+          s.want = `BXM_ST_LIMBS;
+          s.err_kind = ERR_NONE;
+        end
         void'(post_script(r, s));
       end
       for (int r = 0; r < 4; r++) ring_doorbell(r);
-      wait_all(200_000);
+      wait_all(1_500_000);
       check_results();
       for (int i = first; i < scripts.size(); i++) begin
         for (int k = i + 1; k < scripts.size(); k++) begin
@@ -1370,7 +1815,20 @@ module tb_cmd #(
       end
     end
     watchdog_limit = 32'h0100_0000;
-    $display("random stream: %0d commands", scripts.size());
+    begin
+      int drops, rotations, multiplies;
+      drops = 0;
+      rotations = 0;
+      multiplies = 0;
+      foreach (scripts[i]) begin
+        if (scripts[i].want != `BXM_ST_OK) continue;
+        drops += (scripts[i].op == `BXM_OP_MODDROP);
+        rotations += (scripts[i].op == `BXM_OP_ROTATE);
+        multiplies += (scripts[i].op == `BXM_OP_CTMUL);
+      end
+      $display("random stream: %0d commands, good drops %0d, rotations %0d, multiplies %0d",
+               scripts.size(), drops, rotations, multiplies);
+    end
   endtask
 
   // One ring across its wrap point, the phase bit flips on the second pass
@@ -1425,7 +1883,7 @@ module tb_cmd #(
     for (int r = 0; r < 4; r++) ring_fill[r] = 0;
     ring_tail = '0;
     reset_dut();
-    foreach (lp_owner[i]) lp_owner[i] = 0;
+    region_live = '{0, 0};
     if (ring_head != '0 || job_active != 2'b00) $fatal(1, "state left after the reset");
     $display("soft reset: quiet after %0d commands", cpl_total);
   endtask
@@ -1444,17 +1902,23 @@ module tb_cmd #(
     slot_block  = 8'h00;
     slot_loaded = 8'h7F;
     for (int s = 0; s < 8; s++) begin
-      slot_logn[s]  = (LOGN_MAX == 14) ? (s % 2 ? 2 : 0) : (s % 2 ? 1 : 0);
+      slot_logn[s] = (LOGN_MAX == 14) ? (s % 2 ? 2 : 0) : (s % 2 ? 1 : 0);
       slot_limbs[s] = LMAX;
+      slot_nb[s] = LMAX + 2;
     end
+    // odd |Bsk| and fewer Bsk limbs than q limbs on two slots
+    slot_nb[2] = 3;
+    slot_nb[3] = LMAX + 1;
     foreach (lp_token[i]) lp_token[i] = 0;
-    foreach (lp_owner[i]) lp_owner[i] = 0;
+    foreach (lp_writer[i]) lp_writer[i] = 0;
+    region_live = '{0, 0};
     for (int r = 0; r < 4; r++) ring_fill[r] = 0;
     cpl_total = 0;
     reset_dut();
 
     test_round_robin();
     test_malformed();
+    test_key_programs();
     test_slot_block();
     test_hazards();
     test_aborts();
