@@ -51,6 +51,8 @@ Plusarg                Default      Meaning
 ``+max_cycles=N``      5,000,000    watchdog, the run fails at this cycle
 ``+max_job_cycles=N``  0 (off)      fail if a timed job exceeds N cycles
 ``+min_lane_use=P``    0 (off)      fail if NTT_BUSY / NTT_CYCLES is below P percent
+``+axi_trace``         off          print every AR, AW and B handshake, each last or
+                                    failed R beat and each edge of the units' reset
 ====================== ============ ================================================
 
 1.2 Memory model
@@ -202,7 +204,31 @@ from the limb count and N of operand A (one limb fewer for MODDROP). Any
 write that lands in a guarded body while the result header still holds
 the magic stops the run. The guard is removed when the job's completion is
 seen and at any reset, so every case checks that the result header is
-invalidated before the body is written.
+invalidated before the body is written. When another open command writes
+the same result, its guard is put back at once.
+
+``wb_watch`` follows the write-back of one result on the AW and B
+channels, and stops the run at the first request that breaks the order
+of the interface specification (section 3.4). The rules are listed
+below. A request and a response in the same cycle count as request
+first, because the request was issued before the response arrived.
+
+* A body write is issued only while no header write is unanswered and
+  the committed header lacks the magic.
+* A header write is issued only while no body write is unanswered.
+* The completion write is issued only while no header or body write of
+  the result is unanswered.
+
+``wb_expect`` then checks the counts. A job that aborts before
+write-back issues no header or body write, and n write-backs of one
+result issue 2n header writes, at least n body writes and, before the
+watched completion, 2n header responses.
+
+``expect_reads`` counts read bursts from AR to the RLAST beat on the
+port. The units' reset is seen through a probe bound to ``bxm_cmd``,
+whose ``rst`` input is driven by the top's reset register, so
+``soft_reset_then_write`` finds the end of a software reset without
+relying on an instance name.
 
 2 Case format
 =============
@@ -226,33 +252,44 @@ address advances by 8. A line starting with ``#`` is a comment.
 Script numbers are hex unless the table says decimal, and ``#`` starts a
 comment line. The script commands are listed below.
 
-=========================================== ==============================================================
-Command                                     Action
-=========================================== ==============================================================
-``write ADDR DATA``                         AXI4-Lite write, response must be OKAY
-``read ADDR DATA MASK``                     AXI4-Lite read, compared under MASK
-``poll ADDR DATA MASK TIMEOUT``             read until (value & MASK) == DATA, TIMEOUT decimal cycles
-``wait_cpl ADDR PHASE TIMEOUT``             wait until the completion at ADDR holds PHASE, decimal cycles
-``expect_cpl ADDR TAG STATUS NOISE``        compare completion fields, ``-`` for don't care
-``expect_mem FILE``                         compare memory against an image in the case folder
-``expect_irq MASK VALUE``                   compare the irq pins under MASK
-``latency MIN MAX``                         response latency range, decimal cycles
-``reorder 0|1``                             out-of-order and interleaved responses by ID
-``backpressure PCT``                        stall percentage on every channel, decimal
-``error_window LO HI KIND DIR``             KIND slverr or decerr, DIR read, write or both
-``error_clear``                             removes every error window
-``ecc_flip BANK WORD BIT``                  flips one stored bit of a scratchpad bank, decimal
-``watch NAME ADDR``                         records the R beat that carries byte ADDR
-``bound NAME CPLADDR CYCLES``               completion W beat at most CYCLES after event NAME, decimal
-``cycles N``                                waits N cycles, decimal
-``reset N``                                 asserts the pin reset for N cycles, decimal
-``end``                                     ends the case
-=========================================== ==============================================================
+============================================== ==============================================================
+Command                                        Action
+============================================== ==============================================================
+``write ADDR DATA``                            AXI4-Lite write, response must be OKAY
+``read ADDR DATA MASK``                        AXI4-Lite read, compared under MASK
+``poll ADDR DATA MASK TIMEOUT``                read until (value & MASK) == DATA, TIMEOUT decimal cycles
+``wait_cpl ADDR PHASE TIMEOUT``                wait until the completion at ADDR holds PHASE, decimal cycles
+``expect_cpl ADDR TAG STATUS NOISE``           compare completion fields, ``-`` for don't care
+``expect_mem FILE``                            compare memory against an image in the case folder
+``expect_irq MASK VALUE``                      compare the irq pins under MASK
+``latency MIN MAX``                            response latency range, decimal cycles
+``reorder 0|1``                                out-of-order and interleaved responses by ID
+``backpressure PCT``                           stall percentage on every channel, decimal
+``error_window LO HI KIND DIR``                KIND slverr or decerr, DIR read, write or both
+``error_clear``                                removes every error window
+``ecc_flip BANK WORD BIT``                     flips one stored bit of a scratchpad bank, decimal
+``watch NAME ADDR``                            records the R beat that carries byte ADDR
+``bound NAME CPLADDR CYCLES``                  completion W beat at most CYCLES after event NAME, decimal
+``cycles N``                                   waits N cycles, decimal
+``reset N``                                    asserts the pin reset for N cycles, decimal
+``reset_then_write N ADDR DATA [R D M]``       pin reset for N cycles, then the write, and the read of R
+                                               compared with D under M, in the first cycle after it
+``soft_reset_then_write T ADDR DATA [R D M]``  software reset, then the same accesses in the first cycle
+                                               after the units' reset falls, within T decimal cycles
+``expect_reads MIN``                           at least MIN read bursts outstanding, decimal
+``wb_watch NAME HDR END CPL``                  follows the write-back of the result at HDR with its body
+                                               up to END and its completion at CPL (0 for none)
+``wb_expect NAME COUNT``                       COUNT write-backs seen by NAME, decimal, 0 for none
+``order NAME1 NAME2``                          watched read NAME2 seen after watched read NAME1
+``end``                                        ends the case
+============================================== ==============================================================
 
 ``ecc_flip`` calls ``flip_bit(word, bit)`` of the RAM model of bank b,
 which is reached as ``dut.u_spad.g_bank[b].u_ram``. After ``reset`` the
-next command starts in the first cycle after reset, so a register access
-that follows a reset exercises that cycle.
+next command starts in the first cycle after reset, but the lite master
+can delay its request by up to two cycles. ``reset_then_write`` and
+``soft_reset_then_write`` turn the delay off for their accesses, so the
+write and the read are both presented in that cycle.
 
 3 Unit benches
 ==============
@@ -422,7 +459,7 @@ listed below.
      - software reset with jobs in flight, then the same jobs again
      - existing
    * - top_access_after_reset
-     - reset_mid_traffic, soft_reset_mid_traffic
+     - r7_reset_first_access, r7_soft_reset_first_access
      - register access in the first cycle after each reset
      - existing
    * - top_ecc_single
@@ -562,9 +599,14 @@ The tests that cover the findings of the design review are listed below.
        relinearization, bound measured
      - planned
    * - R7
-     - top_reset_mid_traffic, top_soft_reset_mid_traffic,
-       top_access_after_reset
-     - no stale ID or response after a reset, access in the first cycle
+     - top_reset_mid_traffic, top_soft_reset_mid_traffic
+     - no stale ID or response after a reset, the same jobs again
+     - existing
+   * - R7
+     - top_r7_reset_first_access, top_r7_soft_reset_first_access
+     - each reset with read bursts outstanding, then a write of ring 2's
+       base and a read of ID in the first cycle after it. The write
+       holds, and a job posted on ring 2 completes OK.
      - existing
    * - R8
      - top_galois_edges
@@ -578,6 +620,12 @@ The tests that cover the findings of the design review are listed below.
      - top_r9_dependent_ring (dependent_other_ring)
      - a job on another ring reading a result waits for its header
        response, with write responses reordered
+     - existing
+   * - R9
+     - top_r9_reordered_writes
+     - the same jobs with 10% backpressure, and ``wb_watch`` on both
+       results. Each completion is issued only after its header's
+       write response.
      - existing
    * - R10
      - top_ctmul_target_small
@@ -609,30 +657,39 @@ checks that no body is written under a valid header.
      - Status
    * - C1
      - top_c1_result_is_operand
-     - ADD naming operand A as its result, with a range error on the last
-       beat. After the abort, A's header is invalid, and no valid header
-       is ever seen over a mixed body.
-     - planned
+     - ADD naming operand A as its result, with a coefficient equal to
+       q_i in the last word of B. The job reports RANGE, A is unchanged
+       and no write reaches A's range. The same ADD with a good B then
+       writes A + B over A.
+     - existing
    * - C1
      - top_c1_reused_result
-     - a result buffer reused by a second job, observed by the guard
-       during write-back
-     - planned
+     - a valid result overwritten by a second job, posted after the first
+       ends and then with both in flight. ``wb_watch`` sees the header
+       invalidated before every body write, and the memory ends with the
+       later job's result.
+     - existing
    * - C2
      - top_c2_shared_tag
-     - two jobs in flight with the same tag, the younger malformed. The
-       older completes OK with its result, the younger reports MALFORMED.
-     - planned
+     - two jobs in flight on rings 0 and 1 with one tag. The older is an
+       ADD at the build's largest N and L, and the younger has a range
+       error. The younger reports RANGE within 20,000 cycles while the
+       older still runs, and the older completes OK with its result.
+     - existing
    * - C3
-     - top_c3_wait_on_abort
-     - a job waiting on an aborting job, by barrier and by range overlap,
-       completes
-     - planned
+     - top_c3_wait_on_abort_barrier, top_c3_wait_on_abort_overlap
+     - job A aborts on a CRC mismatch, and job B waits on it by its
+       barrier flag or by reading A's result range. B's first read comes
+       after A's last body beat, B completes OK with its result, and A's
+       result range is not written.
+     - existing
    * - C4
      - top_c4_slot_reload
-     - J1 on slot 3 computing, a load of slot 3 started, J2 on slot 3.
-       No deadlock, the load completes and J2 runs on the new contents.
-     - planned
+     - J1 on slot 3 computing, a load of slot 3 with another parameter
+       set started, J2 on slot 3 built for the new set. J1 completes OK
+       on the old contents, the load completes OK and J2 completes OK on
+       the new contents.
+     - existing
    * - C5
      - top_c5_moddrop_one_limb (mal_limbs_moddrop)
      - MODDROP of a one-limb ciphertext reports LIMBS

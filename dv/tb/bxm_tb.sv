@@ -246,6 +246,7 @@ module bxm_tb #(
   longint          ring_issued                     [RINGS];
   longint          doorbell_cycle                  [RINGS]  [longint];
   longint unsigned result_header                   [RINGS]  [longint];
+  longint unsigned result_end                      [RINGS]  [longint];
 
   function automatic longint now();
     return longint'(u_mem.cycle);
@@ -260,6 +261,7 @@ module bxm_tb #(
       ring_issued[r]    = 0;
       doorbell_cycle[r].delete();
       result_header[r].delete();
+      result_end[r].delete();
     end
     u_mem.body_guards.delete();
   endfunction
@@ -362,6 +364,18 @@ module bxm_tb #(
       return;
     u_mem.guard_body(r_addr, r_addr + 64, r_addr + 64 + 16 * limbs * (64'd1 << logn), `BXM_MAGIC);
     result_header[ring][index] = r_addr;
+    result_end[ring][index] = r_addr + 64 + 16 * limbs * (64'd1 << logn);
+  endfunction
+
+  // The model keeps one guard per header, so a completion must hand the guard
+  // back to any open command that writes the same result
+  function automatic void reguard(input longint unsigned header);
+    for (int r = 0; r < RINGS; r++) begin
+      foreach (result_header[r][k]) begin
+        if (result_header[r][k] == header && doorbell_cycle[r].exists(k))
+          u_mem.guard_body(header, header + 64, result_end[r][k], `BXM_MAGIC);
+      end
+    end
   endfunction
 
   task automatic host_read(input longint unsigned addr, output longint unsigned data);
@@ -396,12 +410,196 @@ module bxm_tb #(
         if (written - doorbell_cycle[r][k] > worst_job_cycles)
           worst_job_cycles = written - doorbell_cycle[r][k];
         jobs_measured++;
-        if (result_header[r].exists(k)) u_mem.unguard_body(result_header[r][k]);
         doorbell_cycle[r].delete(k);
+        if (result_header[r].exists(k)) begin
+          u_mem.unguard_body(result_header[r][k]);
+          reguard(result_header[r][k]);
+          result_header[r].delete(k);
+        end
         return;
       end
     end
   endfunction
+
+  // ==========================================================================
+  // Write-back order and outstanding reads, seen on the memory port
+  // ==========================================================================
+  localparam int BEAT_BYTES = AXI_DW / 8;
+  localparam int MAX_WATCHES = 16;
+
+  typedef struct {
+    string           name;
+    longint unsigned header;
+    longint unsigned body_end;
+    longint unsigned cpl;
+    int              header_open;
+    int              body_open;
+    int              header_writes;
+    int              header_responses;
+    int              body_writes;
+    int              cpl_writes;
+    int              header_responses_at_cpl;
+  } wb_watch_t;
+
+  wb_watch_t        wb_watches       [$];
+  // Per AWID in AW order: watches whose body (63:32) or header (31:0) the write touches
+  logic      [63:0] write_touch      [int][$];
+  int               reads_open = 0;
+  int               writes_open = 0;
+  bit               axi_trace = 1'b0;
+
+  function automatic bit overlap(input longint unsigned lo, input longint unsigned hi,
+                                 input longint unsigned range_lo, input longint unsigned range_hi);
+    return lo < range_hi && range_lo < hi;
+  endfunction
+
+  function automatic void wb_fail(input int w, input string reason);
+    $fatal(1, "cycle %0d: write-back of %s at %010h: %s", now(), wb_watches[w].name,
+           wb_watches[w].header, reason);
+  endfunction
+
+  function automatic void wb_address(input int id, input longint unsigned addr, input int len);
+    longint unsigned        hi = addr + longint'(len + 1) * BEAT_BYTES;
+    logic            [63:0] touch = '0;
+    logic            [63:0] header_word;
+
+    foreach (wb_watches[w]) begin
+      if (overlap(addr, hi, wb_watches[w].header, wb_watches[w].header + 64)) begin
+        if (wb_watches[w].body_open != 0)
+          wb_fail(w, $sformatf(
+                  "header write with %0d body writes unanswered", wb_watches[w].body_open));
+        touch[w] = 1'b1;
+        wb_watches[w].header_writes++;
+        wb_watches[w].header_open++;
+      end
+
+      if (overlap(addr, hi, wb_watches[w].header + 64, wb_watches[w].body_end)) begin
+        header_word = u_mem.peek(wb_watches[w].header);
+        if (wb_watches[w].header_open != 0)
+          wb_fail(w, $sformatf("body write at %010h before the header write response", addr));
+        if (header_word[`BXM_HDR_MAGIC] == `BXM_MAGIC)
+          wb_fail(w, $sformatf("body write at %010h under a valid header", addr));
+        touch[32+w] = 1'b1;
+        wb_watches[w].body_writes++;
+        wb_watches[w].body_open++;
+      end
+
+      if (wb_watches[w].cpl != 0 && overlap(
+              addr, hi, wb_watches[w].cpl, wb_watches[w].cpl + 16
+          )) begin
+        if (wb_watches[w].header_open != 0 || wb_watches[w].body_open != 0)
+          wb_fail(w, $sformatf(
+                  "completion write with %0d header and %0d body writes unanswered",
+                  wb_watches[w].header_open,
+                  wb_watches[w].body_open
+                  ));
+        wb_watches[w].cpl_writes++;
+        wb_watches[w].header_responses_at_cpl = wb_watches[w].header_responses;
+      end
+    end
+    write_touch[id].push_back(touch);
+  endfunction
+
+  function automatic void wb_response(input int id);
+    logic [63:0] touch;
+    if (!write_touch.exists(id) || write_touch[id].size() == 0) return;
+    touch = write_touch[id].pop_front();
+    foreach (wb_watches[w]) begin
+      if (touch[w]) begin
+        wb_watches[w].header_open--;
+        wb_watches[w].header_responses++;
+      end
+      if (touch[32+w]) wb_watches[w].body_open--;
+    end
+  endfunction
+
+  // Addresses are taken ahead of responses of the same cycle, because a
+  // request in the cycle of a response was issued before that response
+  always @(posedge clk) begin
+    if (rst) begin
+      write_touch.delete();
+      reads_open  = 0;
+      writes_open = 0;
+      foreach (wb_watches[w]) begin
+        wb_watches[w].header_open = 0;
+        wb_watches[w].body_open   = 0;
+      end
+    end else begin
+      if (axi_trace) trace_handshakes();
+      if (m_awvalid && m_awready) begin
+        wb_address(int'(m_awid), longint'(m_awaddr), int'(m_awlen));
+        writes_open++;
+      end
+      if (m_bvalid && m_bready) begin
+        wb_response(int'(m_bid));
+        writes_open--;
+      end
+      if (m_arvalid && m_arready) reads_open++;
+      if (m_rvalid && m_rready && m_rlast) reads_open--;
+    end
+  end
+
+  function automatic void trace_handshakes();
+    if (m_arvalid && m_arready)
+      $display("%0d AR id %0d addr %010h len %0d", now(), m_arid, m_araddr, m_arlen);
+    if (m_rvalid && m_rready && (m_rlast || m_rresp != 2'b00))
+      $display("%0d R  id %0d resp %0d last %0d", now(), m_rid, m_rresp, m_rlast);
+    if (m_awvalid && m_awready)
+      $display("%0d AW id %0d addr %010h len %0d", now(), m_awid, m_awaddr, m_awlen);
+    if (m_bvalid && m_bready) $display("%0d B  id %0d resp %0d", now(), m_bid, m_bresp);
+  endfunction
+
+  function automatic int wb_find(input string name);
+    foreach (wb_watches[w]) if (wb_watches[w].name == name) return w;
+    return -1;
+  endfunction
+
+  // ==========================================================================
+  // Resets with an access in the first cycle after
+  // ==========================================================================
+  // Units' reset as seen at bxm_cmd, driven by the probe bound below
+  logic unit_rst;
+
+  always @(unit_rst) if (axi_trace) $display("%0d unit reset %b", now(), unit_rst);
+
+  int unit_rst_falls = 0;
+
+  always @(negedge unit_rst) unit_rst_falls++;
+
+  bind bxm_cmd bxm_tb_reset_probe u_tb_reset_probe (.rst(rst));
+
+  // Write, and optionally read, with no master delay so that both are
+  // presented in the current cycle
+  task automatic first_cycle_access(ref string words[$], input int first);
+    longint unsigned    addr = hex(words[first]);
+    longint unsigned    data = hex(words[first+1]);
+    longint unsigned    read_addr;
+    longint unsigned    expected;
+    longint unsigned    mask;
+    logic [LITE_DW-1:0] value;
+
+    u_lite.set_delays(0, 1'b0);
+    if (words.size() == first + 2) begin
+      host_write(addr, data);
+    end else begin
+      read_addr = hex(words[first+2]);
+      expected  = hex(words[first+3]);
+      mask      = hex(words[first+4]);
+      fork
+        host_write(addr, data);
+        u_lite.read(LITE_AW'(read_addr), value);
+      join
+      if ((longint'(value) & mask) != (expected & mask))
+        fail($sformatf(
+             "register %04h read %08h in the first cycle after reset, expected %08h under mask %08h",
+             read_addr,
+             value,
+             expected,
+             mask
+             ));
+    end
+    u_lite.set_delays(2, 1'b1);
+  endtask
 
   // ==========================================================================
   // Script commands
@@ -418,6 +616,7 @@ module bxm_tb #(
     longint                 done_cycle;
     int                     mismatches;
     logic            [63:0] word0;
+    int                     falls;
 
     case (op)
       "write": begin
@@ -580,6 +779,108 @@ module bxm_tb #(
         rst <= 1'b0;
       end
 
+      "reset_then_write": begin
+        if (words.size() != 4 && words.size() != 7)
+          fail("reset_then_write takes N ADDR DATA [RADDR RDATA RMASK]");
+        rst <= 1'b1;
+        repeat (dec(words[1])) @(posedge clk);
+        clear_rings();
+        rst <= 1'b0;
+        first_cycle_access(words, 2);
+      end
+
+      "soft_reset_then_write": begin
+        if (words.size() != 4 && words.size() != 7)
+          fail("soft_reset_then_write takes TIMEOUT ADDR DATA [RADDR RDATA RMASK]");
+        limit = dec(words[1]);
+        falls = unit_rst_falls;
+        host_write(`BXM_REG_CTRL, 64'd1 << `BXM_CTRL_SOFT_RESET);
+        if (unit_rst_falls != falls) fail("software reset ended before its write was answered");
+        start = now();
+        while (unit_rst_falls == falls && now() - start <= limit) @(unit_rst_falls or posedge clk);
+        if (unit_rst_falls == falls)
+          fail($sformatf("software reset did not clear the units within %0d cycles", limit));
+        $display("software reset cleared the units %0d cycles after the request", now() - start);
+        first_cycle_access(words, 2);
+      end
+
+      "expect_reads": begin
+        need(words, 1);
+        $display("%0d read bursts and %0d write bursts outstanding", reads_open, writes_open);
+        if (reads_open < int'(dec(words[1])))
+          fail($sformatf("%0d read bursts outstanding, expected at least %s", reads_open, words[1]
+               ));
+      end
+
+      "wb_watch": begin
+        wb_watch_t watch;
+        int        w;
+        need(words, 4);
+        watch.name = words[1];
+        watch.header = hex(words[2]);
+        watch.body_end = hex(words[3]);
+        watch.cpl = hex(words[4]);
+        w = wb_find(words[1]);
+        if (w >= 0) wb_watches[w] = watch;
+        else if (wb_watches.size() == MAX_WATCHES) fail("too many write-back watches");
+        else wb_watches.push_back(watch);
+      end
+
+      "wb_expect": begin
+        int w;
+        int count;
+        need(words, 2);
+        w = wb_find(words[1]);
+        if (w < 0) fail($sformatf("no write-back watch named %s", words[1]));
+        count = int'(dec(words[2]));
+        $display(
+            "write-back %s: %0d header and %0d body writes, %0d completion writes, %0d header responses before the completion",
+            words[1], wb_watches[w].header_writes, wb_watches[w].body_writes,
+            wb_watches[w].cpl_writes, wb_watches[w].header_responses_at_cpl);
+        if (wb_watches[w].header_open != 0 || wb_watches[w].body_open != 0)
+          fail($sformatf("write-back %s has writes unanswered", words[1]));
+        if (count == 0 && wb_watches[w].header_writes + wb_watches[w].body_writes != 0)
+          fail($sformatf("write-back %s: result range written by an aborted job", words[1]));
+        if (count != 0 && wb_watches[w].header_writes != 2 * count)
+          fail($sformatf(
+               "write-back %s: %0d header writes, expected %0d",
+               words[1],
+               wb_watches[w].header_writes,
+               2 * count
+               ));
+        if (count != 0 && wb_watches[w].body_writes < count)
+          fail($sformatf("write-back %s: no body write", words[1]));
+        if (count != 0 && wb_watches[w].cpl != 0 &&
+            wb_watches[w].header_responses_at_cpl != 2 * count)
+          fail($sformatf(
+               "write-back %s: completion written after %0d header responses",
+               words[1],
+               wb_watches[w].header_responses_at_cpl
+               ));
+      end
+
+      "order": begin
+        longint first_cycle;
+        longint second_cycle;
+        need(words, 2);
+        if (!watch_addr.exists(words[1]) || !watch_addr.exists(words[2]))
+          fail("order needs two watched reads");
+        first_cycle  = u_mem.read_seen(watch_addr[words[1]]);
+        second_cycle = u_mem.read_seen(watch_addr[words[2]]);
+        $display("read %s at cycle %0d, read %s at cycle %0d", words[1], first_cycle, words[2],
+                 second_cycle);
+        if (first_cycle < 0 || second_cycle < 0)
+          fail($sformatf("read %s or %s never seen", words[1], words[2]));
+        if (second_cycle <= first_cycle)
+          fail($sformatf(
+               "%s read at cycle %0d, not after %s at cycle %0d",
+               words[2],
+               second_cycle,
+               words[1],
+               first_cycle
+               ));
+      end
+
       default: fail($sformatf("unknown command %s", op));
     endcase
   endtask
@@ -641,6 +942,7 @@ module bxm_tb #(
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($value$plusargs("max_cycles=%d", max_cycles));
     void'($value$plusargs("max_job_cycles=%d", max_job_cycles));
+    axi_trace = $test$plusargs("axi_trace");
     u_mem.set_seed(seed);
     u_lite.set_seed(seed);
     u_lite.set_delays(2, 1'b1);
@@ -662,4 +964,13 @@ module bxm_tb #(
     $finish;
   end
 
+endmodule
+
+// ============================================================================
+// Reset probe
+// ============================================================================
+module bxm_tb_reset_probe (
+    input logic rst
+);
+  always @(rst) bxm_tb.unit_rst = rst;
 endmodule

@@ -868,6 +868,331 @@ def stream_heavy(case, ps, sk, op, limbs, ring, tag):
 
 
 # ----------------------------------------------------------------------------
+# Second-review and reset cases
+# ----------------------------------------------------------------------------
+def expect_object(case, ps, address, ct, label):
+    """Expected image of a ciphertext left in place at address."""
+    memory = Memory()
+    memory.put(address, images.header(D["BXM_OBJ_CT"], ps.psid, ps.logn,
+                                      ct.limbs, ct.level, ct.body(), ct.est))
+    memory.put(address + 64, ct.body())
+    name = "expect_%s_%s.hex" % (case.name, label)
+    case.expects[name] = memory
+    return name
+
+
+def expect_pending(case, job, label):
+    """Expected all-zero completion entry of a job that has not ended yet."""
+    memory = Memory()
+    memory.put(job.cpl, np.zeros(2, dtype=np.uint64))
+    name = "expect_%s_%s.hex" % (case.name, label)
+    case.expects[name] = memory
+    return name
+
+
+def linear_into(case, ps, sk, op, limbs, result, ring=0, slot=0, tag=1,
+                barrier=0, a_ct=None, a_addr=None):
+    """Add or subtract with a given result address and operand A."""
+    a_ct = a_ct or fresh_ct(case, ps, sk, limbs)
+    if a_addr is None:
+        a_addr, _ = case.put_ct(ps, a_ct)
+    b_ct = fresh_ct(case, ps, sk, limbs)
+    b_addr, _ = case.put_ct(ps, b_ct)
+    res = (fhe.op_add if op == "add" else fhe.op_sub)(ps, a_ct, b_ct)
+    res.est, ok = fhe.estimate(ps, op, limbs, a_ct.est, b_ct.est)
+    assert ok
+    job = case.job(ring, op, slot, tag, a=a_addr, b=b_addr, result=result,
+                   barrier=barrier, est=res.est,
+                   timeout=case.timeout_for(6 * limbs * ps.n))
+    case.expect_result(job, ps, res)
+    return job, res
+
+
+def result_end(address, limbs, n):
+    return address + 64 + 16 * limbs * n
+
+
+def wb_watch(case, name, address, limbs, n, cpl=0):
+    case.line("wb_watch", name, "%x" % address,
+              "%x" % result_end(address, limbs, n), "%x" % cpl)
+
+
+def case_c1_result_is_operand(case):
+    n = 4096
+    limbs = min(2, case.cfg["lmax"])
+    ps = new_params(case, n, limbs=limbs)
+    sk = start(case, ps)
+
+    # Range error on the last word of B, result over A
+    a_ct = fresh_ct(case, ps, sk, limbs)
+    a_addr, _ = case.put_ct(ps, a_ct)
+    b_ct = corrupt_ct_word(fresh_ct(case, ps, sk, limbs), 1, limbs - 1,
+                           n - 1, ps.q[limbs - 1])
+    b_addr, b_len = case.put_ct(ps, b_ct)
+    bad = case.job(0, "add", 0, 0x31, a=a_addr, b=b_addr, result=a_addr,
+                   status="range", timeout=case.timeout_for(6 * limbs * n))
+    bad.expect = expect_object(case, ps, a_addr, a_ct, "a_untouched")
+    wb_watch(case, "a_in_place", a_addr, limbs, n, bad.cpl)
+    case.line("watch", "range_word", "%x" % (b_addr + b_len - 8))
+    case.doorbell(0)
+    case.finish(bad)
+    case.line("bound", "range_word", "%x" % bad.cpl, 20000)
+    case.line("wb_expect", "a_in_place", 0)
+
+    # The same add with a good B overwrites A with the sum
+    good, _ = linear_into(case, ps, sk, "add", limbs, a_addr, tag=0x32,
+                          a_ct=a_ct, a_addr=a_addr)
+    wb_watch(case, "a_in_place", a_addr, limbs, n, good.cpl)
+    case.doorbell(0)
+    case.finish(good)
+    case.line("wb_expect", "a_in_place", 1)
+
+
+def case_c1_reused_result(case):
+    n = 8192
+    limbs = min(2, case.cfg["lmax"])
+    ps = new_params(case, n, limbs=limbs)
+    sk = start(case, ps, rings=(0, 1))
+
+    # Second job overwrites a valid result, posted after the first ends
+    shared = case.put_result(limbs, n)
+    first, _ = linear_into(case, ps, sk, "add", limbs, shared, tag=0x11)
+    wb_watch(case, "sequential", shared, limbs, n, first.cpl)
+    case.doorbell(0)
+    case.finish(first)
+    case.line("wb_expect", "sequential", 1)
+    second, _ = linear_into(case, ps, sk, "sub", limbs, shared, tag=0x12)
+    wb_watch(case, "sequential", shared, limbs, n, second.cpl)
+    case.doorbell(0)
+    case.finish(second)
+    case.line("wb_expect", "sequential", 1)
+
+    # Two jobs in flight with one result, the younger's result stays
+    shared = case.put_result(limbs, n)
+    older, _ = linear_into(case, ps, sk, "add", limbs, shared, ring=0,
+                           tag=0x13)
+    older.expect = None
+    younger, _ = linear_into(case, ps, sk, "sub", limbs, shared, ring=1,
+                             tag=0x14)
+    wb_watch(case, "in_flight", shared, limbs, n, younger.cpl)
+    case.doorbell(0)
+    case.cycles(20)
+    case.doorbell(1)
+    case.finish(older)
+    case.finish(younger)
+    case.line("wb_expect", "in_flight", 2)
+
+
+def case_c2_shared_tag(case):
+    n = 1 << case.cfg["logn_max"]
+    ps = new_params(case, n)
+    sk = start(case, ps, rings=(0, 1))
+    tag = 0x5A5A
+    older, _ = run_linear(case, ps, sk, "add", ps.L, ring=0, tag=tag)
+
+    a_ct = fresh_ct(case, ps, sk, 1)
+    a_addr, _ = case.put_ct(ps, a_ct)
+    b_ct = corrupt_ct_word(fresh_ct(case, ps, sk, 1), 1, 0, n - 1, ps.q[0])
+    b_addr, b_len = case.put_ct(ps, b_ct)
+    r_addr = case.put_result(1, n)
+    younger = case.job(1, "add", 0, tag, a=a_addr, b=b_addr, result=r_addr,
+                       status="range", timeout=older.timeout)
+    case.expect_zero_header(younger)
+    case.line("watch", "range_word", "%x" % (b_addr + b_len - 8))
+
+    case.doorbell(0)
+    case.cycles(20)
+    case.doorbell(1)
+    both = (1 << D["BXM_STATUS_JOB0"]) | (1 << D["BXM_STATUS_JOB1"])
+    case.poll(REG_STATUS, both, both, 50_000)
+    case.finish(younger)
+    case.line("bound", "range_word", "%x" % younger.cpl, 20000)
+
+    # The abort must land while the older job still runs
+    case.line("expect_mem", expect_pending(case, older, "older_pending"))
+    case.finish(older)
+
+
+def case_c3_wait_on_abort(case, by):
+    n = 8192
+    limbs = min(2, case.cfg["lmax"])
+    ps = new_params(case, n, limbs=limbs)
+    sk = start(case, ps, rings=(0, 1))
+
+    # Job A fails its CRC check at the end of its last body
+    a_ct = fresh_ct(case, ps, sk, limbs)
+    a_addr, _ = case.put_ct(ps, a_ct)
+    b_ct = fresh_ct(case, ps, sk, limbs)
+    b_addr, b_len = case.put_ct(
+        ps, b_ct, crc_value=images.crc.crc32c_words(b_ct.body()) ^ 0x100)
+    r_addr = case.put_result(limbs, n)
+    old_ct = None
+    if by == "overlap":
+        # A's result buffer holds a valid ciphertext that B reads
+        old_ct = fresh_ct(case, ps, sk, limbs)
+        case.mem.put(r_addr, images.header(D["BXM_OBJ_CT"], ps.psid, ps.logn,
+                                           limbs, old_ct.level, old_ct.body(),
+                                           old_ct.est))
+        case.mem.put(r_addr + 64, old_ct.body())
+    aborted = case.job(0, "add", 0, 0x61, a=a_addr, b=b_addr, result=r_addr,
+                       status="crc", timeout=case.timeout_for(6 * limbs * n))
+    if by == "overlap":
+        aborted.expect = expect_object(case, ps, r_addr, old_ct, "a_untouched")
+    else:
+        case.expect_zero_header(aborted)
+    wb_watch(case, "aborted", r_addr, limbs, n, aborted.cpl)
+
+    # Job B waits for A by its barrier flag or by reading A's result
+    if by == "overlap":
+        waiting, _ = linear_into(case, ps, sk, "add", limbs,
+                                 case.put_result(limbs, n), ring=1, tag=0x62,
+                                 a_ct=old_ct, a_addr=r_addr)
+        first_read = r_addr
+    else:
+        c_ct = fresh_ct(case, ps, sk, limbs)
+        c_addr, _ = case.put_ct(ps, c_ct)
+        waiting, _ = linear_into(case, ps, sk, "add", limbs,
+                                 case.put_result(limbs, n), ring=1, tag=0x62,
+                                 barrier=1, a_ct=c_ct, a_addr=c_addr)
+        first_read = c_addr
+    waiting.timeout = 2 * aborted.timeout
+    case.line("watch", "crc_end", "%x" % (b_addr + b_len - 8))
+    case.line("watch", "waiting_first", "%x" % first_read)
+
+    case.doorbell(0)
+    case.cycles(20)
+    case.doorbell(1)
+    case.finish(aborted)
+    case.line("bound", "crc_end", "%x" % aborted.cpl, 20000)
+    case.finish(waiting)
+    case.line("order", "crc_end", "waiting_first")
+    case.line("wb_expect", "aborted", 0)
+
+
+def case_c4_slot_reload(case):
+    slot = 3
+    n = 1 << case.cfg["logn_max"]
+    old_ps = new_params(case, n)
+    sk = start(case, old_ps, slot=slot, rings=(0, 1))
+    long_job, _ = run_linear(case, old_ps, sk, "add", old_ps.L, ring=0,
+                             slot=slot, tag=0x41)
+
+    # New contents: other moduli, N and parameter set ID
+    new_ps = params.ParamSet(4096, min(2, case.cfg["lmax"]), T_DEFAULT,
+                             psid=(old_ps.psid + 100) % 256,
+                             seed=case.seed + 1)
+    new_sk = fhe.SecretKey(new_ps, case.rng)
+    body = new_ps.image
+    param_addr = case.alloc(64 + 8 * body.size)
+    case.mem.put(param_addr, images.header(D["BXM_OBJ_PARAM"], new_ps.psid,
+                                           new_ps.logn, new_ps.L, 0, body))
+    case.mem.put(param_addr + 64, body)
+    new_job, _ = run_linear(case, new_ps, new_sk, "add", new_ps.L, ring=1,
+                            slot=slot, tag=0x42)
+
+    case.doorbell(0)
+    case.cycles(3000)
+    case.write(D["BXM_REG_SLOT_INDEX"], slot)
+    case.write(D["BXM_REG_SLOT_ADDR_LO"], param_addr & 0xFFFFFFFF)
+    case.write(D["BXM_REG_SLOT_ADDR_HI"], param_addr >> 32)
+    case.write(D["BXM_REG_SLOT_CTRL"], 1)
+    # The load holds off while the long job runs on the old contents
+    case.read(D["BXM_REG_SLOT_STATUS"], SLOT_BUSY | (1 << slot),
+              SLOT_BUSY | (1 << slot))
+    case.doorbell(1)
+    case.finish(long_job)
+    case.poll(D["BXM_REG_SLOT_STATUS"],
+              (LOAD["ok"] << SLOT_RESULT_LOW) | (1 << slot),
+              (0xF << SLOT_RESULT_LOW) | SLOT_BUSY | (1 << slot), 200_000)
+    case.finish(new_job)
+
+
+def case_r7_first_access(case, soft):
+    n = 8192
+    limbs = min(2, case.cfg["lmax"])
+    ps = new_params(case, n, limbs=limbs)
+    sk = start(case, ps, rings=(0, 1))
+    for k in range(4):
+        run_linear(case, ps, sk, ("add", "sub")[k % 2], limbs, ring=k % 2,
+                   tag=0x70 + k)
+    case.doorbell(0)
+    case.doorbell(1)
+    case.cycles(1500)
+    case.line("expect_reads", 1)
+
+    # Ring 2 base written in the first cycle after the reset, ID read with it
+    ring = 2
+    base = RING_MEM + RING_STRIDE * ring
+    access = ("%x" % ring_reg(ring, "BASE_LO"), "%x" % (base & 0xFFFFFFFF),
+              "%x" % REG_ID, "%x" % D["BXM_ID_VALUE"], "ffffffff")
+    if soft:
+        case.line("soft_reset_then_write", 200_000, *access)
+        case.poll(REG_CTRL, 0, CTRL_SOFT_RESET, 1000)
+    else:
+        case.line("reset_then_write", 10, *access)
+    case.read(ring_reg(ring, "BASE_LO"), base & 0xFFFFFFFF)
+    case.read(REG_CTRL, 0)
+    case.read(REG_STATUS, 0)
+    case.read(D["BXM_REG_SLOT_STATUS"], 0, 0xFF)
+
+    # Rest of ring 2 by hand, so its base comes only from the first access
+    case.cq_set = 1
+    size_log2 = 6
+    cq = CQ_MEM + CQ_SET_STRIDE * case.cq_set + CQ_STRIDE * ring
+    case.mem.put(cq, np.zeros(2 << size_log2, dtype=np.uint64))
+    case.write(ring_reg(ring, "BASE_HI"), base >> 32)
+    case.write(ring_reg(ring, "SIZE_LOG2"), size_log2)
+    case.write(ring_reg(ring, "CQ_LO"), cq & 0xFFFFFFFF)
+    case.write(ring_reg(ring, "CQ_HI"), cq >> 32)
+    case.rings[ring] = {"base": base, "cq": cq, "size": 1 << size_log2,
+                        "count": 0, "posted": 0, "commands": []}
+    case.load_slot(0, ps)
+    case.enable()
+    job, _ = run_linear(case, ps, sk, "add", limbs, ring=ring, tag=0x7F)
+    case.doorbell(ring)
+    case.finish(job)
+
+
+def case_r9_reordered_writes(case):
+    ps = new_params(case, 8192, limbs=2)
+    sk = start(case, ps, rings=(0, 1), latency=(20, 400))
+    case.line("reorder", 1)
+    case.line("backpressure", 10)
+    first, res = run_linear(case, ps, sk, "add", 2, ring=0, tag=0xA)
+    c_ct = fresh_ct(case, ps, sk, 2)
+    c_addr, _ = case.put_ct(ps, c_ct)
+    second_res = fhe.op_add(ps, res, c_ct)
+    est, ok = fhe.estimate(ps, "add", 2, res.est, c_ct.est)
+    assert ok
+    second_res.est = est
+    r_addr = case.put_result(2, ps.n)
+    second = case.job(1, "add", 0, 0xB, a=first.result, b=c_addr,
+                      result=r_addr, est=est, timeout=first.timeout * 2)
+    case.expect_result(second, ps, second_res)
+    wb_watch(case, "first", first.result, 2, ps.n, first.cpl)
+    wb_watch(case, "second", r_addr, 2, ps.n, second.cpl)
+    case.doorbell(0)
+    case.doorbell(1)
+    case.finish(second)
+    case.finish(first)
+    case.line("wb_expect", "first", 1)
+    case.line("wb_expect", "second", 1)
+
+
+REVIEW_CASES = {
+    "c1_result_is_operand": case_c1_result_is_operand,
+    "c1_reused_result": case_c1_reused_result,
+    "c2_shared_tag": case_c2_shared_tag,
+    "c3_wait_on_abort_barrier": lambda case: case_c3_wait_on_abort(case, "barrier"),
+    "c3_wait_on_abort_overlap": lambda case: case_c3_wait_on_abort(case, "overlap"),
+    "c4_slot_reload": case_c4_slot_reload,
+    "r7_reset_first_access": lambda case: case_r7_first_access(case, False),
+    "r7_soft_reset_first_access": lambda case: case_r7_first_access(case, True),
+    "r9_reordered_writes": case_r9_reordered_writes,
+}
+
+
+# ----------------------------------------------------------------------------
 # Registry
 # ----------------------------------------------------------------------------
 def names(build):
@@ -878,6 +1203,7 @@ def names(build):
            "barrier", "reset_mid_traffic", "soft_reset_mid_traffic",
            "malformed_behind_long_job", "stream", "stream2000", "stream_all"]
     out += ["mal_" + k for k in MALFORMED]
+    out += list(REVIEW_CASES)
     for op in ("add", "sub", "ptadd", "ptmul", "ctmul", "rotate", "moddrop"):
         for logn in range(12, cfg["logn_max"] + 1):
             for limbs in range(1 if op != "moddrop" else 2, cfg["lmax"] + 1):
@@ -914,6 +1240,8 @@ def generate(name, build, seed):
         reset_case(case, soft=True)
     elif name == "malformed_behind_long_job":
         case_malformed_behind_long_job(case)
+    elif name in REVIEW_CASES:
+        REVIEW_CASES[name](case)
     elif name == "stream":
         case_stream(case, 200)
     elif name == "stream2000":
