@@ -45,7 +45,14 @@ module bxm_dma_sva #(
     input logic [ 8:0] spr_req_lp,
     input logic        spr_rd_valid,
     input logic [ 3:0] rows_flight,
-    input logic [ 3:0] rows_alloc
+    input logic [ 3:0] rows_alloc,
+    input logic        body_take,
+    input logic        ctl_waiting,
+    input logic [ 2:0] bursts_queued,
+    input logic        ing_valid,
+    input logic        ing_hdr,
+    input logic [ 1:0] ing_body,
+    input logic [ 4:0] ing_mi
 );
 
   localparam integer BEAT_BYTES = AXI_DW / 8;
@@ -148,6 +155,17 @@ module bxm_dma_sva #(
   a_row_room :
   assert property (rows_alloc <= 4'd8);
 
+  // No body burst passes a waiting control write, and at most two body bursts
+  // are ahead of one on W
+  a_ctl_first :
+  assert property (body_take |-> !ctl_waiting);
+  a_body_lead :
+  assert property (bursts_queued <= 3'd3);
+
+  // Key beats carry the modulus of a q limb or P
+  a_key_mi :
+  assert property (ing_valid && !ing_hdr && ing_body == 2'd2 |-> ing_mi <= 5'd8);
+
   // RREADY stays high out of reset
   a_rready :
   assert property (!$past(rst) |-> m_rready);
@@ -231,5 +249,12 @@ bind bxm_dma bxm_dma_sva #(
     .spr_req_lp      (spr_req_lp),
     .spr_rd_valid    (spr_rd_valid),
     .rows_flight     (u_wr.rows_flight_reg),
-    .rows_alloc      (u_wr.rows_alloc_reg)
+    .rows_alloc      (u_wr.rows_alloc_reg),
+    .body_take       (u_wr.split_take),
+    .ctl_waiting     (u_wr.ctl_valid_reg && !u_wr.ctl_issued_reg && !u_wr.ctl_kill),
+    .bursts_queued   (u_wr.bursts_queued),
+    .ing_valid       (ing_valid),
+    .ing_hdr         (ing_hdr),
+    .ing_body        (ing_body),
+    .ing_mi          (ing_mi)
 );

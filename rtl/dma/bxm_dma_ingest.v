@@ -20,6 +20,7 @@ module bxm_dma_ingest #(
     input  wire                  ks_request_job,
     input  wire [          31:0] ks_request_after,
     input  wire                  ks_request_first,
+    input  wire [ `BXM_MI_W-1:0] ks_request_mi,
     output wire                  ks_request_ready,
     // Ingest reorder buffer
     input  wire                  din_beat_valid,
@@ -52,15 +53,15 @@ module bxm_dma_ingest #(
     output reg                   ing_first,
     output reg                   ing_last,
     // Scratchpad row writes
-    output reg                   spw_req_valid,
+    output wire                  spw_req_valid,
     input  wire                  spw_req_ready,
     output wire                  spw_req_write,
     output wire                  spw_req_mode,
-    output reg                   spw_req_job,
-    output reg  [ `BXM_LP_W-1:0] spw_req_lp,
-    output reg  [           9:0] spw_req_row,
-    output reg  [           1:0] spw_req_logn,
-    output reg  [  LANES*36-1:0] spw_req_wdata,
+    output wire                  spw_req_job,
+    output wire [ `BXM_LP_W-1:0] spw_req_lp,
+    output wire [           9:0] spw_req_row,
+    output wire [           1:0] spw_req_logn,
+    output wire [  LANES*36-1:0] spw_req_wdata,
     // Transfer CRC and bus errors
     output wire                  crc_push,
     input  wire [           2:0] crc_count,
@@ -81,8 +82,10 @@ module bxm_dma_ingest #(
   localparam [FILL_W-1:0] FILL_LAST = FILL_LAST_I[FILL_W-1:0];
   localparam integer PART_W = WORDS * 36;
   localparam integer QUEUE_DEPTH = 16;
-  localparam integer KS_REQUEST_W = 34;
+  localparam integer KS_REQUEST_W = 39;
   localparam integer KS_FIRST = 33;
+  localparam integer ROW_ITEM_W = ROW_W + `BXM_LP_W + 14;
+  localparam integer ROW_QUEUE = 3;
 
   // ==========================================================================
   // Micro-op and request queues
@@ -118,7 +121,7 @@ module bxm_dma_ingest #(
       .rst      (rst),
       .in_valid (ks_request_push),
       .in_ready (ks_request_ready),
-      .in_data  ({ks_request_first, ks_request_after, ks_request_job}),
+      .in_data  ({ks_request_mi, ks_request_first, ks_request_after, ks_request_job}),
       .out_valid(ks_request_valid),
       .out_ready(ks_request_pop),
       .out_data (ks_head),
@@ -159,8 +162,7 @@ module bxm_dma_ingest #(
   reg bus_row_end_reg;
   reg [31:0] bus_after_reg;
 
-  // Pending row
-  reg pending_last_reg;
+  // Row assembly
   reg row_job_reg;
   reg [`BXM_LP_W-1:0] row_lp_reg;
   reg [1:0] row_logn_reg;
@@ -175,8 +177,15 @@ module bxm_dma_ingest #(
   wire ks_end = ks_beat_last && ks_beat_end;
 
   // Room for the row, the done order and the CRC result
+  // A header waits for the last row of the body ahead of it, so that din_done
+  // stays in micro-op order.
+  wire [2:0] rows_queued;
+  reg [1:0] last_rows_reg;
   wire row_end = din_body_lp && (fill_reg == FILL_LAST);
-  wire done_wait = (bus_valid_reg && !bus_key_reg && bus_last_reg && bus_body_reg) || (spw_req_valid && pending_last_reg);
+  wire row_in_bus = bus_valid_reg && !bus_key_reg && bus_body_reg && bus_row_end_reg;
+  wire row_full = (rows_queued + {2'd0, row_in_bus}) >= ROW_QUEUE[2:0];
+  wire done_wait = !din_body_lp && ((bus_valid_reg && !bus_key_reg && bus_last_reg && bus_body_reg)
+      || (last_rows_reg != 2'd0));
   // A din end beat waits while a key end beat is on offer. The key beat then keeps
   // its CRC slot and is never withdrawn for lack of room.
   wire crc_room = ({1'b0, crc_count} + {3'd0, crc_push}) < 4'd3;
@@ -184,7 +193,7 @@ module bxm_dma_ingest #(
   wire din_crc_ok = !din_body_lp || !din_end || (crc_room && !(ks_avail && ks_end));
 
   wire din_avail = din_beat_valid && !din_beat_dead && din_uop_valid && !din_uop_dead && !done_wait
-      && !(row_end && spw_req_valid) && din_crc_ok;
+      && !(row_end && row_full) && din_crc_ok;
 
   // A key beat already offered keeps the bus until it is taken
   assign ks_valid = ks_avail && (ks_hold_reg || !(din_avail && prefer_din_reg));
@@ -252,7 +261,7 @@ module bxm_dma_ingest #(
       ing_hdr         <= 1'b0;
       ing_job         <= ks_job;
       ing_body        <= `BXM_BODY_KEY;
-      ing_mi          <= 5'd0;
+      ing_mi          <= ks_head[KS_REQUEST_W-1:KS_FIRST+1];
       ing_first       <= !ks_mid_reg;
       ing_last        <= ks_end;
       bus_key_reg     <= 1'b1;
@@ -366,49 +375,66 @@ module bxm_dma_ingest #(
   end
 
   // ==========================================================================
-  // Pending row and done
+  // Row queue and done
   // ==========================================================================
-  wire row_out = bus_valid_reg && !bus_key_reg && bus_body_reg && bus_row_end_reg;
-  wire [ROW_W-1:0] full_row;
+  wire [ROW_W-1:0] full_row = {packed_beat, fill_row_reg};
+  wire [ROW_ITEM_W-1:0] row_item;
+  wire row_pop = spw_req_valid && spw_req_ready;
+  wire row_last = row_item[ROW_ITEM_W-1];
 
-  assign full_row = {packed_beat, fill_row_reg};
-
-  assign spw_req_write = 1'b1;
-  assign spw_req_mode = `BXM_SPAD_ROW;
-
-  reg  [9:0] row_count_reg;
+  reg [9:0] row_count_reg;
   wire [9:0] row_base = bus_first_reg ? 10'd0 : row_count_reg;
 
+  assign spw_req_write = 1'b1;
+  assign spw_req_mode  = `BXM_SPAD_ROW;
+
+  // Three rows of room keep the bus moving while the scratchpad grant waits
+  /* verilator lint_off PINCONNECTEMPTY */
+  bxm_fifo #(
+      .WIDTH(ROW_ITEM_W),
+      .DEPTH(ROW_QUEUE)
+  ) u_rows (
+      .clk      (clk),
+      .rst      (rst),
+      .in_valid (row_in_bus),
+      .in_ready (),
+      .in_data  ({bus_last_reg, row_job_reg, row_logn_reg, row_base, row_lp_reg, full_row}),
+      .out_valid(spw_req_valid),
+      .out_ready(spw_req_ready),
+      .out_data (row_item),
+      .count    (rows_queued)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  assign spw_req_wdata = row_item[ROW_W-1:0];
+  assign spw_req_lp    = row_item[ROW_W+:`BXM_LP_W];
+  assign spw_req_row   = row_item[ROW_W+`BXM_LP_W+:10];
+  assign spw_req_logn  = row_item[ROW_W+`BXM_LP_W+10+:2];
+  assign spw_req_job   = row_item[ROW_W+`BXM_LP_W+12];
+
+  // Rows per job and last rows in the queue
+  reg [1:0] rows_job_reg[0:1];
+  integer row_job;
   always @(posedge clk) begin
     if (rst) begin
-      spw_req_valid    <= 1'b0;
-      pending_last_reg <= 1'b0;
-      row_count_reg    <= 10'd0;
+      row_count_reg   <= 10'd0;
+      last_rows_reg   <= 2'd0;
+      rows_job_reg[0] <= 2'd0;
+      rows_job_reg[1] <= 2'd0;
     end else begin
       if (bus_valid_reg && !bus_key_reg && bus_body_reg) begin
         row_count_reg <= row_base + {9'd0, bus_row_end_reg};
       end
-      if (row_out) begin
-        spw_req_valid    <= 1'b1;
-        pending_last_reg <= bus_last_reg;
-      end else if (spw_req_ready) begin
-        spw_req_valid <= 1'b0;
+      last_rows_reg <= last_rows_reg + {1'b0, row_in_bus && bus_last_reg} - {1'b0, row_pop && row_last};
+      for (row_job = 0; row_job < 2; row_job = row_job + 1) begin
+        rows_job_reg[row_job] <= rows_job_reg[row_job] + {1'b0, row_in_bus && (row_job_reg == row_job[0])}
+            - {1'b0, row_pop && (spw_req_job == row_job[0])};
       end
     end
   end
 
-  always @(posedge clk) begin
-    if (row_out) begin
-      spw_req_job   <= row_job_reg;
-      spw_req_lp    <= row_lp_reg;
-      spw_req_logn  <= row_logn_reg;
-      spw_req_row   <= row_base;
-      spw_req_wdata <= full_row;
-    end
-  end
-
   wire header_done = bus_valid_reg && !bus_key_reg && !bus_body_reg && bus_last_reg;
-  wire body_done = spw_req_valid && spw_req_ready && pending_last_reg;
+  wire body_done = row_pop && row_last;
   assign din_done = (header_done && !kill_pending[ing_job]) || (body_done && !kill_pending[spw_req_job]);
 
   // ==========================================================================
@@ -433,8 +459,8 @@ module bxm_dma_ingest #(
   end
 
   assign job_busy[0] = (din_count_reg[0] != 5'd0) || (ks_count_reg[0] != 5'd0) || (bus_valid_reg && !ing_job)
-      || (spw_req_valid && !spw_req_job);
+      || (rows_job_reg[0] != 2'd0);
   assign job_busy[1] = (din_count_reg[1] != 5'd0) || (ks_count_reg[1] != 5'd0) || (bus_valid_reg && ing_job)
-      || (spw_req_valid && spw_req_job);
+      || (rows_job_reg[1] != 2'd0);
 
 endmodule

@@ -17,6 +17,12 @@ module bxm_dma_wr #(
     input  wire [`BXM_DOUT_W-1:0] dout_uop,
     input  wire [          511:0] dout_data,
     output wire                   dout_done,
+    // Control writes
+    input  wire                   dctl_valid,
+    output wire                   dctl_ready,
+    input  wire [`BXM_DOUT_W-1:0] dctl_uop,
+    input  wire [          511:0] dctl_data,
+    output wire                   dctl_done,
     // Scratchpad row reads
     output reg                    spr_req_valid,
     input  wire                   spr_req_ready,
@@ -73,7 +79,9 @@ module bxm_dma_wr #(
   localparam [23:0] HDR_BYTES = 24'd64;
   localparam [23:0] CPL_BYTES = BEAT_BYTES[23:0];
   localparam integer IDS = 32;
-  localparam integer BURST_W = 44;
+  localparam integer BURST_W = 45;
+  localparam integer HDR_LEN_I = 64 / BEAT_BYTES - 1;
+  localparam [3:0] HDR_LEN = HDR_LEN_I[3:0];
   localparam integer LANE16_W = (BEAT_BYTES / 16 <= 2) ? 1 : $clog2(BEAT_BYTES / 16);
 
   assign m_awsize      = BEAT_LOG[2:0];
@@ -107,10 +115,28 @@ module bxm_dma_wr #(
   wire         in_cpl = (in_kind == `BXM_DOUT_CPL);
 
   assign dout_ready = !front_valid_reg && !flush_reg && !inline_valid_reg && !rst;
-  wire        accept = dout_valid && dout_ready && !kill_mask[in_job];
+  wire         accept = dout_valid && dout_ready && !kill_mask[in_job];
 
-  wire        front_body = (front_kind_reg == `BXM_DOUT_BODYLP);
-  wire        front_kill = front_valid_reg && kill_mask[front_job_reg];
+  wire         front_body = (front_kind_reg == `BXM_DOUT_BODYLP);
+  wire         front_kill = front_valid_reg && kill_mask[front_job_reg];
+
+  // ==========================================================================
+  // Control front: one header or completion, ahead of body bursts
+  // ==========================================================================
+  reg          ctl_valid_reg;
+  reg          ctl_issued_reg;
+  reg          ctl_job_reg;
+  reg  [  1:0] ctl_kind_reg;
+  reg  [ 39:0] ctl_addr_reg;
+  reg  [511:0] ctl_data_reg;
+
+  wire [  1:0] ctl_in_kind = dctl_uop[`BXM_DOUT_KIND];
+  wire         ctl_in_job = dctl_uop[`BXM_DOUT_JOB];
+  wire         ctl_cpl = (ctl_kind_reg == `BXM_DOUT_CPL);
+
+  assign dctl_ready = !ctl_valid_reg && !rst;
+  wire        ctl_accept = dctl_valid && dctl_ready && !kill_mask[ctl_in_job];
+  wire        ctl_kill = ctl_valid_reg && !ctl_issued_reg && kill_mask[ctl_job_reg];
 
   // Burst splitting
   wire        split_valid;
@@ -178,34 +204,56 @@ module bxm_dma_wr #(
   // ==========================================================================
   // Burst issue
   // ==========================================================================
-  reg  [    IDS-1:0] id_busy_reg;
-  reg  [    IDS-1:0] id_done_reg;
-  reg  [    IDS-1:0] id_err_reg;
-  reg  [    IDS-1:0] id_job_reg;
-  reg  [    IDS-1:0] id_first_reg;
-  reg  [    IDS-1:0] id_last_reg;
-  reg  [        4:0] id_alloc_reg;
-  reg  [        4:0] id_retire_reg;
+  reg [IDS-1:0] id_busy_reg;
+  reg [IDS-1:0] id_done_reg;
+  reg [IDS-1:0] id_err_reg;
+  reg [IDS-1:0] id_job_reg;
+  reg [IDS-1:0] id_first_reg;
+  reg [IDS-1:0] id_last_reg;
+  reg [IDS-1:0] id_ctl_reg;
+  reg [4:0] id_alloc_reg;
+  reg [4:0] id_retire_reg;
 
-  wire               burst_ready;
-  wire               burst_valid;
-  wire               burst_pop;
+  wire burst_ready;
+  wire burst_valid;
+  wire burst_pop;
   wire [BURST_W-1:0] burst_out;
 
   wire [READY_W-1:0] split_beats = {{(READY_W - 4) {1'b0}}, split_len} + 1'b1;
-  wire               data_ready = !front_body || (beats_ready_reg >= split_beats);
-  wire               aw_free = !m_awvalid || m_awready;
+  wire data_ready = !front_body || (beats_ready_reg >= split_beats);
+  wire aw_free = !m_awvalid || m_awready;
+  wire id_free = !id_busy_reg[id_alloc_reg];
+  wire [2:0] bursts_queued;
 
-  assign split_take = front_valid_reg && !front_kill && split_valid && data_ready && aw_free && !id_busy_reg[id_alloc_reg]
-      && burst_ready;
+  // A control write goes out at the next burst boundary. Body bursts are held
+  // to one queued behind the burst on W, so the control burst never waits for
+  // the W beats of more than two body bursts.
+  wire ctl_take = ctl_valid_reg && !ctl_issued_reg && !ctl_kill && aw_free && id_free && burst_ready;
+  wire body_room = !front_body || (bursts_queued <= 3'd1);
 
-  wire [BURST_W-1:0] burst_in = {
+  assign split_take = front_valid_reg && !front_kill && split_valid && data_ready && body_room && aw_free && id_free
+      && burst_ready && !ctl_take;
+
+  wire issue = ctl_take || split_take;
+
+  wire [BURST_W-1:0] burst_in = ctl_take ? {
+    32'd0,
+    1'b0,
+    ctl_kind_reg,
+    1'b1,
+    1'b1,
+    ctl_job_reg,
+    1'b1,
+    ctl_addr_reg[5:4],
+    ctl_cpl ? 4'd0 : HDR_LEN
+  } : {
     front_after_reg,
     front_seed_reg,
     front_kind_reg,
     split_first,
     split_last,
     front_job_reg,
+    1'b0,
     front_lane_reg,
     split_len
   };
@@ -217,29 +265,33 @@ module bxm_dma_wr #(
   ) u_bursts (
       .clk      (clk),
       .rst      (rst),
-      .in_valid (split_take),
+      .in_valid (issue),
       .in_ready (burst_ready),
       .in_data  (burst_in),
       .out_valid(burst_valid),
       .out_ready(burst_pop),
       .out_data (burst_out),
-      .count    ()
+      .count    (bursts_queued)
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  wire [ 3:0] burst_len = burst_out[3:0];
-  wire [ 1:0] burst_lane = burst_out[5:4];
-  wire        burst_job = burst_out[6];
-  wire        burst_last = burst_out[7];
-  wire        burst_first = burst_out[8];
-  wire [ 1:0] burst_kind = burst_out[10:9];
-  wire        burst_inline = (burst_kind != `BXM_DOUT_BODYLP);
-  wire        burst_seed = burst_out[11];
-  wire [31:0] burst_after = burst_out[43:12];
+  wire [3:0] burst_len = burst_out[3:0];
+  wire [1:0] burst_lane = burst_out[5:4];
+  wire burst_ctl = burst_out[6];
+  wire burst_job = burst_out[7];
+  wire burst_last = burst_out[8];
+  wire burst_first = burst_out[9];
+  wire [1:0] burst_kind = burst_out[11:10];
+  wire burst_inline = (burst_kind != `BXM_DOUT_BODYLP);
+  wire burst_seed = burst_out[12];
+  wire [31:0] burst_after = burst_out[44:13];
 
-  // Both error codes count alike, and the narrow bus has two completion lanes
+  // Both error codes count alike, the narrow bus has two completion lanes, and a
+  // control write needs only its job, kind and address
   /* verilator lint_off UNUSEDSIGNAL */
-  wire        unused_ok = ^{dout_uop[`BXM_DOUT_W-1:`BXM_DOUT_FIRST+1], m_bresp[0], burst_lane};
+  wire        unused_ok = ^{dout_uop[`BXM_DOUT_W-1:`BXM_DOUT_FIRST+1], m_bresp[0], burst_lane, dctl_uop[`BXM_DOUT_LP],
+                            dctl_uop[`BXM_DOUT_LOGN], dctl_uop[`BXM_DOUT_BYTES], dctl_uop[`BXM_DOUT_AFTER],
+                            dctl_uop[`BXM_DOUT_W-1:`BXM_DOUT_FIRST]};
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Front and row request state
@@ -276,7 +328,7 @@ module bxm_dma_wr #(
         flush_reg <= 1'b0;
       end
 
-      if (burst_pop && burst_inline) begin
+      if (burst_pop && burst_inline && !burst_ctl) begin
         inline_valid_reg <= 1'b0;
       end
     end
@@ -306,11 +358,35 @@ module bxm_dma_wr #(
     end
   end
 
+  // Control front state
+  always @(posedge clk) begin
+    if (rst) begin
+      ctl_valid_reg  <= 1'b0;
+      ctl_issued_reg <= 1'b0;
+    end else if (ctl_accept) begin
+      ctl_valid_reg  <= 1'b1;
+      ctl_issued_reg <= 1'b0;
+    end else if (ctl_kill || (burst_pop && burst_ctl)) begin
+      ctl_valid_reg <= 1'b0;
+    end else if (ctl_take) begin
+      ctl_issued_reg <= 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (ctl_accept) begin
+      ctl_job_reg  <= ctl_in_job;
+      ctl_kind_reg <= ctl_in_kind;
+      ctl_addr_reg <= dctl_uop[`BXM_DOUT_ADDR];
+      ctl_data_reg <= dctl_data;
+    end
+  end
+
   // AW register
   always @(posedge clk) begin
     if (rst) begin
       m_awvalid <= 1'b0;
-    end else if (split_take) begin
+    end else if (issue) begin
       m_awvalid <= 1'b1;
     end else if (m_awready) begin
       m_awvalid <= 1'b0;
@@ -318,7 +394,11 @@ module bxm_dma_wr #(
   end
 
   always @(posedge clk) begin
-    if (split_take) begin
+    if (ctl_take) begin
+      m_awid   <= id_alloc_reg;
+      m_awaddr <= ctl_cpl ? {ctl_addr_reg[39:BEAT_LOG], {BEAT_LOG{1'b0}}} : ctl_addr_reg;
+      m_awlen  <= ctl_cpl ? 8'd0 : {4'd0, HDR_LEN};
+    end else if (split_take) begin
       m_awid   <= id_alloc_reg;
       m_awaddr <= split_addr;
       m_awlen  <= {4'd0, split_len};
@@ -349,6 +429,7 @@ module bxm_dma_wr #(
   assign burst_pop = w_load && w_end;
 
   // Beat data
+  wire [511:0] inline_data = burst_ctl ? ctl_data_reg : inline_reg;
   reg [AXI_DW-1:0] beat_data;
   reg [AXI_DW/8-1:0] beat_strb;
   integer word;
@@ -364,12 +445,12 @@ module bxm_dma_wr #(
       beat_strb = {(AXI_DW / 8) {1'b0}};
       for (lane = 0; lane < BEAT_BYTES / 16; lane = lane + 1) begin
         if (burst_lane[LANE16_W-1:0] == lane[LANE16_W-1:0]) begin
-          beat_data[lane*128+:128] = inline_reg[127:0];
+          beat_data[lane*128+:128] = inline_data[127:0];
           beat_strb[lane*16+:16]   = 16'hFFFF;
         end
       end
     end else begin
-      beat_data = inline_reg[w_beat_reg[0]*AXI_DW+:AXI_DW];
+      beat_data = inline_data[w_beat_reg[0]*AXI_DW+:AXI_DW];
     end
   end
 
@@ -488,6 +569,7 @@ module bxm_dma_wr #(
   wire retire = id_busy_reg[id_retire_reg] && id_done_reg[id_retire_reg];
   wire retire_job = id_job_reg[id_retire_reg];
   wire retire_err = id_err_reg[id_retire_reg];
+  wire retire_ctl = id_ctl_reg[id_retire_reg];
   reg  err_seen_reg;
   wire err_prior = id_first_reg[id_retire_reg] ? 1'b0 : err_seen_reg;
 
@@ -501,7 +583,7 @@ module bxm_dma_wr #(
       err_seen_reg  <= 1'b0;
     end else begin
       m_bready <= 1'b1;
-      if (split_take) begin
+      if (issue) begin
         id_busy_reg[id_alloc_reg] <= 1'b1;
         id_done_reg[id_alloc_reg] <= 1'b0;
         id_alloc_reg              <= id_alloc_reg + 5'd1;
@@ -512,23 +594,33 @@ module bxm_dma_wr #(
       if (retire) begin
         id_busy_reg[id_retire_reg] <= 1'b0;
         id_retire_reg              <= id_retire_reg + 5'd1;
-        err_seen_reg               <= err_prior || retire_err;
+      end
+      if (retire && !retire_ctl) begin
+        err_seen_reg <= err_prior || retire_err;
       end
     end
   end
 
   always @(posedge clk) begin
-    if (split_take) begin
+    if (ctl_take) begin
+      id_job_reg[id_alloc_reg]   <= ctl_job_reg;
+      id_first_reg[id_alloc_reg] <= 1'b1;
+      id_last_reg[id_alloc_reg]  <= 1'b1;
+      id_ctl_reg[id_alloc_reg]   <= 1'b1;
+    end else if (split_take) begin
       id_job_reg[id_alloc_reg]   <= front_job_reg;
       id_first_reg[id_alloc_reg] <= split_first;
       id_last_reg[id_alloc_reg]  <= split_last;
+      id_ctl_reg[id_alloc_reg]   <= 1'b0;
     end
     if (m_bvalid && m_bready) begin
       id_err_reg[m_bid] <= m_bresp[1];
     end
   end
 
-  assign dout_done = retire && id_last_reg[id_retire_reg] && !kill_pending[retire_job];
+  // No done is given for a job from the cycle of its kill on
+  assign dout_done = retire && !retire_ctl && id_last_reg[id_retire_reg] && !kill_mask[retire_job];
+  assign dctl_done = retire && retire_ctl && !kill_mask[retire_job];
   assign err_valid = retire && retire_err && !err_prior && !kill_pending[retire_job];
   assign err_job   = retire_job;
 
@@ -546,8 +638,10 @@ module bxm_dma_wr #(
     end
   end
 
-  assign job_busy[0] = id_job_busy[0] || (front_valid_reg && !front_job_reg) || flush_reg || (crc_valid_reg && !crc_job_reg);
-  assign job_busy[1] = id_job_busy[1] || (front_valid_reg && front_job_reg) || flush_reg || (crc_valid_reg && crc_job_reg);
+  assign job_busy[0] = id_job_busy[0] || (front_valid_reg && !front_job_reg) || (ctl_valid_reg && !ctl_job_reg) || flush_reg
+      || (crc_valid_reg && !crc_job_reg);
+  assign job_busy[1] = id_job_busy[1] || (front_valid_reg && front_job_reg) || (ctl_valid_reg && ctl_job_reg) || flush_reg
+      || (crc_valid_reg && crc_job_reg);
   assign idle = (id_busy_reg == {IDS{1'b0}}) && !m_awvalid && !m_wvalid && !burst_valid;
 
 endmodule

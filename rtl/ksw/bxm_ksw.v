@@ -47,6 +47,7 @@ module bxm_ksw #(
     output wire [          23:0] ks_req_bytes,
     output wire [          31:0] ks_req_after,
     output wire                  ks_req_first,
+    output wire [ `BXM_MI_W-1:0] ks_req_mi,
     // Key data from bxm_dma
     input  wire                  ks_valid,
     output wire                  ks_ready,
@@ -248,6 +249,7 @@ module bxm_ksw #(
       .ks_req_bytes(ks_req_bytes),
       .ks_req_after(ks_req_after),
       .ks_req_first(ks_req_first),
+      .ks_req_mi   (ks_req_mi),
       .ks_valid    (ks_valid),
       .ks_ready    (ks_ready),
       .ks_data     (ks_data),

@@ -1,6 +1,8 @@
 // ============================================================================
 // bxm_ksw_stream.v : key-row requests and reorder into bxm_mmul
 // ============================================================================
+`include "bxm_defs.vh"
+
 module bxm_ksw_stream #(
     parameter LANES  = 64,
     parameter AXI_DW = 512,
@@ -27,6 +29,7 @@ module bxm_ksw_stream #(
     output wire [      23:0] ks_req_bytes,
     output wire [      31:0] ks_req_after,
     output wire              ks_req_first,
+    output wire [       4:0] ks_req_mi,
     // Key data from bxm_dma, in request order
     input  wire              ks_valid,
     output wire              ks_ready,
@@ -90,6 +93,7 @@ module bxm_ksw_stream #(
   reg  [   9:0] step_last_reg;
   reg  [  39:0] poly_stride_reg;
   reg           first_reg;
+  reg  [   4:0] mi_reg;
 
   wire [   4:0] start_shift = {3'd0, start_logn} + 5'd16;
   wire [   3:0] start_rest = start_limbs + 4'd1 - start_target;
@@ -108,6 +112,7 @@ module bxm_ksw_stream #(
       step_last_reg   <= start_steps_last[9:0];
       poly_stride_reg <= 40'd32768 << start_logn;
       first_reg       <= (start_target == 4'd0);
+      mi_reg          <= (start_target == 4'd0) ? `BXM_MI_P : {1'b0, start_target - 4'd1};
     end
   end
 
@@ -218,6 +223,7 @@ module bxm_ksw_stream #(
   assign ks_req_bytes = slot_bytes_reg;
   assign ks_req_after = slot_after_reg;
   assign ks_req_first = slot_first_reg;
+  assign ks_req_mi    = mi_reg;
 
   // ==========================================================================
   // Reorder buffer, one half fills with a step while the other drains

@@ -72,6 +72,7 @@ module tb_dma #(
   logic [           23:0] ks_req_bytes;
   logic [           31:0] ks_req_after;
   logic                   ks_req_first;
+  logic [  `BXM_MI_W-1:0] ks_req_mi;
   logic                   ks_valid;
   logic                   ks_ready;
   logic [     AXI_DW-1:0] ks_data;
@@ -81,6 +82,11 @@ module tb_dma #(
   logic [`BXM_DOUT_W-1:0] dout_uop;
   logic [          511:0] dout_data;
   logic                   dout_done;
+  logic                   dctl_valid;
+  logic                   dctl_ready;
+  logic [`BXM_DOUT_W-1:0] dctl_uop;
+  logic [          511:0] dctl_data;
+  logic                   dctl_done;
   logic                   spw_req_valid;
   logic                   spw_req_ready;
   logic                   spw_req_write;
@@ -183,6 +189,7 @@ module tb_dma #(
       .ks_req_bytes (ks_req_bytes),
       .ks_req_after (ks_req_after),
       .ks_req_first (ks_req_first),
+      .ks_req_mi    (ks_req_mi),
       .ks_valid     (ks_valid),
       .ks_ready     (ks_ready),
       .ks_data      (ks_data),
@@ -192,6 +199,11 @@ module tb_dma #(
       .dout_uop     (dout_uop),
       .dout_data    (dout_data),
       .dout_done    (dout_done),
+      .dctl_valid   (dctl_valid),
+      .dctl_ready   (dctl_ready),
+      .dctl_uop     (dctl_uop),
+      .dctl_data    (dctl_data),
+      .dctl_done    (dctl_done),
       .spw_req_valid(spw_req_valid),
       .spw_req_ready(spw_req_ready),
       .spw_req_write(spw_req_write),
@@ -526,7 +538,7 @@ module tb_dma #(
     expected = exp.pop_front();
     if ((expected.any_data == 1'b0 && ing_data !== expected.data) || ing_job !== expected.job
         || ing_first !== expected.first || ing_last !== expected.last || ing_body !== expected.body
-        || (!is_key && (ing_hdr !== expected.hdr || ing_mi !== expected.mi)) || (is_key && ing_hdr !== 1'b0))
+        || ing_mi !== expected.mi || (!is_key && ing_hdr !== expected.hdr) || (is_key && ing_hdr !== 1'b0))
       $fatal(
           1,
           "%s: beat mismatch at cycle %0d (job %0d body %0d first %0d last %0d)",
@@ -565,16 +577,18 @@ module tb_dma #(
   // Key stream driver and consumer
   // ==========================================================================
   typedef struct {
-    bit     job;
-    longint addr;
-    int     bytes;
-    longint after;
-    bit     first;
+    bit         job;
+    longint     addr;
+    int         bytes;
+    longint     after;
+    bit         first;
+    logic [4:0] mi;
   } ks_item_t;
 
   ks_item_t ks_q                 [$];
   int       ks_ready_pct = 70;
   int       ks_requests_done = 0;
+  int       ks_next_mi = 0;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -594,6 +608,7 @@ module tb_dma #(
           ks_req_bytes <= 24'(item.bytes);
           ks_req_after <= 32'(item.after);
           ks_req_first <= item.first;
+          ks_req_mi    <= item.mi;
         end else begin
           ks_req_valid <= 1'b0;
         end
@@ -611,12 +626,15 @@ module tb_dma #(
     item.bytes = bytes;
     item.after = after;
     item.first = first;
+    // Target limbs cycle through q_0 to q_7 and P
+    item.mi    = (ks_next_mi == 8) ? `BXM_MI_P : 5'(ks_next_mi);
+    ks_next_mi = (ks_next_mi + 1) % 9;
     for (int k = 0; k < beats; k++) begin
       beat.data     = memory_beat(addr + longint'(k) * BEAT_BYTES);
       beat.hdr      = 1'b0;
       beat.job      = job;
       beat.body     = `BXM_BODY_KEY;
-      beat.mi       = '0;
+      beat.mi       = item.mi;
       beat.first    = (k == 0);
       beat.last     = (k == beats - 1);
       beat.any_data = any_data;
@@ -698,12 +716,95 @@ module tb_dma #(
     return item.id;
   endfunction
 
-  int dout_done_ids[$];
+  int     dout_done_ids  [$];
+  longint dout_done_cycle[int];
   always @(posedge clk) begin
     if (!rst && dout_done) begin
       if (dout_order.size() == 0) $fatal(1, "dout_done with nothing queued");
+      dout_done_cycle[dout_order[0]] = cycle;
       dout_done_ids.push_back(dout_order.pop_front());
       dout_done_count++;
+    end
+  end
+
+  // ==========================================================================
+  // Control write driver
+  // ==========================================================================
+  dout_item_t dctl_q              [$];
+  int         dctl_order          [$];
+  int         dctl_next_id = 0;
+  int         dctl_done_count = 0;
+  int         dctl_gap_pct = 20;
+  int         dctl_shown = -1;
+  int         dctl_job_of         [int];
+  longint     dctl_accept_cycle   [int];
+  longint     dctl_w_cycle        [int];
+  longint     dctl_done_cycle     [int];
+
+  always @(posedge clk) begin
+    if (!rst && dctl_valid && dctl_ready) dctl_accept_cycle[dctl_shown] = cycle;
+    if (rst || (dctl_valid && killed[dctl_uop[`BXM_DOUT_JOB]])) begin
+      dctl_valid <= 1'b0;
+    end else if (!dctl_valid || dctl_ready) begin
+      if (dctl_q.size() != 0 && ($urandom % 100) >= dctl_gap_pct) begin
+        dout_item_t item;
+        item = dctl_q.pop_front();
+        dctl_uop   <= item.uop;
+        dctl_data  <= item.data;
+        dctl_valid <= 1'b1;
+        dctl_shown = item.id;
+      end else begin
+        dctl_valid <= 1'b0;
+      end
+    end
+  end
+
+  function automatic int push_dctl(input bit job, input logic [1:0] kind,
+                                   input longint unsigned addr, input logic [511:0] data);
+    dout_item_t item;
+    item.uop = '0;
+    item.uop[`BXM_DOUT_JOB] = job;
+    item.uop[`BXM_DOUT_KIND] = kind;
+    item.uop[`BXM_DOUT_ADDR] = 40'(addr);
+    item.data = data;
+    item.id = dctl_next_id++;
+    dctl_job_of[item.id] = job;
+    dctl_order.push_back(item.id);
+    dctl_q.push_back(item);
+    return item.id;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst && dctl_done) begin
+      int id;
+      if (dctl_order.size() == 0) $fatal(1, "dctl_done with nothing queued");
+      id = dctl_order.pop_front();
+      dctl_done_cycle[id] = cycle;
+      dctl_done_count++;
+    end
+  end
+
+  // Last W beat of each control write, paired with its AW in order, since W
+  // may run ahead of AW
+  longint unsigned aw_order   [$];
+  longint          w_end_order[$];
+  int              ctl_watch  [longint unsigned];
+  always @(posedge clk) begin
+    if (!rst && awvalid && awready) aw_order.push_back(longint'(awaddr));
+    if (!rst && wvalid && wready && wlast) w_end_order.push_back(cycle);
+    while (aw_order.size() != 0 && w_end_order.size() != 0) begin
+      longint unsigned addr;
+      longint          w_end;
+      addr  = aw_order.pop_front();
+      w_end = w_end_order.pop_front();
+      if (ctl_watch.exists(addr)) begin
+        dctl_w_cycle[ctl_watch[addr]] = w_end;
+        ctl_watch.delete(addr);
+      end
+    end
+    if (rst) begin
+      aw_order.delete();
+      w_end_order.delete();
     end
   end
 
@@ -829,7 +930,8 @@ module tb_dma #(
     longint start = cycle;
     while (din_q.size() != 0 || ks_q.size() != 0 || dout_q.size() != 0 || din_order.size() != 0
            || dout_order.size() != 0 || exp_ks.size() != 0 || exp_ing.size() != 0 || f_exp.size() != 0
-           || sl_exp.size() != 0 || !dma_idle || din_valid || dout_valid || ks_req_valid) begin
+           || sl_exp.size() != 0 || dctl_q.size() != 0 || dctl_order.size() != 0 || !dma_idle
+           || din_valid || dout_valid || dctl_valid || ks_req_valid) begin
       @(posedge clk);
       if (cycle - start > 400_000)
         $fatal(
@@ -913,13 +1015,19 @@ module tb_dma #(
     kept.delete();
     foreach (dout_order[i]) if (dout_job_of[dout_order[i]] != job) kept.push_back(dout_order[i]);
     dout_order = kept;
+    kept.delete();
+    foreach (dctl_order[i]) if (dctl_job_of[dctl_order[i]] != job) kept.push_back(dctl_order[i]);
+    dctl_order = kept;
     begin
       din_item_t  din_kept [$];
       ks_item_t   ks_kept  [$];
       dout_item_t dout_kept[$];
+      dout_item_t dctl_kept[$];
       foreach (din_q[i]) if (din_q[i].uop[`BXM_DIN_JOB] != job) din_kept.push_back(din_q[i]);
       foreach (ks_q[i]) if (ks_q[i].job != job) ks_kept.push_back(ks_q[i]);
       foreach (dout_q[i]) if (dout_q[i].uop[`BXM_DOUT_JOB] != job) dout_kept.push_back(dout_q[i]);
+      foreach (dctl_q[i]) if (dctl_q[i].uop[`BXM_DOUT_JOB] != job) dctl_kept.push_back(dctl_q[i]);
+      dctl_q = dctl_kept;
       din_q  = din_kept;
       ks_q   = ks_kept;
       dout_q = dout_kept;
@@ -1130,8 +1238,19 @@ module tb_dma #(
     wait_until_idle("write decerr");
     if (err_reports[0] != 2) $fatal(1, "write decerr: %0d reports for job 0", err_reports[0] - 1);
     u_mem.clear_error_windows();
+
+    // SLVERR on a control write among the failing bursts of a body, one report each
+    u_mem.add_error_window(wr_addr + 8192, wr_addr + 12288, "decerr", "write");
+    u_mem.add_error_window(wr_addr + MIB, wr_addr + MIB + 64, "slverr", "write");
+    dout_job_of[dout_next_id] = 0;
+    void'(push_dout(1'b0, `BXM_DOUT_BODYLP, 63, 12, wr_addr, bytes, 0, 1'b1, '0));
+    wait_cycles(60);
+    void'(push_dctl(1'b0, `BXM_DOUT_HEADER, wr_addr + MIB, '0));
+    wait_until_idle("control slverr");
+    if (err_reports[0] != 4) $fatal(1, "control slverr: %0d reports for job 0", err_reports[0] - 2);
+    u_mem.clear_error_windows();
     $display(
-        "errors: read SLVERR, read DECERR, fetch DECERR, write SLVERR and DECERR each reported once");
+        "errors: read SLVERR, read DECERR, fetch DECERR, write SLVERR and DECERR, control SLVERR each reported once");
   endtask
 
   // --------------------------------------------------------------------------
@@ -1237,24 +1356,18 @@ module tb_dma #(
   // --------------------------------------------------------------------------
   // Throughput at 200 cycles of read latency
   // --------------------------------------------------------------------------
-  task automatic test_throughput();
+  // Ingest and key stream rates for one memory order and scratchpad grant rate
+  task automatic measure_reads(input int grant_pct, output real ingest_rate, output real key_rate);
     int bytes = (1 << LOGN_MAX) * 8;
     int beats = bytes / BEAT_BYTES;
     longint unsigned body_addr = REGION + 500 * MIB;
     longint unsigned key_addr = REGION + 510 * MIB;
     longint start;
-    real ingest_rate;
-    real key_rate;
-    real write_rate;
 
-    u_mem.set_latency(200, 200);
-    u_mem.set_backpressure(0);
-    ks_ready_pct  = 100;
-    din_gap_pct   = 0;
-    spw_ready_pct = 100;
     fill_memory(body_addr, bytes);
     fill_memory(key_addr, bytes);
     clear_crc();
+    spw_ready_pct = grant_pct;
 
     // Ingest alone
     start = cycle;
@@ -1263,6 +1376,7 @@ module tb_dma #(
     wait (din_done_count != 0 && din_order.size() == 0);
     ingest_rate = real'(beats) / real'(cycle - start - 200);
     wait_until_idle("throughput ingest");
+    check_rows("throughput ingest", 120, body_addr, bytes);
 
     // Key stream alone, in 1 KiB requests
     start = cycle;
@@ -1272,22 +1386,55 @@ module tb_dma #(
     key_rate = real'(beats) / real'(cycle - start - 200);
     wait_until_idle("throughput key");
     expect_crc("throughput key", 1'b1, `BXM_BODY_KEY, crc_memory(key_addr, bytes), bytes / 1024);
+  endtask
+
+  // The memory model can hand out every due burst a beat at a time, which
+  // stalls the in-order ingest bus on the oldest burst. The rate target is
+  // therefore checked with in-order returns, and the interleaved figure is
+  // held to its own floor.
+  localparam real READ_TARGET = 0.98;
+  localparam real INTERLEAVED_FLOOR = 0.9;
+
+  task automatic test_throughput();
+    int bytes = (1 << LOGN_MAX) * 8;
+    int beats = bytes / BEAT_BYTES;
+    longint start;
+    real ingest_rate;
+    real key_rate;
+    real ingest_ordered;
+    real key_ordered;
+    real write_rate;
+
+    u_mem.set_latency(200, 200);
+    u_mem.set_backpressure(0);
+    ks_ready_pct = 100;
+    din_gap_pct  = 0;
+
+    // Interleaved returns, every row granted at once
+    measure_reads(100, ingest_rate, key_rate);
+
+    // In-order returns, half the scratchpad cycles granted at random
+    u_mem.set_reorder(1'b0);
+    measure_reads(50, ingest_ordered, key_ordered);
+    u_mem.set_reorder(1'b1);
+    spw_ready_pct = 100;
 
     // Write-back alone
     start = cycle;
     dout_job_of[dout_next_id] = 0;
-    void'(push_dout(
-        1'b0, `BXM_DOUT_BODYLP, 121, LOGN_MAX, body_addr + 8 * MIB, bytes, 0, 1'b1, '0
-    ));
+    void'(push_dout(1'b0, `BXM_DOUT_BODYLP, 121, LOGN_MAX, REGION + 508 * MIB, bytes, 0, 1'b1, '0));
     wait (dout_order.size() == 0);
     write_rate = real'(beats) / real'(cycle - start - 200);
     wait_until_idle("throughput write");
 
-    $display(
-        "throughput at 200-cycle latency, beats per cycle: ingest %.2f, key stream %.2f, write %.2f",
-        ingest_rate, key_rate, write_rate);
-    if (ingest_rate < 0.9 || key_rate < 0.9)
-      $fatal(1, "throughput: read rate below 0.9 beats per cycle");
+    $display("throughput at 200-cycle latency, beats per cycle: write %.2f", write_rate);
+    $display("  interleaved returns: ingest %.2f, key stream %.2f", ingest_rate, key_rate);
+    $display("  in-order returns, 50%% row grants: ingest %.2f, key stream %.2f", ingest_ordered,
+             key_ordered);
+    if (ingest_ordered < READ_TARGET || key_ordered < READ_TARGET)
+      $fatal(1, "throughput: in-order read rate below %.2f beats per cycle", READ_TARGET);
+    if (ingest_rate < INTERLEAVED_FLOOR || key_rate < INTERLEAVED_FLOOR)
+      $fatal(1, "throughput: interleaved read rate below %.2f beats per cycle", INTERLEAVED_FLOOR);
     u_mem.set_latency(20, 200);
     u_mem.set_backpressure(10);
     ks_ready_pct  = 70;
@@ -1296,13 +1443,102 @@ module tb_dma #(
   endtask
 
   // --------------------------------------------------------------------------
+  // Control writes behind a long body of the other job
+  // --------------------------------------------------------------------------
+  localparam int BURST_BEATS = 16;
+  localparam int WR_LATENCY = 200;
+  localparam int CTL_W_BOUND = 2 * BURST_BEATS + 8;
+  localparam int CTL_DONE_BOUND = CTL_W_BOUND + WR_LATENCY + BURST_BEATS;
+
+  task automatic test_control();
+    int bytes = (1 << LOGN_MAX) * 8;
+    longint unsigned body_addr = REGION + 800 * MIB;
+    longint unsigned hdr_addr = REGION + 810 * MIB;
+    longint unsigned cq_addr = REGION + 811 * MIB;
+    longint unsigned addr[8];
+    logic [511:0] data[8];
+    int ids[8];
+    int legacy_id;
+    longint queued;
+    longint legacy;
+    longint worst_w = 0;
+    longint worst_done = 0;
+    logic [511:0] legacy_header;
+
+    u_mem.set_latency(WR_LATENCY, WR_LATENCY);
+    u_mem.set_backpressure(0);
+    spr_ready_pct = 100;
+    dctl_gap_pct  = 0;
+    fill_memory(cq_addr, 8 * BEAT_BYTES);
+    for (int k = 0; k < 16; k++) legacy_header[32*k+:32] = $urandom;
+
+    // Body of job 1, then a header of job 0 through the body queue
+    dout_job_of[dout_next_id] = 1;
+    void'(push_dout(1'b1, `BXM_DOUT_BODYLP, 200, LOGN_MAX, body_addr, bytes, 0, 1'b1, '0));
+    dout_job_of[dout_next_id] = 0;
+    legacy_id =
+        push_dout(1'b0, `BXM_DOUT_HEADER, 0, 12, hdr_addr + 1024, 64, 0, 1'b0, legacy_header);
+    queued = cycle;
+    wait_cycles(400);
+
+    // Headers and completions of job 0 on the control queue
+    for (int k = 0; k < 8; k++) begin
+      logic [1:0] kind = (k % 2 == 0) ? `BXM_DOUT_HEADER : `BXM_DOUT_CPL;
+      for (int w = 0; w < 16; w++) data[k][32*w+:32] = $urandom;
+      if (kind == `BXM_DOUT_HEADER) addr[k] = hdr_addr + 64 * longint'(k);
+      else addr[k] = cq_addr + BEAT_BYTES * longint'(k) + 16 * longint'(k % (BEAT_BYTES / 16));
+      if (dout_order.size() == 0) $fatal(1, "control: body ended before control write %0d", k);
+      ids[k] = push_dctl(1'b0, kind, addr[k], data[k]);
+      ctl_watch[(addr[k]/BEAT_BYTES)*BEAT_BYTES] = ids[k];
+      wait_cycles(180);
+    end
+    while (dctl_order.size() != 0) @(posedge clk);
+    if (dout_order.size() == 0) $fatal(1, "control: body ended before the control writes");
+    wait_until_idle("control");
+
+    for (int k = 0; k < 8; k++) begin
+      longint w_time = dctl_w_cycle[ids[k]] - dctl_accept_cycle[ids[k]];
+      longint done_time = dctl_done_cycle[ids[k]] - dctl_accept_cycle[ids[k]];
+      if (w_time > worst_w) worst_w = w_time;
+      if (done_time > worst_done) worst_done = done_time;
+      if (w_time > CTL_W_BOUND)
+        $fatal(1, "control: write %0d took %0d cycles to its W beat", k, w_time);
+      if (done_time > CTL_DONE_BOUND)
+        $fatal(1, "control: write %0d took %0d cycles to dctl_done", k, done_time);
+      if (k % 2 == 0) begin
+        for (int w = 0; w < 8; w++)
+        if (u_mem.peek(addr[k] + 8 * w) !== data[k][64*w+:64])
+          $fatal(1, "control: header %0d word %0d wrong", k, w);
+      end else if ({u_mem.peek(addr[k] + 8), u_mem.peek(addr[k])} !== data[k][127:0]) begin
+        $fatal(1, "control: completion %0d wrong", k);
+      end
+    end
+    check_written_lp("control", 200, body_addr, bytes);
+    legacy = dout_done_cycle[legacy_id] - queued;
+    if (u_mem.peek(hdr_addr + 1024) !== legacy_header[63:0])
+      $fatal(1, "control: header on the body queue missing");
+    $display(
+        "control: behind a %0d-beat body, W beat within %0d cycles, dctl_done within %0d cycles",
+        bytes / BEAT_BYTES, worst_w, worst_done);
+    $display("control: the same header on the body queue took %0d cycles", legacy);
+
+    u_mem.set_latency(20, 200);
+    u_mem.set_backpressure(10);
+    spr_ready_pct = 60;
+    dctl_gap_pct  = 20;
+  endtask
+
+  // --------------------------------------------------------------------------
   // Mixed traffic on every client at once
   // --------------------------------------------------------------------------
   task automatic test_mixed();
     longint unsigned base = REGION + 400 * MIB;
+    logic [511:0] headers[6];
     clear_crc();
     fill_memory(base, 8 * 32768);
     for (int k = 0; k < 6; k++) begin
+      for (int w = 0; w < 16; w++) headers[k][32*w+:32] = $urandom;
+      void'(push_dctl(1'(k), `BXM_DOUT_HEADER, base + 6 * MIB + 64 * longint'(k), headers[k]));
       din_job_of[din_next_id] = k % 2;
       push_din(1'(k), `BXM_DIN_BODYLP, `BXM_BODY_A, 90 + k, 12, base + longint'(k) * 32768, 32768,
                0, 1'b1, 1'b0);
@@ -1328,8 +1564,11 @@ module tb_dma #(
     for (int k = 0; k < 6; k++) begin
       check_rows("mixed", 90 + k, base + longint'(k) * 32768, 32768);
       check_written_lp("mixed", 110 + k, base + 4 * MIB + longint'(k) * 32768, 32768);
+      for (int w = 0; w < 8; w++)
+      if (u_mem.peek(base + 6 * MIB + 64 * longint'(k) + 8 * w) !== headers[k][64*w+:64])
+        $fatal(1, "mixed: control header %0d word %0d wrong", k, w);
     end
-    $display("mixed: 6 ingest, 6 key and 6 write transfers with fetch and slot load");
+    $display("mixed: 6 ingest, 6 key, 6 write and 6 control transfers with fetch and slot load");
   endtask
 
 
@@ -1382,6 +1621,11 @@ module tb_dma #(
         ));
       end
     end
+    begin
+      logic [511:0] victim_header = {16{$urandom}};
+      void'(push_dctl(victim, `BXM_DOUT_HEADER, base + 6 * MIB, victim_header));
+      void'(push_dctl(survivor, `BXM_DOUT_HEADER, base + 6 * MIB + 64, {16{32'(round)}}));
+    end
     wait_cycles(50 + int'($urandom % 1500));
     kill(victim);
     wait_kill_ack("kill random", drain);
@@ -1393,6 +1637,8 @@ module tb_dma #(
     expect_crc("kill random", survivor, `BXM_BODY_A, crc_memory(base, 32768), 1);
     expect_crc("kill random", survivor, `BXM_BODY_KEY, crc_memory(base + 32768, 8192), 1);
     expect_crc("kill random", survivor, `BXM_BODY_RES, crc_of_lp(150 + round, 32768), 1);
+    if (u_mem.peek(base + 6 * MIB + 64) !== {2{32'(round)}})
+      $fatal(1, "kill random: control header of job %0d missing", survivor);
     $display("kill random %0d: job %0d killed, kill_ack after %0d cycles, job %0d intact", round,
              victim, drain, survivor);
   endtask
@@ -1425,6 +1671,8 @@ module tb_dma #(
     exp_ks.delete();
     din_order.delete();
     dout_order.delete();
+    dctl_q.delete();
+    dctl_order.delete();
     f_exp.delete();
     sl_exp.delete();
     wait_cycles(4);
@@ -1485,6 +1733,7 @@ module tb_dma #(
     test_kill_reads();
     test_kill_writes();
     test_throughput();
+    test_control();
     for (int round = 0; round < 8; round++) test_kill_random(round);
     test_reset();
 
