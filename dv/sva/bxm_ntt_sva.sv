@@ -2,7 +2,7 @@
 // bxm_ntt_sva.sv : handshake and batch-order checks for bxm_ntt
 // ============================================================================
 module bxm_ntt_sva #(
-    parameter integer KW = 7,
+    parameter integer SW = 4,
     parameter integer LOGN_MAX = 14
 ) (
     input logic       clk,
@@ -24,10 +24,16 @@ module bxm_ntt_sva #(
     input logic [14:0] c_req_addr,
     input logic       ntt_active,
     input logic       ntt_fire,
-    input logic [KW-1:0] load_done_reg,
-    input logic [KW-1:0] compute_next_reg,
-    input logic [KW-1:0] compute_done_reg,
-    input logic [KW-1:0] store_done_reg
+    input logic [1:0] ctx_valid_reg,
+    input logic       head_reg,
+    input logic       retire,
+    input logic       port_ctx_reg,
+    input logic       flush_reg,
+    input logic [SW-1:0] load_seq_reg,
+    input logic [SW-1:0] load_done_reg,
+    input logic [SW-1:0] compute_seq_reg,
+    input logic [SW-1:0] compute_done_reg,
+    input logic [SW-1:0] store_done_reg
 );
 
   default clocking cb @(posedge clk);
@@ -39,26 +45,31 @@ module bxm_ntt_sva #(
       req_valid && $stable(req_write) && $stable(req_mode) && $stable(req_lp) && $stable(req_row));
   a_c_req_stable: assert property (c_req_valid && !c_req_ready |=> c_req_valid && $stable(c_req_addr));
 
-  // Batches move through load, compute and store in order
-  a_compute_after_load: assert property (compute_next_reg <= load_done_reg);
-  a_store_after_compute: assert property (store_done_reg <= compute_done_reg);
-  a_compute_order: assert property (compute_done_reg <= compute_next_reg);
+  // Batches move through load, compute and store in order, two buffers deep
+  a_load_ahead: assert property (SW'(load_seq_reg - store_done_reg) <= SW'(2));
+  a_compute_after_load: assert property (SW'(load_done_reg - compute_seq_reg) <= SW'(2));
+  a_compute_order: assert property (SW'(compute_seq_reg - compute_done_reg) <= SW'(1));
+  a_store_after_compute: assert property (SW'(compute_done_reg - store_done_reg) <= SW'(2));
 
   // The buffer and batch counters are sized for N up to 2^LOGN_MAX
   a_logn_supported: assert property (uop_valid && uop_ready |-> 32'(uop_logn) + 12 <= LOGN_MAX);
 
   // Bookkeeping
   a_fire_active: assert property (ntt_fire |-> ntt_active);
-  a_accept_idle: assert property (uop_valid && uop_ready |-> !ntt_active);
+  a_active_held: assert property (ntt_active == ((ctx_valid_reg != 2'b00) || flush_reg));
+  a_retire_oldest: assert property (retire |-> ctx_valid_reg[head_reg] && (port_ctx_reg == head_reg));
+  a_done_after_retire: assert property (retire |=> uop_done);
+  a_no_accept_full: assert property (ctx_valid_reg == 2'b11 |-> !uop_ready);
   a_no_accept_on_kill: assert property (kill_valid |-> !uop_ready);
   a_kill_ack: assert property (kill_valid |-> ##[1:100] kill_ack);
 
   c_kill_while_active: cover property (kill_valid && ntt_active);
+  c_two_held: cover property (ctx_valid_reg == 2'b11);
 
 endmodule
 
 bind bxm_ntt bxm_ntt_sva #(
-    .KW      (KW),
+    .SW      (SW),
     .LOGN_MAX(LOGN_MAX)
 ) u_bxm_ntt_sva (
     .clk             (clk),
@@ -80,8 +91,14 @@ bind bxm_ntt bxm_ntt_sva #(
     .c_req_addr      (c_req_addr),
     .ntt_active      (ntt_active),
     .ntt_fire        (ntt_fire),
+    .ctx_valid_reg   (ctx_valid_reg),
+    .head_reg        (head_reg),
+    .retire          (retire),
+    .port_ctx_reg    (port_ctx_reg),
+    .flush_reg       (flush_reg),
+    .load_seq_reg    (load_seq_reg),
     .load_done_reg   (load_done_reg),
-    .compute_next_reg(compute_next_reg),
+    .compute_seq_reg (compute_seq_reg),
     .compute_done_reg(compute_done_reg),
     .store_done_reg  (store_done_reg)
 );

@@ -6,6 +6,8 @@ rtl/common/bxm_mulred.v
 rtl/common/bxm_modadd.v
 rtl/common/bxm_modsub.v
 rtl/ntt/bxm_ntt_bfly.v
+rtl/ntt/bxm_ntt_const.v
+rtl/ntt/bxm_ntt_table.v
 rtl/ntt/bxm_ntt_twiddle.v
 rtl/ntt/bxm_ntt_buffer.v
 rtl/ntt/bxm_ntt_lanes.v

@@ -5,9 +5,11 @@
 """Write the micro-op list that tb_ntt replays, with expected results.
 
 Expected values come from a plain Python transform written from the
-arithmetic document. Each forward result is also checked against galois's
-cyclic NTT of the psi-twisted input, and against the reference model's NTT
-when the model package is found.
+arithmetic document. Each forward result of the single cases is also
+checked against galois's cyclic NTT of the psi-twisted input, and against
+the reference model's NTT when the model package is found. The back-to-back
+runs at the end reuse the same transforms and carry the result after every
+micro-op, so the bench can check each LP at its uop_done.
 """
 
 import argparse
@@ -139,6 +141,48 @@ def make_case(rng, op, mi, logn, kind, plain_t=PLAIN_T):
     return fields, words, {3: data}, {dst: result}
 
 
+# Back-to-back run: one forward transform per LP in place, then the inverse
+# of each. Neighbours share a modulus in some places and differ in others.
+CHAIN_LPS = 8
+CHAIN_MI = [0, 0, 1, 2, 3, 3, 1, 2]
+CHAIN_OPS = ["FWD", "FWD", "FWD_LIFT", "FWD", "FWD", "FWD_RED", "FWD", "FWD"]
+
+
+def make_chain(rng, logn):
+    n = 4096 << logn
+    psis = []
+    words = []
+    for mi, p in enumerate(PRIMES):
+        consts, psi = constants(p, n, PLAIN_T)
+        words.append(consts)
+        psis.append(psi)
+    uops = []
+    start = []
+    middle = []
+    final = []
+    for lp in range(CHAIN_LPS):
+        mi = CHAIN_MI[lp]
+        p = PRIMES[mi]
+        op = CHAIN_OPS[lp]
+        if op == "FWD_LIFT":
+            data = [rng.randrange(PLAIN_T) for _ in range(n)]
+            loaded = [x if 2 * x <= PLAIN_T else (x - PLAIN_T) % p for x in data]
+        elif op == "FWD_RED":
+            data = [rng.randrange(1 << 36) for _ in range(n)]
+            loaded = [x - p if x >= p else x for x in data]
+        else:
+            data = [rng.randrange(p) for _ in range(n)]
+            loaded = data
+        result = forward(loaded, p, psis[mi])
+        start.append(data)
+        middle.append(result)
+        final.append(inverse(result, p, psis[mi]))
+        uops.append([OPS[op], lp, lp, mi, logn])
+    for lp in range(CHAIN_LPS):
+        uops.append([OPS["INV"], lp, lp, CHAIN_MI[lp], logn])
+    return words, uops, start, middle, final
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--logn-max", type=int, required=True)
@@ -166,6 +210,19 @@ def main():
             words.append(len(table))
             for lp, data in table.items():
                 words.append(lp)
+                words.extend(data)
+
+    chains = [make_chain(rng, logn) for logn in range(args.logn_max - 12 + 1)]
+    words.append(len(chains))
+    for consts, uops, start, middle, final in chains:
+        words.append(uops[0][4])
+        for table in consts:
+            words.extend(table)
+        words.append(len(uops))
+        for fields in uops:
+            words.extend(fields)
+        for table in (start, middle, final):
+            for data in table:
                 words.extend(data)
 
     os.makedirs(args.out, exist_ok=True)

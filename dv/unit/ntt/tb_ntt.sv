@@ -15,10 +15,12 @@ module tb_ntt;
   localparam integer ROW_W = LANES * MW;
   localparam integer NMAX = 1 << LOGN_MAX;
   localparam integer LPS = 8;
-  localparam integer VEC_MAX = 1_000_000;
+  localparam integer VEC_MAX = 1_500_000;
   localparam integer RD_LAT = `BXM_SPAD_RD_LAT;
   localparam integer WATCHDOG_CYCLES = 3_000_000;
   localparam integer KILL_BOUND = 100;
+  localparam integer CHAIN_MAX = 16;
+  localparam integer LANE_USE_MIN = 750;
 
   // --------------------------------------------------------------------------
   // Clock, reset, watchdog
@@ -103,6 +105,7 @@ module tb_ntt;
   logic [63:0] vec[0:VEC_MAX-1];
   logic [35:0] lp_mem[0:LPS-1][0:NMAX-1];
   logic [35:0] expect_mem[0:LPS-1][0:NMAX-1];
+  logic [35:0] middle_mem[0:LPS-1][0:NMAX-1];
   int          grant_percent = 75;
   string       vec_dir;
 
@@ -219,11 +222,37 @@ module tb_ntt;
     return word;
   endfunction
 
+  // Micro-ops are driven from a clocked process, so an offer and its
+  // acceptance are seen on the same edge by the bench and the unit
+  logic [`BXM_UOP_W-1:0] offer_queue[$];
+  int accepted_count = 0;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      uop_valid <= 1'b0;
+      uop       <= '0;
+    end else begin
+      if (uop_valid && uop_ready) accepted_count <= accepted_count + 1;
+      if (!uop_valid || uop_ready) begin
+        if (offer_queue.size() != 0) begin
+          uop       <= offer_queue.pop_front();
+          uop_valid <= 1'b1;
+        end else begin
+          uop_valid <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst && uop_valid && uop_ready) $fatal(1, "micro-op accepted in reset");
+  end
+
   task automatic send_uop(input logic [`BXM_UOP_W-1:0] word);
-    uop       <= word;
-    uop_valid <= 1'b1;
-    do @(posedge clk); while (!uop_ready);
-    uop_valid <= 1'b0;
+    int target;
+    target = accepted_count + offer_queue.size() + int'(uop_valid) + 1;
+    offer_queue.push_back(word);
+    while (accepted_count < target) @(posedge clk);
   endtask
 
   task automatic load_case;
@@ -285,6 +314,122 @@ module tb_ntt;
   endtask
 
   // --------------------------------------------------------------------------
+  // Back-to-back runs
+  // --------------------------------------------------------------------------
+  int chain_fields[CHAIN_MAX][5];
+  int chain_uops;
+
+  task automatic load_chain;
+    int logn_code;
+    int base;
+    logn_code = int'(vec[position++]);
+    case_n = 4096 << logn_code;
+    foreach (slot_words[i]) slot_words[i] = 64'hBAD0_0000_0000_0000 + 64'(i);
+    for (int mi = 0; mi < 4; mi++) begin
+      base = `BXM_SLOT_MOD_BASE + mi * `BXM_SLOT_MOD_STRIDE;
+      slot_words[base+`BXM_MREC_P]    = vec[position++];
+      slot_words[base+`BXM_MREC_MU]   = vec[position++];
+      slot_words[base+`BXM_MREC_NINV] = vec[position++];
+      slot_words[`BXM_SLOT_W_T]       = vec[position++];
+      for (int k = 0; k < 14; k++) slot_words[base+`BXM_MREC_PSI_FWD+k] = vec[position++];
+      for (int k = 0; k < 14; k++) slot_words[base+`BXM_MREC_PSI_INV+k] = vec[position++];
+    end
+    chain_uops = int'(vec[position++]);
+    for (int u = 0; u < chain_uops; u++) begin
+      for (int f = 0; f < 5; f++) chain_fields[u][f] = int'(vec[position++]);
+    end
+    for (int l = 0; l < LPS; l++) begin
+      for (int i = 0; i < case_n; i++) lp_mem[l][i] = vec[position++][35:0];
+    end
+    for (int l = 0; l < LPS; l++) begin
+      for (int i = 0; i < case_n; i++) middle_mem[l][i] = vec[position++][35:0];
+    end
+    for (int l = 0; l < LPS; l++) begin
+      for (int i = 0; i < case_n; i++) expect_mem[l][i] = vec[position++][35:0];
+    end
+  endtask
+
+  // Offers the micro-ops as a scoreboard would, each once every earlier one
+  // that shares an LP with it is done, and checks each LP at its uop_done
+  task automatic run_chain(input int percent, input int gap_max, input logic job,
+                           input int first_offer, input bit foreign_kill, output int cycles,
+                           output int use_permille, output int forward_permille,
+                           output int inverse_permille);
+    int start;
+    int half_fire;
+    int half_active;
+    int last_shared;
+    int lp;
+    int errors;
+    grant_percent = percent;
+    done_count    = 0;
+    active_cycles = 0;
+    fire_cycles   = 0;
+    start         = cycle;
+    fork
+      begin
+        for (int offer = first_offer; offer < chain_uops; offer++) begin
+          last_shared = -1;
+          for (int e = 0; e < offer; e++) begin
+            if ((chain_fields[e][1] == chain_fields[offer][1]) ||
+                (chain_fields[e][2] == chain_fields[offer][1]) ||
+                (chain_fields[e][1] == chain_fields[offer][2]) ||
+                (chain_fields[e][2] == chain_fields[offer][2]))
+              last_shared = e;
+          end
+          while (done_count <= last_shared) @(posedge clk);
+          if (gap_max > 0) repeat ($urandom_range(0, gap_max)) @(posedge clk);
+          case_fields = chain_fields[offer];
+          send_uop(make_uop(job));
+        end
+      end
+      begin
+        for (int u = 0; u < chain_uops; u++) begin
+          while (done_count <= u) begin
+            @(posedge clk);
+            if (cycle - start > 400_000) $fatal(1, "back-to-back run: micro-op %0d not done", u);
+          end
+          lp = chain_fields[u][2];
+          errors = 0;
+          for (int i = 0; i < case_n; i++) begin
+            if (lp_mem[lp][i] !== ((u < chain_uops / 2) ? middle_mem[lp][i] : expect_mem[lp][i])) begin
+              if (errors < 8) begin
+                $display("back-to-back micro-op %0d LP %0d coefficient %0d: got %0h", u, lp, i,
+                         lp_mem[lp][i]);
+              end
+              errors++;
+            end
+          end
+          if (errors != 0) begin
+            $fatal(1, "back-to-back N=%0d micro-op %0d: %0d wrong coefficients", case_n, u, errors);
+          end
+          if (u == chain_uops / 2 - 1) begin
+            half_fire   = fire_cycles;
+            half_active = active_cycles;
+          end
+        end
+      end
+      // A kill of the other job must not disturb the held micro-ops
+      if (foreign_kill) begin
+        repeat (200) @(posedge clk);
+        ack_count = 0;
+        kill_valid <= 1'b1;
+        kill_job   <= !job;
+        @(posedge clk);
+        kill_valid <= 1'b0;
+        repeat (4) @(posedge clk);
+        if (ack_count != 1) $fatal(1, "kill of the other job answered %0d times", ack_count);
+      end
+    join
+    repeat (2) @(posedge clk);
+    if (done_count != chain_uops) $fatal(1, "%0d uop_done pulses for %0d micro-ops", done_count, chain_uops);
+    cycles = cycle - start;
+    use_permille = fire_cycles * 1000 / active_cycles;
+    forward_permille = half_fire * 1000 / half_active;
+    inverse_permille = (fire_cycles - half_fire) * 1000 / (active_cycles - half_active);
+  endtask
+
+  // --------------------------------------------------------------------------
   // Test sequence
   // --------------------------------------------------------------------------
   initial begin
@@ -292,10 +437,15 @@ module tb_ntt;
     int rc;
     int start;
     int first_position;
+    int chain_position;
+    int chains;
+    int run_cycles;
+    int use_full;
+    int use_gaps;
+    int use_forward;
+    int use_inverse;
     string command;
 
-    uop_valid  = 1'b0;
-    uop        = '0;
     kill_valid = 1'b0;
     kill_job   = 1'b0;
 
@@ -317,6 +467,7 @@ module tb_ntt;
     cases = int'(vec[0]);
     position = 1;
     first_position = position;
+    chain_position = position;
     for (int c = 0; c < cases; c++) begin
       load_case();
       done_count = 0;
@@ -332,6 +483,7 @@ module tb_ntt;
                cycle - start, fire_cycles * 100 / active_cycles,
                (fire_cycles * 1000 / active_cycles) % 10);
     end
+    chain_position = position;
 
     // Full grant rate for the lane-use figure
     grant_percent = 100;
@@ -399,6 +551,85 @@ module tb_ntt;
       end
       $display("round trip N=%0d passed", case_n);
     end
+
+    // Back-to-back runs at every N, full grant and then random gaps
+    position = chain_position;
+    chains = int'(vec[position++]);
+    for (int c = 0; c < chains; c++) begin
+      int chain_start;
+      int gap_cycles;
+      chain_start = position;
+      load_chain();
+      run_chain(100, 0, c[0], 0, 1'b0, run_cycles, use_full, use_forward, use_inverse);
+      $display("back-to-back N=%5d, full grant:  %6d cycles, lane use %0d.%0d%% (forward %0d.%0d%%, inverse %0d.%0d%%)",
+               case_n, run_cycles, use_full / 10, use_full % 10, use_forward / 10, use_forward % 10,
+               use_inverse / 10, use_inverse % 10);
+      position = chain_start;
+      load_chain();
+      run_chain(75, 24, !c[0], 0, 1'b1, gap_cycles, use_gaps, use_forward, use_inverse);
+      $display("back-to-back N=%5d, random gaps: %6d cycles, lane use %0d.%0d%% (forward %0d.%0d%%, inverse %0d.%0d%%)",
+               case_n, gap_cycles, use_gaps / 10, use_gaps % 10, use_forward / 10, use_forward % 10,
+               use_inverse / 10, use_inverse % 10);
+      if (use_full < LANE_USE_MIN) begin
+        $fatal(1, "back-to-back N=%0d: lane use %0d.%0d%% below %0d%%", case_n, use_full / 10,
+               use_full % 10, LANE_USE_MIN / 10);
+      end
+    end
+
+    // Kill with two micro-ops held, then the run again from the start
+    position = chain_position + 1;
+    load_chain();
+    fork
+      begin
+        for (int u = 0; u < 2; u++) begin
+          case_fields = chain_fields[u];
+          send_uop(make_uop(1'b1));
+        end
+      end
+    join_none
+    repeat (300) @(posedge clk);
+    if (u_dut.ctx_valid_reg != 2'b11) $fatal(1, "kill test: two micro-ops not held");
+    ack_count  = 0;
+    done_count = 0;
+    kill_valid <= 1'b1;
+    kill_job   <= 1'b1;
+    @(posedge clk);
+    kill_valid <= 1'b0;
+    start = cycle;
+    while (ack_count == 0) begin
+      @(posedge clk);
+      if (cycle - start > KILL_BOUND) $fatal(1, "no kill_ack within %0d cycles", KILL_BOUND);
+    end
+    repeat (30) @(posedge clk);
+    if (done_count != 0) $fatal(1, "uop_done after kill");
+    position = chain_position + 1;
+    load_chain();
+    run_chain(75, 8, 1'b0, 0, 1'b0, run_cycles, use_gaps, use_forward, use_inverse);
+    $display("kill with two held, then back-to-back N=%0d passed", case_n);
+
+    // Reset with two micro-ops held, then an offer in the first cycle after it
+    position = chain_position + 1;
+    load_chain();
+    fork
+      begin
+        for (int u = 0; u < 2; u++) begin
+          case_fields = chain_fields[u];
+          send_uop(make_uop(1'b0));
+        end
+      end
+    join_none
+    repeat (300) @(posedge clk);
+    if (u_dut.ctx_valid_reg != 2'b11) $fatal(1, "reset test: two micro-ops not held");
+    rst <= 1'b1;
+    repeat (4) @(posedge clk);
+    position = chain_position + 1;
+    load_chain();
+    case_fields = chain_fields[0];
+    offer_queue.push_back(make_uop(1'b1));
+    rst <= 1'b0;
+    start = cycle;
+    run_chain(75, 8, 1'b1, 1, 1'b0, run_cycles, use_gaps, use_forward, use_inverse);
+    $display("reset with two held, then back-to-back N=%0d passed", case_n);
 
     // Kill of a job the unit does not hold
     ack_count = 0;
