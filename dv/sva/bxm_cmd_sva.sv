@@ -19,7 +19,10 @@ module bxm_cmd_sva (
     input logic                   dout_valid,
     input logic                   dout_ready,
     input logic [`BXM_DOUT_W-1:0] dout_uop,
-    input logic [          511:0] dout_data,
+    input logic                   dctl_valid,
+    input logic                   dctl_ready,
+    input logic [`BXM_DOUT_W-1:0] dctl_uop,
+    input logic [          511:0] dctl_data,
     input logic                   mmul_uop_valid,
     input logic                   mmul_uop_ready,
     input logic [ `BXM_UOP_W-1:0] mmul_uop,
@@ -58,7 +61,7 @@ module bxm_cmd_sva (
     input logic                   srst_quiet,
     input logic                   dma_idle,
     input logic                   cpl_valid,
-    input logic [            1:0] dout_head_cls
+    input logic [            1:0] dctl_head_cls
 );
 
   default clocking cb @(posedge clk);
@@ -82,10 +85,16 @@ module bxm_cmd_sva (
   a_dout_hold :
   assert property (dout_valid && !dout_ready |=> dout_valid && $stable(
       dout_uop
-  ) && $stable(
-      dout_data
   ) || kill_valid && kill_job == $past(
       dout_uop[`BXM_DOUT_JOB]
+  ));
+  a_dctl_hold :
+  assert property (dctl_valid && !dctl_ready |=> dctl_valid && $stable(
+      dctl_uop
+  ) && $stable(
+      dctl_data
+  ) || kill_valid && kill_job == $past(
+      dctl_uop[`BXM_DOUT_JOB]
   ));
   a_mmul_hold :
   assert property (mmul_uop_valid && !mmul_uop_ready |=> mmul_uop_valid && $stable(
@@ -142,10 +151,12 @@ module bxm_cmd_sva (
   wire dout_issue = dout_valid && dout_ready;
   wire mmul_issue = mmul_uop_valid && mmul_uop_ready;
   wire ntt_issue = ntt_uop_valid && ntt_uop_ready;
+  wire dctl_issue = dctl_valid && dctl_ready;
   wire dout_job = dout_uop[`BXM_DOUT_JOB];
-  wire dout_header = dout_uop[`BXM_DOUT_KIND] == `BXM_DOUT_HEADER;
-  wire dout_cpl = dout_uop[`BXM_DOUT_KIND] == `BXM_DOUT_CPL;
+  wire dctl_job = dctl_uop[`BXM_DOUT_JOB];
   wire dout_body = dout_uop[`BXM_DOUT_KIND] == `BXM_DOUT_BODYLP;
+  wire dctl_header = dctl_uop[`BXM_DOUT_KIND] == `BXM_DOUT_HEADER;
+  wire dctl_cpl = dctl_uop[`BXM_DOUT_KIND] == `BXM_DOUT_CPL;
   wire [6:0] acks_in = {
     dma_kill_ack,
     auto_kill_ack,
@@ -180,7 +191,7 @@ module bxm_cmd_sva (
         header_seen[chk_start_job] <= 1'b0;
       end
       if (chk_pass_valid) passed[chk_pass_job] <= 1'b1;
-      if (dout_issue && dout_header) header_seen[dout_job] <= 1'b1;
+      if (dctl_issue && dctl_header) header_seen[dctl_job] <= 1'b1;
     end
   end
 
@@ -205,6 +216,8 @@ module bxm_cmd_sva (
   assert property (auto_issue |-> !draining[auto_uop[`BXM_UOP_JOB]]);
   a_no_dout_after_kill :
   assert property (dout_issue |-> !draining[dout_job]);
+  a_no_dctl_after_kill :
+  assert property (dctl_issue |-> !draining[dctl_job]);
   a_no_issue_in_kill :
   assert property (kill_valid |-> !(din_issue && din_uop[`BXM_DIN_JOB] == kill_job) &&
                    !(mmul_issue && mmul_uop[`BXM_UOP_JOB] == kill_job) &&
@@ -213,19 +226,24 @@ module bxm_cmd_sva (
                    !(sksc_issue && sksc_uop[`BXM_UOP_JOB] == kill_job) &&
                    !(ksw_issue && ksw_uop[`BXM_UOP_JOB] == kill_job) &&
                    !(auto_issue && auto_uop[`BXM_UOP_JOB] == kill_job) &&
-                   !(dout_issue && dout_job == kill_job));
+                   !(dout_issue && dout_job == kill_job) &&
+                   !(dctl_issue && dctl_job == kill_job));
 
   // ==========================================================================
   // Write-back order
   // ==========================================================================
+  a_dout_body_only :
+  assert property (dout_valid |-> dout_body);
+  a_dctl_inline_only :
+  assert property (dctl_valid |-> dctl_header || dctl_cpl);
   a_header_after_pass :
-  assert property (dout_issue && dout_header |-> passed[dout_job]);
+  assert property (dctl_issue && dctl_header |-> passed[dctl_job]);
   a_first_header_zero :
-  assert property (dout_issue && dout_header && !header_seen[dout_job] |-> dout_data == 512'd0);
+  assert property (dctl_issue && dctl_header && !header_seen[dctl_job] |-> dctl_data == 512'd0);
   a_body_after_pass :
   assert property (dout_issue && dout_body |-> passed[dout_job] && header_seen[dout_job]);
   a_inline_class :
-  assert property (dout_valid && dout_cpl |-> dout_head_cls == `BXM_WCLS_CPL);
+  assert property (dctl_valid && dctl_cpl |-> dctl_head_cls == `BXM_WCLS_CPL);
 
   // ==========================================================================
   // Software reset
@@ -234,6 +252,9 @@ module bxm_cmd_sva (
   assert property (srst_quiet |-> dma_idle && draining == 2'b00);
   a_quiet_pulse :
   assert property (srst_quiet |=> !srst_quiet);
+
+  c_ctl_past_body :
+  cover property (dctl_valid && dout_valid && dctl_job != dout_job);
 
 endmodule
 

@@ -61,6 +61,11 @@ module bxm_cmd #(
     output wire [                `BXM_DOUT_W-1:0] dout_uop,
     output wire [                          511:0] dout_data,
     input  wire                                   dout_done,
+    output wire                                   dctl_valid,
+    input  wire                                   dctl_ready,
+    output wire [                `BXM_DOUT_W-1:0] dctl_uop,
+    output wire [                          511:0] dctl_data,
+    input  wire                                   dctl_done,
     input  wire                                   dma_err_valid,
     input  wire                                   dma_err_job,
     input  wire                                   dma_kill_ack,
@@ -239,6 +244,7 @@ module bxm_cmd #(
   // ==========================================================================
   wire [              1:0] job_idle;
   wire [              1:0] job_quiet;
+  wire [              1:0] job_killing;
   wire [         4*AW-1:0] job_start     [0:1];
   wire [         4*AW-1:0] job_end       [0:1];
   wire [              1:0] assign_valid;
@@ -322,9 +328,6 @@ module bxm_cmd #(
   wire [NQ*SW-1:0] q_done_sbt;
   wire [NQ-1:0] q_issued;
   wire [NQ-1:0] q_issued_job;
-  wire [1:0] dout_done_cls;
-  wire dout_head_job;
-  wire [1:0] dout_head_cls;
 
   wire kill_valid_w;
   wire kill_job_w;
@@ -385,12 +388,16 @@ module bxm_cmd #(
       .done_cls    (unused_din_cls)
   );
 
-  // DMA-out: write-back of either job
+  // DMA-out: result bodies of either job. Writes of a failed job are held
+  // from its failure on, because its kill pulse can wait behind the other
+  // job's kill.
   wire [            1:0] wb_push_valid;
   wire [`BXM_DOUT_W-1:0] wb_push_uop                   [0:1];
-  wire [            1:0] wb_push_cls                   [0:1];
   wire                   dout_push_ready;
   wire                   dout_pick = !wb_push_valid[0];
+  wire                   unused_dout_job;
+  wire [            1:0] unused_dout_head_cls;
+  wire [            1:0] unused_dout_cls;
 
   bxm_cmd_queue #(
       .PW    (`BXM_DOUT_W),
@@ -404,25 +411,77 @@ module bxm_cmd #(
       .push_job    (dout_pick),
       .push_data   (wb_push_uop[dout_pick]),
       .push_sbt    ({SW{1'b0}}),
-      .push_cls    (wb_push_cls[dout_pick]),
+      .push_cls    (`BXM_WCLS_BODY),
       .kill_valid  (kill_valid_w),
       .kill_job    (kill_job_w),
-      .issue_enable(2'b11),
+      .issue_enable(~job_killing),
       .sb_job      (q_sb_job[Q_DOUT]),
       .sb_tag      (q_sb_tag[Q_DOUT*SW+:SW]),
       .sb_ok       (q_sb_ok[Q_DOUT]),
       .uop_valid   (dout_valid),
       .uop_ready   (dout_ready),
       .uop         (dout_uop),
-      .head_job    (dout_head_job),
-      .head_cls    (dout_head_cls),
+      .head_job    (unused_dout_job),
+      .head_cls    (unused_dout_head_cls),
       .unit_done   (dout_done),
       .issued      (q_issued[Q_DOUT]),
       .issued_job  (q_issued_job[Q_DOUT]),
       .done_valid  (q_done_valid[Q_DOUT]),
       .done_job    (q_done_job[Q_DOUT]),
       .done_sbt    (q_done_sbt[Q_DOUT*SW+:SW]),
-      .done_cls    (dout_done_cls)
+      .done_cls    (unused_dout_cls)
+  );
+
+  // Control writes: zero headers, result headers and completions. They have
+  // their own queue so that a completion never waits behind the other job's
+  // body writes.
+  wire [            1:0] ctl_push_valid;
+  wire [`BXM_DOUT_W-1:0] ctl_push_uop                  [0:1];
+  wire [            1:0] ctl_push_cls                  [0:1];
+  wire                   dctl_push_ready;
+  wire                   ctl_pick = !ctl_push_valid[0];
+  wire                   dctl_head_job;
+  wire [            1:0] dctl_head_cls;
+  wire                   dctl_done_valid;
+  wire                   dctl_done_job;
+  wire [            1:0] dctl_done_cls;
+  wire                   unused_dctl_sb_job;
+  wire [         SW-1:0] unused_dctl_sb_tag;
+  wire                   unused_dctl_issued;
+  wire                   unused_dctl_issued_job;
+  wire [         SW-1:0] unused_dctl_sbt;
+
+  bxm_cmd_queue #(
+      .PW    (`BXM_DOUT_W),
+      .DEPTH (2),
+      .TDEPTH(4)
+  ) u_q_dctl (
+      .clk         (clk),
+      .rst         (rst),
+      .push_valid  (ctl_push_valid != 2'b00),
+      .push_ready  (dctl_push_ready),
+      .push_job    (ctl_pick),
+      .push_data   (ctl_push_uop[ctl_pick]),
+      .push_sbt    ({SW{1'b0}}),
+      .push_cls    (ctl_push_cls[ctl_pick]),
+      .kill_valid  (kill_valid_w),
+      .kill_job    (kill_job_w),
+      .issue_enable(~job_killing),
+      .sb_job      (unused_dctl_sb_job),
+      .sb_tag      (unused_dctl_sb_tag),
+      .sb_ok       (1'b1),
+      .uop_valid   (dctl_valid),
+      .uop_ready   (dctl_ready),
+      .uop         (dctl_uop),
+      .head_job    (dctl_head_job),
+      .head_cls    (dctl_head_cls),
+      .unit_done   (dctl_done),
+      .issued      (unused_dctl_issued),
+      .issued_job  (unused_dctl_issued_job),
+      .done_valid  (dctl_done_valid),
+      .done_job    (dctl_done_job),
+      .done_sbt    (unused_dctl_sbt),
+      .done_cls    (dctl_done_cls)
   );
 
   // Compute units, in target code order: mmul, ntt, bconv, sksc, ksw, auto
@@ -553,6 +612,9 @@ module bxm_cmd #(
   wire [   `BXM_STATUS_W-1:0] job_status     [0:1];
   wire [               511:0] hdr_image      [0:1];
   wire [               127:0] cpl_image      [0:1];
+  wire [                31:0] job_t_now      [0:1];
+  wire [                 1:0] claim_over;
+  wire [                31:0] cpl_t_done;
 
   genvar j;
   generate
@@ -616,6 +678,7 @@ module bxm_cmd #(
           .claim_lps      (claim_lps[j]),
           .claim_gnt      (claim_gnt[j]),
           .claim_base     (claim_base[j]),
+          .claim_over     (claim_over[j]),
           .prog_req       (prog_req[j]),
           .prog_done      (prog_done[j]),
           .comp_push      (prog_comp_push && (prog_push_job == j)),
@@ -626,15 +689,22 @@ module bxm_cmd #(
           .dout_push_valid(wb_push_valid[j]),
           .dout_push_ready(dout_push_ready && (dout_pick == j)),
           .dout_push_uop  (wb_push_uop[j]),
-          .dout_push_cls  (wb_push_cls[j]),
-          .dout_done_valid(q_done_valid[Q_DOUT] && (q_done_job[Q_DOUT] == j)),
-          .dout_done_cls  (dout_done_cls),
+          .dout_done      (q_done_valid[Q_DOUT] && (q_done_job[Q_DOUT] == j)),
+          .dctl_push_valid(ctl_push_valid[j]),
+          .dctl_push_ready(dctl_push_ready && (ctl_pick == j)),
+          .dctl_push_uop  (ctl_push_uop[j]),
+          .dctl_push_cls  (ctl_push_cls[j]),
+          .dctl_done_valid(dctl_done_valid && (dctl_done_job == j)),
+          .dctl_done_cls  (dctl_done_cls),
+          .t_done         (cpl_t_done),
+          .t_now          (job_t_now[j]),
           .hdr_image      (hdr_image[j]),
           .cpl_image      (cpl_image[j]),
           .scrub_req      (scrub_req[j]),
           .scrub_done     (scrub_done_job[j]),
           .idle           (job_idle[j]),
           .quiet          (job_quiet[j]),
+          .killing        (job_killing[j]),
           .active         (job_active[j]),
           .slot_user      (slot_user[j]),
           .slot           (job_slot[j]),
@@ -717,6 +787,7 @@ module bxm_cmd #(
       wire [`BXM_LP_W-1:0] capacity = {{(`BXM_LP_W - 2) {1'b0}}, 2'd3} << cap_shift;
       assign want_words[j] = {24'd0, claim_lps[j]} << rows_shift;
       assign fits[j] = (held_words_reg[1-j] + want_words[j]) <= SPAD_DEPTH;
+      assign claim_over[j] = {1'b0, claim_lps[j]} > capacity;
       assign claim_base[j] = j ? capacity[`BXM_LP_W-1:0] - {1'b0, claim_lps[j]} : {`BXM_LP_W{1'b0}};
 
       always @(posedge clk) begin
@@ -829,21 +900,81 @@ module bxm_cmd #(
       (scrub_job_reg ? 2'b10 : 2'b01) : 2'b00;
 
   // ==========================================================================
-  // Inline write data, completions and error counts
+  // Inline write data and completion time
   // ==========================================================================
-  assign dout_data = (dout_head_cls == `BXM_WCLS_HDR) ? hdr_image[dout_head_job] :
-      (dout_head_cls == `BXM_WCLS_CPL) ? {384'd0, cpl_image[dout_head_job]} : 512'd0;
+  // T_DONE is taken in the first cycle a completion is offered to bxm_dma and
+  // then held, so the payload stays stable until it is accepted.
+  reg         offer_held_reg;
+  reg  [31:0] offer_time_reg;
+  wire [31:0] head_t_now = job_t_now[dctl_head_job];
 
-  // A bus error on the completion write itself is counted as BUS
-  wire cpl_event = q_done_valid[Q_DOUT] && (dout_done_cls == `BXM_WCLS_CPL);
-  wire cpl_job = q_done_job[Q_DOUT];
+  always @(posedge clk) begin
+    if (rst) begin
+      offer_held_reg <= 1'b0;
+    end else begin
+      offer_held_reg <= dctl_valid && !dctl_ready;
+    end
+  end
 
-  assign cpl_valid = cpl_event;
-  assign cpl_ring  = job_ring[cpl_job];
-  wire cpl_bus = dma_err_valid && (dma_err_job == cpl_job);
+  always @(posedge clk) begin
+    if (dctl_valid && !offer_held_reg) begin
+      offer_time_reg <= head_t_now;
+    end
+  end
 
-  assign err_count_valid = cpl_event && ((job_status[cpl_job] != `BXM_ST_OK) || cpl_bus);
-  assign err_count_code  = cpl_bus ? `BXM_ST_BUS : job_status[cpl_job];
+  assign cpl_t_done = offer_held_reg ? offer_time_reg : head_t_now;
+
+  assign dout_data = 512'd0;
+  assign dctl_data = (dctl_head_cls == `BXM_WCLS_HDR) ? hdr_image[dctl_head_job] :
+      (dctl_head_cls == `BXM_WCLS_CPL) ? {384'd0, cpl_image[dctl_head_job]} : 512'd0;
+
+  // ==========================================================================
+  // Completion events and error counts
+  // ==========================================================================
+  // The event waits two cycles after the write response, because bxm_dma
+  // reports a bus error on the completion write up to two cycles late and it
+  // must still be counted as BUS.
+  localparam CPL_DELAY = 2;
+
+  reg [CPL_DELAY-1:0] cpl_pipe_valid_reg;
+  reg [CPL_DELAY-1:0] cpl_pipe_bus_reg;
+  reg [CPL_DELAY-1:0] cpl_pipe_job_reg;
+  reg [`BXM_CMD_RING_W-1:0] cpl_pipe_ring_reg[0:CPL_DELAY-1];
+  reg [`BXM_STATUS_W-1:0] cpl_pipe_status_reg[0:CPL_DELAY-1];
+  integer p;
+
+  wire cpl_event = dctl_done_valid && (dctl_done_cls == `BXM_WCLS_CPL);
+
+  always @(posedge clk) begin
+    if (rst) begin
+      cpl_pipe_valid_reg <= {CPL_DELAY{1'b0}};
+    end else begin
+      cpl_pipe_valid_reg <= {cpl_pipe_valid_reg[CPL_DELAY-2:0], cpl_event};
+    end
+  end
+
+  always @(posedge clk) begin
+    cpl_pipe_job_reg[0]    <= dctl_done_job;
+    cpl_pipe_ring_reg[0]   <= job_ring[dctl_done_job];
+    cpl_pipe_status_reg[0] <= job_status[dctl_done_job];
+    cpl_pipe_bus_reg[0]    <= dma_err_valid && (dma_err_job == dctl_done_job);
+    for (p = 1; p < CPL_DELAY; p = p + 1) begin
+      cpl_pipe_job_reg[p] <= cpl_pipe_job_reg[p-1];
+      cpl_pipe_ring_reg[p] <= cpl_pipe_ring_reg[p-1];
+      cpl_pipe_status_reg[p] <= cpl_pipe_status_reg[p-1];
+      cpl_pipe_bus_reg[p]    <= cpl_pipe_bus_reg[p-1] ||
+          (dma_err_valid && (dma_err_job == cpl_pipe_job_reg[p-1]));
+    end
+  end
+
+  wire cpl_last_job = cpl_pipe_job_reg[CPL_DELAY-1];
+  wire cpl_bus = cpl_pipe_bus_reg[CPL_DELAY-1] || (dma_err_valid && (dma_err_job == cpl_last_job));
+  wire [`BXM_STATUS_W-1:0] cpl_status = cpl_pipe_status_reg[CPL_DELAY-1];
+
+  assign cpl_valid = cpl_pipe_valid_reg[CPL_DELAY-1];
+  assign cpl_ring = cpl_pipe_ring_reg[CPL_DELAY-1];
+  assign err_count_valid = cpl_valid && ((cpl_status != `BXM_ST_OK) || cpl_bus);
+  assign err_count_code = cpl_bus ? `BXM_ST_BUS : cpl_status;
 
   // ==========================================================================
   // Slot users and software reset

@@ -57,6 +57,7 @@ module bxm_cmd_job #(
     output wire [                 7:0] claim_lps,
     input  wire                        claim_gnt,
     input  wire [       `BXM_LP_W-1:0] claim_base,
+    input  wire                        claim_over,
     // Program generator
     output wire                        prog_req,
     input  wire                        prog_done,
@@ -70,9 +71,15 @@ module bxm_cmd_job #(
     output wire                        dout_push_valid,
     input  wire                        dout_push_ready,
     output wire [     `BXM_DOUT_W-1:0] dout_push_uop,
-    output wire [                 1:0] dout_push_cls,
-    input  wire                        dout_done_valid,
-    input  wire [                 1:0] dout_done_cls,
+    input  wire                        dout_done,
+    output wire                        dctl_push_valid,
+    input  wire                        dctl_push_ready,
+    output wire [     `BXM_DOUT_W-1:0] dctl_push_uop,
+    output wire [                 1:0] dctl_push_cls,
+    input  wire                        dctl_done_valid,
+    input  wire [                 1:0] dctl_done_cls,
+    input  wire [                31:0] t_done,
+    output wire [                31:0] t_now,
     output wire [               511:0] hdr_image,
     output wire [               127:0] cpl_image,
     // Scrub
@@ -81,6 +88,7 @@ module bxm_cmd_job #(
     // State seen by the rest of the core
     output wire                        idle,
     output wire                        quiet,
+    output wire                        killing,
     output wire                        active,
     output wire                        slot_user,
     output wire [     `BXM_SLOT_W-1:0] slot,
@@ -122,6 +130,7 @@ module bxm_cmd_job #(
   reg dep_reg;
   reg now_reg;
   reg [`BXM_STATUS_W-1:0] status_reg;
+  reg [`BXM_STATUS_W-1:0] late_status_reg;
   reg [7:0] psid_reg;
   reg [3:0] limbs_reg;
   reg [`BXM_LOGN_CODE_W-1:0] logn_reg;
@@ -150,7 +159,15 @@ module bxm_cmd_job #(
   // A one-limb modulus drop has no program, so it fails here even if the
   // checker passed it
   wire drop_short = (op_reg == `BXM_OP_MODDROP) && (chk_hdr_limbs < 4'd2);
-  wire hdr_bad = hdr_here && chk_hdr_valid && ((chk_hdr_status != `BXM_ST_OK) || drop_short);
+  wire hdr_above_limbs = (chk_hdr_status == `BXM_ST_OK) || (chk_hdr_status > `BXM_ST_LIMBS);
+  wire [`BXM_STATUS_W-1:0] hdr_status = drop_short && hdr_above_limbs ? `BXM_ST_LIMBS :
+      chk_hdr_status;
+
+  // GALOIS and NOISE wait one cycle in ST_CLAIM, where a program too large
+  // for the scratchpad at this N outranks them with LIMBS
+  wire hdr_verdict = hdr_here && chk_hdr_valid;
+  wire hdr_bad = hdr_verdict && (hdr_status != `BXM_ST_OK) && (hdr_status <= `BXM_ST_LIMBS);
+  wire size_bad = (state_reg == ST_CLAIM) && (claim_over || (late_status_reg != `BXM_ST_OK));
   wire watchdog = wd_run_reg && (wd_count_reg >= watchdog_limit);
   wire can_fail = (state_reg == ST_HDRA) || (state_reg == ST_HDRB) || (state_reg == ST_HDRK) ||
       (state_reg == ST_HDRWAIT) || (state_reg == ST_CLAIM) || (state_reg == ST_PROG) ||
@@ -165,7 +182,9 @@ module bxm_cmd_job #(
     if (err_dma) begin
       err_status = `BXM_ST_BUS;
     end else if (hdr_bad) begin
-      err_status = (chk_hdr_status != `BXM_ST_OK) ? chk_hdr_status : `BXM_ST_LIMBS;
+      err_status = hdr_status;
+    end else if (size_bad) begin
+      err_status = claim_over ? `BXM_ST_LIMBS : late_status_reg;
     end else if (err_chk_valid) begin
       err_status = err_chk_status;
     end else if (err_ecc) begin
@@ -234,9 +253,13 @@ module bxm_cmd_job #(
       now_reg         <= 1'b0;
     end else begin
       cpl_started_reg <= 1'b0;
+      // A pass can still arrive after a body error while the kill waits for
+      // the other job's kill, and must not move T_DETECT
       if (chk_pass && (state_reg != ST_IDLE) && !pass_reg) begin
-        pass_reg     <= 1'b1;
-        t_detect_reg <= t_now_reg;
+        pass_reg <= 1'b1;
+        if (can_fail) begin
+          t_detect_reg <= t_now_reg;
+        end
       end
       if (comp_issue) begin
         wd_run_reg <= 1'b1;
@@ -313,8 +336,9 @@ module bxm_cmd_job #(
               state_reg <= ST_HDRWAIT;
             end
             if (chk_hdr_valid) begin
+              late_status_reg <= hdr_status;
               limbs_reg <= chk_hdr_limbs;
-              logn_reg  <= chk_hdr_logn;
+              logn_reg <= chk_hdr_logn;
               level_reg <= chk_hdr_level;
               noise_reg <= chk_hdr_noise;
               state_reg <= ST_CLAIM;
@@ -439,38 +463,42 @@ module bxm_cmd_job #(
   bxm_cmd_wb #(
       .JOB(JOB)
   ) u_wb (
-      .clk       (clk),
-      .rst       (rst),
-      .start_full(wb_start),
-      .start_cpl (cpl_started_reg),
-      .cancel    (wb_cancel),
-      .res_addr  (start_reg[3*AW+:AW]),
-      .cq_addr   (cq_addr_reg),
-      .tag       (tag_reg),
-      .phase     (phase_reg),
-      .status    (status_reg),
-      .psid      (psid_reg),
-      .logn      (logn_reg),
-      .limbs     (res_limbs),
-      .level     (res_level),
-      .res_c0    (res_c0),
-      .res_c1    (res_c1),
-      .res_step2 (res_step2),
-      .noise     (noise_reg),
-      .crc       (res_crc),
-      .t_detect  (t_detect_reg),
-      .t_now     (t_now_reg),
-      .lp_base   (lp_base_reg),
-      .push_valid(dout_push_valid),
-      .push_ready(dout_push_ready),
-      .push_uop  (dout_push_uop),
-      .push_cls  (dout_push_cls),
-      .done_valid(dout_done_valid),
-      .done_cls  (dout_done_cls),
-      .hdr_image (hdr_image),
-      .cpl_image (cpl_image),
-      .released  (wb_released),
-      .finished  (wb_finished)
+      .clk            (clk),
+      .rst            (rst),
+      .start_full     (wb_start),
+      .start_cpl      (cpl_started_reg),
+      .cancel         (wb_cancel),
+      .res_addr       (start_reg[3*AW+:AW]),
+      .cq_addr        (cq_addr_reg),
+      .tag            (tag_reg),
+      .phase          (phase_reg),
+      .status         (status_reg),
+      .psid           (psid_reg),
+      .logn           (logn_reg),
+      .limbs          (res_limbs),
+      .level          (res_level),
+      .res_c0         (res_c0),
+      .res_c1         (res_c1),
+      .res_step2      (res_step2),
+      .noise          (noise_reg),
+      .crc            (res_crc),
+      .t_detect       (t_detect_reg),
+      .t_done         (t_done),
+      .lp_base        (lp_base_reg),
+      .body_push_valid(dout_push_valid),
+      .body_push_ready(dout_push_ready),
+      .body_push_uop  (dout_push_uop),
+      .body_done      (dout_done),
+      .ctl_push_valid (dctl_push_valid),
+      .ctl_push_ready (dctl_push_ready),
+      .ctl_push_uop   (dctl_push_uop),
+      .ctl_push_cls   (dctl_push_cls),
+      .ctl_done_valid (dctl_done_valid),
+      .ctl_done_cls   (dctl_done_cls),
+      .hdr_image      (hdr_image),
+      .cpl_image      (cpl_image),
+      .released       (wb_released),
+      .finished       (wb_finished)
   );
 
   // ==========================================================================
@@ -487,6 +515,7 @@ module bxm_cmd_job #(
   assign idle          = (state_reg == ST_IDLE);
   assign active        = !idle;
   assign quiet         = idle || (state_reg == ST_HALT);
+  assign killing       = (state_reg == ST_KILL) || (state_reg == ST_HALT);
   assign slot_user     = !idle && !now_reg;
   assign slot          = slot_reg;
   assign op            = op_reg;
@@ -500,6 +529,7 @@ module bxm_cmd_job #(
   assign released      = gone || (wb_released && ((state_reg == ST_WB) || (state_reg == ST_SCRUB)));
   assign prog_clear    = gone || gen_done_reg || (state_reg == ST_KILL);
   assign comp_clear    = gone || (gen_done_reg && (outstanding_reg == 8'd0));
+  assign t_now         = t_now_reg;
   assign ring          = ring_reg;
   assign status        = status_reg;
 

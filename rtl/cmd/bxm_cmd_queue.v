@@ -62,6 +62,7 @@ module bxm_cmd_queue #(
   reg  [        AW-1:0] rd_ptr_reg;
   reg  [          AW:0] count_reg;
   reg                   seen_reg;
+  reg                   offered_reg;
 
   // ==========================================================================
   // Tracker of issued entries, oldest at index 0
@@ -85,9 +86,10 @@ module bxm_cmd_queue #(
   wire                  track_room = (t_count_reg != TDEPTH_V);
 
   // An offered micro-op is withdrawn in the cycle that kills its job, because
-  // the unit would take it after its own kill handling and run it.
+  // the unit would take it after its own kill handling and run it. The issue
+  // gate only holds back new offers.
   assign uop_valid = head_valid && !head_killed && !kill_head && seen_reg && sb_ok &&
-      issue_enable[head_job_w] && track_room;
+      (issue_enable[head_job_w] || offered_reg) && track_room;
   assign uop = data_reg[rd_ptr_reg];
   assign head_job = head_job_w;
   assign head_cls = cls_reg[rd_ptr_reg];
@@ -132,9 +134,10 @@ module bxm_cmd_queue #(
     if (rst) begin
       wr_ptr_reg <= {AW{1'b0}};
       rd_ptr_reg <= {AW{1'b0}};
-      count_reg  <= {(AW + 1) {1'b0}};
+      count_reg <= {(AW + 1) {1'b0}};
       killed_reg <= {DEPTH{1'b0}};
-      seen_reg   <= 1'b0;
+      seen_reg <= 1'b0;
+      offered_reg <= 1'b0;
     end else begin
       if (push) begin
         wr_ptr_reg <= (wr_ptr_reg == LAST_V) ? {AW{1'b0}} : wr_ptr_reg + 1'b1;
@@ -143,7 +146,8 @@ module bxm_cmd_queue #(
         rd_ptr_reg <= (rd_ptr_reg == LAST_V) ? {AW{1'b0}} : rd_ptr_reg + 1'b1;
       end
       count_reg <= count_reg + {{AW{1'b0}}, push} - {{AW{1'b0}}, pop};
-      seen_reg  <= head_valid && !pop;
+      seen_reg <= head_valid && !pop;
+      offered_reg <= uop_valid && !uop_ready;
       for (pi = 0; pi < DEPTH; pi = pi + 1) begin
         if (push && (wr_ptr_reg == pi[AW-1:0])) begin
           killed_reg[pi] <= kill_valid && (kill_job == push_job);

@@ -75,6 +75,11 @@ module tb_cmd #(
   wire [`BXM_DOUT_W-1:0] dout_uop;
   wire [511:0] dout_data;
   logic dout_done;
+  wire dctl_valid;
+  logic dctl_ready;
+  wire [`BXM_DOUT_W-1:0] dctl_uop;
+  wire [511:0] dctl_data;
+  logic dctl_done;
   logic dma_err_valid;
   logic dma_err_job;
   logic dma_kill_ack;
@@ -187,6 +192,11 @@ module tb_cmd #(
       .dout_uop        (dout_uop),
       .dout_data       (dout_data),
       .dout_done       (dout_done),
+      .dctl_valid      (dctl_valid),
+      .dctl_ready      (dctl_ready),
+      .dctl_uop        (dctl_uop),
+      .dctl_data       (dctl_data),
+      .dctl_done       (dctl_done),
       .dma_err_valid   (dma_err_valid),
       .dma_err_job     (dma_err_job),
       .dma_kill_ack    (dma_kill_ack),
@@ -320,6 +330,7 @@ module tb_cmd #(
 
   localparam ERR_NONE = 0, ERR_CHK = 1, ERR_BUS = 2, ERR_ECC = 3, ERR_HANG = 4, ERR_WB_BUS = 5;
   localparam ERR_KEY = 6;  // ECC error once err_after key streams have started
+  localparam ERR_HDR_BUS = 7, ERR_CPL_BUS = 8;  // on the result header or completion write
 
   int slot_logn[8];
   int slot_limbs[8];
@@ -485,8 +496,12 @@ module tb_cmd #(
     return s.op == `BXM_OP_MODDROP ? s.limbs - 1 : s.limbs;
   endfunction
 
+  function automatic int lp_capacity(input script_t s);
+    return `BXM_SPAD_DEPTH * LANES / (4096 << s.logn);
+  endfunction
+
   function automatic int region_base(input int j, input script_t s);
-    return j == 0 ? 0 : `BXM_SPAD_DEPTH * LANES / (4096 << s.logn) - peak_lps(s);
+    return j == 0 ? 0 : lp_capacity(s) - peak_lps(s);
   endfunction
 
   // Every LP written by a job lies in its own region and in no other job's
@@ -521,6 +536,24 @@ module tb_cmd #(
   } dq_t;
   dq_t din_q[$];
   dq_t dout_q[$];
+  dq_t dctl_q[$];
+  // Cycles per body LP write when nonzero, served one after another
+  int body_cycles;
+  longint body_last_due;
+  int ctl_past_body;
+  bit ctl_waiting;
+  longint ctl_offer_at;
+  // Write errors are reported up to two cycles after their response
+  longint werr_due;
+  bit werr_job;
+  int werr_script;
+
+  task automatic late_write_error(input bit j, input int si);
+    if (scripts[si].detect_at != 0 || werr_due != 0) return;
+    werr_due    = cycle + $urandom_range(1, 2);
+    werr_job    = j;
+    werr_script = si;
+  endtask
   longint dma_kill_due;
   bit kill_pending[2];
   int hdr_writes[logic [AW-1:0]];
@@ -747,6 +780,8 @@ module tb_cmd #(
       dout_ready <= 1'b0;
       din_done <= 1'b0;
       dout_done <= 1'b0;
+      dctl_ready <= 1'b0;
+      dctl_done <= 1'b0;
       dma_kill_ack <= 1'b0;
       dma_err_valid <= 1'b0;
       u_ready <= '0;
@@ -760,6 +795,10 @@ module tb_cmd #(
       scrub_done <= 1'b0;
       din_q.delete();
       dout_q.delete();
+      dctl_q.delete();
+      body_last_due = 0;
+      ctl_waiting = 0;
+      werr_due = 0;
       for (int k = 0; k < NU; k++) begin
         unit_q[k].delete();
         unit_kill_due[k] = 0;
@@ -783,9 +822,11 @@ module tb_cmd #(
     end else begin
       din_ready  <= ($urandom_range(0, 3) != 0);
       dout_ready <= ($urandom_range(0, 3) != 0);
+      dctl_ready <= ($urandom_range(0, 3) != 0);
       for (int k = 0; k < NU; k++) u_ready[k] <= ($urandom_range(0, 2) != 0);
       din_done <= 1'b0;
       dout_done <= 1'b0;
+      dctl_done <= 1'b0;
       u_done <= '0;
       dma_kill_ack <= 1'b0;
       u_ack <= '0;
@@ -794,6 +835,13 @@ module tb_cmd #(
       chk_hdr_valid <= 1'b0;
       chk_err_valid <= 1'b0;
       chk_pass_valid <= 1'b0;
+
+      if (werr_due != 0 && cycle >= werr_due) begin
+        dma_err_valid <= 1'b1;
+        dma_err_job   <= werr_job;
+        scripts[werr_script].detect_at = cycle;
+        werr_due = 0;
+      end
 
       // Kill bus
       if (kill_valid) begin
@@ -807,6 +855,9 @@ module tb_cmd #(
         keep  = {};
         foreach (dout_q[i]) if (dout_q[i].job != kill_job) keep.push_back(dout_q[i]);
         dout_q = keep;
+        keep   = {};
+        foreach (dctl_q[i]) if (dctl_q[i].job != kill_job) keep.push_back(dctl_q[i]);
+        dctl_q = keep;
         for (int k = 0; k < NU; k++) begin
           ukeep = {};
           foreach (unit_q[k][i])
@@ -914,7 +965,8 @@ module tb_cmd #(
           chk_hdr_logn   <= s.logn;
           chk_hdr_level  <= s.level;
           chk_hdr_noise  <= s.noise;
-          if (s.hdr_status != 0) scripts[job_script[j]].detect_at = cycle;
+          if (s.hdr_status != 0 || peak_lps(s) > lp_capacity(s))
+            scripts[job_script[j]].detect_at = cycle;
           if (s.err_kind == ERR_HANG) hang_job[j] = 1;
           if (s.err_kind != ERR_NONE && s.err_kind != ERR_HANG && s.err_kind != ERR_KEY && s.err_after == 0) begin
             job_err_due[j]  = cycle + $urandom_range(30, 200);
@@ -972,58 +1024,112 @@ module tb_cmd #(
         end
       end
 
-      // DMA-out
+      // DMA-out, result bodies only
       if (dout_valid && dout_ready) begin
         dq_t e;
         e.uop   = dout_uop;
-        e.data  = dout_data;
         e.job   = dout_uop[`BXM_DOUT_JOB];
         e.token = lp_token[row_of(dout_uop[`BXM_DOUT_LP], dout_uop[`BXM_DOUT_LOGN])];
-        e.due   = cycle + $urandom_range(4, 60);
-        if (job_killed[e.job] && dout_uop[`BXM_DOUT_KIND] != `BXM_DOUT_CPL)
-          $fatal(1, "DMA-out micro-op for killed job %0d", e.job);
-        if (job_killed[e.job] && kill_pending[e.job])
-          $fatal(1, "completion of job %0d before every kill_ack", e.job);
-        if (dout_uop[`BXM_DOUT_KIND] != `BXM_DOUT_CPL && !job_passed[e.job])
+        if (body_cycles != 0) begin
+          e.due = (body_last_due > cycle ? body_last_due : cycle) + body_cycles;
+          body_last_due = e.due;
+        end else begin
+          e.due = cycle + $urandom_range(4, 60);
+        end
+        if (dout_uop[`BXM_DOUT_KIND] != `BXM_DOUT_BODYLP)
+          $fatal(1, "header or completion of job %0d on the body queue", e.job);
+        if (job_killed[e.job]) $fatal(1, "DMA-out micro-op for killed job %0d", e.job);
+        if (!job_passed[e.job])
           $fatal(1, "result write of job %0d before the checks passed", e.job);
         dout_q.push_back(e);
       end
       if (dout_q.size() > 0 && dout_q[0].due <= cycle) begin
         dq_t e;
-        int  si;
+        int si;
+        logic [AW-1:0] a;
+        int lp;
         e  = dout_q.pop_front();
         si = job_script[e.job];
         dout_done <= 1'b1;
-        case (e.uop[`BXM_DOUT_KIND])
-          `BXM_DOUT_HEADER: begin
-            logic [AW-1:0] a;
-            a = e.uop[`BXM_DOUT_ADDR];
-            for (int w = 0; w < 8; w++) mem[a+8*w] = e.data[w*64+:64];
-            if (!hdr_writes.exists(a)) hdr_writes[a] = 0;
-            hdr_writes[a]++;
-            if (e.data != 0) scripts[si].hdr_done_at = cycle;
-          end
-          `BXM_DOUT_CPL: begin
-            logic [AW-1:0] a;
-            a = e.uop[`BXM_DOUT_ADDR];
-            mem[a] = e.data[63:0];
-            mem[a+8] = e.data[127:64];
-          end
-          default: begin
-            logic [AW-1:0] a;
-            int lp;
-            if (scripts[si].err_kind == ERR_WB_BUS && scripts[si].detect_at == 0) begin
-              dma_err_valid <= 1'b1;
-              dma_err_job   <= e.job;
-              scripts[si].detect_at = cycle;
-            end
-            a  = e.uop[`BXM_DOUT_ADDR];
-            lp = e.uop[`BXM_DOUT_LP];
-            if (lp_token[row_of(lp, e.uop[`BXM_DOUT_LOGN])] != e.token)
-              $fatal(1, "result LP %0d changed during write-back", lp);
-            mem[a] = {32'd0, e.token};
-          end
-        endcase
+        if (scripts[si].err_kind == ERR_WB_BUS) late_write_error(e.job, si);
+        a  = e.uop[`BXM_DOUT_ADDR];
+        lp = e.uop[`BXM_DOUT_LP];
+        if (lp_token[row_of(lp, e.uop[`BXM_DOUT_LOGN])] != e.token)
+          $fatal(1, "result LP %0d changed during write-back", lp);
+        mem[a] = {32'd0, e.token};
+      end
+
+      // Control writes: headers and completions
+      if (dctl_valid && !ctl_waiting) ctl_offer_at = cycle;
+      ctl_waiting = dctl_valid && !dctl_ready;
+      if (dctl_valid) begin
+        bit other;
+        other = 0;
+        foreach (dout_q[i]) if (dout_q[i].job != dctl_uop[`BXM_DOUT_JOB]) other = 1;
+        if (other) ctl_past_body++;
+      end
+      if (dctl_valid && dctl_ready) begin
+        dq_t e;
+        int  si;
+        e.uop  = dctl_uop;
+        e.data = dctl_data;
+        e.job  = dctl_uop[`BXM_DOUT_JOB];
+        e.due  = cycle + $urandom_range(4, 60);
+        si     = job_script[e.job];
+        if (dctl_uop[`BXM_DOUT_KIND] == `BXM_DOUT_BODYLP)
+          $fatal(1, "body write of job %0d on the control queue", e.job);
+        if (job_killed[e.job] && dctl_uop[`BXM_DOUT_KIND] != `BXM_DOUT_CPL)
+          $fatal(1, "header write for killed job %0d", e.job);
+        if (job_killed[e.job] && kill_pending[e.job])
+          $fatal(1, "completion of job %0d before every kill_ack", e.job);
+        if (dctl_uop[`BXM_DOUT_KIND] == `BXM_DOUT_HEADER) begin
+          if (!job_passed[e.job])
+            $fatal(1, "header write of job %0d before the checks passed", e.job);
+          if (dctl_data != 0)
+            foreach (dout_q[i])
+            if (dout_q[i].job == e.job)
+              $fatal(1, "result header of job %0d before its body responses", e.job);
+        end
+        if (dctl_uop[`BXM_DOUT_KIND] == `BXM_DOUT_CPL && si >= 0) begin
+          longint t_detect, t_done, waited;
+          t_detect = dctl_data[95:64];
+          t_done   = dctl_data[127:96];
+          if (dctl_data[`BXM_CPL_STATUS] == `BXM_ST_OK && scripts[si].hdr_done_at == 0)
+            $fatal(1, "completion of job %0d before its result header response", e.job);
+          // T_DONE is taken when the completion is first offered
+          waited = ctl_offer_at - scripts[si].detect_at;
+          if (scripts[si].detect_at != 0 && scripts[si].cpl_at == 0 &&
+              (t_done - t_detect > waited + 1 || t_done - t_detect + 3 < waited))
+            $fatal(
+                1,
+                "command %0d T_DONE - T_DETECT is %0d, offered %0d cycles after detection",
+                si,
+                t_done - t_detect,
+                waited
+            );
+        end
+        dctl_q.push_back(e);
+      end
+      if (dctl_q.size() > 0 && dctl_q[0].due <= cycle) begin
+        dq_t e;
+        int si;
+        logic [AW-1:0] a;
+        e  = dctl_q.pop_front();
+        si = job_script[e.job];
+        dctl_done <= 1'b1;
+        a = e.uop[`BXM_DOUT_ADDR];
+        if (e.uop[`BXM_DOUT_KIND] == `BXM_DOUT_HEADER) begin
+          for (int w = 0; w < 8; w++) mem[a+8*w] = e.data[w*64+:64];
+          if (!hdr_writes.exists(a)) hdr_writes[a] = 0;
+          hdr_writes[a]++;
+          if (e.data != 0) scripts[si].hdr_done_at = cycle;
+          if (e.data != 0 && scripts[si].err_kind == ERR_HDR_BUS) late_write_error(e.job, si);
+        end else begin
+          mem[a]   = e.data[63:0];
+          mem[a+8] = e.data[127:64];
+          if (si >= 0 && scripts[si].err_kind == ERR_CPL_BUS && scripts[si].cpl_at == 0)
+            late_write_error(e.job, si);
+        end
       end
     end
   end
@@ -1069,7 +1175,8 @@ module tb_cmd #(
     end
   end
 
-  assign dma_idle = (din_q.size() == 0) && (dout_q.size() == 0) && (fetch_q.size() == 0);
+  assign dma_idle = (din_q.size() == 0) && (dout_q.size() == 0) && (dctl_q.size() == 0) &&
+      (fetch_q.size() == 0);
 
   // ==========================================================================
   // Completion monitor
@@ -1082,6 +1189,7 @@ module tb_cmd #(
       int si;
       logic [63:0] w0;
       logic [63:0] w1;
+      logic [7:0] counted;
       si = -1;
       foreach (scripts[i]) begin
         if (scripts[i].ring == cpl_ring && scripts[i].cpl_count == 0 && rd64(
@@ -1109,9 +1217,10 @@ module tb_cmd #(
       if (w1[63:32] < w1[31:0]) $fatal(1, "command %0d cycle counts out of order", si);
       if (scripts[si].detect_at != 0 && cycle - scripts[si].detect_at > ABORT_BOUND)
         $fatal(1, "command %0d took %0d cycles from detection", si, cycle - scripts[si].detect_at);
-      if (err_count_valid != (scripts[si].want != 0)) $fatal(1, "error count pulse wrong");
+      counted = (scripts[si].err_kind == ERR_CPL_BUS) ? `BXM_ST_BUS : scripts[si].want;
+      if (err_count_valid != (counted != 0)) $fatal(1, "command %0d error count pulse wrong", si);
       if (err_count_valid) begin
-        if (err_count_code != scripts[si].want) $fatal(1, "error count code wrong");
+        if (err_count_code != counted) $fatal(1, "command %0d error count code wrong", si);
         if (!err_counts.exists(err_count_code)) err_counts[err_count_code] = 0;
         err_counts[err_count_code]++;
       end
@@ -1368,7 +1477,7 @@ module tb_cmd #(
       if (s.cpl_count != 1) $fatal(1, "command %0d completed %0d times", i, s.cpl_count);
       h0 = rd64(s.r);
       if (s.want != 0) begin
-        if (hdr_writes.exists(s.r) && h0 != 0)
+        if (hdr_writes.exists(s.r) && h0 != 0 && s.err_kind != ERR_HDR_BUS)
           $fatal(1, "failed command %0d left a result header", i);
         continue;
       end
@@ -1685,6 +1794,16 @@ module tb_cmd #(
     s.err_after = 0;
     s.want = `BXM_ST_WATCHDOG;
     void'(post_script(0, s));
+    // bus errors on the new result header and on the completion itself
+    s = base_script(`BXM_OP_ADD, 1, 2);
+    s.err_kind = ERR_HDR_BUS;
+    s.err_after = -1;
+    s.want = `BXM_ST_BUS;
+    void'(post_script(2, s));
+    s = base_script(`BXM_OP_SUB, 0, 1);
+    s.err_kind = ERR_CPL_BUS;
+    s.err_after = -1;
+    void'(post_script(3, s));
     for (int r = 0; r < 4; r++) ring_doorbell(r);
     wait_all(100_000);
     check_results();
@@ -1831,6 +1950,69 @@ module tb_cmd #(
     end
   endtask
 
+  // A job aborts while the other writes back a long body. Its completion and
+  // the next job's zero header go out ahead of the queued body writes.
+  task automatic test_ctl_priority();
+    script_t s;
+    int a;
+    int b;
+    int c;
+    clear_scripts();
+    body_cycles = 2048;
+    ctl_past_body = 0;
+    s = base_script(`BXM_OP_ADD, 1, LMAX);
+    a = post_script(0, s);
+    ring_doorbell(0);
+    s = base_script(`BXM_OP_SUB, 1, LMAX);
+    s.err_kind = ERR_CHK;
+    s.err_after = 2;
+    s.err_status = `BXM_ST_CRC;
+    s.want = `BXM_ST_CRC;
+    b = post_script(1, s);
+    c = post_script(2, base_script(`BXM_OP_PTADD, 0, 1));
+    do @(posedge clk); while (dout_q.size() < 2);
+    ring_doorbell(1);
+    ring_doorbell(2);
+    wait_all(300_000);
+    check_results();
+    body_cycles = 0;
+    if (scripts[b].cpl_at == 0 || scripts[b].cpl_at >= scripts[a].hdr_done_at)
+      $fatal(
+          1,
+          "aborted job completed at %0d, behind the result header at %0d",
+          scripts[b].cpl_at,
+          scripts[a].hdr_done_at
+      );
+    if (ctl_past_body == 0) $fatal(1, "no control write offered past queued body writes");
+    $display(
+        "control writes: abort completed %0d cycles after detection, %0d before the other header",
+        scripts[b].cpl_at - scripts[b].detect_at, scripts[a].hdr_done_at - scripts[b].cpl_at);
+  endtask
+
+  // A program larger than the scratchpad at its N ends with LIMBS after the
+  // header verdict, ahead of NOISE. Only the small build has such a program.
+  task automatic test_oversize();
+    script_t s;
+    int big;
+    clear_scripts();
+    slot_nb[5] = 10;
+    s = base_script(`BXM_OP_CTMUL, 5, LMAX);
+    s.want = (peak_lps(s) > lp_capacity(s)) ? `BXM_ST_LIMBS : `BXM_ST_OK;
+    big = post_script(0, s);
+    s = base_script(`BXM_OP_CTMUL, 5, LMAX);
+    s.hdr_status = `BXM_ST_NOISE;
+    s.want = (peak_lps(s) > lp_capacity(s)) ? `BXM_ST_LIMBS : `BXM_ST_NOISE;
+    void'(post_script(1, s));
+    void'(post_script(2, base_script(`BXM_OP_ADD, 5, LMAX)));
+    void'(post_script(0, base_script(`BXM_OP_SUB, 5, 1)));
+    for (int r = 0; r < 3; r++) ring_doorbell(r);
+    wait_all(1_000_000);
+    check_results();
+    $display("oversized program: %0d LPs against %0d, status %0h", peak_lps(scripts[big]),
+             lp_capacity(scripts[big]), scripts[big].want);
+    slot_nb[5] = LMAX + 2;
+  endtask
+
   // One ring across its wrap point, the phase bit flips on the second pass
   task automatic test_wrap();
     clear_scripts();
@@ -1913,7 +2095,8 @@ module tb_cmd #(
     foreach (lp_writer[i]) lp_writer[i] = 0;
     region_live = '{0, 0};
     for (int r = 0; r < 4; r++) ring_fill[r] = 0;
-    cpl_total = 0;
+    cpl_total   = 0;
+    body_cycles = 0;
     reset_dut();
 
     test_round_robin();
@@ -1922,6 +2105,8 @@ module tb_cmd #(
     test_slot_block();
     test_hazards();
     test_aborts();
+    test_ctl_priority();
+    test_oversize();
     test_wrap();
     test_random();
     test_soft_reset();
