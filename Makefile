@@ -22,10 +22,10 @@ SPARAMS  := $(addprefix -G ,$(PARAMS))
 VFLAGS   := --binary --timing --assert -j $(JOBS) -Irtl/include -Wno-fatal \
             --x-assign unique --x-initial unique
 UNITS    := $(sort $(patsubst dv/unit/%/files.f,%,$(wildcard dv/unit/*/files.f)))
-CASES    := $(shell cat dv/tb/cases.txt 2>/dev/null)
+CASES    := $(shell sed "s/#.*//" dv/tb/cases_$(BUILD).txt 2>/dev/null)
 RESULTS  := $(OUT)/results.txt
 
-.PHONY: all lint test elab unit case model results ci clean
+.PHONY: all lint test elab unit case model results ci mutants clean FORCE
 
 all: test
 
@@ -61,6 +61,12 @@ unit:
 # ----------------------------------------------------------------------------
 # One top-level case: make case C=<name>
 # ----------------------------------------------------------------------------
+# Cycle targets of the requirements, doorbell to completion, and the lane-use
+# floor during NTT phases
+TARGET_large_ctmul_n16384_l8 := +max_job_cycles=750000
+TARGET_small_ctmul_n8192_l4  := +max_job_cycles=500000
+LANE_FLOOR := $(if $(filter ptmul% ctmul% rotate%,$(C)),+min_lane_use=75)
+
 $(OUT)/tb/sim: $(wildcard rtl/*/*.v rtl/include/*.vh dv/tb/*.sv dv/sva/*.sv) rtl/bxm.f dv/tb/files.f
 	@mkdir -p $(OUT)/tb
 	verilator $(VFLAGS) $(GPARAMS) -f rtl/bxm.f -f dv/tb/files.f --top-module bxm_tb \
@@ -72,6 +78,7 @@ case: $(OUT)/tb/sim
 	@PYTHONPATH=dv/model $(PYTHON) -m bxm_model.cases $(C) --build $(BUILD) --seed $(SEED) \
 	  --out $(OUT)/cases/$(C) > $(OUT)/cases/$(C)/gen.log 2>&1 || (tail -20 $(OUT)/cases/$(C)/gen.log; exit 1)
 	@$(OUT)/tb/sim +case=$(CURDIR)/$(OUT)/cases/$(C) +seed=$(SEED) +verilator+seed+$(SEED) \
+	  $(TARGET_$(BUILD)_$(C)) $(LANE_FLOOR) \
 	  +verilator+rand+reset+2 > $(OUT)/cases/$(C)/sim.log 2>&1; rc=$$?; \
 	  tail -3 $(OUT)/cases/$(C)/sim.log; grep -q "TEST PASSED" $(OUT)/cases/$(C)/sim.log && test $$rc -eq 0
 
@@ -81,16 +88,37 @@ case: $(OUT)/tb/sim
 model:
 	PYTHONPATH=dv/model $(PYTHON) -m pytest -q dv/model
 
-record = if $(1) > $(OUT)/$(2).log 2>&1; then echo "PASS $(2) $(BUILD)"; \
-  else echo "FAIL $(2) $(BUILD)"; fi >> $(RESULTS)
+PAR      ?= 4
+RESDIR   := $(OUT)/results
+VERDICT   = then echo "PASS $(1) $(BUILD)"; else echo "FAIL $(1) $(BUILD)"; fi > $(RESDIR)/$(1)
 
+$(RESDIR)/lint: FORCE
+	@mkdir -p $(RESDIR); if $(MAKE) --no-print-directory lint > $(OUT)/lint.log 2>&1; $(call VERDICT,lint)
+
+$(RESDIR)/elab: FORCE
+	@mkdir -p $(RESDIR); if $(MAKE) --no-print-directory elab > $(OUT)/elab.make.log 2>&1; $(call VERDICT,elab)
+
+$(RESDIR)/model: FORCE
+	@mkdir -p $(RESDIR); if env PYTHONPATH=dv/model $(PYTHON) -m pytest -q dv/model > $(OUT)/model.log 2>&1; \
+	  $(call VERDICT,model)
+
+$(RESDIR)/unit_%: FORCE
+	@mkdir -p $(RESDIR); if $(MAKE) --no-print-directory unit T=$* JOBS=2 > $(OUT)/unit-$*.make.log 2>&1; \
+	  $(call VERDICT,unit_$*)
+
+$(RESDIR)/top_%: $(OUT)/tb/sim FORCE
+	@mkdir -p $(RESDIR); if $(MAKE) --no-print-directory case C=$* > $(OUT)/case-$*.make.log 2>&1; \
+	  $(call VERDICT,top_$*)
+
+FORCE:
+
+# Every check of one build, PAR at a time, gathered into one file
 results:
-	@mkdir -p $(OUT) && : > $(RESULTS)
-	@$(call record,$(MAKE) --no-print-directory lint,lint)
-	@$(call record,$(MAKE) --no-print-directory elab,elab)
-	@$(call record,env PYTHONPATH=dv/model $(PYTHON) -m pytest -q dv/model,model)
-	@for t in $(UNITS); do $(call record,$(MAKE) --no-print-directory unit T=$$t,unit_$$t); done
-	@for c in $(CASES); do $(call record,$(MAKE) --no-print-directory case C=$$c,top_$$c); done
+	@rm -rf $(RESDIR) && mkdir -p $(RESDIR)
+	@$(MAKE) --no-print-directory -k -j $(PAR) $(RESDIR)/lint $(RESDIR)/elab $(RESDIR)/model \
+	  $(addprefix $(RESDIR)/unit_,$(UNITS)) $(addprefix $(RESDIR)/top_,$(CASES)) > /dev/null 2>&1 || true
+	@test -f $(RESDIR)/top_$(firstword $(CASES)) || echo "FAIL tb_build $(BUILD)" > $(RESDIR)/tb_build
+	@cat $(RESDIR)/* > $(RESULTS)
 
 test: results
 	@$(PYTHON) dv/summary.py dv/known_fail.txt $(RESULTS)
@@ -101,7 +129,19 @@ test: results
 ci:
 	@$(MAKE) --no-print-directory BUILD=large results
 	@$(MAKE) --no-print-directory BUILD=small results
-	@$(PYTHON) dv/summary.py dv/known_fail.txt build/large/results.txt build/small/results.txt
+	@mkdir -p build; if $(MAKE) --no-print-directory mutants > build/mutants.log 2>&1; \
+	  then echo "PASS mutants small"; else echo "FAIL mutants small"; fi > build/mutants.txt
+	@tail -1 build/mutants.log
+	@$(PYTHON) dv/summary.py dv/known_fail.txt build/large/results.txt build/small/results.txt \
+	  build/mutants.txt
+
+# ----------------------------------------------------------------------------
+# Mutants: deliberate one-line faults, each run against its test on a copy
+# ----------------------------------------------------------------------------
+MUTANT_UNITS := regs dma check spad mmul bconv sksc ksw auto ntt cmd
+
+mutants:
+	$(PYTHON) dv/mutants/run.py small $(MUTANT_UNITS)
 
 clean:
 	rm -rf build

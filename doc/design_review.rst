@@ -14,11 +14,14 @@ faults that could be shown with a failing case were reported. The plan
 was then fixed, and a second review of the fixed plan found five more
 cases, which are settled in the Brixham-FHE Interface Specification.
 
-Each finding names the test or run that covers it as the test plan of
-Brixham-FHE Verification (sections 4.3 and 4.4) names it, and marks it
-existing or planned as that plan does. An existing test has been
-written but may still fail, and its failures are listed in Brixham-FHE
-Known Issues.
+Each finding names the tests that cover it. A top-level case carries
+the name that the reference model's case generator gives it and runs as
+``make case C=<case>``, and the case list of each build names those
+that ``make test`` runs. A unit bench is named ``unit_<name>`` and runs
+as ``make unit T=<name>``. A test is existing when its bench or case
+generator is in the repository, and planned otherwise. An existing test
+may still fail, and its failures are listed in Brixham-FHE Known
+Issues.
 
 2 Findings on the plan
 ======================
@@ -27,7 +30,7 @@ The findings of the first review are listed below.
 
 .. list-table::
    :header-rows: 1
-   :widths: 5 34 8 33 20
+   :widths: 5 30 8 29 28
 
    * - ID
      - Failing case
@@ -44,7 +47,9 @@ The findings of the first review are listed below.
        (41 bits) and the quotient ((x >> 35) mu) >> 41, which leaves at
        most two subtractions over the legal prime range. The slot holds
        mu, and the slot load checks it.
-     - ``unit_barrett_lazy10``, ``top_ctmul_max_residue`` (planned)
+     - ``unit_barrett``, with 10-term sums of (p - 1)^2 at the smallest
+       and largest legal primes (existing). A multiply with every residue
+       at q_i - 1 (planned).
    * - R2
      - Multiply in the large build. The in-place NTT of c1 limb 0 can run
        before base conversion has read c1, or a reader count does not drain
@@ -54,8 +59,10 @@ The findings of the first review are listed below.
      - The scoreboard counts completed writes and reads per LP slot, and
        each micro-op records the counts its sources and destination must
        reach before it issues.
-     - ``top_ctmul_max``, ``top_rotate_max`` on both builds (existing),
-       version assertion in the bxm_cmd checker (planned)
+     - The version checks of ``unit_cmd``, which fail if a source LP
+       changes before its micro-op ends (existing). ``ctmul_n8192_l4``,
+       ``ctmul_n16384_l8``, ``rotate_n8192_l4`` and ``rotate_n16384_l8``
+       (existing).
    * - R3
      - Rotation at N = 16,384 and l = 8. The key stream takes all read
        IDs and the whole reorder buffer, c1 can no longer be fetched, its
@@ -64,9 +71,12 @@ The findings of the first review are listed below.
      - The key-stream micro-op takes its target limb's digit LPs as
        sources, and each DMA client has its own share of read IDs and
        reorder buffer.
-     - ``top_rotate_max``, ``top_ctmul_max`` at 200-cycle latency with
-       reordering and backpressure, assertion that no key burst precedes
-       its digits (planned)
+     - The key gating checks of ``unit_ksw``, which fail on a key request
+       without a key-stream micro-op, and of ``unit_cmd``, which fail on
+       a key stream issued before its digits (existing).
+       ``rotate_n4096_l1``, ``rotate_n8192_l4``, ``rotate_n4096_l2`` and
+       ``rotate_n16384_l8`` (existing). Rotation and multiply at maximum
+       size with reordering and backpressure (planned).
    * - R4
      - A multiply at its peak of 76 LPs with a second job ingesting 32 LPs
        needs 108 of the 96 LPs of the large build (60 of 48 in the small
@@ -74,8 +84,10 @@ The findings of the first review are listed below.
      - high
      - bxm_cmd computes each program's peak LP count, and the younger job
        starts its ingest only when both peaks fit.
-     - ``top_ctmul_back_to_back``, ``top_stream_mixed``, region-bound
-       assertion per job (planned)
+     - ``two_in_flight`` (existing). The peak checks of ``unit_cmd``,
+       which fail on an LP write outside the job's region and expect
+       LIMBS for a program over the capacity (existing). Two maximum-size
+       multiplies in flight (planned).
    * - R5
      - Ring 0 holds a large multiply and then a rotation with g = 2 that
        is caught near cycle 70,000. With completions in command order its
@@ -84,7 +96,7 @@ The findings of the first review are listed below.
      - Each completion is written at its own index as soon as its job
        ends, so the order between jobs is free. The watchdog starts at a
        job's first compute micro-op.
-     - ``top_malformed_behind_long_job`` (existing)
+     - ``malformed_behind_long_job`` (existing)
    * - R6
      - A double-bit error during the key MAC while the scale-and-round
        unit works on e0. That micro-op takes about 58,000 cycles, and the key MAC
@@ -93,7 +105,10 @@ The findings of the first review are listed below.
      - A kill makes each unit drop the job's micro-op at the next row
        boundary within 100 cycles, and no unit waits for DMA data after a
        kill. Bursts are at most 16 beats.
-     - ``top_abort_key_stream``, ``top_ecc_double_relin`` (planned)
+     - The kill tests of ``unit_dma``, with 32 reads outstanding, during
+       ingest, during writes and at random points (existing). ``mal_ecc``,
+       ``mal_range_key`` and ``mal_crc_key`` (existing). A double-bit
+       error during relinearization with the bound measured (planned).
    * - R7
      - A reset during key streaming with 32 reads outstanding. The first
        fetch after reset reuses ARID 0 and receives stale key data, or a
@@ -103,8 +118,8 @@ The findings of the first review are listed below.
        block, as AXI requires. A software reset stops fetch, kills the
        jobs and waits for all outstanding transactions before it clears
        any state.
-     - ``top_reset_mid_traffic``, ``top_soft_reset_mid_traffic``,
-       ``top_access_after_reset`` (existing)
+     - ``r7_reset_first_access``, ``r7_soft_reset_first_access``,
+       ``reset_mid_traffic``, ``soft_reset_mid_traffic`` (existing)
    * - R8
      - Slot 2 is reloaded from N = 16,384 to 4,096 while a rotation with
        g = 9,001 naming it is decoded. The job runs with g mod 8,192 and
@@ -113,9 +128,11 @@ The findings of the first review are listed below.
      - The Galois element is checked at header parse against N of the
        verified slot and against the key's element. The classes found
        together follow a fixed priority with the unloaded slot first.
-     - ``top_galois_edges`` (g = 2N - 1, 2N + 1, even, not the key's,
-       existing), ``top_galois_after_reload``, ``top_slot_and_galois``
-       (planned)
+     - ``mal_galois_even``, ``mal_galois_range``, ``mal_galois_key`` and
+       ``c4_slot_reload``, whose reload changes N (existing). The
+       ``rotate_*`` cases use g = 2N - 1 (existing). A rotation on a slot
+       reloaded to another N, and an unloaded slot together with a bad g
+       (planned).
    * - R9
      - Job A writes result R and job B on another ring reads R. The
        completion's write response overtakes the header's, B is released
@@ -123,8 +140,7 @@ The findings of the first review are listed below.
      - medium
      - The completion is written only after the header's write response,
        and dependent jobs are released on that response.
-     - ``top_r9_dependent_ring`` with write responses reordered
-       (existing)
+     - ``r9_reordered_writes``, ``dependent_other_ring`` (existing)
    * - R10
      - Multiply in the small build at N = 8,192 and l = 4 needs about
        219,000 NTT row slots and 134,000 others. At 75% lane use it takes
@@ -134,7 +150,10 @@ The findings of the first review are listed below.
        rows and the final add is folded into the mod-down, for a budget of
        about 420,000 cycles. A second grant per cycle in another depth
        segment is held in reserve.
-     - ``top_ctmul_target_small`` with lane use reported (planned)
+     - ``ctmul_n8192_l4`` on the small build, run by
+       ``make case C=ctmul_n8192_l4 BUILD=small`` (existing). It measured
+       461,524 cycles from doorbell to completion against the target of
+       500,000, with 98.0% lane use.
    * - R11
      - The key is read P limb first and row by row across 16 polynomials,
        so about 9,000 partial CRCs wait to be combined in memory order. A
@@ -143,8 +162,8 @@ The findings of the first review are listed below.
      - Each transfer's CRC is multiplied by x^(8 bytes after it) modulo
        the CRC polynomial, using a table of x^(8 2^k), and XORed into one
        accumulator per body, so any read order works.
-     - ``unit_dma_crc_order`` (existing), ``top_key_crc_mismatch``
-       (planned)
+     - The CRC tests of ``unit_dma`` over random transfer orders, 4 KiB
+       splits and LP orders, and ``mal_crc_key`` (existing)
 
 The budget review also found that a serial multiply schedule takes about
 1,100,000 cycles, not 850,000 to 900,000 as first estimated. The plan
@@ -160,7 +179,7 @@ specification.
 
 .. list-table::
    :header-rows: 1
-   :widths: 5 32 8 35 20
+   :widths: 5 30 8 29 28
 
    * - ID
      - Failing case
@@ -177,14 +196,14 @@ specification.
        passed. The result header is first overwritten with an all-zero
        header, then the body is written, then the new header
        (section 3.4).
-     - ``top_c1_result_is_operand``, ``top_c1_reused_result`` (planned)
+     - ``c1_result_is_operand``, ``c1_reused_result`` (existing)
    * - C2
      - A kill is matched on the host tag, which two jobs in flight can
        share, so an abort of one job also ends the other.
      - high
      - Kills, flushes and DMA ownership use the internal in-flight index.
        The tag is only echoed in the completion (sections 5.4 and 8).
-     - ``top_c2_shared_tag`` (planned)
+     - ``c2_shared_tag`` (existing)
    * - C3
      - A job waits on an older job that aborts. It waits for that job's
        header write response, which never comes, so it hangs.
@@ -192,7 +211,8 @@ specification.
      - An aborted job counts as done once its reads have drained and
        all its started write bursts have their responses. The younger job's
        compute gate opens on the same event (sections 3.3 and 8).
-     - ``top_c3_wait_on_abort`` (planned)
+     - ``c3_wait_on_abort_barrier``, ``c3_wait_on_abort_overlap``
+       (existing)
    * - C4
      - A slot is reloaded under traffic. The load waits for a job that
        waits for the load, or a stream of new jobs postpones the load for
@@ -201,7 +221,7 @@ specification.
      - A started load blocks the dispatch of new jobs naming the slot at
        once, and the load waits only for jobs that had already passed the
        slot check (sections 6.4 and 8).
-     - ``top_c4_slot_reload`` (planned)
+     - ``c4_slot_reload`` (existing)
    * - C5
      - Modulus drop of a ciphertext with one limb would leave a result
        with no limbs.
@@ -209,7 +229,7 @@ specification.
      - Modulus drop needs a limb count of at least 2. A count of 1
        reports LIMBS at header parse, ahead of the noise check
        (sections 4.1 and 7.2).
-     - ``top_c5_moddrop_one_limb`` (existing)
+     - ``mal_limbs_moddrop`` (existing)
 
 4 Items found sound
 ===================

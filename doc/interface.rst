@@ -39,10 +39,12 @@ Scratchpad size                8.06 MiB         2.02 MiB
 ============================== ================ ================
 
 The moduli used by the datapath (each q_i, the special prime P, each
-prime of B and m_sk) are primes between 2^35 and 2^36 with p = 1 mod 2N.
-The plaintext modulus t is below 2^32. The constraints on the moduli, the
-noise constants and the base-conversion tables are derived in the
-arithmetic specification (Brixham-FHE Arithmetic).
+prime of B and m_sk) must be primes between 2^35 and 2^36 with
+p = 1 mod 2N for the slot's N, and the slot load checks the range and
+the congruence (section 6.4). The plaintext modulus t is below 2^32.
+The constraints on the moduli, the noise constants and the
+base-conversion tables are derived in the arithmetic specification
+(Brixham-FHE Arithmetic).
 
 2 Ports
 =======
@@ -313,6 +315,28 @@ plaintext has one limb and level 0. The result of MODDROP has l - 1
 limbs and level L - l + 1, and the other results keep l and the level
 of A.
 
+A job also needs room in the scratchpad for its program. The scratchpad
+holds LANES x 24,576 / N limb polynomials of N residues, which is 48 at
+N = 8,192 in the small build and 96 at N = 16,384 in the large build.
+The number that each operation needs is listed below, with l the limb
+count of A and b = NB + 1 the number of Bsk limbs of the slot.
+
+========= ===================================================
+Operation Limb polynomials needed
+========= ===================================================
+ADD, SUB  4l
+PTADD     2l + 1
+PTMUL     3l + 1
+CTMUL     max(4(l + b), 3(l + b) + 3l + 2 + (b mod 2))
+ROTATE    6l + 2
+MODDROP   2l
+========= ===================================================
+
+A job that needs more than the scratchpad holds at its N ends with
+status LIMBS after its header verdict, and no result header is written.
+For example, in the small build a CTMUL at N = 8,192 with l = 4 on a
+slot with NB = 10 would need 60 of the 48.
+
 4.3 Noise estimate
 ------------------
 
@@ -534,7 +558,8 @@ Word Bits   Field     Content
 0    63:48  reserved
 1    31:0   T_DETECT  cycles from dispatch to detection, or to the checks
                       passing for a job that ends OK
-1    63:32  T_DONE    cycles from dispatch to the completion write
+1    63:32  T_DONE    cycles from dispatch to the cycle in which the
+                      completion is first offered to the AXI4 write path
 ==== ====== ========= =======================================================
 
 Both cycle counts saturate at 0xFFFFFFFF. The reference model cannot
@@ -708,8 +733,9 @@ TAIL keeps only its bits below SIZE_LOG2, and the bits above read 0.
 HEAD reads an index below the ring size. CQ_LO bits 3:0 read 0, so the
 completion queue is 16-byte aligned. ``irq[r]`` is high while
 INT_STATUS.CPL and INT_ENABLE.CPL of ring r are both set.
-INT_STATUS.CPL is set after the write response of each completion of
-the ring, whatever its status.
+INT_STATUS.CPL is set only after the write response of each completion
+of the ring has arrived, whatever its status, so the entry is in memory
+when ``irq[r]`` rises.
 
 BASE, SIZE_LOG2 and CQ of a ring must be written only while the ring is
 idle, that is, HEAD equals TAIL and all commands fetched from it have
@@ -780,7 +806,8 @@ PARAM     wrong magic, wrong object type for the role (section 4.1), a
           plaintext level other than 0, a key limb count or level different
           from operand A's, a LENGTH different from section 5.1
 LIMBS     a limb count of A or B outside the range of section 4.1, a
-          plaintext limb count other than 1
+          plaintext limb count other than 1, a program that does not fit
+          the scratchpad (section 4.2)
 GALOIS    for ROTATE, g even, g outside 1 to 2N - 1 with N of the verified
           slot, or g different from the key's GALOIS field
 NOISE     the budget test of section 4.3 failed
@@ -825,9 +852,12 @@ A command reports MALFORMED when any of the following holds:
 - An address field or the Galois field that the opcode does not use is
   not zero.
 - A used address is not a multiple of 64 or has a bit of 63:40 set.
-- The result range overlaps the key range. This is known once the key
-  header has given the key length, so it is ranked with the header
-  classes.
+- The result range overlaps the key range. The key range is the key
+  header and a body of (l + 1) x l x 2 x N x 8 bytes, and the result
+  range is the result header and a body of 2 x l x N x 8 bytes, with l
+  and N taken from the headers. The test is made with these real
+  lengths after the header verdict and ranks as MALFORMED among the
+  header classes (section 7.2).
 
 The result range may overlap the operand ranges. The host must keep
 all object ranges below 2^40, because the engine does not check where

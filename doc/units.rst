@@ -3,8 +3,9 @@ Brixham-FHE Unit Interfaces and Micro-ops
 =========================================
 
 This document fixes the signals between the eleven units, the micro-op
-formats and the handshakes. Field positions and codes live in
-``rtl/include/bxm_defs.vh`` and are not repeated here. The external view
+formats and the handshakes. Field positions live in
+``rtl/include/bxm_defs.vh`` and the units' own include files and are not
+repeated here. The external view
 (ports, registers, memory formats, status codes) is in the interface
 specification.
 
@@ -71,16 +72,154 @@ as well.
 The micro-op fields are the job, the unit's operation, up to two source
 LPs and a destination LP (physical LP indices), the modulus index into
 the slot, the log2 N code, the slot, the job's limb count, a limb index,
-an LP count and a 32-bit auxiliary field. bxm_mmul's and bxm_ntt's
-operation codes are in the include file; the other units add theirs
-there.
+an LP count and a 32-bit auxiliary field. All units use JOB, OP,
+LOGN and SLOT. The other fields and the operation codes of each unit
+are given below, and a field not named for a unit is ignored by it.
+LP ranges are consecutive physical LPs.
+
+2.1 bxm_ntt
+-----------
+
+bxm_ntt transforms LP SRC0 into LP DST, which may be the same LP,
+modulo the slot modulus with index MI. Its operations are listed below.
+
+==== ======== ==============================================================
+Code Name     Operation
+==== ======== ==============================================================
+0    FWD      forward NTT, natural-order input, bit-reversed output
+1    INV      inverse NTT, bit-reversed input, natural output, scaled by N^-1
+2    FWD_RED  one conditional subtraction of the modulus, then FWD
+3    FWD_LIFT plaintext coefficient m below t lifted to m or m - t, then FWD
+==== ======== ==============================================================
+
+FWD_RED takes key-switch digits, which are below 2^36 but not yet
+reduced modulo the target prime. FWD_LIFT reads t from the slot.
+
+2.2 bxm_mmul
+------------
+
+bxm_mmul works row by row modulo the slot modulus with index MI. Its
+operations and the LPs each one reads and writes are listed below.
+
+==== ======= ================================ ===============================
+Code Name    Reads                            Writes
+==== ======= ================================ ===============================
+0    ADD     SRC0, SRC1                       DST = SRC0 + SRC1
+1    SUB     SRC0, SRC1                       DST = SRC0 - SRC1
+2    PTADD   SRC0, SRC1 (plaintext)           DST = SRC0 + Delta_IDX SRC1
+3    COPY    SRC0                             DST = SRC0
+4    MUL     SRC0, SRC1                       DST = SRC0 SRC1
+5    TENSOR  SRC0, SRC0 + COUNT, SRC1,        DST, DST + COUNT,
+             SRC1 + COUNT                     DST + 2 COUNT
+6    KEYMAC  SRC0 to SRC0 + COUNT - 1 and     DST, DST + 1
+             key rows from bxm_ksw
+==== ======= ================================ ===============================
+
+PTADD takes Delta_IDX = [floor(q/t)]_{q_IDX} from the per-level record
+of LIMBS.
+
+In TENSOR, COUNT is the LP stride between the two polynomials of an
+operand. The operands are c (c0 at SRC0, c1 at SRC0 + COUNT) and d (d0
+at SRC1, d1 at SRC1 + COUNT). The unit writes e0 = c0 d0 at DST,
+e1 = c0 d1 + c1 d0 at DST + COUNT and e2 = c1 d1 at DST + 2 COUNT. All
+four source rows are read before the three result rows are written, so
+the multiply program runs it in place with DST = SRC0 and
+SRC1 = SRC0 + 2 COUNT, and e0, e1 and e2 replace c0, c1 and d0.
+
+In KEYMAC, COUNT is the number of digits (the job's l), SRC0 is the
+first digit LP, MI is the target modulus and IDX the target limb (0 for
+P). For each row the unit forms sum_d digit_d key(d, 0) into DST and
+sum_d digit_d key(d, 1) into DST + 1, with the products added unreduced
+and one reduction per output.
+
+2.3 bxm_bconv
+-------------
+
+bxm_bconv has one operation, MAP (code 0). It reads the l = LIMBS input
+limbs q_0 to q_(l-1) at SRC0 to SRC0 + l - 1 and writes NB + 1 output
+limbs at DST to DST + NB, in the order B_0 to B_(NB-1) and then m_sk.
+NB is read from slot word 0, and the m~ residue stays inside the unit.
+The constants come from the per-level record of LIMBS.
+
+2.4 bxm_sksc
+------------
+
+bxm_sksc has one operation, SCALE (code 0). The fields are used as
+follows.
+
+======= ==================================================================
+Field   Use
+======= ==================================================================
+SRC0    first of the l = LIMBS q-part LPs, q_0 to q_(l-1)
+SRC1    first of the NB + 1 Bsk-part LPs, B_0 to B_(NB-1) and then m_sk
+DST     first of the l output LPs, q_0 to q_(l-1)
+LIMBS   l, which also selects the per-level record
+======= ==================================================================
+
+The unit reads a row of each source LP before it writes that row, so
+it can run in place with DST = SRC0.
+
+2.5 bxm_ksw
+-----------
+
+The codes and fields of bxm_ksw are in ``rtl/include/bxm_ksw_defs.vh``.
+Its operations are listed below. The mod-downs follow the arithmetic
+specification.
+
+==== =========== ===========================================================
+Code Name        Operation
+==== =========== ===========================================================
+0    KSTREAM     stream the key rows of target limb IDX to bxm_mmul
+1    MODDOWN     DST = mod-down of the q_i row SRC0 by P
+2    MODDOWN_ADD DST = mod-down of SRC0 by P, plus the joined term SRC1
+3    MODDROP     DST = mod-down of limb i (SRC0) by q_(l-1) (SRC1)
+==== =========== ===========================================================
+
+KSTREAM uses IDX as the target limb (0 for P, 1 to l for q_0 to
+q_(l-1)) and LIMBS as l. The key header address is split over AUX, which
+holds address bits 37:6, and FLAGS bits 1:0, which hold bits 39:38.
+SRC0 names the first digit LP, so the scoreboard holds the micro-op
+until the target limb's digits are written, but the unit itself does
+not read it. KSTREAM has no destination.
+
+The three mod-downs use MI and IDX as the output limb i and LIMBS as l.
+MODDOWN and MODDOWN_ADD take the P accumulator LP from AUX bits 8:0.
+The programs run MODDOWN_ADD in place over the joined term
+(DST = SRC1), MODDOWN in place over its accumulator (DST = SRC0) and
+MODDROP in place over limb i (DST = SRC0).
+
+2.6 bxm_auto
+------------
+
+bxm_auto has one operation, MAP (code 0), whose fields are in
+``rtl/include/bxm_auto_defs.vh``. It applies X to X^g to LP SRC0 and
+writes LP DST, which must differ from SRC0, modulo the slot modulus
+with index MI.
+AUX bits 14:0 hold g, which is odd and below 2N.
 
 3 Scratchpad port
 =================
 
 Each requester has its own port on bxm_spad. bxm_spad grants one
 requester per cycle, bxm_ntt first and the rest round-robin. A granted
-request uses every bank.
+request uses every bank. The requesters and their indices on the
+flattened port buses of ``bxm_spad`` are listed below.
+
+===== ============ ===============================================
+Index Requester    Use
+===== ============ ===============================================
+0     bxm_ntt      fixed priority
+1     bxm_dma      ingest row writes (``spw_`` port)
+2     bxm_dma      write-back row reads (``spr_`` port)
+3     bxm_mmul
+4     bxm_bconv
+5     bxm_sksc
+6     bxm_ksw
+7     bxm_auto
+===== ============ ===============================================
+
+The signals of one requester port are listed below, with directions
+seen from the requester.
 
 =============== === ============== =======================================
 Signal          Dir Width          Meaning
@@ -95,7 +234,7 @@ req_row         out 10             row index inside the LP, see below
 req_logn        out 2              log2 N code
 req_wdata       out LANES x 36     lane j at bits 36 j + 35 to 36 j
 rd_valid        in  1              read data for this requester
-rd_data         in  LANES x 36     corrected residues, lane order
+rd_data         in  LANES x 36     corrected residues, lane order, shared
 =============== === ============== =======================================
 
 In row mode, row r holds coefficients r LANES + j for lane j. In stride
@@ -105,8 +244,10 @@ and a0 = (k mod (A / LANES)) LANES. bxm_spad maps lanes to banks and
 back, so requesters never see the skew.
 
 Read data arrives exactly ``BXM_SPAD_RD_LAT`` cycles after the grant.
-There is no back-pressure on read data, so a requester issues a read
-only when it has room for the data. A double-bit error in any lane of a
+One ``rd_data`` bus is shared by all requesters, and the data belongs to
+the requester whose ``rd_valid`` bit is high. There is no
+back-pressure on read data, so a requester issues a read only when it
+has room for the data. A double-bit error in any lane of a
 read is reported by bxm_spad to bxm_cmd as ``ecc_err_valid`` with the
 request's ``req_job``. Single-bit errors are corrected and counted.
 
@@ -134,8 +275,36 @@ that no other requester asks for.
 ===============
 
 Units read slot words through bxm_regs. Each client has its own port,
-and bxm_regs serves one client per cycle, round-robin. A unit loads the
-constants it needs into its own registers when it takes a micro-op.
+and bxm_regs serves one client per cycle, round-robin in index order. A
+cycle in which the slot load uses the slot RAM serves no client. The
+response comes exactly 3 cycles after the request is taken
+(``BXM_CP_LATENCY``), and a client may have several requests in flight.
+A unit loads the constants it needs into its own registers when it
+takes a micro-op.
+
+The clients and their indices on the flattened ports of ``bxm_regs``
+are listed below.
+
+===== ============ ===================================================
+Index Client       Words read
+===== ============ ===================================================
+0     bxm_check    moduli and level constants of the job
+1     bxm_ntt      modulus record, twiddle seeds, N^-1, t
+2     bxm_mmul     modulus, Barrett constant, Delta
+3     bxm_bconv    base-conversion constants of the level
+4     bxm_sksc     scale-and-round and Shenoy-Kumaresan constants
+5     bxm_ksw      mod-down and modulus-drop constants
+6     bxm_auto     modulus
+7     bxm_cmd      slot word 0 at dispatch
+===== ============ ===================================================
+
+bxm_cmd reads slot word 0 (PSID, LOGN, L and NB) of each job's slot at
+dispatch. It takes the conservative object lengths for the waits
+between jobs from LOGN and L, and the Bsk size NB + 1 for the peak LP
+count of a multiply.
+
+The signals of one client port are listed below, with directions seen
+from the client.
 
 =============== === ====== ================================================
 Signal          Dir Width  Meaning
@@ -150,9 +319,9 @@ c_rsp_data      in  64     slot word
 5 bxm_dma
 =========
 
-bxm_dma serves the read clients and the one write queue below. Each read
-client has its own share of the 32 read IDs and its own reorder buffer
-and is handed data in address order, so RREADY stays high.
+bxm_dma serves the read clients and the two write queues below. Each
+read client has its own share of the 32 read IDs and its own reorder
+buffer and is handed data in address order, so RREADY stays high.
 
 5.1 Simple read clients
 -----------------------
@@ -197,25 +366,78 @@ ing_first       out 1         first beat of the micro-op
 ing_last        out 1         last beat of the micro-op
 =============== === ========= =============================================
 
-5.3 Write queue
----------------
+5.3 Body write queue
+--------------------
 
-bxm_cmd pushes DMA-out micro-ops (``dout_valid``, ``dout_ready``,
-``dout_uop``, ``dout_data``, 512 bits of inline data for headers and
-completions). An LP body is read from the scratchpad through bxm_dma's
-second scratchpad port. ``dout_done`` pulses in micro-op order once every
-write response of a micro-op has arrived.
+bxm_cmd pushes DMA-out micro-ops for LP bodies (``dout_valid``,
+``dout_ready``, ``dout_uop``). Each LP is read from the scratchpad through
+bxm_dma's second scratchpad port. ``dout_done`` pulses in micro-op order
+once every write response of a micro-op has arrived. bxm_dma would also
+take a header or completion here with its inline data on ``dout_data``,
+but bxm_cmd sends those on the control queue and drives ``dout_data``
+with zero.
 
-5.4 Key stream
+5.4 Control write queue
+-----------------------
+
+bxm_cmd pushes result headers, the all-zero header that precedes a
+body, and completions on the control queue below. The micro-op has the
+DMA-out format, and only its JOB, KIND and ADDR fields are used.
+
+=============== === ============ ============================================
+Signal          Dir Width        Meaning
+=============== === ============ ============================================
+dctl_valid      in  1            control write offered
+dctl_ready      out 1            taken
+dctl_uop        in  BXM_DOUT_W   DMA-out micro-op of kind HEADER or CPL
+dctl_data       in  512          header image, or the completion in 127:0
+dctl_done       out 1            write response of the oldest control write
+=============== === ============ ============================================
+
+bxm_dma holds one control write at a time and issues it at the next
+burst boundary, ahead of any body burst not yet issued. At most one body
+burst is queued behind the one on the W channel, so a control write
+waits for the W beats of no more than two body bursts. A header is one
+64-byte burst, and a completion is one beat whose strobes select its
+16 bytes. Write
+responses are retired in issue order, and ``dctl_done`` pulses once per
+control write. Neither done pulse is given for a job from the cycle of
+its kill on.
+
+5.5 Key stream
 --------------
 
 bxm_ksw requests key rows (``ks_req_valid``, ``ks_req_ready``,
 ``ks_req_job``, ``ks_req_addr``, ``ks_req_bytes``, ``ks_req_after``,
-``ks_req_first``). Data is handed out in request order (``ks_valid``,
-``ks_ready``, ``ks_data``, ``ks_last``) and is also placed on the ingest
-bus with ``ing_body`` set to the key, so bxm_check range-checks it.
+``ks_req_first``, ``ks_req_mi``). Data is handed out in request order
+(``ks_valid``, ``ks_ready``, ``ks_data``, ``ks_last``) and is also placed
+on the ingest bus with ``ing_body`` set to the key and ``ing_mi`` set to
+``ks_req_mi``, so bxm_check range-checks each key word against the
+modulus of its target limb (P, or q_(j-1) for target limb j).
 
-5.5 CRC, errors and kill
+Key data reaches bxm_mmul through bxm_ksw, which reads a target limb in
+steps. In each step it requests 16 beats from each of the 2l key
+polynomials of that limb, splitting a request at a 4 KiB boundary, and
+writes the beats into one half of a two-half reorder buffer while the
+other half drains.
+It drains in the order in which bxm_mmul forms its terms: row, then
+digit, then component, then beat. bxm_mmul takes the rows on the port
+below, and each row is LANES / (AXI_DW / 64) beats, with one residue in
+the low 36 bits of each 64-bit word.
+
+=============== === ========= ==============================================
+Signal          Dir Width     Meaning
+=============== === ========= ==============================================
+key_valid       out 1         key beat from bxm_ksw (``ks_valid`` at bxm_mmul)
+key_ready       in  1         taken (``ks_ready`` at bxm_mmul)
+key_data        out AXI_DW    beat (``ks_data`` at bxm_mmul)
+=============== === ========= ==============================================
+
+bxm_ksw requests key rows only while it holds a KSTREAM micro-op, and
+the scoreboard issues that micro-op only after the digits of its target
+limb are written.
+
+5.6 CRC, errors and kill
 ------------------------
 
 Every body transfer's raw CRC-32C (reflected, polynomial 0x82F63B78,
@@ -268,9 +490,15 @@ bxm_check follows the kill bus and forgets a killed job.
 
 bxm_regs hands bxm_cmd each ring's base, size, tail and completion-queue
 base, the watchdog limit and the enable bit, and takes each ring's head.
-bxm_cmd pulses ``cpl_valid`` with ``cpl_ring`` after a completion's write
-response, and bxm_regs sets that ring's interrupt status. ``err_count_valid``
-with ``err_count_code`` bumps an error counter.
+bxm_cmd drives ``job_busy`` (``job_active`` at bxm_cmd), one bit per
+in-flight index, which bxm_regs shows as STATUS.JOB0 and STATUS.JOB1.
+
+bxm_cmd pulses ``cpl_valid`` with ``cpl_ring`` two cycles after the
+``dctl_done`` of a completion write, and bxm_regs then sets that ring's
+interrupt status. The delay lets a bus error on the completion write,
+which bxm_dma reports up to two cycles after the response, be counted
+as BUS. ``err_count_valid`` with ``err_count_code`` bumps an error
+counter in the same cycle as ``cpl_valid``.
 
 Slot ownership follows a two-sided rule. bxm_regs raises
 ``slot_block[s]`` as soon as a load of slot s is started, and bxm_cmd

@@ -389,12 +389,12 @@ listed below.
      - ctmul_n16384_l8
      - 750,000 cycles from doorbell to completion with
        ``+max_job_cycles=750000`` and ``+min_lane_use=75``
-     - planned
+     - existing
    * - top_ctmul_target_small
      - ctmul_n8192_l4
      - 500,000 cycles with ``+max_job_cycles=500000`` and
        ``+min_lane_use=75``, lane use reported
-     - planned
+     - existing
    * - top_ctmul_max_residue
      -
      - multiply with every residue at q_i - 1, the worst fast-conversion
@@ -476,9 +476,9 @@ listed below.
      - Barrett multiply and reduce against Python integers
      - existing
    * - unit_barrett_lazy10
-     -
+     - unit_barrett
      - 10-term sums of (p - 1)^2 over the smallest and largest legal primes
-     - planned
+     - existing
    * - unit_secded
      -
      - SECDED encode and decode, every single and double error
@@ -492,22 +492,26 @@ listed below.
      - unit_dma
      - CRC-32C over random transfer orders and 4 KiB splits
      - existing
-   * - unit_spad, unit_mmul, unit_check, unit_cmd, unit_regs
+   * - unit_spad, unit_mmul, unit_check, unit_cmd, unit_regs, unit_ksw,
+       unit_auto
      -
      - unit benches of those units
      - existing
    * - unit_ntt
      -
      - forward and inverse NTT against the reference model at every N
-     - planned
+     - existing
    * - unit_bconv
      -
      - q to Bsk fast conversion with the m~ step, residues at q_i - 1
-     - planned
+     - existing
    * - unit_sksc
      -
-     - exhaustive over every residue tuple of three primes below 2^10
-     - planned
+     - scale-and-round and Shenoy-Kumaresan against the model, and a sweep
+       of residue tuples of three primes below 2^10. The sweep over every
+       tuple runs only with ``+toy_full`` (about 20 minutes) and is not
+       part of ``make test``.
+     - existing
    * - model
      -
      - reference model against galois NTTs over each prime, a schoolbook
@@ -568,25 +572,47 @@ The tests that cover the findings of the design review are listed below.
      - Check
      - Status
    * - R1
-     - unit_barrett_lazy10, top_ctmul_max_residue
-     - lazy sums near 2^75 reduce exactly
+     - unit_barrett
+     - lazy sums of up to ten (p - 1)^2 terms at the smallest and largest
+       legal primes reduce exactly
+     - existing
+   * - R1
+     - top_ctmul_max_residue
+     - multiply with every residue at q_i - 1
      - planned
    * - R2
-     - top_ctmul_max, top_rotate_max
-     - reused LP slots keep program order, bit-exact result
+     - unit_cmd
+     - no source LP changes before its micro-op ends
      - existing
    * - R2
-     - version assertion in the bxm_cmd checker
-     - every micro-op reads the version it was expanded against
-     - planned
+     - top_ctmul_n8192_l4, top_ctmul_n16384_l8, top_rotate_n8192_l4,
+       top_rotate_n16384_l8
+     - reused LP slots keep program order, bit-exact result
+     - existing
+   * - R3
+     - unit_ksw, unit_cmd
+     - no key request without a key-stream micro-op, and no key stream
+       before the digits of its target limb
+     - existing
+   * - R3
+     - top_rotate_n4096_l1, top_rotate_n8192_l4, top_rotate_n4096_l2,
+       top_rotate_n16384_l8
+     - key stream and ingest share the read port without a hang
+     - existing
    * - R3
      - top_ctmul_max, top_rotate_max with ``reorder 1`` and
        ``backpressure 20`` at 200 cycles
-     - no hang with the key stream and ingest sharing the read port
+     - the same with responses reordered and backpressure
      - planned
    * - R4
-     - top_ctmul_back_to_back, top_stream_mixed, region-bound assertion
-     - two jobs never share scratchpad rows
+     - top_two_in_flight, unit_cmd
+     - two jobs in flight, every LP write inside its job's region, LIMBS
+       for a program over the capacity
+     - existing
+   * - R4
+     - top_ctmul_back_to_back, top_stream_mixed
+     - two maximum-size multiplies in flight, multiplies next to the
+       ingest of other jobs
      - planned
    * - R5
      - top_malformed_behind_long_job (malformed_behind_long_job)
@@ -594,9 +620,14 @@ The tests that cover the findings of the design review are listed below.
        of detection
      - existing
    * - R6
-     - top_abort_key_stream, top_ecc_double_relin
-     - abort with 32 key reads outstanding and a double-bit error during
-       relinearization, bound measured
+     - unit_dma, top_mal_ecc, top_mal_range_key, top_mal_crc_key
+     - kill with 32 reads outstanding, during ingest, during writes and
+       at random points, aborts on a scratchpad error and during key
+       streaming
+     - existing
+   * - R6
+     - top_ecc_double_relin
+     - double-bit error during relinearization, bound measured
      - planned
    * - R7
      - top_reset_mid_traffic, top_soft_reset_mid_traffic
@@ -609,12 +640,15 @@ The tests that cover the findings of the design review are listed below.
        holds, and a job posted on ring 2 completes OK.
      - existing
    * - R8
-     - top_galois_edges
-     - g checked against N of the verified slot and against the key
+     - top_mal_galois_even, top_mal_galois_range, top_mal_galois_key,
+       top_c4_slot_reload, the top_rotate cases (g = 2N - 1)
+     - g checked against N of the verified slot and against the key, a
+       reload that changes N
      - existing
    * - R8
      - top_galois_after_reload, top_slot_and_galois
-     - reload that changes N, priority of SLOT over GALOIS
+     - rotation on a slot reloaded to another N, priority of SLOT over
+       GALOIS
      - planned
    * - R9
      - top_r9_dependent_ring (dependent_other_ring)
@@ -628,17 +662,20 @@ The tests that cover the findings of the design review are listed below.
        write response.
      - existing
    * - R10
-     - top_ctmul_target_small
-     - small-build multiply target, lane use reported
-     - planned
-   * - R11
-     - unit_dma_crc_order
-     - CRC combined in any transfer order
+     - top_ctmul_n8192_l4, small build
+     - 500,000 cycles from doorbell to completion with
+       ``+max_job_cycles=500000`` and ``+min_lane_use=75``, lane use
+       reported
      - existing
    * - R11
-     - top_key_crc_mismatch
+     - unit_dma
+     - CRC combined in any transfer order, over 4 KiB splits and LP
+       orders
+     - existing
+   * - R11
+     - top_mal_crc_key
      - a key body CRC mismatch reports CRC
-     - planned
+     - existing
 
 4.4 Second-review cases
 -----------------------
@@ -724,6 +761,19 @@ The last five rows are planned. The first eight are existing.
 5 Runs
 ======
 
-``unit_axi_bfm`` and its nine fault runs pass on both builds. No
-top-level case has run yet, because ``bxm_top`` is not yet in the
-repository.
+``make test`` runs, for the build chosen by ``BUILD``, lint and
+elaboration, the reference model's self-test, the unit benches in
+``dv/unit`` and the top-level cases listed in
+``dv/tb/cases_<build>.txt``. A failure listed in ``dv/known_fail.txt`` is
+reported as known and does not fail the run. The fault runs of
+``dv/unit/axi_bfm/faults.sh`` are not part of ``make test``.
+
+``make mutants`` runs the mutant table ``dv/mutants/table.tsv`` on the
+small build. Each row is a deliberate one-line RTL fault, given as old
+and new text with the test that must catch it. The fault is applied to
+a copy of the repository and that test is run there, and a mutant
+counts as killed only when the copy builds and its test fails. The rows
+run are those of the units named by ``MUTANT_UNITS`` in the Makefile.
+
+``make ci`` runs both builds and the mutants and prints each failure and
+the totals. The measured results are kept in the README.

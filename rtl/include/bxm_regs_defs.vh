@@ -40,6 +40,6 @@
 `define BXM_LOGN_MIN 12
 `define BXM_NB_MAX 8'd10
 `define BXM_LOG_MTILDE_MIN 8'd8
-`define BXM_LOG_MTILDE_MAX 8'd36
+`define BXM_LOG_MTILDE_MAX 8'd35
 
 `endif

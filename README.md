@@ -1,0 +1,92 @@
+# Brixham-FHE
+
+Brixham-FHE is a BFV homomorphic evaluation engine for a PCIe database
+accelerator. The host posts 64-byte commands on four rings in card
+memory, and the engine reads the operands, keys and parameter sets
+through an AXI4 master, evaluates the operation in RNS over up to eight
+36-bit limbs, and writes the result body, its header and a completion
+entry. It runs in one 400 MHz clock domain and is written in
+Verilog-2005, with a SystemVerilog testbench and a Python reference
+model.
+
+## Block diagram
+
+```
+            AXI4-Lite (s_)                         AXI4 (m_, 512 or 256 bits)
+                 |                                          |
+           +-----v-----+   rings, slots     +---------------v---------------+
+  irq <----+ bxm_regs  +------------------->+            bxm_dma            |
+           | slot RAM  |<---- slot load ----+ ID shares, reorder, CRC-32C   |
+           +-----+-----+                    +--+--------+---------+------+--+
+                 | constants       ingest bus  |   rows |  key    | rows |
+           +-----v-----+   micro-ops     +-----v----+   |  stream |      |
+           |  bxm_cmd  +---------------->+ bxm_check|   |    +----v----+ |
+           | fetch,    |  verdicts       +----------+   |    | bxm_ksw | |
+           | programs, |                                |    +----+----+ |
+           | scoreboard|                 +--------------v---------v------v-+
+           +-----------+                 |            bxm_spad             |
+                 |                       | banks, SECDED, skew, scrub      |
+                 |                       +--+-------+-------+-------+---+--+
+                 |                          |       |       |       |   |
+                 +---------------------> bxm_ntt bxm_mmul bxm_bconv bxm_sksc bxm_auto
+```
+
+## Features
+
+- Seven operations: add, subtract, plaintext add, plaintext multiply,
+  ciphertext multiply with relinearization, rotation by Galois element
+  and modulus drop.
+- Ring dimension 4,096 to 16,384 and up to eight limbs (large build),
+  4,096 to 8,192 and up to four limbs (small build), from the same RTL.
+- Negacyclic NTT and INTT on LANES butterfly lanes with twiddles built
+  from per-stage seeds, Barrett reduction of lazy sums below 2^76.
+- Exact RNS base extension by fast conversion with the m~ step and
+  Shenoy-Kumaresan correction, hybrid key switching with one special
+  prime.
+- Two jobs in flight, versioned scoreboard, range hazards and a barrier
+  flag between jobs, per-job watchdog, abort and drain by in-flight
+  index, scratchpad scrub between jobs.
+- Streaming header, range and CRC-32C checks, conservative noise
+  estimate with a budget test, and one status code per malformed class.
+- SECDED on every scratchpad word with correction and counters.
+
+## Layout
+
+| Path | Content |
+|---|---|
+| rtl/ | one folder per unit, shared leaf modules in rtl/common, includes in rtl/include, file list rtl/bxm.f |
+| dv/ | testbench (tb), bound checkers (sva), unit benches (unit), reference model (model), mutant table (mutants) |
+| doc/ | interface, arithmetic, unit interfaces, verification, design review and known issues |
+| sw/ | C register header |
+
+## Build and test
+
+The checks need Verilator 5, slang, Yosys, GNU make, a C compiler and
+Python 3.11. `.ci/run` installs the Python packages (NumPy, galois,
+pytest) into a virtual environment and runs the test command:
+
+```
+make ci
+```
+
+`make ci` runs, for the large and the small build, Verilator and slang
+lint of the top, Yosys elaboration, the reference model's self-test,
+every unit bench and the listed top-level cases, and then prints one
+line with the totals. Single steps are `make lint`, `make elab`,
+`make test`, `make unit T=<bench>` and `make case C=<case>`, each with
+`BUILD=large` or `BUILD=small`.
+
+## Measured results
+
+MEASURED
+
+## Documents
+
+- doc/interface.rst: ports, registers, memory formats, status codes.
+- doc/arithmetic.rst: moduli, NTT order, conversions, key switching,
+  noise accounting, slot layout.
+- doc/units.rst: unit interfaces and micro-op formats.
+- doc/verification.rst: testbench, case format and test plan.
+- doc/design_review.rst: review findings and their tests.
+- doc/known_issues.rst: failing tests, missed targets and missing
+  features.
