@@ -322,3 +322,50 @@ module bxm_cmd_prog_sva (
 endmodule
 
 bind bxm_cmd_prog bxm_cmd_prog_sva u_prog_sva (.*);
+
+// ============================================================================
+// Result range against the key range
+// ============================================================================
+module bxm_cmd_job_sva (
+    input logic                        clk,
+    input logic                        rst,
+    input logic                        uses_key_reg,
+    input logic [   4*`BXM_ADDR_W-1:0] start_reg,
+    input logic [                 3:0] limbs_reg,
+    input logic [`BXM_LOGN_CODE_W-1:0] logn_reg,
+    input logic                        claim_req,
+    input logic                        claim_gnt,
+    input logic                        kill_req,
+    input logic [   `BXM_STATUS_W-1:0] status_reg
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (rst);
+
+  localparam int AW = `BXM_ADDR_W;
+
+  longint n;
+  longint key_start;
+  longint res_start;
+  longint key_end;
+  longint res_end;
+  logic   key_hit;
+
+  always_comb begin
+    n         = longint'(4096) << logn_reg;
+    key_start = longint'(start_reg[2*AW+:AW]);
+    res_start = longint'(start_reg[3*AW+:AW]);
+    key_end   = key_start + 64 + longint'(limbs_reg + 1) * longint'(limbs_reg) * 16 * n;
+    res_end   = res_start + 64 + longint'(limbs_reg) * 16 * n;
+    key_hit   = uses_key_reg && key_start < res_end && res_start < key_end;
+  end
+
+  // No job with its result over its key gets past the header stage
+  assert property (claim_req && claim_gnt |-> !key_hit);
+
+  cover property (kill_req && key_hit && status_reg == `BXM_ST_MALFORMED);
+
+endmodule
+
+bind bxm_cmd_job bxm_cmd_job_sva u_job_sva (.*);

@@ -71,6 +71,8 @@ module bxm_cmd_dispatch (
   // ==========================================================================
   // Conservative object lengths from the slot's N and L
   // ==========================================================================
+  // These serve only the waits between jobs. The result-over-key test uses
+  // the exact lengths once the header verdict is in.
   wire [   4:0] shift = logn_reg + 5'd4;
   wire [   7:0] key_limbs = (limbs_reg + 8'd1) * limbs_reg;
   wire [AW-1:0] ct_len = `BXM_HDR_BYTES + ({{(AW - 8) {1'b0}}, limbs_reg} << shift);
@@ -184,20 +186,8 @@ module bxm_cmd_dispatch (
         end
 
         ST_DEP: begin
-          // A result over the key range is malformed and never waits
-          if (in_uses[2] && overlap(
-                  assign_start[2*AW+:AW],
-                  assign_end[2*AW+:AW],
-                  assign_start[3*AW+:AW],
-                  assign_end[3*AW+:AW]
-              )) begin
-            assign_status <= `BXM_ST_MALFORMED;
-            assign_now    <= 1'b1;
-            assign_psid   <= 8'd0;
-          end else begin
-            assign_dep <= other_active && (in_barrier || hazard);
-          end
-          state_reg <= ST_ASSIGN;
+          assign_dep <= other_active && (in_barrier || hazard);
+          state_reg  <= ST_ASSIGN;
         end
 
         default: begin

@@ -110,9 +110,11 @@ module bxm_cmd_job #(
   localparam [3:0] ST_IDLE = 4'd0, ST_DEP = 4'd1, ST_START = 4'd2, ST_HDRA = 4'd3,
       ST_HDRB = 4'd4, ST_HDRWAIT = 4'd5, ST_CLAIM = 4'd6, ST_PROG = 4'd7, ST_RUN = 4'd8,
       ST_WB = 4'd9, ST_KILL = 4'd10, ST_CPL = 4'd11, ST_SCRUB = 4'd12, ST_HALT = 4'd13,
-      ST_HDRK = 4'd14;
+      ST_HDRK = 4'd14, ST_SPAN = 4'd15;
   localparam [0:0] JOB_V = JOB;
   localparam AW = `BXM_ADDR_W;
+  localparam LINE_W = AW - 6;
+  localparam SPAN_W = 20;
 
   reg [3:0] state_reg;
   reg [`BXM_OP_W-1:0] op_reg;
@@ -136,6 +138,10 @@ module bxm_cmd_job #(
   reg [`BXM_LOGN_CODE_W-1:0] logn_reg;
   reg [7:0] level_reg;
   reg [`BXM_NOISE_W-1:0] noise_reg;
+  reg [LINE_W-1:0] gap_reg;
+  reg res_below_reg;
+  reg [SPAN_W-1:0] span_reg;
+  reg key_over_reg;
   reg [`BXM_LP_W-1:0] lp_base_reg;
   reg claimed_reg;
   reg gen_done_reg;
@@ -153,6 +159,56 @@ module bxm_cmd_job #(
   wire wb_finished;
 
   // ==========================================================================
+  // Result range against the exact key range
+  // ==========================================================================
+  // Addresses are 64-byte aligned, so distances and lengths are kept in
+  // 64-byte lines. The distance is registered long before the verdict.
+  wire [LINE_W-1:0] key_line = start_reg[2*AW+6+:LINE_W];
+  wire [LINE_W-1:0] res_line = start_reg[3*AW+6+:LINE_W];
+  wire [LINE_W:0] res_minus_key = {1'b0, res_line} - {1'b0, key_line};
+  wire [LINE_W-1:0] key_minus_res = key_line - res_line;
+
+  always @(posedge clk) begin
+    res_below_reg <= res_minus_key[LINE_W];
+    gap_reg       <= res_minus_key[LINE_W] ? key_minus_res : res_minus_key[LINE_W-1:0];
+  end
+
+  // Body lines of the key, (l + 1) l 2 N 8 bytes, and of the result,
+  // 2 l N 8 bytes, for the verdict's l and N
+  reg [7:0] key_polys;
+
+  always @(*) begin
+    case (chk_hdr_limbs)
+      4'd0:    key_polys = 8'd0;
+      4'd1:    key_polys = 8'd2;
+      4'd2:    key_polys = 8'd6;
+      4'd3:    key_polys = 8'd12;
+      4'd4:    key_polys = 8'd20;
+      4'd5:    key_polys = 8'd30;
+      4'd6:    key_polys = 8'd42;
+      4'd7:    key_polys = 8'd56;
+      4'd8:    key_polys = 8'd72;
+      4'd9:    key_polys = 8'd90;
+      4'd10:   key_polys = 8'd110;
+      4'd11:   key_polys = 8'd132;
+      4'd12:   key_polys = 8'd156;
+      4'd13:   key_polys = 8'd182;
+      4'd14:   key_polys = 8'd210;
+      default: key_polys = 8'd240;
+    endcase
+  end
+
+  wire [       3:0] line_shift = 4'd10 + {2'd0, chk_hdr_logn};
+  wire [SPAN_W-1:0] key_span = {{(SPAN_W - 8) {1'b0}}, key_polys} << line_shift;
+  wire [SPAN_W-1:0] res_span = {{(SPAN_W - 4) {1'b0}}, chk_hdr_limbs} << line_shift;
+  wire              key_over = (state_reg == ST_CLAIM) && key_over_reg;
+
+  // The compare gets its own cycle in ST_SPAN to keep it off the claim path
+  always @(posedge clk) begin
+    key_over_reg <= uses_key_reg && (gap_reg <= {{(LINE_W - SPAN_W) {1'b0}}, span_reg});
+  end
+
+  // ==========================================================================
   // Error intake, lowest status code wins in one cycle
   // ==========================================================================
   wire hdr_here = (state_reg == ST_HDRB) || (state_reg == ST_HDRK) || (state_reg == ST_HDRWAIT);
@@ -163,15 +219,16 @@ module bxm_cmd_job #(
   wire [`BXM_STATUS_W-1:0] hdr_status = drop_short && hdr_above_limbs ? `BXM_ST_LIMBS :
       chk_hdr_status;
 
-  // GALOIS and NOISE wait one cycle in ST_CLAIM, where a program too large
-  // for the scratchpad at this N outranks them with LIMBS
-  wire hdr_verdict = hdr_here && chk_hdr_valid;
-  wire hdr_bad = hdr_verdict && (hdr_status != `BXM_ST_OK) && (hdr_status <= `BXM_ST_LIMBS);
-  wire size_bad = (state_reg == ST_CLAIM) && (claim_over || (late_status_reg != `BXM_ST_OK));
+  // Every header class is settled in ST_CLAIM, two cycles after the verdict.
+  // The result-over-key test outranks them there with MALFORMED, and a
+  // program too large for the scratchpad outranks GALOIS and NOISE with LIMBS.
+  wire late_bad = (late_status_reg != `BXM_ST_OK);
+  wire late_first = late_bad && (late_status_reg <= `BXM_ST_LIMBS);
+  wire size_bad = (state_reg == ST_CLAIM) && (claim_over || late_bad);
   wire watchdog = wd_run_reg && (wd_count_reg >= watchdog_limit);
   wire can_fail = (state_reg == ST_HDRA) || (state_reg == ST_HDRB) || (state_reg == ST_HDRK) ||
-      (state_reg == ST_HDRWAIT) || (state_reg == ST_CLAIM) || (state_reg == ST_PROG) ||
-      (state_reg == ST_RUN) || ((state_reg == ST_WB) && !wb_released);
+      (state_reg == ST_HDRWAIT) || (state_reg == ST_SPAN) || (state_reg == ST_CLAIM) ||
+      (state_reg == ST_PROG) || (state_reg == ST_RUN) || ((state_reg == ST_WB) && !wb_released);
 
   reg [`BXM_STATUS_W-1:0] err_status;
   reg err_any;
@@ -179,12 +236,12 @@ module bxm_cmd_job #(
   always @(*) begin
     err_any    = 1'b1;
     err_status = `BXM_ST_WATCHDOG;
-    if (err_dma) begin
+    if (key_over) begin
+      err_status = `BXM_ST_MALFORMED;
+    end else if (err_dma) begin
       err_status = `BXM_ST_BUS;
-    end else if (hdr_bad) begin
-      err_status = hdr_status;
     end else if (size_bad) begin
-      err_status = claim_over ? `BXM_ST_LIMBS : late_status_reg;
+      err_status = late_first ? late_status_reg : claim_over ? `BXM_ST_LIMBS : late_status_reg;
     end else if (err_chk_valid) begin
       err_status = err_chk_status;
     end else if (err_ecc) begin
@@ -337,12 +394,17 @@ module bxm_cmd_job #(
             end
             if (chk_hdr_valid) begin
               late_status_reg <= hdr_status;
+              span_reg <= res_below_reg ? res_span : key_span;
               limbs_reg <= chk_hdr_limbs;
               logn_reg <= chk_hdr_logn;
               level_reg <= chk_hdr_level;
               noise_reg <= chk_hdr_noise;
-              state_reg <= ST_CLAIM;
+              state_reg <= ST_SPAN;
             end
+          end
+
+          ST_SPAN: begin
+            state_reg <= ST_CLAIM;
           end
 
           ST_CLAIM: begin

@@ -496,6 +496,16 @@ module tb_cmd #(
     return s.op == `BXM_OP_MODDROP ? s.limbs - 1 : s.limbs;
   endfunction
 
+  // Result range against the key range, both from the header's l and N
+  function automatic bit key_overlap(input script_t s);
+    longint n, key_end, res_end;
+    if (s.op != `BXM_OP_ROTATE && s.op != `BXM_OP_CTMUL) return 0;
+    n = longint'(4096) << s.logn;
+    key_end = longint'(s.k) + 64 + (s.limbs + 1) * s.limbs * 2 * n * 8;
+    res_end = longint'(s.r) + 64 + 2 * result_limbs(s) * n * 8;
+    return longint'(s.k) < res_end && longint'(s.r) < key_end;
+  endfunction
+
   function automatic int lp_capacity(input script_t s);
     return `BXM_SPAD_DEPTH * LANES / (4096 << s.logn);
   endfunction
@@ -965,7 +975,7 @@ module tb_cmd #(
           chk_hdr_logn   <= s.logn;
           chk_hdr_level  <= s.level;
           chk_hdr_noise  <= s.noise;
-          if (s.hdr_status != 0 || peak_lps(s) > lp_capacity(s))
+          if (s.hdr_status != 0 || peak_lps(s) > lp_capacity(s) || key_overlap(s))
             scripts[job_script[j]].detect_at = cycle;
           if (s.err_kind == ERR_HANG) hang_job[j] = 1;
           if (s.err_kind != ERR_NONE && s.err_kind != ERR_HANG && s.err_kind != ERR_KEY && s.err_after == 0) begin
@@ -1628,11 +1638,11 @@ module tb_cmd #(
           w[3] = 64'h8010;
         end
         10: begin
-          // result range over the key
-          w[0][7:0] = `BXM_OP_ROTATE;
-          w[2] = 64'd0;
-          w[3] = w[4] - 64'h40;
-          w[0][63:32] = 32'd5;
+          // key header just below the result header
+          s = base_script(`BXM_OP_ROTATE, 0, 1);
+          s.want = `BXM_ST_MALFORMED;
+          s.k = s.r - 64;
+          cmd_words(s, w);
         end
         11: begin
           w[0][7:0] = `BXM_OP_MODDROP;
@@ -1644,9 +1654,11 @@ module tb_cmd #(
           w[3] = 64'h8000;
         end
         default: begin
-          // key range over the result
-          w[0][7:0] = `BXM_OP_CTMUL;
-          w[3] = w[4] + 64'h1000;
+          // key header inside the result body
+          s = base_script(`BXM_OP_CTMUL, 0, 1);
+          s.want = `BXM_ST_MALFORMED;
+          s.k = s.r + 64'h1000;
+          cmd_words(s, w);
         end
       endcase
       void'(post(form % 4, w, s));
@@ -1671,6 +1683,69 @@ module tb_cmd #(
     check_results();
     fetch_err_addr.delete();
     $display("malformed forms: %0d commands", scripts.size());
+  endtask
+
+  // Result next to the key at l below L, with the exact key length
+  task automatic test_key_range();
+    script_t s;
+    longint n;
+    longint key_body;
+    longint res_body;
+    int l;
+    clear_scripts();
+    l = 2;
+    n = longint'(4096) << slot_logn[1];
+    key_body = (l + 1) * l * 2 * n * 8;
+    res_body = 2 * l * n * 8;
+
+    // result header right after the key body
+    s = base_script(`BXM_OP_ROTATE, 1, l);
+    s.r = s.k + 40'(64 + key_body);
+    void'(post_script(0, s));
+
+    // result header on the last line of the key body
+    s = base_script(`BXM_OP_ROTATE, 1, l);
+    s.r = s.k + 40'(key_body);
+    s.want = `BXM_ST_MALFORMED;
+    void'(post_script(1, s));
+
+    // result body ending at the key header
+    s = base_script(`BXM_OP_ROTATE, 1, l);
+    s.r = s.k - 40'(64 + res_body);
+    void'(post_script(2, s));
+
+    // last line of the result body on the key header
+    s = base_script(`BXM_OP_ROTATE, 1, l);
+    s.r = s.k - 40'(res_body);
+    s.want = `BXM_ST_MALFORMED;
+    void'(post_script(3, s));
+
+    // multiply with the result right after the key, at l below and at L
+    s = base_script(`BXM_OP_CTMUL, 1, l);
+    s.r = s.k + 40'(64 + key_body);
+    void'(post_script(0, s));
+    s = base_script(`BXM_OP_CTMUL, 0, LMAX);
+    s.r = s.k + 40'(64 + (LMAX + 1) * LMAX * 2 * 4096 * 8);
+    void'(post_script(1, s));
+
+    // the overlap outranks PARAM, and an adjacent key leaves LIMBS alone
+    s = base_script(`BXM_OP_ROTATE, 1, l);
+    s.r = s.k + 40'(key_body);
+    s.hdr_status = `BXM_ST_PARAM;
+    s.want = `BXM_ST_MALFORMED;
+    void'(post_script(2, s));
+    s = base_script(`BXM_OP_ROTATE, 1, l);
+    s.r = s.k + 40'(64 + key_body);
+    s.hdr_status = `BXM_ST_LIMBS;
+    s.want = `BXM_ST_LIMBS;
+    void'(post_script(3, s));
+
+    foreach (scripts[i]) if (key_overlap(scripts[i]) != (scripts[i].want == `BXM_ST_MALFORMED))
+      $fatal(1, "key range case %0d placed wrongly", i);
+    for (int r = 0; r < 4; r++) ring_doorbell(r);
+    wait_all(2_000_000);
+    check_results();
+    $display("key ranges: %0d commands", scripts.size());
   endtask
 
   // A blocked slot holds dispatch, a running job holds slot_busy
@@ -2101,6 +2176,7 @@ module tb_cmd #(
 
     test_round_robin();
     test_malformed();
+    test_key_range();
     test_key_programs();
     test_slot_block();
     test_hazards();
