@@ -74,6 +74,7 @@ module bxm_check #(
   localparam [11:0] LEVEL_STEP = `BXM_SLOT_LVL_STRIDE;
 
   integer j;
+  integer job_index;
   integer c;
 
   // ==========================================================================
@@ -137,11 +138,11 @@ module bxm_check #(
       req_index_reg <= 6'd0;
       rsp_index_reg <= 6'd0;
     end else begin
-      for (j = 0; j < JOBS; j = j + 1) begin
-        if (start[j]) begin
-          load_wait_reg[j] <= 1'b1;
-        end else if (load_begin && (load_next_job == j[0])) begin
-          load_wait_reg[j] <= 1'b0;
+      for (job_index = 0; job_index < JOBS; job_index = job_index + 1) begin
+        if (start[job_index]) begin
+          load_wait_reg[job_index] <= 1'b1;
+        end else if (load_begin && (load_next_job == job_index[0])) begin
+          load_wait_reg[job_index] <= 1'b0;
         end
       end
 
@@ -221,6 +222,25 @@ module bxm_check #(
   wire [   `BXM_STATUS_W-1:0] err_status   [0:JOBS-1];
   wire [                31:0] res_crc      [0:JOBS-1];
 
+  // Range pipeline, declared ahead of the job contexts that take its output
+  reg                         r0_valid_reg;
+  reg                         r0_check_reg;
+  reg                         r0_job_reg;
+  reg  [                 1:0] r0_body_reg;
+  reg                         r0_last_reg;
+  reg  [          AXI_DW-1:0] r0_data_reg;
+  reg  [              MW-1:0] r0_bound_reg;
+  reg                         r1_valid_reg;
+  reg                         r1_job_reg;
+  reg  [                 1:0] r1_body_reg;
+  reg                         r1_last_reg;
+  reg  [             WPB-1:0] r1_fail_reg;
+  reg                         r2_valid_reg;
+  reg                         r2_job_reg;
+  reg  [                 1:0] r2_body_reg;
+  reg                         r2_last_reg;
+  reg                         r2_fail_reg;
+
   genvar g;
   generate
     for (g = 0; g < JOBS; g = g + 1) begin : g_job
@@ -277,30 +297,13 @@ module bxm_check #(
   assign chk_res_crc0 = res_crc[0];
   assign chk_res_crc1 = res_crc[1];
 
+
   // ==========================================================================
   // Range check, one beat per cycle
   // ==========================================================================
-  reg              r0_valid_reg;
-  reg              r0_check_reg;
-  reg              r0_job_reg;
-  reg [       1:0] r0_body_reg;
-  reg              r0_last_reg;
-  reg [AXI_DW-1:0] r0_data_reg;
-  reg [    MW-1:0] r0_bound_reg;
-  reg              r1_valid_reg;
-  reg              r1_job_reg;
-  reg [       1:0] r1_body_reg;
-  reg              r1_last_reg;
-  reg [   WPB-1:0] r1_fail_reg;
-  reg              r2_valid_reg;
-  reg              r2_job_reg;
-  reg [       1:0] r2_body_reg;
-  reg              r2_last_reg;
-  reg              r2_fail_reg;
-
   // Modulus of the beat, moduli the ingest never carries go unchecked
-  reg [    MW-1:0] bound;
-  reg              bound_known;
+  reg [MW-1:0] bound;
+  reg          bound_known;
   always @(*) begin
     bound       = {MW{1'b1}};
     bound_known = 1'b1;

@@ -72,6 +72,7 @@ module bxm_check_job #(
   localparam [7:0] LMAX_V = LMAX[7:0];
 
   integer b;
+  integer body_index;
   integer k;
   genvar g;
 
@@ -402,11 +403,11 @@ module bxm_check_job #(
   reg [BODIES-1:0] complete;
   reg [BODIES-1:0] mismatch;
   always @(*) begin
-    for (b = 0; b < BODIES; b = b + 1) begin
-      body_crc    = (len_h_reg[b] == 26'd0) ? 32'd0 : ~acc_reg[b];
-      ended[b]    = expected[b] && hv_reg[b] && (bytes_reg[b] == len_h_reg[b]);
-      complete[b] = open_reg && ended[b] && !matched_reg[b] && (xfer_reg[b] == 8'd0);
-      mismatch[b] = complete[b] && (body_crc != crc_h_reg[b]);
+    for (body_index = 0; body_index < BODIES; body_index = body_index + 1) begin
+      body_crc = (len_h_reg[body_index] == 26'd0) ? 32'd0 : ~acc_reg[body_index];
+      ended[body_index]    = expected[body_index] && hv_reg[body_index] && (bytes_reg[body_index] == len_h_reg[body_index]);
+      complete[body_index] = open_reg && ended[body_index] && !matched_reg[body_index] && (xfer_reg[body_index] == 8'd0);
+      mismatch[body_index] = complete[body_index] && (body_crc != crc_h_reg[body_index]);
     end
   end
 

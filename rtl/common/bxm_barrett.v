@@ -16,6 +16,8 @@ module bxm_barrett #(
 );
 
   // mu = floor(2^(2MW+4) / p), qhat = ((x >> (MW-1)) mu) >> (MW+5)
+  // mu is used in stage 1 and p in stages 3 and 4, so a value must see the
+  // same p and mu throughout. A caller that switches modulus leaves a gap.
   localparam integer XW = 2 * MW + 4;
   localparam integer MUW = MW + 5;
   localparam integer SHIFT_IN = MW - 1;

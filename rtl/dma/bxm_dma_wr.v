@@ -437,6 +437,8 @@ module bxm_dma_wr #(
   always @(*) begin
     beat_data = {AXI_DW{1'b0}};
     beat_strb = {(AXI_DW / 8) {1'b1}};
+    word      = 0;
+    lane      = 0;
     if (burst_kind == `BXM_DOUT_BODYLP) begin
       for (word = 0; word < WORDS; word = word + 1) begin
         beat_data[word*64+:36] = current_row_reg[(row_beat_reg*WORDS+word)*36+:36];

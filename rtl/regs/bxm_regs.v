@@ -217,14 +217,14 @@ module bxm_regs #(
   wire [1:0] w_ring_index = aw_addr_reg[7:6];
   wire [7:0] w_ring_reg = {2'b00, aw_addr_reg[5:2], 2'b00};
 
-  function hit;
+  function automatic hit;
     input [15:0] offset;
     begin
       hit = write_fire && (waddr == offset);
     end
   endfunction
 
-  function ring_hit;
+  function automatic ring_hit;
     input [1:0] index;
     input [7:0] offset;
     begin
