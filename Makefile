@@ -25,7 +25,7 @@ UNITS    := $(sort $(patsubst dv/unit/%/files.f,%,$(wildcard dv/unit/*/files.f))
 CASES    := $(shell sed "s/#.*//" dv/tb/cases_$(BUILD).txt 2>/dev/null)
 RESULTS  := $(OUT)/results.txt
 
-.PHONY: all lint test elab unit case model results ci mutants clean FORCE
+.PHONY: all lint test elab unit case model results ci mutants sksc_full clean FORCE
 
 all: test
 
@@ -54,7 +54,7 @@ unit:
 	@verilator $(VFLAGS) $(GPARAMS) -f dv/unit/$(T)/files.f --top-module tb_$(T) \
 	  -Mdir $(OUT)/unit/$(T) -o sim > $(OUT)/unit-$(T).build.log 2>&1 || \
 	  (tail -30 $(OUT)/unit-$(T).build.log; exit 1)
-	@cd $(OUT)/unit/$(T) && ./sim +verilator+seed+$(SEED) +verilator+rand+reset+2 +seed=$(SEED) \
+	@cd $(OUT)/unit/$(T) && ./sim +verilator+seed+$(SEED) +verilator+rand+reset+2 +seed=$(SEED) $(UNIT_ARGS) \
 	  +outdir=$(CURDIR)/$(OUT)/unit/$(T) > ../../unit-$(T).log 2>&1; rc=$$?; \
 	  tail -3 ../../unit-$(T).log; grep -q "TEST PASSED" ../../unit-$(T).log && test $$rc -eq 0
 
@@ -65,7 +65,9 @@ unit:
 # floor during NTT phases
 TARGET_large_ctmul_n16384_l8 := +max_job_cycles=750000
 TARGET_small_ctmul_n8192_l4  := +max_job_cycles=500000
-LANE_FLOOR := $(if $(filter ptmul% ctmul% rotate%,$(C)),+min_lane_use=75)
+LANE_CASES := ptmul_n16384_l8 ptmul_n8192_l4 rotate_n16384_l8 rotate_n8192_l4 ctmul_n4096_l8 \
+              ctmul_n16384_l8 ctmul_n4096_l4 ctmul_n8192_l4
+LANE_FLOOR := $(if $(filter $(LANE_CASES),$(C)),+min_lane_use=75)
 
 $(OUT)/tb/sim: $(wildcard rtl/*/*.v rtl/include/*.vh dv/tb/*.sv dv/sva/*.sv) rtl/bxm.f dv/tb/files.f
 	@mkdir -p $(OUT)/tb
@@ -85,6 +87,10 @@ case: $(OUT)/tb/sim
 # ----------------------------------------------------------------------------
 # Test: model self-test, every unit bench and every listed case
 # ----------------------------------------------------------------------------
+# Every residue tuple of three primes below 2^10, about 18 minutes
+sksc_full:
+	$(MAKE) --no-print-directory unit T=sksc UNIT_ARGS=+toy_full
+
 model:
 	PYTHONPATH=dv/model $(PYTHON) -m pytest -q dv/model
 

@@ -11,10 +11,49 @@ yet built. Work may land with open items, but a release has all its
 features and no known data corruption or hang. A failing test stays in
 the test suite while its item is open.
 
-The open items are listed below, one line each with its reason. No item
-is open at present.
+The open items are listed below, one line each with its reason.
+Figures name the make target that measured them.
 
-==================================== ========================================
-Item                                 Reason
-==================================== ========================================
-==================================== ========================================
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Item
+     - Reason
+   * - ``top_ctmul_n16384_l8`` fails on the large build (cycle target)
+     - The multiply with relinearization at N = 16,384 and eight limbs
+       takes 792,305 cycles from doorbell to completion against the
+       target of 750,000 (``make case C=ctmul_n16384_l8 BUILD=large``).
+       The result is exact and lane use is 97.5%. The key stream, bound
+       by the read channel, does not yet overlap enough of the base
+       conversions and sksc work. One attempt so far.
+   * - Read rate with interleaved responses
+     - With the memory model returning bursts out of order and
+       interleaved, ingest and the key stream run at 0.91 to 0.93 beats
+       per cycle instead of one (``make unit T=dma``). In-order returns
+       give 0.99 to 1.00.
+   * - Exhaustive Shenoy-Kumaresan sweep outside CI
+     - ``unit_sksc`` in ``make test`` checks every integer of the exact
+       range and a pair sweep at 10 bits. The sweep over all
+       147,413,303 residue tuples of three primes below 2^10 takes
+       about 18 minutes and runs only with ``make sksc_full``.
+   * - Synthesis, layout, coverage and formal flows
+     - ``make synth``, ``make pnr``, ``make coverage`` and ``make formal``
+       do not exist yet. No unit has been synthesized or timed, so the
+       400 MHz closure at ASAP7 and the pipelining of long paths (the
+       scratchpad arbiter's same-cycle grant, Barrett stage 2, the
+       scoreboard head check) are unverified. The SymbiYosys proofs of
+       ring ordering and bank exclusivity are not written.
+   * - Arrays over 4,096 bits outside the RAM wrapper
+     - The NTT group-scale tables, the mmul read and write queues, the
+       bxm_ksw write queue and the bxm_auto group pipeline hold large
+       register arrays. They must move behind ``bxm_ram_sp`` or shrink
+       before layout.
+   * - Ring wrap not exercised at the top level
+     - The case scripts cannot rewrite memory, so no case posts more
+       commands than a ring holds and the completion phase bit is only
+       seen at 1 at the top level. The cmd unit bench covers the wrap.
+   * - Oversized programs only reachable in the unit bench
+     - The slot load limits the size of B to L + 2, so no loaded slot yields a
+       program larger than the scratchpad, and the limb-count rule for
+       such jobs is tested only in ``unit_cmd``.
