@@ -25,7 +25,7 @@ UNITS    := $(sort $(patsubst dv/unit/%/files.f,%,$(wildcard dv/unit/*/files.f))
 CASES    := $(shell sed "s/#.*//" dv/tb/cases_$(BUILD).txt 2>/dev/null)
 RESULTS  := $(OUT)/results.txt
 
-.PHONY: all lint test elab unit case model results ci mutants sksc_full clean FORCE
+.PHONY: all lint test elab unit case model results ci mutants sksc_full print-params clean FORCE
 
 all: test
 
@@ -94,7 +94,7 @@ sksc_full:
 model:
 	PYTHONPATH=dv/model $(PYTHON) -m pytest -q dv/model
 
-PAR      ?= 4
+PAR      ?= $(JOBS)
 RESDIR   := $(OUT)/results
 VERDICT   = then echo "PASS $(1) $(BUILD)"; else echo "FAIL $(1) $(BUILD)"; fi > $(RESDIR)/$(1)
 
@@ -148,6 +148,9 @@ MUTANT_UNITS := regs dma check spad mmul bconv sksc ksw auto ntt cmd
 
 mutants:
 	$(PYTHON) dv/mutants/run.py small $(MUTANT_UNITS)
+
+print-params:
+	@echo $(PARAMS)
 
 clean:
 	rm -rf build

@@ -5,7 +5,8 @@
 # Usage: draw.py UNIT COUNT CONTROL TEST
 # Draws COUNT lines of rtl/UNIT/*.v with shuf, CONTROL of them from control logic,
 # applies the first fixed operator that matches each line, and appends the
-# rows to dv/mutants/table.tsv. Rows already in the table are never redrawn.
+# rows to dv/mutants/table.tsv. Lines already in the table, or dropped from it
+# because their mutant does not build, are never drawn again.
 import pathlib
 import re
 import subprocess
@@ -13,6 +14,7 @@ import sys
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv/mutants/table.tsv"
+DROPPED = ROOT / "dv/mutants/dropped.tsv"
 
 # Fault operators, tried in this order on a drawn line
 OPERATORS = [
@@ -66,7 +68,8 @@ def shuffled(rows, unit):
 def main():
     unit, count, control, test = sys.argv[1], int(sys.argv[2]), int(sys.argv[3]), sys.argv[4]
     existing = TABLE.read_text().splitlines() if TABLE.exists() else []
-    taken = {tuple(line.split("\t")[2:4]) for line in existing[1:]}
+    dropped = DROPPED.read_text().splitlines()[1:] if DROPPED.exists() else []
+    taken = {tuple(line.split("\t")[2:4]) for line in existing[1:] + dropped}
     pool = [row for row in shuffled(candidates(unit), unit) if (row[0], str(row[1])) not in taken]
     want = {"control": control, "data": count - control}
     picked = []
@@ -79,7 +82,7 @@ def main():
             picked.append(row)
     if not existing:
         existing = ["id\tunit\tfile\tline\tkind\told\tnew\ttest"]
-    next_id = len(existing)
+    next_id = 1 + max([int(line.split("\t")[0][1:]) for line in existing[1:] + dropped] or [0])
     for path, number, kind, old, new in picked[:count]:
         existing.append(f"M{next_id:02d}\t{unit}\t{path}\t{number}\t{kind}\t{old}\t{new}\t{test}")
         next_id += 1

@@ -78,6 +78,15 @@ def prove(ident, target):
     return result.returncode == 0 and "DONE (PASS" in result.stdout
 
 
+def elaborates(target, build):
+    params = subprocess.run(["make", "-s", "-C", str(target), f"BUILD={build}", "print-params"],
+                            capture_output=True, text=True).stdout.split()
+    command = ["slang", "-q", "-Irtl/include", "-f", "rtl/bxm.f", "--top", "bxm_top"]
+    for param in params:
+        command += ["-G", param]
+    return subprocess.run(command, cwd=target, capture_output=True).returncode == 0
+
+
 def run_one(row, build, accepted):
     ident, unit, path, line, kind, old, new, test = row
     target = WORK / ident
@@ -87,15 +96,21 @@ def run_one(row, build, accepted):
     if ident in accepted:
         shutil.rmtree(target, ignore_errors=True)
         return ident, unit, kind, "waived"
+    # A row's test may name its own build
+    row_build = next((word.split("=", 1)[1] for word in test.split() if word.startswith("BUILD=")), build)
     command = ["make", "--no-print-directory", "-C", str(target), f"BUILD={build}", "JOBS=2"] + test.split()
     try:
         result = subprocess.run(command, capture_output=True, text=True, timeout=LIMIT_SECONDS)
-        if not any(target.glob(f"build/{build}/**/sim")):
+        if not any(target.glob(f"build/{row_build}/**/sim")):
             verdict = "no-build"
         else:
             verdict = "killed" if result.returncode != 0 else "survived"
     except subprocess.TimeoutExpired:
         verdict = "timeout"
+
+    # Verilator drops an out-of-range constant select that slang refuses
+    if verdict == "survived" and not elaborates(target, row_build):
+        verdict = "no-build"
     if verdict == "survived" and (PROOFS / ident).is_dir():
         verdict = "proved" if prove(ident, target) else "unproved"
     shutil.rmtree(target, ignore_errors=True)
