@@ -120,6 +120,8 @@ Call                                        Effect
 ``watch_read(addr)``                        starts recording the first R beat with that byte
 ``read_seen(addr)``                         cycle of that beat, or -1
 ``write_seen(addr)``                        cycle of the last W beat to that byte, or -1
+``watch_b(addr)``                           records the first B of a burst over that byte
+``b_seen(addr)``                            cycle of that response, or -1
 ``guard_body(hdr, lo, hi, magic)``          flags writes to [lo, hi) while hdr holds magic
 ``unguard_body(hdr)``                       removes that guard
 ``inject_fault(name)``                      ``rlast`` or ``bid``, for checker tests only
@@ -195,8 +197,30 @@ completion's W beat. The longest such time is printed at the end of the
 case, with the butterfly lane use read from NTT_BUSY and NTT_CYCLES.
 
 ``watch`` and ``bound`` measure detection to completion. The event is
-the R beat that carries the faulty word, and the completion is its W
-beat, as in the timing guarantees of the interface specification.
+the bus beat at which the engine can first know the fault, and the
+completion is its W beat, as in the timing guarantees of the interface
+specification. ``watch`` records the first R beat that carries the
+byte, and ``watch_b`` records the first B response of a write burst that
+covers it, with any response code. The event of each class is listed
+below.
+
+===================================== ==================================================
+Class                                 Event
+===================================== ==================================================
+coefficient range                     R beat of the offending word
+CRC mismatch                          last R beat of the body
+read bus error                        R beat of the first word inside the error window
+write bus error                       B response of the burst holding the first word
+                                      inside the error window (``watch_b``)
+header classes, key overlap           last beat of each header the operation reads
+slot, malformed command               last beat of the command fetch
+scratchpad ECC                        last R beat of each operand body
+===================================== ==================================================
+
+The order of the header reads is not fixed, so a header class gets one
+bound per header and the latest header is the event. The flip of an ECC
+case is not on the bus. The bodies are in before the add reads the
+flipped row, so the measured time is an upper bound of the true one.
 
 On each doorbell the bench also reads the posted command and, when
 operand A has a valid header, guards the result body, whose length follows
@@ -269,6 +293,7 @@ Command                                        Action
 ``error_clear``                                removes every error window
 ``ecc_flip BANK WORD BIT``                     flips one stored bit of a scratchpad bank, decimal
 ``watch NAME ADDR``                            records the R beat that carries byte ADDR
+``watch_b NAME ADDR``                          records the B response of the write burst that covers ADDR
 ``bound NAME CPLADDR CYCLES``                  completion W beat at most CYCLES after event NAME, decimal
 ``cycles N``                                   waits N cycles, decimal
 ``reset N``                                    asserts the pin reset for N cycles, decimal
@@ -532,10 +557,10 @@ listed below.
 
 Each malformed case ``mal_<kind>`` places one malformed job, which must
 end with its class's status and without a result header. The classes and
-their cases are listed below, and all of them are existing. The bound of
-20,000 cycles from detection to completion is measured with ``watch`` and
-``bound`` only in top_malformed_behind_long_job, for a range error and a
-CRC mismatch. Measuring it in every ``mal_<kind>`` case is planned.
+their cases are listed below, and all of them are existing. Every
+``mal_<kind>`` case, every malformed job of the stream cases and the job
+on an unloaded slot in the slot load cases check the bound of 20,000
+cycles from detection to completion with the events of section 1.5.
 
 ============================= ========================================================= ==========
 Class                         Cases                                                     Status

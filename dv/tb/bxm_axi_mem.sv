@@ -102,6 +102,7 @@ module bxm_axi_mem #(
   logic            [    63:0] mem                                 [longint unsigned];
   longint                     write_log                           [longint unsigned];
   longint                     read_watch                          [longint unsigned];
+  longint                     b_watch                             [longint unsigned];
   longint unsigned            cycle = 0;
   int                         error_count = 0;
   int                         reorder_seen = 0;
@@ -245,6 +246,7 @@ module bxm_axi_mem #(
     body_guards.delete();
     write_log.delete();
     read_watch.delete();
+    b_watch.delete();
   endfunction
 
   // Cycle of the first R beat carrying the byte after watch_read, else -1
@@ -255,6 +257,16 @@ module bxm_axi_mem #(
   function automatic longint read_seen(input longint unsigned addr);
     longint unsigned word = addr >> 3;
     return read_watch.exists(word) ? read_watch[word] : -1;
+  endfunction
+
+  // Cycle of the first B response of a burst covering the byte after watch_b, else -1
+  function automatic void watch_b(input longint unsigned addr);
+    b_watch[addr>>3] = -1;
+  endfunction
+
+  function automatic longint b_seen(input longint unsigned addr);
+    longint unsigned word = addr >> 3;
+    return b_watch.exists(word) ? b_watch[word] : -1;
   endfunction
 
   // Cycle of the last W beat that wrote the byte, else -1
@@ -427,6 +439,14 @@ module bxm_axi_mem #(
     end
   endfunction
 
+  function automatic void log_b(input longint unsigned addr, input int len, input int size);
+    longint unsigned lo = addr >> 3;
+    longint unsigned hi = (beat_addr(addr, size, len) | ((longint'(1) << size) - 1)) >> 3;
+    if (b_watch.num() == 0) return;
+    foreach (b_watch[word])
+    if (word >= lo && word <= hi && b_watch[word] < 0) b_watch[word] = longint'(cycle);
+  endfunction
+
   // Oldest burst of an ID is the only one that may answer
   function automatic bit first_of_id(ref int order[$], input int position,
                                      ref logic [IW-1:0] ids[SLOTS]);
@@ -574,6 +594,7 @@ module bxm_axi_mem #(
       // A stray response from fault injection has no slot
       if (s_bvalid && s_bready && b_slot_q >= 0) begin
         slot = b_slot_q;
+        log_b(wr_addr[slot], wr_len[slot], wr_size[slot]);
         if (wr_resp[slot] == RESP_OKAY)
           for (int i = 0; i <= wr_len[slot]; i++) begin
             write_beat(beat_addr(wr_addr[slot], wr_size[slot], i), wr_data[slot][i],

@@ -234,6 +234,7 @@ module bxm_tb #(
   longint          max_cycles = DEFAULT_MAX_CYCLES;
   longint          max_job_cycles = 0;
   longint unsigned watch_addr                      [string];
+  bit              watch_on_b                      [string];
   int              commands = 0;
   int              jobs_measured = 0;
   longint          worst_job_cycles = 0;
@@ -743,18 +744,27 @@ module bxm_tb #(
       "watch": begin
         need(words, 2);
         watch_addr[words[1]] = hex(words[2]);
+        watch_on_b[words[1]] = 1'b0;
         u_mem.watch_read(watch_addr[words[1]]);
+      end
+
+      "watch_b": begin
+        need(words, 2);
+        watch_addr[words[1]] = hex(words[2]);
+        watch_on_b[words[1]] = 1'b1;
+        u_mem.watch_b(watch_addr[words[1]]);
       end
 
       "bound": begin
         need(words, 3);
         if (!watch_addr.exists(words[1])) fail($sformatf("no watch named %s", words[1]));
-        addr        = hex(words[2]);
-        limit       = dec(words[3]);
-        event_cycle = u_mem.read_seen(watch_addr[words[1]]);
-        done_cycle  = u_mem.write_seen(addr);
+        addr = hex(words[2]);
+        limit = dec(words[3]);
+        event_cycle = watch_on_b[words[1]] ? u_mem.b_seen(watch_addr[words[1]]) :
+            u_mem.read_seen(watch_addr[words[1]]);
+        done_cycle = u_mem.write_seen(addr);
         if (event_cycle < 0)
-          fail($sformatf("watched byte %010h was never read", watch_addr[words[1]]));
+          fail($sformatf("watched byte %010h was never read or answered", watch_addr[words[1]]));
         if (done_cycle < event_cycle)
           fail($sformatf("completion %010h not written after event %s", addr, words[1]));
         $display("bound %s: completion %0d cycles after the event, limit %0d", words[1],

@@ -371,8 +371,13 @@ def slot_then_job(case, ps, sk, slot, loaded):
         r_addr = case.put_result(1, ps.n)
         job = case.job(0, "add", slot, 0x55, a=a_addr, b=b_addr,
                        result=r_addr, status="slot")
+        state = case.rings[0]
+        command_end = state["base"] + 64 * (job.index % state["size"]) + 56
+        job.events = [("slot_%d" % job.index, "watch", command_end)]
+        watch_events(case, job)
     case.doorbell(0)
     case.finish(job)
+    bound_events(case, job)
 
 
 def case_slot_load(case, kind):
@@ -680,7 +685,7 @@ def malformed_job(case, ps, sk, kind, ring=0, tag=0x77, limbs=None,
         else:
             # P residue of the last digit, component 1, last word
             glk.rows[0, limbs - 1, 1, n - 1] = ps.P
-        key_addr, _ = case.put_key(ps, glk, **key_kw)
+        key_addr, key_len = case.put_key(ps, glk, **key_kw)
     elif kind == "cmd_key_overlap":
         op = "rotate"
         b_obj = None
@@ -721,7 +726,59 @@ def malformed_job(case, ps, sk, kind, ring=0, tag=0x77, limbs=None,
                    opcode=opcode)
     if kind != "cmd_key_overlap":
         case.expect_zero_header(job)
+
+    # Detection events
+    state = case.rings[ring]
+    command_end = state["base"] + 64 * (job.index % state["size"]) + 56
+    headers = [a_addr + 56]
+    if b_obj is not None:
+        headers.append(b_addr + 56)
+    if key_addr and (kind == "cmd_key_overlap" or not kind.startswith("cmd")):
+        headers.append(key_addr + 56)
+    if kind == "range":
+        events = [("watch", a_addr + 64 + 8 * 3)]
+    elif kind == "range_last":
+        events = [("watch", b_addr + b_len - 8)]
+    elif kind == "range_pt":
+        events = [("watch", b_addr + 64 + 8 * (n // 2))]
+    elif kind == "range_key":
+        word = np.ravel_multi_index((0, limbs - 1, 1, n - 1), glk.rows.shape)
+        events = [("watch", key_addr + 64 + 8 * int(word))]
+    elif kind == "crc":
+        events = [("watch", a_addr + a_len - 8)]
+    elif kind == "crc_key":
+        events = [("watch", key_addr + key_len - 8)]
+    elif kind == "bus_read_slverr":
+        events = [("watch", a_addr + 64)]
+    elif kind == "bus_read_decerr_last":
+        events = [("watch", b_addr + b_len - 64)]
+    elif kind == "bus_write_slverr":
+        events = [("watch_b", r_addr + 64)]
+    elif kind == "bus_write_decerr_last":
+        events = [("watch_b", r_addr + 64 + 16 * r_limbs * n - 64)]
+    elif kind == "ecc":
+        # The flip is not on the bus. Both operand bodies are in before the
+        # add reads the row back, so their last beats give an upper bound.
+        events = [("watch", a_addr + a_len - 8), ("watch", b_addr + b_len - 8)]
+    elif kind == "slot" or (status == "malformed" and kind != "cmd_key_overlap"):
+        events = [("watch", command_end)]
+    else:
+        # Header read order is not fixed, so every header gets a bound and
+        # the latest one is the detection event
+        events = [("watch", address) for address in headers]
+    job.events = [("%s_%d_%d_%d" % (kind, ring, job.index, k), command, address)
+                  for k, (command, address) in enumerate(events)]
     return job, windows
+
+
+def watch_events(case, job):
+    for name, command, address in getattr(job, "events", ()):
+        case.line(command, name, "%x" % address)
+
+
+def bound_events(case, job):
+    for name, _, _ in getattr(job, "events", ()):
+        case.line("bound", name, "%x" % job.cpl, 20000)
 
 
 def case_malformed(case, kind):
@@ -736,6 +793,7 @@ def case_malformed(case, kind):
     bad, windows = malformed_job(case, ps, sk, kind, limbs=limbs)
     for lo, hi, kind_name, direction in windows:
         case.line("error_window", "%x" % lo, "%x" % hi, kind_name, direction)
+    watch_events(case, bad)
     case.doorbell(0)
     if kind == "ecc":
         # Both flips land in one word of the first LP after its ingest and
@@ -744,6 +802,7 @@ def case_malformed(case, kind):
         case.line("ecc_flip", 5, 10, 3)
         case.line("ecc_flip", 5, 10, 17)
     case.finish(bad)
+    bound_events(case, bad)
     if windows:
         case.line("error_clear")
 
@@ -807,6 +866,7 @@ def case_stream(case, jobs_total, ops=("add", "sub", "ptadd")):
             job, win = malformed_job(case, ps, sk, kind, ring=ring, tag=tag,
                                         limbs=int(case.rng.integers(1, limbs_max + 1)))
             windows += win
+            watch_events(case, job)
         else:
             op = ops[case.rng.integers(len(ops))]
             limbs = int(case.rng.integers(1, limbs_max + 1))
@@ -830,6 +890,7 @@ def case_stream(case, jobs_total, ops=("add", "sub", "ptadd")):
         case.cycles(2000)
     for job in pending:
         case.finish(job)
+        bound_events(case, job)
 
 
 def stream_heavy(case, ps, sk, op, limbs, ring, tag):
