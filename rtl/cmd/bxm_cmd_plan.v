@@ -127,7 +127,7 @@ module bxm_cmd_plan (
   wire [LW-1:0] md_acc = ks_acc + {jw[LW-2:0], 1'b0} + 7'd2 + {6'd0, i[0]};
   wire [LW-1:0] md_plp = ks_acc + {6'd0, i[0]};
 
-  // Multiply polynomials in bconv and forward NTT order, c1, d1, c0, d0
+  // Multiply polynomials in forward NTT order, c1, d1, c0, d0
   reg  [LW-1:0] mul_base;
   always @(*) begin
     case (i[1:0])
@@ -137,6 +137,9 @@ module bxm_cmd_plan (
       default: mul_base = y0;
     endcase
   end
+
+  // Ingest block, c1 and d1 in the first phase, c0 and d0 in the second
+  wire [LW-1:0] ingest_base = (upper ? y0 : {LW{1'b0}}) + ((phase == 4'd0) ? n : {LW{1'b0}});
 
   // e2, then e1 and e0
   wire [LW-1:0] tail_base = ((phase == 4'd5) || (phase == 4'd6)) ? y0 : (i[0] ? {LW{1'b0}} : x1);
@@ -278,9 +281,25 @@ module bxm_cmd_plan (
       phase_last = 1'b0;
       i_last     = l2_last;
       target     = `BXM_TGT_DIN;
-      din_b      = !is_rot && (phase == 4'd1);
       if (!is_rot) begin
-        d_lp = (phase == 4'd1 ? y0 : {LW{1'b0}}) + (upper ? n + limb_i : iw);
+        // c1 and d1 first, each followed by its bconv once the last limb is
+        // in. The queues are short, so bconv placed after the whole ingest
+        // would not start until the ingest is almost done.
+        j_last = 5'd1;
+        din_b  = upper;
+        din_k  = (phase == 4'd0 ? {1'b0, limbs} : 5'd0) + limb_i[4:0];
+        d_lp   = ingest_base + limb_i;
+        if (j != 5'd0) begin
+          target  = (limb_i == l - 7'd1) ? `BXM_TGT_BCONV : `BXM_TGT_NONE;
+          unit_op = `BXM_BCONV_MAP;
+          mi      = 5'd0;
+          idx     = 4'd0;
+          s0_v    = 1'b1;
+          s0_lp   = ingest_base;
+          s0_n    = limbs;
+          d_lp    = ingest_base + l;
+          d_n     = bsk;
+        end
       end
 
     end else if ((is_rot && (phase == 4'd2)) || (!is_rot && (phase == 4'd9))) begin
@@ -335,51 +354,60 @@ module bxm_cmd_plan (
       s2_lp   = md_plp;
       d_lp    = s1_v ? s1_lp : md_acc;
 
-    end else if (phase <= 4'd3) begin
+    end else if (phase == 4'd2) begin
+      // bconv was issued with the ingest
+      phase_last = 1'b0;
+      target     = `BXM_TGT_NONE;
+
+    end else if (phase == 4'd3) begin
       phase_last = 1'b0;
       i_last     = 5'd3;
-      s0_v       = 1'b1;
-      s0_lp      = mul_base;
-      if (phase == 4'd2) begin
-        target  = `BXM_TGT_BCONV;
-        unit_op = `BXM_BCONV_MAP;
-        mi      = 5'd0;
-        idx     = 4'd0;
-        s0_n    = limbs;
-        d_lp    = mul_base + l;
-        d_n     = bsk;
-      end else begin
-        target  = `BXM_TGT_NTT;
-        unit_op = `BXM_NTT_FWD;
-        j_last  = n_last;
-        mi      = poly_mi(jw, l, nb);
-        idx     = j[3:0];
-        s0_lp   = mul_base + jw;
-        d_lp    = mul_base + jw;
-      end
-
-    end else if (phase == 4'd4) begin
-      // c0 d0, c0 d1 + c1 d0, c1 d1 per LP, over c0, c1 and d0
-      phase_last = 1'b0;
       j_last     = n_last;
-      target     = `BXM_TGT_MMUL;
-      unit_op    = `BXM_MMUL_TENSOR;
+      target     = `BXM_TGT_NTT;
+      unit_op    = `BXM_NTT_FWD;
       mi         = poly_mi(jw, l, nb);
       idx        = j[3:0];
-      count      = {2'd0, n};
       s0_v       = 1'b1;
-      s0_lp      = jw;
-      s0_n       = 4'd2;
-      s0_st      = n[4:0];
-      s1_v       = 1'b1;
-      s1_lp      = y0 + jw;
-      s1_n       = 4'd2;
-      s1_st      = n[4:0];
-      d_lp       = jw;
-      d_n        = 4'd3;
-      d_st       = n[4:0];
+      s0_lp      = mul_base + jw;
+      d_lp       = mul_base + jw;
 
-    end else if ((phase == 4'd5) || (phase == 4'd7)) begin
+    end else if (phase == 4'd4) begin
+      // c0 d0, c0 d1 + c1 d0, c1 d1 per LP, over c0, c1 and d0. The inverse
+      // transform of each e2 LP follows its tensor step, because the queues are
+      // short and a later push would leave bxm_ntt idle for the whole tensor.
+      phase_last = 1'b0;
+      i_last     = n_last;
+      j_last     = 5'd1;
+      mi         = poly_mi(iw, l, nb);
+      idx        = i[3:0];
+      s0_v       = 1'b1;
+      if (j == 5'd0) begin
+        target  = `BXM_TGT_MMUL;
+        unit_op = `BXM_MMUL_TENSOR;
+        count   = {2'd0, n};
+        s0_lp   = iw;
+        s0_n    = 4'd2;
+        s0_st   = n[4:0];
+        s1_v    = 1'b1;
+        s1_lp   = y0 + iw;
+        s1_n    = 4'd2;
+        s1_st   = n[4:0];
+        d_lp    = iw;
+        d_n     = 4'd3;
+        d_st    = n[4:0];
+      end else begin
+        target  = `BXM_TGT_NTT;
+        unit_op = `BXM_NTT_INV;
+        s0_lp   = y0 + iw;
+        d_lp    = y0 + iw;
+      end
+
+    end else if (phase == 4'd5) begin
+      // e2 was inverse transformed with the tensor
+      phase_last = 1'b0;
+      target     = `BXM_TGT_NONE;
+
+    end else if (phase == 4'd7) begin
       phase_last = 1'b0;
       i_last     = tail_one ? 5'd0 : 5'd1;
       j_last     = n_last;
