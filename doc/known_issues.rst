@@ -22,11 +22,13 @@ Figures name the make target that measured them.
      - Reason
    * - ``top_ctmul_n16384_l8`` fails on the large build (cycle target)
      - The multiply with relinearization at N = 16,384 and eight limbs
-       takes 792,305 cycles from doorbell to completion against the
-       target of 750,000 (``make case C=ctmul_n16384_l8 BUILD=large``).
-       The result is exact and lane use is 97.5%. The key stream, bound
-       by the read channel, does not yet overlap enough of the base
-       conversions and sksc work. One attempt so far.
+       takes 754,135 cycles from doorbell to completion against the
+       target of 750,000 (``make case C=ctmul_n16384_l8 BUILD=large``),
+       after two attempts (792,305 before base conversion overlapped
+       the ingest). The result is exact and lane use is 96.6%. The key
+       stream now bounds the job: it runs at about 0.81 beats per cycle
+       because its 14 read IDs do not cover the latency once the 64-byte
+       header offset splits every fourth 16-beat burst at 4 KiB.
    * - ``top_stream`` fails on the small build (detection bound)
      - While two jobs are in flight, bxm_cmd holds the next fetched
        command undecoded until a job slot frees. A malformed command or
