@@ -36,14 +36,14 @@ def copy_tree(target):
 
 
 def apply(target, path, line, old, new):
-    # A line moved by later edits is found again when its text is unique
+    # A line moved by later edits is found again as the nearest line with its text
     file = target / path
     lines = file.read_text().splitlines(keepends=True)
     if line > len(lines) or lines[line - 1].strip() != old:
         matches = [index + 1 for index, text in enumerate(lines) if text.strip() == old]
-        if len(matches) != 1:
+        if not matches:
             return False
-        line = matches[0]
+        line = min(matches, key=lambda number: abs(number - line))
     text = lines[line - 1]
     lines[line - 1] = text[: len(text) - len(text.lstrip())] + new + "\n"
     file.write_text("".join(lines))
