@@ -61,9 +61,10 @@ model.
 
 ## Build and test
 
-The checks need Verilator 5, slang, Yosys, GNU make, a C compiler and
-Python 3.11. `.ci/run` installs the Python packages (NumPy, galois,
-pytest) into a virtual environment and runs the test command:
+The checks need Verilator 5, slang, Yosys with SymbiYosys and eqy, GNU
+make, a C compiler and Python 3.11. `.ci/run` installs the Python
+packages (NumPy, galois, pytest) into a virtual environment and runs
+the test command:
 
 ```
 make ci
@@ -71,8 +72,10 @@ make ci
 
 `make ci` runs, for the large and the small build, Verilator and slang
 lint of the top, Yosys elaboration, the reference model's self-test,
-every unit bench and the listed top-level cases, and then prints one
-line with the totals. Single steps are `make lint`, `make elab`,
+every unit bench and the listed top-level cases, then the mutant table
+on the small build, and prints one line with the totals. Tests listed
+in dv/known_fail.txt are reported but do not fail the run; each is
+explained in doc/known_issues.rst. Single steps are `make lint`, `make elab`,
 `make test`, `make unit T=<bench>` and `make case C=<case>`, each with
 `BUILD=large` or `BUILD=small`.
 
