@@ -62,11 +62,15 @@ unit:
 # One top-level case: make case C=<name>
 # ----------------------------------------------------------------------------
 # Cycle targets of the requirements, doorbell to completion, and the lane-use
-# floor during NTT phases
-TARGET_large_ctmul_n16384_l8 := +max_job_cycles=750000
-TARGET_small_ctmul_n8192_l4  := +max_job_cycles=500000
+# floor during NTT phases. A case name ending in _rb runs the same job with
+# reordered responses and backpressure.
+TARGET_large_ctmul_n16384_l8    := +max_job_cycles=750000
+TARGET_small_ctmul_n8192_l4     := +max_job_cycles=500000
+TARGET_large_ctmul_n16384_l8_rb := $(TARGET_large_ctmul_n16384_l8)
+TARGET_small_ctmul_n8192_l4_rb  := $(TARGET_small_ctmul_n8192_l4)
 LANE_CASES := ptmul_n16384_l8 ptmul_n8192_l4 rotate_n16384_l8 rotate_n8192_l4 ctmul_n4096_l8 \
               ctmul_n16384_l8 ctmul_n4096_l4 ctmul_n8192_l4
+LANE_CASES += $(addsuffix _rb,$(LANE_CASES))
 LANE_FLOOR := $(if $(filter $(LANE_CASES),$(C)),+min_lane_use=75)
 
 $(OUT)/tb/sim: $(wildcard rtl/*/*.v rtl/include/*.vh dv/tb/*.sv dv/sva/*.sv) rtl/bxm.f dv/tb/files.f

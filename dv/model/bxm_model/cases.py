@@ -28,6 +28,7 @@ LOAD = {name[len("BXM_LOAD_"):].lower(): value for name, value in D.items()
         if name.startswith("BXM_LOAD_")}
 
 T_DEFAULT = 65537
+DISORDER_BACKPRESSURE = 20
 RING_MEM = 0x0010_0000
 RING_STRIDE = 0x0004_0000
 CQ_MEM = 0x0020_0000
@@ -305,9 +306,12 @@ def run_linear(case, ps, sk, op, limbs, ring=0, slot=0, tag=None,
 # ----------------------------------------------------------------------------
 # Operation cases
 # ----------------------------------------------------------------------------
-def case_op(case, op, n, limbs, galois=None):
+def case_op(case, op, n, limbs, galois=None, disorder=False):
     ps = new_params(case, n)
     sk = start(case, ps)
+    if disorder:
+        case.line("reorder", 1)
+        case.line("backpressure", DISORDER_BACKPRESSURE)
     if op in ("add", "sub", "ptadd"):
         job, _ = run_linear(case, ps, sk, op, limbs)
         case.doorbell(0)
@@ -1275,14 +1279,14 @@ def names(build):
 def generate(name, build, seed):
     case = Case(name, build, seed)
     cfg = case.cfg
-    match = re.match(r"^(add|sub|ptadd|ptmul|ctmul|rotate|moddrop)_n(\d+)_l(\d+)(?:_g(\d+))?$", name)
+    match = re.match(r"^(add|sub|ptadd|ptmul|ctmul|rotate|moddrop)_n(\d+)_l(\d+)(?:_g(\d+))?(_rb)?$", name)
     if match:
         n = int(match.group(2))
         limbs = int(match.group(3))
         if n > (1 << cfg["logn_max"]) or limbs > cfg["lmax"] or n < 4096:
             raise SystemExit("case %s is outside the %s build" % (name, build))
         galois = int(match.group(4)) if match.group(4) else None
-        case_op(case, match.group(1), n, limbs, galois)
+        case_op(case, match.group(1), n, limbs, galois, bool(match.group(5)))
     elif name.startswith("slot_load_"):
         case_slot_load(case, name[len("slot_load_"):])
     elif name.startswith("mal_") and name[4:] in MALFORMED:
