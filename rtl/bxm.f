@@ -26,6 +26,7 @@ rtl/common/bxm_modsub.v
 rtl/common/bxm_mul.v
 rtl/common/bxm_mulred.v
 rtl/common/bxm_ram_sp.v
+rtl/common/bxm_ram_tp.v
 rtl/common/bxm_secded_dec.v
 rtl/common/bxm_secded_enc.v
 rtl/dma/bxm_dma.v
