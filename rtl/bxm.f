@@ -21,6 +21,7 @@ rtl/common/bxm_barrett.v
 rtl/common/bxm_crc32c_shift.v
 rtl/common/bxm_crc32c_step.v
 rtl/common/bxm_fifo.v
+rtl/common/bxm_fifo_ram.v
 rtl/common/bxm_modadd.v
 rtl/common/bxm_modsub.v
 rtl/common/bxm_mul.v

@@ -23,10 +23,10 @@ module bxm_mmul_sva #(
     input logic [        14:0] c_req_addr,
     input logic                ks_ready,
     input logic [         1:0] state_reg,
-    input logic [         3:0] rd_inflight_reg,
-    input logic [         3:0] rq_count,
-    input logic [         2:0] wq_count,
-    input logic [         3:0] results_inflight_reg
+    input logic [         5:0] rd_inflight_reg,
+    input logic [         4:0] rq_count,
+    input logic [         3:0] wq_count,
+    input logic [         5:0] results_inflight_reg
 );
 
   localparam logic [1:0] ST_IDLE = 2'd0;
@@ -43,9 +43,9 @@ module bxm_mmul_sva #(
   a_c_req_stable: assert property (c_req_valid && !c_req_ready |=> c_req_valid && $stable(c_req_addr));
 
   // Read data always has room
-  a_read_room: assert property (({1'b0, rd_inflight_reg} + {1'b0, rq_count}) <= 5'd8);
-  a_read_expected: assert property (rd_valid |-> rd_inflight_reg != 4'd0);
-  a_write_room: assert property (({1'b0, results_inflight_reg} + {2'b00, wq_count}) <= 5'd4);
+  a_read_room: assert property (({1'b0, rd_inflight_reg} + {2'b00, rq_count}) <= 7'd16);
+  a_read_expected: assert property (rd_valid |-> rd_inflight_reg != 6'd0);
+  a_write_room: assert property (({1'b0, results_inflight_reg} + {3'b000, wq_count}) <= 7'd8);
 
   // Micro-op bookkeeping
   a_accept_idle: assert property (uop_valid && uop_ready |-> state_reg == ST_IDLE);

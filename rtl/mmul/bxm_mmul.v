@@ -47,17 +47,18 @@ module bxm_mmul #(
   localparam integer MW = `BXM_MW;
   localparam integer LPW = `BXM_LP_W;
   localparam integer ROW_W = LANES * MW;
-  localparam integer READ_DEPTH = 8;
-  localparam integer WRITE_DEPTH = 4;
+  localparam integer READ_DEPTH = 16;
+  localparam integer WRITE_DEPTH = 8;
   localparam integer RCW = $clog2(READ_DEPTH) + 1;
   localparam integer WCW = $clog2(WRITE_DEPTH) + 1;
+  localparam integer RSV_W = 6;
   localparam integer LANE_LAT = 9;
   localparam integer COEF_PER_BEAT = AXI_DW / 64;
   localparam integer KEY_BEATS = LANES / COEF_PER_BEAT;
   localparam integer KBW = $clog2(KEY_BEATS + 1);
   localparam integer LOG_LANES = $clog2(LANES);
-  localparam [4:0] READ_LIMIT = READ_DEPTH[4:0];
-  localparam [3:0] WRITE_LIMIT = WRITE_DEPTH[3:0];
+  localparam [RSV_W-1:0] READ_LIMIT = READ_DEPTH[RSV_W-1:0];
+  localparam [RSV_W-1:0] WRITE_LIMIT = WRITE_DEPTH[RSV_W-1:0];
 
   localparam [1:0] ST_IDLE = 2'd0;
   localparam [1:0] ST_CONST = 2'd1;
@@ -119,14 +120,14 @@ module bxm_mmul #(
   reg  [         9:0] rd_row_reg;
   reg  [     LPW-1:0] rd_index_reg;
   reg                 rd_finished_reg;
-  reg  [         3:0] rd_inflight_reg;
+  reg  [   RSV_W-1:0] rd_inflight_reg;
   reg  [         9:0] term_row_reg;
   reg  [         2:0] term_step_reg;
   reg  [     LPW-1:0] term_digit_reg;
   reg                 term_finished_reg;
   reg  [         9:0] wr_row_reg;
   reg  [         1:0] wr_index_reg;
-  reg  [         3:0] results_inflight_reg;
+  reg  [   RSV_W-1:0] results_inflight_reg;
   reg  [LANE_LAT-1:0] lane_busy_reg;
 
   // Request hold, a request stays offered until granted
@@ -251,7 +252,7 @@ module bxm_mmul #(
   wire [ROW_W-1:0] rq_data;
   wire [  RCW-1:0] rq_count;
 
-  wire [      4:0] read_reserved = {{(5 - RCW) {1'b0}}, rq_count} + {1'b0, rd_inflight_reg};
+  wire [RSV_W-1:0] read_reserved = {{(RSV_W - RCW) {1'b0}}, rq_count} + rd_inflight_reg;
   wire             read_room = (read_reserved < READ_LIMIT);
   wire             want_write = running && wq_valid;
   wire             want_read = running && !rd_finished_reg && read_room;
@@ -382,7 +383,7 @@ module bxm_mmul #(
     endcase
   end
 
-  wire [3:0] results_reserved = {{(4 - WCW) {1'b0}}, wq_count} + results_inflight_reg;
+  wire [RSV_W-1:0] results_reserved = {{(RSV_W - WCW) {1'b0}}, wq_count} + results_inflight_reg;
   wire key_full = (key_fill_reg == KEY_BEATS[KBW-1:0]);
   wire step_needs_key = step_term && (step_y == Y_KEY);
   wire       step_ok = running && !term_finished_reg && (!step_pop || rq_valid) &&
@@ -481,12 +482,12 @@ module bxm_mmul #(
   wire rq_in_ready;
   wire wq_in_ready;
 
-  bxm_fifo #(
+  bxm_fifo_ram #(
       .WIDTH(ROW_W),
       .DEPTH(READ_DEPTH)
   ) u_read_queue (
       .clk      (clk),
-      .rst      (rst || (flushing && (rd_inflight_reg == 4'd0))),
+      .rst      (rst || (flushing && (rd_inflight_reg == {RSV_W{1'b0}}))),
       .in_valid (rd_valid),
       .in_ready (rq_in_ready),
       .in_data  (rd_data),
@@ -496,7 +497,7 @@ module bxm_mmul #(
       .count    (rq_count)
   );
 
-  bxm_fifo #(
+  bxm_fifo_ram #(
       .WIDTH(ROW_W),
       .DEPTH(WRITE_DEPTH)
   ) u_write_queue (
@@ -514,7 +515,7 @@ module bxm_mmul #(
   // --------------------------------------------------------------------------
   // Control state
   // --------------------------------------------------------------------------
-  wire quiet = (rd_inflight_reg == 4'd0) && (lane_busy_reg == {LANE_LAT{1'b0}}) &&
+  wire quiet = (rd_inflight_reg == {RSV_W{1'b0}}) && (lane_busy_reg == {LANE_LAT{1'b0}}) &&
                (c_sent_reg == c_recv_reg) && !hold_reg;
 
   always @(posedge clk) begin
@@ -525,14 +526,14 @@ module bxm_mmul #(
       rd_row_reg           <= 10'd0;
       rd_index_reg         <= {LPW{1'b0}};
       rd_finished_reg      <= 1'b0;
-      rd_inflight_reg      <= 4'd0;
+      rd_inflight_reg      <= {RSV_W{1'b0}};
       term_row_reg         <= 10'd0;
       term_step_reg        <= 3'd0;
       term_digit_reg       <= {LPW{1'b0}};
       term_finished_reg    <= 1'b0;
       wr_row_reg           <= 10'd0;
       wr_index_reg         <= 2'd0;
-      results_inflight_reg <= 4'd0;
+      results_inflight_reg <= {RSV_W{1'b0}};
       lane_busy_reg        <= {LANE_LAT{1'b0}};
       hold_reg             <= 1'b0;
       hold_write_reg       <= 1'b0;
@@ -554,8 +555,10 @@ module bxm_mmul #(
 
       // Outstanding work counters
       lane_busy_reg <= {lane_busy_reg[LANE_LAT-2:0], term_fire};
-      rd_inflight_reg <= rd_inflight_reg + {3'd0, read_grant} - {3'd0, rd_valid};
-      results_inflight_reg <= results_inflight_reg + {3'd0, result_start} - {3'd0, result_out};
+      rd_inflight_reg <= rd_inflight_reg + {{(RSV_W - 1) {1'b0}}, read_grant}
+                                         - {{(RSV_W - 1) {1'b0}}, rd_valid};
+      results_inflight_reg <= results_inflight_reg + {{(RSV_W - 1) {1'b0}}, result_start}
+                                                   - {{(RSV_W - 1) {1'b0}}, result_out};
       if (c_req_valid && c_req_ready) c_sent_reg <= c_sent_reg + 2'd1;
       if (c_rsp_valid) c_recv_reg <= c_recv_reg + 2'd1;
       hold_reg       <= req_valid && !req_ready;
