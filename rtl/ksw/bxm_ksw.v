@@ -66,6 +66,11 @@ module bxm_ksw #(
   localparam integer ROW_W = LANES * MW;
   localparam integer LOG_LANES = $clog2(LANES);
   localparam integer LANE_LAT = 12;
+  localparam integer JOIN_LAT = 11;
+  localparam integer JOIN_DEPTH = 16;
+  localparam integer JAW = $clog2(JOIN_DEPTH);
+  localparam integer JOIN_BACK_I = JOIN_LAT - 1;
+  localparam [JAW-1:0] JOIN_BACK = JOIN_BACK_I[JAW-1:0];
   localparam integer WRITE_DEPTH = 12;
   localparam integer WCW = $clog2(WRITE_DEPTH) + 1;
   localparam [WCW-1:0] WRITE_LIMIT = WRITE_DEPTH[WCW-1:0];
@@ -309,6 +314,34 @@ module bxm_ksw #(
     if (rd_valid && (ret_index_reg == 2'd1)) stage_top_reg <= rd_data;
   end
 
+  // Joined row delay
+  // The joined row waits JOIN_LAT cycles for the scaled difference in a RAM
+  // ring rather than in lane flops. The ring pointer runs every cycle, so the
+  // read address trails the write address by JOIN_LAT - 1 and never meets it.
+  reg  [  JAW-1:0] join_ptr_reg;
+  wire [ROW_W-1:0] join_row;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      join_ptr_reg <= {JAW{1'b0}};
+    end else begin
+      join_ptr_reg <= join_ptr_reg + 1'b1;
+    end
+  end
+
+  bxm_ram_tp #(
+      .WIDTH(ROW_W),
+      .DEPTH(JOIN_DEPTH)
+  ) u_join_delay (
+      .clk    (clk),
+      .wr_en  (fire && join_reg),
+      .wr_addr(join_ptr_reg),
+      .wr_data(rd_data),
+      .rd_en  (lane_busy_reg[JOIN_LAT-2]),
+      .rd_addr(join_ptr_reg - JOIN_BACK),
+      .rd_data(join_row)
+  );
+
   genvar lane;
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
@@ -325,14 +358,14 @@ module bxm_ksw #(
           .in_valid (fire),
           .in_a     (stage_a_reg[lane*MW+:MW]),
           .in_top   (join_reg ? stage_top_reg[lane*MW+:MW] : rd_data[lane*MW+:MW]),
-          .in_join  (join_reg ? rd_data[lane*MW+:MW] : {MW{1'b0}}),
+          .join_term(join_reg ? join_row[lane*MW+:MW] : {MW{1'b0}}),
           .out_valid(lane_valid[lane]),
           .out_r    (lane_result[lane*MW+:MW])
       );
     end
   endgenerate
 
-  bxm_fifo #(
+  bxm_fifo_ram #(
       .WIDTH(ROW_W),
       .DEPTH(WRITE_DEPTH)
   ) u_write_queue (

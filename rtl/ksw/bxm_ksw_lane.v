@@ -14,18 +14,14 @@ module bxm_ksw_lane #(
     input  wire          in_valid,
     input  wire [MW-1:0] in_a,
     input  wire [MW-1:0] in_top,
-    input  wire [MW-1:0] in_join,
+    input  wire [MW-1:0] join_term,
     output wire          out_valid,
     output wire [MW-1:0] out_r
 );
 
-  // Cycles from the input to the multiplier output
-  localparam integer JOIN_LAT = 11;
-
   reg  [MW-1:0] a_reg;
   reg           negative_reg;
   reg           negative_late_reg;
-  reg  [MW-1:0] join_reg          [0:JOIN_LAT-1];
 
   wire          low_valid;
   wire [MW-1:0] low;
@@ -102,15 +98,7 @@ module bxm_ksw_lane #(
       .out_r    (scaled)
   );
 
-  // Joined term
-  integer stage;
-  always @(posedge clk) begin
-    join_reg[0] <= in_join;
-    for (stage = 1; stage < JOIN_LAT; stage = stage + 1) begin
-      join_reg[stage] <= join_reg[stage-1];
-    end
-  end
-
+  // Joined term, delayed outside the lane to meet the scaled value
   bxm_modadd #(
       .MW(MW)
   ) u_join (
@@ -120,7 +108,7 @@ module bxm_ksw_lane #(
       .p        (q),
       .in_valid (scaled_valid),
       .in_a     (scaled),
-      .in_b     (join_reg[JOIN_LAT-1]),
+      .in_b     (join_term),
       .out_valid(out_valid),
       .out_r    (out_r)
   );
