@@ -52,6 +52,8 @@ module bxm_auto #(
   localparam integer VW = LOG_A + 1;
   localparam integer GROUP_W = A_MAX * MW;
   localparam integer GROUP_ROWS = A_MAX / LANES;
+  localparam integer ASM_ROWS = (GROUP_ROWS > 1) ? GROUP_ROWS - 1 : 1;
+  localparam integer ASM_W = ASM_ROWS * ROW_W;
   localparam integer LOG_R = LOG_A - LOG_LANES;
   localparam integer RIG_W = 3;
   localparam integer DEST_W = 7;
@@ -119,7 +121,7 @@ module bxm_auto #(
   reg  [     RIG_W-1:0] slot_sel_reg;
 
   // Group pipeline
-  reg  [   GROUP_W-1:0] asm_reg;
+  reg  [     ASM_W-1:0] asm_reg;
   reg                   s1_valid_reg;
   reg  [   GROUP_W-1:0] s1_data_reg;
   reg  [    DEST_W-1:0] s1_dest_reg;
@@ -222,19 +224,26 @@ module bxm_auto #(
   // ==========================================================================
   // Group assembly
   // ==========================================================================
+  // The last row of a full group is never held, because the group leaves on
+  // its arrival. In a half group the rows above the last one carry stale data
+  // that the network keeps in the upper half and no write reads.
   wire [GROUP_W-1:0] merged;
   wire               group_in = rd_valid && running && (ret_rig_reg == rig_last_reg);
 
   genvar row;
   generate
     for (row = 0; row < GROUP_ROWS; row = row + 1) begin : g_merge
-      assign merged[row*ROW_W+:ROW_W] = (ret_rig_reg == row) ? rd_data : asm_reg[row*ROW_W+:ROW_W];
+      if (row < GROUP_ROWS - 1) begin : g_held
+        assign merged[row*ROW_W+:ROW_W] = (ret_rig_reg == row) ? rd_data : asm_reg[row*ROW_W+:ROW_W];
+      end else begin : g_last
+        assign merged[row*ROW_W+:ROW_W] = rd_data;
+      end
     end
   endgenerate
 
   always @(posedge clk) begin
     if (rd_valid) begin
-      asm_reg <= merged;
+      asm_reg <= merged[ASM_W-1:0];
     end
   end
 
@@ -322,7 +331,7 @@ module bxm_auto #(
   wire              fifo_in_ready;
   wire [RESV_W-1:0] fifo_count;
 
-  bxm_fifo #(
+  bxm_fifo_ram #(
       .WIDTH(GROUP_W + DEST_W),
       .DEPTH(OUT_DEPTH)
   ) u_out_queue (

@@ -6,14 +6,14 @@ depth 2
 smtbmc bitwuzla
 
 [script]
-read_slang -I include gold_fifo.v gold.v --top bxm_auto -G LANES=16 -G LOGN_MAX=13
+read_slang -I include gold_fifo.v gold_ram.v gold.v --top bxm_auto -G LANES=16 -G LOGN_MAX=13
 hierarchy -top bxm_auto
 proc
 memory_map
 flatten
 rename bxm_auto auto_gold
 design -stash gold
-read_slang -I include gate_fifo.v gate.v --top bxm_auto -G LANES=16 -G LOGN_MAX=13
+read_slang -I include gate_fifo.v gate_ram.v gate.v --top bxm_auto -G LANES=16 -G LOGN_MAX=13
 hierarchy -top bxm_auto
 proc
 memory_map
@@ -125,28 +125,36 @@ connect -set gold_queue_wr_ptr_reg u_gold.u_out_queue.wr_ptr_reg
 connect -set gate_queue_wr_ptr_reg u_gate.u_out_queue.wr_ptr_reg
 connect -set gold_queue_count_reg u_gold.u_out_queue.count_reg
 connect -set gate_queue_count_reg u_gate.u_out_queue.count_reg
-connect -set gold_queue_mem_reg_0 u_gold.u_out_queue.mem_reg[0]
-connect -set gate_queue_mem_reg_0 u_gate.u_out_queue.mem_reg[0]
-connect -set gold_queue_mem_reg_1 u_gold.u_out_queue.mem_reg[1]
-connect -set gate_queue_mem_reg_1 u_gate.u_out_queue.mem_reg[1]
-connect -set gold_queue_mem_reg_2 u_gold.u_out_queue.mem_reg[2]
-connect -set gate_queue_mem_reg_2 u_gate.u_out_queue.mem_reg[2]
-connect -set gold_queue_mem_reg_3 u_gold.u_out_queue.mem_reg[3]
-connect -set gate_queue_mem_reg_3 u_gate.u_out_queue.mem_reg[3]
-connect -set gold_queue_mem_reg_4 u_gold.u_out_queue.mem_reg[4]
-connect -set gate_queue_mem_reg_4 u_gate.u_out_queue.mem_reg[4]
-connect -set gold_queue_mem_reg_5 u_gold.u_out_queue.mem_reg[5]
-connect -set gate_queue_mem_reg_5 u_gate.u_out_queue.mem_reg[5]
-connect -set gold_queue_mem_reg_6 u_gold.u_out_queue.mem_reg[6]
-connect -set gate_queue_mem_reg_6 u_gate.u_out_queue.mem_reg[6]
-connect -set gold_queue_mem_reg_7 u_gold.u_out_queue.mem_reg[7]
-connect -set gate_queue_mem_reg_7 u_gate.u_out_queue.mem_reg[7]
+connect -set gold_queue_stored_reg u_gold.u_out_queue.stored_reg
+connect -set gate_queue_stored_reg u_gate.u_out_queue.stored_reg
+connect -set gold_queue_head_valid_reg u_gold.u_out_queue.head_valid_reg
+connect -set gate_queue_head_valid_reg u_gate.u_out_queue.head_valid_reg
+connect -set gold_queue_rd_data u_gold.u_out_queue.u_ram.rd_data
+connect -set gate_queue_rd_data u_gate.u_out_queue.u_ram.rd_data
+connect -set gold_queue_mem_reg_0 u_gold.u_out_queue.u_ram.mem_reg[0]
+connect -set gate_queue_mem_reg_0 u_gate.u_out_queue.u_ram.mem_reg[0]
+connect -set gold_queue_mem_reg_1 u_gold.u_out_queue.u_ram.mem_reg[1]
+connect -set gate_queue_mem_reg_1 u_gate.u_out_queue.u_ram.mem_reg[1]
+connect -set gold_queue_mem_reg_2 u_gold.u_out_queue.u_ram.mem_reg[2]
+connect -set gate_queue_mem_reg_2 u_gate.u_out_queue.u_ram.mem_reg[2]
+connect -set gold_queue_mem_reg_3 u_gold.u_out_queue.u_ram.mem_reg[3]
+connect -set gate_queue_mem_reg_3 u_gate.u_out_queue.u_ram.mem_reg[3]
+connect -set gold_queue_mem_reg_4 u_gold.u_out_queue.u_ram.mem_reg[4]
+connect -set gate_queue_mem_reg_4 u_gate.u_out_queue.u_ram.mem_reg[4]
+connect -set gold_queue_mem_reg_5 u_gold.u_out_queue.u_ram.mem_reg[5]
+connect -set gate_queue_mem_reg_5 u_gate.u_out_queue.u_ram.mem_reg[5]
+connect -set gold_queue_mem_reg_6 u_gold.u_out_queue.u_ram.mem_reg[6]
+connect -set gate_queue_mem_reg_6 u_gate.u_out_queue.u_ram.mem_reg[6]
+connect -set gold_queue_mem_reg_7 u_gold.u_out_queue.u_ram.mem_reg[7]
+connect -set gate_queue_mem_reg_7 u_gate.u_out_queue.u_ram.mem_reg[7]
 setundef -zero
 
 [files]
 include gold/rtl/include
 gold.v gold/rtl/auto/bxm_auto.v
-gold_fifo.v gold/rtl/common/bxm_fifo.v
+gold_fifo.v gold/rtl/common/bxm_fifo_ram.v
+gold_ram.v gold/rtl/common/bxm_ram_tp.v
 gate.v gate/rtl/auto/bxm_auto.v
-gate_fifo.v gate/rtl/common/bxm_fifo.v
+gate_fifo.v gate/rtl/common/bxm_fifo_ram.v
+gate_ram.v gate/rtl/common/bxm_ram_tp.v
 miter.sv gold/dv/mutants/proofs/M24/auto_miter.sv

@@ -23,8 +23,8 @@ module miter (
   // the Yosys front end takes no hierarchical reference.
   wire            gold_ack_reg;
   wire            gate_ack_reg;
-  wire [2303:0]   gold_asm_reg;
-  wire [2303:0]   gate_asm_reg;
+  wire [1727:0]   gold_asm_reg;
+  wire [1727:0]   gate_asm_reg;
   wire [13:0]     gold_bg_reg;
   wire [13:0]     gate_bg_reg;
   wire            gold_c_recv_reg;
@@ -121,6 +121,12 @@ module miter (
   wire [2:0]      gate_queue_wr_ptr_reg;
   wire [3:0]      gold_queue_count_reg;
   wire [3:0]      gate_queue_count_reg;
+  wire [3:0]      gold_queue_stored_reg;
+  wire [3:0]      gate_queue_stored_reg;
+  wire            gold_queue_head_valid_reg;
+  wire            gate_queue_head_valid_reg;
+  wire [2310:0]   gold_queue_rd_data;
+  wire [2310:0]   gate_queue_rd_data;
   wire [2310:0]   gold_queue_mem_reg_0;
   wire [2310:0]   gate_queue_mem_reg_0;
   wire [2310:0]   gold_queue_mem_reg_1;
@@ -279,6 +285,9 @@ module miter (
       assume (gold_queue_rd_ptr_reg == gate_queue_rd_ptr_reg);
       assume (gold_queue_wr_ptr_reg == gate_queue_wr_ptr_reg);
       assume (gold_queue_count_reg == gate_queue_count_reg);
+      assume (gold_queue_stored_reg == gate_queue_stored_reg);
+      assume (gold_queue_head_valid_reg == gate_queue_head_valid_reg);
+      assume (gold_queue_rd_data == gate_queue_rd_data);
       assume (gold_queue_mem_reg_0 == gate_queue_mem_reg_0);
       assume (gold_queue_mem_reg_1 == gate_queue_mem_reg_1);
       assume (gold_queue_mem_reg_2 == gate_queue_mem_reg_2);
@@ -352,6 +361,9 @@ module miter (
     assert (gold_queue_rd_ptr_reg == gate_queue_rd_ptr_reg);
     assert (gold_queue_wr_ptr_reg == gate_queue_wr_ptr_reg);
     assert (gold_queue_count_reg == gate_queue_count_reg);
+    assert (gold_queue_stored_reg == gate_queue_stored_reg);
+    assert (gold_queue_head_valid_reg == gate_queue_head_valid_reg);
+    assert (gold_queue_rd_data == gate_queue_rd_data);
     assert (gold_queue_mem_reg_0 == gate_queue_mem_reg_0);
     assert (gold_queue_mem_reg_1 == gate_queue_mem_reg_1);
     assert (gold_queue_mem_reg_2 == gate_queue_mem_reg_2);
