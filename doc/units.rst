@@ -243,7 +243,11 @@ holds coefficients (a0 + j) G + b for lane j, with b = k / (A / LANES)
 and a0 = (k mod (A / LANES)) LANES. bxm_spad maps lanes to banks and
 back, so requesters never see the skew.
 
-Read data arrives exactly ``BXM_SPAD_RD_LAT`` cycles after the grant.
+Read data arrives exactly ``BXM_SPAD_RD_LAT`` (9) cycles after the grant.
+The grant depends only on the ``req_valid`` bits. Every port's request
+fields are registered in the cycle of the grant and the granted one is
+selected in the next cycle, so the wide write buses never wait on the
+arbitration.
 One ``rd_data`` bus is shared by all requesters, and the data belongs to
 the requester whose ``rd_valid`` bit is high. There is no
 back-pressure on read data, so a requester issues a read only when it

@@ -44,7 +44,7 @@ module bxm_spad_sva #(
   localparam int ROWW = `BXM_SPAD_ROW_W;
   localparam int NW = `BXM_LOGN_CODE_W;
   localparam int LAT = `BXM_SPAD_RD_LAT;
-  localparam int BANK_STAGE = 3;
+  localparam int BANK_STAGE = 4;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -140,7 +140,7 @@ module bxm_spad_sva #(
     row_out_of_range = sel_row >= (1 << (12 + sel_logn)) / LANES;
   end
 
-  // Expected bank inputs, three cycles after the grant
+  // Expected bank inputs, four cycles after the grant
   logic          pipe_valid[BANK_STAGE];
   logic          pipe_write[BANK_STAGE];
   int            pipe_word [BANK_STAGE] [BANKS];

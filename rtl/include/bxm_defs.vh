@@ -28,7 +28,7 @@
 `define BXM_MI_W            5       // modulus index in a slot
 `define BXM_LOGN_CODE_W     2
 `define BXM_SPAD_DEPTH      24576
-`define BXM_SPAD_RD_LAT     8       // request to read data, cycles
+`define BXM_SPAD_RD_LAT     9       // request to read data, cycles
 
 // log2 N codes
 `define BXM_LOGN_4K         2'd0

@@ -52,13 +52,13 @@ module bxm_spad #(
   localparam integer CLW = $clog2(NREQ + 1);
   localparam integer DW = LANES * MW;
   localparam integer CDW = LANES * CW;
-  localparam integer SCRUB_CLIENT = NREQ;
 
   // Pipeline, grant in cycle 0
   // The banks span several square millimetres, so stages 1, 2, 5 and 6 are
   // placed along the wires between the requesters and the banks.
   //   stage  register                  logic in front of it
-  //   1      grant_*                   arbitration, request select
+  //   0      bxm_spad_arb requests     arbitration on the valid bits only
+  //   1      sel_*                     request select by the registered grant
   //   2      enc_*                     SECDED encode, address fields
   //   3      bank_*                    lane to bank rotation, bank address
   //   4      RAM output, ram_*         bank access
@@ -68,26 +68,54 @@ module bxm_spad #(
   //   8      rd_valid, rd_data, ecc_*  flag reduction, client select
 
   // --------------------------------------------------------------------------
-  // Arbitration
+  // Arbitration and stages 0 and 1
   // --------------------------------------------------------------------------
   wire [NREQ-1:0] grant;
   wire            scrub_grant;
-  wire            any_grant;
   wire            scrub_row_valid;
   wire [ LPW-1:0] scrub_row_lp;
   wire [ROWW-1:0] scrub_row_index;
   wire [  NW-1:0] scrub_row_logn;
 
+  wire            sel_valid;
+  wire [ CLW-1:0] sel_client;
+  wire            sel_write;
+  wire            sel_mode;
+  wire [  JW-1:0] sel_job;
+  wire [ LPW-1:0] sel_lp;
+  wire [ROWW-1:0] sel_row;
+  wire [  NW-1:0] sel_logn;
+  wire [  DW-1:0] sel_wdata;
+
   bxm_spad_arb #(
-      .NREQ(NREQ)
+      .LANES(LANES),
+      .NREQ (NREQ)
   ) u_arb (
-      .clk        (clk),
-      .rst        (rst),
-      .req_valid  (req_valid),
-      .scrub_valid(scrub_row_valid),
-      .grant      (grant),
-      .scrub_grant(scrub_grant),
-      .any_grant  (any_grant)
+      .clk           (clk),
+      .rst           (rst),
+      .req_valid     (req_valid),
+      .req_write     (req_write),
+      .req_mode      (req_mode),
+      .req_job       (req_job),
+      .req_lp        (req_lp),
+      .req_row       (req_row),
+      .req_logn      (req_logn),
+      .req_wdata     (req_wdata),
+      .grant         (grant),
+      .scrub_valid   (scrub_row_valid),
+      .scrub_lp      (scrub_row_lp),
+      .scrub_row     (scrub_row_index),
+      .scrub_logn    (scrub_row_logn),
+      .scrub_grant   (scrub_grant),
+      .sel_valid_reg (sel_valid),
+      .sel_client_reg(sel_client),
+      .sel_write_reg (sel_write),
+      .sel_mode_reg  (sel_mode),
+      .sel_job_reg   (sel_job),
+      .sel_lp_reg    (sel_lp),
+      .sel_row_reg   (sel_row),
+      .sel_logn_reg  (sel_logn),
+      .sel_wdata_reg (sel_wdata)
   );
 
   bxm_spad_scrub #(
@@ -110,75 +138,6 @@ module bxm_spad #(
 
   assign req_ready = grant;
 
-  // Request select
-  reg     [ CLW-1:0] select_client;
-  reg                select_write;
-  reg                select_mode;
-  reg     [  JW-1:0] select_job;
-  reg     [ LPW-1:0] select_lp;
-  reg     [ROWW-1:0] select_row;
-  reg     [  NW-1:0] select_logn;
-  reg     [  DW-1:0] select_wdata;
-
-  integer            c;
-
-  always @(*) begin
-    select_client = SCRUB_CLIENT[CLW-1:0];
-    select_write  = scrub_grant;
-    select_mode   = `BXM_SPAD_ROW;
-    select_job    = {JW{1'b0}};
-    select_lp     = scrub_grant ? scrub_row_lp : {LPW{1'b0}};
-    select_row    = scrub_grant ? scrub_row_index : {ROWW{1'b0}};
-    select_logn   = scrub_grant ? scrub_row_logn : {NW{1'b0}};
-    select_wdata  = {DW{1'b0}};
-    for (c = 0; c < NREQ; c = c + 1) begin
-      if (grant[c]) begin
-        select_client = c[CLW-1:0];
-      end
-      select_write = select_write | (grant[c] & req_write[c]);
-      select_mode  = select_mode | (grant[c] & req_mode[c]);
-      select_job   = select_job | ({JW{grant[c]}} & req_job[c*JW+:JW]);
-      select_lp    = select_lp | ({LPW{grant[c]}} & req_lp[c*LPW+:LPW]);
-      select_row   = select_row | ({ROWW{grant[c]}} & req_row[c*ROWW+:ROWW]);
-      select_logn  = select_logn | ({NW{grant[c]}} & req_logn[c*NW+:NW]);
-      select_wdata = select_wdata | ({DW{grant[c]}} & req_wdata[c*DW+:DW]);
-    end
-  end
-
-  // --------------------------------------------------------------------------
-  // Stage 1, granted request
-  // --------------------------------------------------------------------------
-  reg            grant_valid_reg;
-  reg [ CLW-1:0] grant_client_reg;
-  reg            grant_write_reg;
-  reg            grant_mode_reg;
-  reg [  JW-1:0] grant_job_reg;
-  reg [ LPW-1:0] grant_lp_reg;
-  reg [ROWW-1:0] grant_row_reg;
-  reg [  NW-1:0] grant_logn_reg;
-  reg [  DW-1:0] grant_wdata_reg;
-
-  always @(posedge clk) begin
-    if (rst) begin
-      grant_valid_reg <= 1'b0;
-    end else begin
-      grant_valid_reg <= any_grant;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (any_grant) begin
-      grant_client_reg <= select_client;
-      grant_write_reg  <= select_write;
-      grant_mode_reg   <= select_mode;
-      grant_job_reg    <= select_job;
-      grant_lp_reg     <= select_lp;
-      grant_row_reg    <= select_row;
-      grant_logn_reg   <= select_logn;
-      grant_wdata_reg  <= select_wdata;
-    end
-  end
-
   // --------------------------------------------------------------------------
   // Stage 2, encode and address fields
   // --------------------------------------------------------------------------
@@ -190,7 +149,7 @@ module bxm_spad #(
   genvar lane;
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_encode
-      wire [MW-1:0] residue = grant_wdata_reg[lane*MW+:MW];
+      wire [MW-1:0] residue = sel_wdata[lane*MW+:MW];
       wire [CW-MW-1:0] check;
 
       bxm_secded_enc u_enc (
@@ -206,16 +165,16 @@ module bxm_spad #(
   reg [3:0] group_log;
   wire [3:0] lane_shift = group_log - LB[3:0];
   wire [3:0] groups_log = words_log - group_log;
-  wire [AW-1:0] lp_base = {{(AW - LPW) {1'b0}}, grant_lp_reg} << words_log;
-  wire [LB-1:0] row_rotate = grant_row_reg[lane_shift+:LB];
-  wire [LB-1:0] stride_rotate = grant_row_reg[groups_log+:LB];
-  wire [ROWW-1:0] stride_k_low = grant_row_reg & ~({ROWW{1'b1}} << groups_log);
-  wire [ROWW-1:0] stride_b_high = grant_row_reg >> (groups_log + LB[3:0]);
+  wire [AW-1:0] lp_base = {{(AW - LPW) {1'b0}}, sel_lp} << words_log;
+  wire [LB-1:0] row_rotate = sel_row[lane_shift+:LB];
+  wire [LB-1:0] stride_rotate = sel_row[groups_log+:LB];
+  wire [ROWW-1:0] stride_k_low = sel_row & ~({ROWW{1'b1}} << groups_log);
+  wire [ROWW-1:0] stride_b_high = sel_row >> (groups_log + LB[3:0]);
   wire [  AW-1:0] stride_offset = ({{(AW - ROWW) {1'b0}}, stride_k_low} << group_log) |
                                   {{(AW - ROWW) {1'b0}}, stride_b_high};
 
   always @(*) begin
-    case (grant_logn_reg)
+    case (sel_logn)
       `BXM_LOGN_4K: begin
         words_log = 4'd12 - LB[3:0];
         group_log = 4'd6;
@@ -245,24 +204,24 @@ module bxm_spad #(
     if (rst) begin
       enc_valid_reg <= 1'b0;
     end else begin
-      enc_valid_reg <= grant_valid_reg;
+      enc_valid_reg <= sel_valid;
     end
   end
 
   always @(posedge clk) begin
-    if (grant_valid_reg) begin
-      enc_client_reg     <= grant_client_reg;
-      enc_write_reg      <= grant_write_reg;
-      enc_stride_reg     <= (grant_mode_reg == `BXM_SPAD_STRIDE);
-      enc_job_reg        <= grant_job_reg;
+    if (sel_valid) begin
+      enc_client_reg     <= sel_client;
+      enc_write_reg      <= sel_write;
+      enc_stride_reg     <= (sel_mode == `BXM_SPAD_STRIDE);
+      enc_job_reg        <= sel_job;
       enc_lane_shift_reg <= lane_shift;
       enc_code_reg       <= code;
-      if (grant_mode_reg == `BXM_SPAD_STRIDE) begin
+      if (sel_mode == `BXM_SPAD_STRIDE) begin
         enc_rotate_reg <= stride_rotate;
         enc_addr_reg   <= lp_base | stride_offset;
       end else begin
         enc_rotate_reg <= row_rotate;
-        enc_addr_reg   <= lp_base | {{(AW - ROWW) {1'b0}}, grant_row_reg};
+        enc_addr_reg   <= lp_base | {{(AW - ROWW) {1'b0}}, sel_row};
       end
     end
   end
