@@ -1,5 +1,8 @@
 +incdir+rtl/include
 rtl/common/bxm_fifo.v
+rtl/common/bxm_fifo_ram.v
+rtl/common/bxm_ram_tp.v
 rtl/auto/bxm_auto.v
 dv/sva/bxm_auto_sva.sv
+dv/unit/common/bxm_unit_resp.sv
 dv/unit/auto/tb_auto.sv

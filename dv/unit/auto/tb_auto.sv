@@ -16,8 +16,6 @@ module tb_auto;
   localparam integer ROW_W = LANES * MW;
   localparam integer NMAX = 1 << LOGN_MAX;
   localparam integer LPS = 4;
-  localparam integer RD_LAT = `BXM_SPAD_RD_LAT;
-  localparam integer CP_LAT = 3;
   localparam integer WATCHDOG_CYCLES = 2_000_000;
   localparam integer KILL_BOUND = 100;
 
@@ -95,80 +93,39 @@ module tb_auto;
   );
 
   // --------------------------------------------------------------------------
-  // Behavioural scratchpad
+  // Scratchpad and constant port
   // --------------------------------------------------------------------------
-  logic [MW-1:0] lp_mem    [LPS][NMAX];
-  logic [ROW_W-1:0] rd_pipe[RD_LAT];
-  logic [RD_LAT-1:0] rd_pipe_valid;
-  int            grant_percent = 70;
-  int            row_reads;
-  int            row_writes;
-  int            forbidden_lp;
+  bxm_unit_resp #(
+      .LANES(LANES),
+      .LPS  (LPS),
+      .NMAX (NMAX),
+      .UNIT ("bxm_auto")
+  ) u_resp (
+      .clk        (clk),
+      .rst        (rst),
+      .req_valid  (req_valid),
+      .req_ready  (req_ready),
+      .req_write  (req_write),
+      .req_mode   (req_mode),
+      .req_lp     (req_lp),
+      .req_row    (req_row),
+      .req_logn   (req_logn),
+      .req_wdata  (req_wdata),
+      .rd_valid   (rd_valid),
+      .rd_data    (rd_data),
+      .c_req_valid(c_req_valid),
+      .c_req_ready(c_req_ready),
+      .c_req_addr (c_req_addr),
+      .c_rsp_valid(c_rsp_valid),
+      .c_rsp_data (c_rsp_data)
+  );
 
-  function automatic int coef_index(input logic mode, input int row, input int lane, input int logn);
-    int group_size;
-    int rows_per_group;
-    int b;
-    int a0;
-    group_size = (logn == 12) ? 64 : 128;
-    rows_per_group = ((1 << logn) / group_size) / LANES;
-    if (mode == `BXM_SPAD_ROW) return row * LANES + lane;
-    b  = row / rows_per_group;
-    a0 = (row % rows_per_group) * LANES;
-    return (a0 + lane) * group_size + b;
-  endfunction
-
-  always @(posedge clk) begin
-    req_ready <= ($urandom_range(99) < grant_percent);
+  initial begin
+    u_resp.allow_row   = 1'b0;
+    u_resp.check_caddr = 1'b1;
   end
 
-  always @(posedge clk) begin
-    logic [ROW_W-1:0] row_data;
-    int logn;
-    rd_pipe_valid <= rst ? '0 : {rd_pipe_valid[RD_LAT-2:0], 1'b0};
-    for (int k = RD_LAT - 1; k > 0; k--) rd_pipe[k] <= rd_pipe[k-1];
-    if (!rst && req_valid && req_ready) begin
-      logn = 12 + int'(req_logn);
-      if (req_mode != `BXM_SPAD_STRIDE) $fatal(1, "row-mode request from bxm_auto");
-      if (int'(req_row) >= (1 << logn) / LANES) $fatal(1, "row %0d out of range", req_row);
-      if (int'(req_lp) >= LPS) $fatal(1, "LP %0d out of range", req_lp);
-      if (req_write) begin
-        if (int'(req_lp) == forbidden_lp) $fatal(1, "write to the source LP %0d", req_lp);
-        for (int j = 0; j < LANES; j++) begin
-          lp_mem[int'(req_lp)][coef_index(req_mode, int'(req_row), j, logn)] = req_wdata[j*MW+:MW];
-        end
-        row_writes++;
-      end else begin
-        for (int j = 0; j < LANES; j++) begin
-          row_data[j*MW+:MW] = lp_mem[int'(req_lp)][coef_index(req_mode, int'(req_row), j, logn)];
-        end
-        rd_pipe[0] <= row_data;
-        rd_pipe_valid[0] <= 1'b1;
-        row_reads++;
-      end
-    end
-  end
-
-  assign rd_valid = rd_pipe_valid[RD_LAT-1];
-  assign rd_data  = rd_pipe[RD_LAT-1];
-
-  // --------------------------------------------------------------------------
-  // Constant responder
-  // --------------------------------------------------------------------------
   logic [63:0] case_p;
-  logic [14:0] expect_caddr;
-  logic [CP_LAT-1:0] c_pipe_valid;
-
-  always @(posedge clk) begin
-    c_req_ready <= ($urandom_range(99) < 60);
-    c_pipe_valid <= rst ? '0 : {c_pipe_valid[CP_LAT-2:0], c_req_valid && c_req_ready};
-    if (!rst && c_req_valid && c_req_ready && c_req_addr !== expect_caddr) begin
-      $fatal(1, "constant address %0h, expected %0h", c_req_addr, expect_caddr);
-    end
-  end
-
-  assign c_rsp_valid = c_pipe_valid[CP_LAT-1];
-  assign c_rsp_data  = case_p;
 
   // --------------------------------------------------------------------------
   // Done and kill monitors
@@ -237,20 +194,23 @@ module tb_auto;
 
   task automatic prepare(input int src, input int dst, input int mi, input int slot);
     for (int i = 0; i < NMAX; i++) begin
-      lp_mem[src][i] = (i < case_n) ? case_in[i] : 'x;
-      lp_mem[dst][i] = MW'({$urandom(), $urandom()});
+      u_resp.mem[src][i] = (i < case_n) ? case_in[i] : 'x;
+      u_resp.mem[dst][i] = MW'({$urandom(), $urandom()});
     end
-    forbidden_lp = src;
-    expect_caddr = {3'(slot), 12'(`BXM_SLOT_MOD_BASE + `BXM_SLOT_MOD_STRIDE * mi + `BXM_MREC_P)};
+    u_resp.open_all();
+    u_resp.writable[src] = 1'b0;
+    u_resp.expect_caddr = {3'(slot), 12'(`BXM_SLOT_MOD_BASE + `BXM_SLOT_MOD_STRIDE * mi + `BXM_MREC_P)};
+    u_resp.only_slot = slot;
+    u_resp.words[int'(u_resp.expect_caddr[11:0])] = case_p;
   endtask
 
   task automatic check_result(input int index, input int src, input int dst);
     for (int i = 0; i < case_n; i++) begin
-      if (lp_mem[dst][i] !== case_out[i]) begin
+      if (u_resp.mem[dst][i] !== case_out[i]) begin
         $fatal(1, "case %0d (N %0d, g %0d): coefficient %0d expected %0h got %0h", index, case_n,
-               case_g, i, case_out[i], lp_mem[dst][i]);
+               case_g, i, case_out[i], u_resp.mem[dst][i]);
       end
-      if (lp_mem[src][i] !== case_in[i]) $fatal(1, "case %0d: source coefficient %0d changed", index, i);
+      if (u_resp.mem[src][i] !== case_in[i]) $fatal(1, "case %0d: source coefficient %0d changed", index, i);
     end
   endtask
 
@@ -298,9 +258,7 @@ module tb_auto;
     uop           = '0;
     kill_valid    = 1'b0;
     kill_job      = 1'b0;
-    rd_pipe_valid = '0;
-    c_pipe_valid  = '0;
-    forbidden_lp  = -1;
+    u_resp.open_all();
 
     // The generator is found by walking up from the run folder
     if (!$value$plusargs("outdir=%s", vec_dir)) vec_dir = ".";
@@ -325,10 +283,10 @@ module tb_auto;
       src = c % 3;
       dst = src + 1;
       prepare(src, dst, c % 8, (c + 3) % 8);
-      grant_percent = (c % 6 == 5) ? 100 : 70;
+      u_resp.grant_percent = (c % 6 == 5) ? 100 : 70;
       done_count = 0;
-      row_reads = 0;
-      row_writes = 0;
+      u_resp.row_reads = 0;
+      u_resp.row_writes = 0;
       start = cycle;
       send_uop(make_uop(c % 2, src, dst, c % 8, (c + 3) % 8));
       wait_done(50_000);
@@ -336,19 +294,19 @@ module tb_auto;
       if (done_count != 1) $fatal(1, "case %0d: %0d uop_done pulses", c, done_count);
       check_result(c, src, dst);
       rows = case_n / LANES;
-      if (row_reads != rows || row_writes != rows) begin
-        $fatal(1, "case %0d: %0d reads and %0d writes for %0d rows", c, row_reads, row_writes, rows);
+      if (u_resp.row_reads != rows || u_resp.row_writes != rows) begin
+        $fatal(1, "case %0d: %0d reads and %0d writes for %0d rows", c, u_resp.row_reads, u_resp.row_writes, rows);
       end
       $display("case %0d N %0d g %0d: %0d cycles for %0d rows (grant %0d%%)", c, case_n, case_g,
-               cycle - start, rows, grant_percent);
-      if (grant_percent == 100 && (cycle - start) > 2 * rows + 60) begin
+               cycle - start, rows, u_resp.grant_percent);
+      if (u_resp.grant_percent == 100 && (cycle - start) > 2 * rows + 60) begin
         $fatal(1, "case %0d: %0d cycles at full grant, above two per row", c, cycle - start);
       end
       busiest = c;
     end
 
     // Kill of the running job mid-LP, then the same case again
-    grant_percent = 70;
+    u_resp.grant_percent = 70;
     done_count = 0;
     prepare(0, 1, 2, 1);
     send_uop(make_uop(1, 0, 1, 2, 1));

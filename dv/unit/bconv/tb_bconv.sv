@@ -18,8 +18,6 @@ module tb_bconv;
   localparam integer LPS = 40;
   localparam integer SLOTS = 2;
   localparam integer VEC_MAX = 2_000_000;
-  localparam integer RD_LAT = `BXM_SPAD_RD_LAT;
-  localparam integer CP_LAT = `BXM_CP_LATENCY;
   localparam integer WATCHDOG_CYCLES = 3_000_000;
   localparam integer KILL_BOUND = 100;
   localparam integer SRC_LP = 3;
@@ -101,86 +99,41 @@ module tb_bconv;
   );
 
   // --------------------------------------------------------------------------
-  // Scratchpad responder, fixed read latency and random grant gaps
+  // Scratchpad and constant port
   // --------------------------------------------------------------------------
-  logic [35:0] mem         [LPS*NMAX];
-  logic        rd_ring_valid[16];
-  logic [ROW_W-1:0] rd_ring_data[16];
-  int          grant_percent = 70;
-  int          read_lo, read_hi, write_lo, write_hi;
-  int          row_reads, row_writes;
-  int          case_n;
+  bxm_unit_resp #(
+      .LANES(LANES),
+      .LPS  (LPS),
+      .NMAX (NMAX),
+      .UNIT ("bxm_bconv")
+  ) u_resp (
+      .clk        (clk),
+      .rst        (rst),
+      .req_valid  (req_valid),
+      .req_ready  (req_ready),
+      .req_write  (req_write),
+      .req_mode   (req_mode),
+      .req_lp     (req_lp),
+      .req_row    (req_row),
+      .req_logn   (req_logn),
+      .req_wdata  (req_wdata),
+      .rd_valid   (rd_valid),
+      .rd_data    (rd_data),
+      .c_req_valid(c_req_valid),
+      .c_req_ready(c_req_ready),
+      .c_req_addr (c_req_addr),
+      .c_rsp_valid(c_rsp_valid),
+      .c_rsp_data (c_rsp_data)
+  );
 
   initial begin
-    for (int i = 0; i < 16; i++) rd_ring_valid[i] = 1'b0;
+    u_resp.allow_stride = 1'b0;
+    u_resp.slots_used   = SLOTS;
+    u_resp.read_window(0, 0);
+    u_resp.write_window(0, 0);
   end
 
-  always @(posedge clk) begin
-    int slot_now;
-    slot_now = cycle % 16;
-    if (rst) begin
-      req_ready <= 1'b0;
-      rd_valid  <= 1'b0;
-    end else begin
-      if (req_valid && req_ready) begin
-        int base;
-        if (req_mode != `BXM_SPAD_ROW) $fatal(1, "non-row request");
-        if (int'(req_row) * LANES >= case_n) $fatal(1, "row %0d beyond N", req_row);
-        if ((4096 << req_logn) != case_n) $fatal(1, "wrong logn code %0d", req_logn);
-        base = int'(req_lp) * NMAX + int'(req_row) * LANES;
-        if (req_write) begin
-          if (req_lp < write_lo || req_lp > write_hi) $fatal(1, "write to LP %0d", req_lp);
-          for (int j = 0; j < LANES; j++) mem[base+j] = req_wdata[j*MW+:MW];
-          row_writes++;
-        end else begin
-          logic [ROW_W-1:0] row;
-          if (req_lp < read_lo || req_lp > read_hi) $fatal(1, "read of LP %0d", req_lp);
-          for (int j = 0; j < LANES; j++) row[j*MW+:MW] = mem[base+j];
-          rd_ring_valid[(slot_now+RD_LAT)%16] = 1'b1;
-          rd_ring_data[(slot_now+RD_LAT)%16]  = row;
-          row_reads++;
-        end
-      end
-      req_ready <= ($urandom_range(99) < grant_percent);
-      rd_valid  <= rd_ring_valid[(slot_now+1)%16];
-      rd_data   <= rd_ring_data[(slot_now+1)%16];
-      rd_ring_valid[(slot_now+1)%16] = 1'b0;
-    end
-  end
-
-  // --------------------------------------------------------------------------
-  // Constant port responder
-  // --------------------------------------------------------------------------
-  logic [63:0] slot_words [SLOTS*`BXM_SLOT_WORDS];
-  logic        c_ring_valid[8];
-  logic [63:0] c_ring_data [8];
-  int          const_reads;
-
-  initial begin
-    for (int i = 0; i < 8; i++) c_ring_valid[i] = 1'b0;
-  end
-
-  always @(posedge clk) begin
-    int slot_now;
-    slot_now = cycle % 8;
-    if (rst) begin
-      c_req_ready <= 1'b0;
-      c_rsp_valid <= 1'b0;
-    end else begin
-      if (c_req_valid && c_req_ready) begin
-        int slot;
-        slot = int'(c_req_addr[14:12]);
-        if (slot >= SLOTS) $fatal(1, "constant read of slot %0d", slot);
-        c_ring_valid[(slot_now+CP_LAT)%8] = 1'b1;
-        c_ring_data[(slot_now+CP_LAT)%8]  = slot_words[slot*`BXM_SLOT_WORDS+int'(c_req_addr[11:0])];
-        const_reads++;
-      end
-      c_req_ready <= ($urandom_range(99) < 60);
-      c_rsp_valid <= c_ring_valid[(slot_now+1)%8];
-      c_rsp_data  <= c_ring_data[(slot_now+1)%8];
-      c_ring_valid[(slot_now+1)%8] = 1'b0;
-    end
-  end
+  int case_n;
 
   // --------------------------------------------------------------------------
   // Done and kill_ack counters
@@ -208,6 +161,7 @@ module tb_bconv;
     case_logn      = int'(vec[position+2]);
     case_outs      = int'(vec[position+3]);
     case_n         = 4096 << case_logn;
+    u_resp.logn_code = case_logn;
     input_position = position + 4;
     expect_position = input_position + case_limbs * case_n;
     position       = expect_position + case_outs * case_n;
@@ -216,16 +170,14 @@ module tb_bconv;
   task automatic place_case(input int src, input int dst);
     for (int i = 0; i < case_limbs; i++) begin
       for (int c = 0; c < case_n; c++) begin
-        mem[(src+i)*NMAX+c] = vec[input_position+i*case_n+c][35:0];
+        u_resp.mem[src+i][c] = vec[input_position+i*case_n+c][35:0];
       end
     end
     for (int k = 0; k < case_outs; k++) begin
-      for (int c = 0; c < case_n; c++) mem[(dst+k)*NMAX+c] = MARK;
+      for (int c = 0; c < case_n; c++) u_resp.mem[dst+k][c] = MARK;
     end
-    read_lo  = src;
-    read_hi  = src + case_limbs - 1;
-    write_lo = dst;
-    write_hi = dst + case_outs - 1;
+    u_resp.read_window(src, src + case_limbs - 1);
+    u_resp.write_window(dst, dst + case_outs - 1);
   endtask
 
   function automatic logic [`BXM_UOP_W-1:0] make_uop(input int src, input int dst, input bit job);
@@ -263,7 +215,7 @@ module tb_bconv;
     for (int k = 0; k < case_outs; k++) begin
       for (int c = 0; c < case_n; c++) begin
         logic [35:0] got, want;
-        got  = mem[(dst+k)*NMAX+c];
+        got  = u_resp.mem[dst+k][c];
         want = vec[expect_position+k*case_n+c][35:0];
         if (got !== want) begin
           if (errors < 8) begin
@@ -292,6 +244,7 @@ module tb_bconv;
     kill_valid = 1'b0;
     kill_job   = 1'b0;
     case_n     = 4096;
+    u_resp.logn_code = 0;
     done_count = 0;
     ack_count  = 0;
 
@@ -305,7 +258,7 @@ module tb_bconv;
     };
     rc = $system(command);
     if (rc != 0) $fatal(1, "vector generator failed (%0d)", rc);
-    $readmemh({vec_dir, "/slots.hex"}, slot_words);
+    $readmemh({vec_dir, "/slots.hex"}, u_resp.words);
     $readmemh({vec_dir, "/cases.hex"}, vec);
 
     repeat (5) @(posedge clk);
@@ -323,8 +276,8 @@ module tb_bconv;
       dst = DST_LP + (c % 5);
       place_case(src, dst);
       done_count = 0;
-      row_reads  = 0;
-      row_writes = 0;
+      u_resp.row_reads  = 0;
+      u_resp.row_writes = 0;
       start      = cycle;
       send_uop(make_uop(src, dst, c[0]));
       wait_done(400_000);
@@ -332,14 +285,14 @@ module tb_bconv;
       if (done_count != 1) $fatal(1, "case %0d: %0d uop_done pulses", c, done_count);
       check_memory(c, dst);
       rows = case_n / LANES;
-      if (row_reads != rows * case_limbs) $fatal(1, "case %0d: %0d row reads", c, row_reads);
-      if (row_writes != rows * case_outs) $fatal(1, "case %0d: %0d row writes", c, row_writes);
+      if (u_resp.row_reads != rows * case_limbs) $fatal(1, "case %0d: %0d row reads", c, u_resp.row_reads);
+      if (u_resp.row_writes != rows * case_outs) $fatal(1, "case %0d: %0d row writes", c, u_resp.row_writes);
       $display("case %2d slot %0d l=%0d N=%5d |Bsk|=%2d: %6d cycles", c, case_slot, case_limbs,
                case_n, case_outs, cycle - start);
     end
 
     // Full grant rate, largest limb count of the first slot, for throughput
-    grant_percent = 100;
+    u_resp.grant_percent = 100;
     position = first_position;
     for (int c = 0; c < LMAX; c++) load_case();
     place_case(SRC_LP, DST_LP);
@@ -352,7 +305,7 @@ module tb_bconv;
              cycle - start);
 
     // Kill during the constant load and in mid-operation, then run again
-    grant_percent = 70;
+    u_resp.grant_percent = 70;
     for (int trial = 0; trial < 2; trial++) begin
       position = first_position;
       for (int c = 0; c < LMAX; c++) load_case();

@@ -16,8 +16,6 @@ module tb_ksw;
   localparam integer ROW_W = LANES * MW;
   localparam integer NMAX = 1 << LOGN_MAX;
   localparam integer LPS = 4;
-  localparam integer RD_LAT = `BXM_SPAD_RD_LAT;
-  localparam integer CP_LAT = 3;
   localparam integer COEF_PER_BEAT = AXI_DW / 64;
   localparam integer BEAT_BYTES = AXI_DW / 8;
   localparam integer KEY_BEATS = LANES / COEF_PER_BEAT;
@@ -128,64 +126,36 @@ module tb_ksw;
   );
 
   // --------------------------------------------------------------------------
-  // Behavioural scratchpad, row mode
+  // Scratchpad and constant port
   // --------------------------------------------------------------------------
-  logic [MW-1:0] lp_mem[LPS][NMAX];
-  logic [ROW_W-1:0] rd_pipe[RD_LAT];
-  logic [RD_LAT-1:0] rd_pipe_valid;
-  int grant_percent = 70;
-  int row_reads;
-  int row_writes;
-  int write_lp;
+  bxm_unit_resp #(
+      .LANES(LANES),
+      .LPS  (LPS),
+      .NMAX (NMAX),
+      .UNIT ("bxm_ksw")
+  ) u_resp (
+      .clk        (clk),
+      .rst        (rst),
+      .req_valid  (req_valid),
+      .req_ready  (req_ready),
+      .req_write  (req_write),
+      .req_mode   (req_mode),
+      .req_lp     (req_lp),
+      .req_row    (req_row),
+      .req_logn   (req_logn),
+      .req_wdata  (req_wdata),
+      .rd_valid   (rd_valid),
+      .rd_data    (rd_data),
+      .c_req_valid(c_req_valid),
+      .c_req_ready(c_req_ready),
+      .c_req_addr (c_req_addr),
+      .c_rsp_valid(c_rsp_valid),
+      .c_rsp_data (c_rsp_data)
+  );
 
-  always @(posedge clk) begin
-    req_ready <= ($urandom_range(99) < grant_percent);
+  initial begin
+    u_resp.allow_stride = 1'b0;
   end
-
-  always @(posedge clk) begin
-    logic [ROW_W-1:0] row_data;
-    rd_pipe_valid <= rst ? '0 : {rd_pipe_valid[RD_LAT-2:0], 1'b0};
-    for (int k = RD_LAT - 1; k > 0; k--) rd_pipe[k] <= rd_pipe[k-1];
-    if (!rst && req_valid && req_ready) begin
-      if (req_mode != `BXM_SPAD_ROW) $fatal(1, "stride request from bxm_ksw");
-      if (int'(req_lp) >= LPS) $fatal(1, "LP %0d out of range", req_lp);
-      if (int'(req_row) >= (4096 << req_logn) / LANES) $fatal(1, "row %0d out of range", req_row);
-      if (req_write) begin
-        if (int'(req_lp) != write_lp) $fatal(1, "write to LP %0d", req_lp);
-        for (int j = 0; j < LANES; j++) lp_mem[int'(req_lp)][int'(req_row)*LANES+j] = req_wdata[j*MW+:MW];
-        row_writes++;
-      end else begin
-        for (int j = 0; j < LANES; j++) row_data[j*MW+:MW] = lp_mem[int'(req_lp)][int'(req_row)*LANES+j];
-        rd_pipe[0] <= row_data;
-        rd_pipe_valid[0] <= 1'b1;
-        row_reads++;
-      end
-    end
-  end
-
-  assign rd_valid = rd_pipe_valid[RD_LAT-1];
-  assign rd_data  = rd_pipe[RD_LAT-1];
-
-  // --------------------------------------------------------------------------
-  // Constant responder
-  // --------------------------------------------------------------------------
-  logic [63:0] slot_words[`BXM_SLOT_WORDS];
-  logic [63:0] c_pipe_data[CP_LAT];
-  logic [CP_LAT-1:0] c_pipe_valid;
-  int case_slot;
-
-  always @(posedge clk) begin
-    c_req_ready <= ($urandom_range(99) < 60);
-    c_pipe_valid <= rst ? '0 : {c_pipe_valid[CP_LAT-2:0], c_req_valid && c_req_ready};
-    for (int k = CP_LAT - 1; k > 0; k--) c_pipe_data[k] <= c_pipe_data[k-1];
-    c_pipe_data[0] <= slot_words[c_req_addr[11:0]];
-    if (!rst && c_req_valid && c_req_ready && int'(c_req_addr[14:12]) != case_slot) begin
-      $fatal(1, "constant read from slot %0d", c_req_addr[14:12]);
-    end
-  end
-
-  assign c_rsp_valid = c_pipe_valid[CP_LAT-1];
-  assign c_rsp_data  = c_pipe_data[CP_LAT-1];
 
   // --------------------------------------------------------------------------
   // Key memory and the key-stream client of bxm_dma
@@ -474,22 +444,22 @@ module tb_ksw;
   endfunction
 
   task automatic prepare_mod_down();
-    for (int r = 0; r < 3; r++) for (int i = 0; i < case_n; i++) lp_mem[r][i] = case_in[r][i];
-    for (int i = 0; i < case_n; i++) lp_mem[3][i] = MW'({$urandom(), $urandom()});
-    write_lp = 3;
+    for (int r = 0; r < 3; r++) for (int i = 0; i < case_n; i++) u_resp.mem[r][i] = case_in[r][i];
+    for (int i = 0; i < case_n; i++) u_resp.mem[3][i] = MW'({$urandom(), $urandom()});
+    u_resp.write_window(3, 3);
   endtask
 
   task automatic check_mod_down(input int index);
     for (int i = 0; i < case_n; i++) begin
-      if (lp_mem[3][i] !== case_out[i]) begin
+      if (u_resp.mem[3][i] !== case_out[i]) begin
         $fatal(1, "case %0d (op %0d, l %0d, i %0d): coefficient %0d expected %0h got %0h (a %0h top %0h)",
-               index, case_op, case_limbs, case_index, i, case_out[i], lp_mem[3][i], case_in[0][i],
+               index, case_op, case_limbs, case_index, i, case_out[i], u_resp.mem[3][i], case_in[0][i],
                case_in[1][i]);
       end
     end
     for (int r = 0; r < 3; r++) begin
       for (int i = 0; i < case_n; i++) begin
-        if (lp_mem[r][i] !== case_in[r][i]) $fatal(1, "case %0d: source LP %0d changed", index, r);
+        if (u_resp.mem[r][i] !== case_in[r][i]) $fatal(1, "case %0d: source LP %0d changed", index, r);
       end
     end
   endtask
@@ -512,13 +482,11 @@ module tb_ksw;
     uop           = '0;
     kill_valid    = 1'b0;
     kill_job      = 1'b0;
-    rd_pipe_valid = '0;
-    c_pipe_valid  = '0;
     stream_open   = 1'b0;
     drop_keys     = 1'b0;
     key_closed    = 1'b1;
-    write_lp      = -1;
-    case_slot     = 0;
+    u_resp.write_window(-1, -1);
+    u_resp.only_slot = 0;
     ks_data       = '0;
     ks_last       = 1'b0;
 
@@ -531,7 +499,7 @@ module tb_ksw;
     };
     rc = $system(command);
     if (rc != 0) $fatal(1, "vector generator failed (%0d)", rc);
-    $readmemh({vec_dir, "/slot.hex"}, slot_words);
+    $readmemh({vec_dir, "/slot.hex"}, u_resp.words);
     fd = $fopen({vec_dir, "/cases.txt"}, "r");
     if (fd == 0) $fatal(1, "cannot open cases.txt");
     rc = $fscanf(fd, "%d", cases);
@@ -583,25 +551,25 @@ module tb_ksw;
     for (int c = 0; c < cases; c++) begin
       load_case();
       prepare_mod_down();
-      case_slot = (c + 5) % 8;
-      grant_percent = (c == 0) ? 100 : 70;
+      u_resp.only_slot = (c + 5) % 8;
+      u_resp.grant_percent = (c == 0) ? 100 : 70;
       done_count = 0;
-      row_reads = 0;
-      row_writes = 0;
+      u_resp.row_reads = 0;
+      u_resp.row_writes = 0;
       start = cycle;
-      send_uop(mod_down_uop(c % 2, case_slot));
+      send_uop(mod_down_uop(c % 2, u_resp.only_slot));
       wait_done(200_000);
       repeat (3) @(posedge clk);
       if (done_count != 1) $fatal(1, "case %0d: %0d uop_done pulses", c, done_count);
       check_mod_down(c);
       rows = case_n / LANES;
       sources = (case_op == `BXM_KSW_MODDOWN_ADD) ? 3 : 2;
-      if (row_reads != rows * sources || row_writes != rows) begin
-        $fatal(1, "case %0d: %0d reads and %0d writes for %0d rows", c, row_reads, row_writes, rows);
+      if (u_resp.row_reads != rows * sources || u_resp.row_writes != rows) begin
+        $fatal(1, "case %0d: %0d reads and %0d writes for %0d rows", c, u_resp.row_reads, u_resp.row_writes, rows);
       end
       $display("mod-down case %0d (op %0d, l %0d, i %0d, N %0d): %0d cycles for %0d rows (grant %0d%%)", c,
-               case_op, case_limbs, case_index, case_n, cycle - start, rows, grant_percent);
-      if (grant_percent == 100 && (cycle - start) > rows * (sources + 1) + 60) begin
+               case_op, case_limbs, case_index, case_n, cycle - start, rows, u_resp.grant_percent);
+      if (u_resp.grant_percent == 100 && (cycle - start) > rows * (sources + 1) + 60) begin
         $fatal(1, "case %0d: slower than one request per cycle", c);
       end
     end
@@ -609,7 +577,7 @@ module tb_ksw;
     // Kill in the middle of a mod-down, then the last case again
     done_count = 0;
     prepare_mod_down();
-    send_uop(mod_down_uop(1, case_slot));
+    send_uop(mod_down_uop(1, u_resp.only_slot));
     repeat (150) @(posedge clk);
     seen = ack_count;
     pulse_kill(1);
@@ -623,7 +591,7 @@ module tb_ksw;
     wait_ack(seen);
 
     prepare_mod_down();
-    send_uop(mod_down_uop(0, case_slot));
+    send_uop(mod_down_uop(0, u_resp.only_slot));
     wait_done(200_000);
     repeat (3) @(posedge clk);
     check_mod_down(cases);
@@ -644,7 +612,7 @@ module tb_ksw;
     prepare_mod_down();
     done_count = 0;
     uop_valid <= 1'b1;
-    uop <= mod_down_uop(1, case_slot);
+    uop <= mod_down_uop(1, u_resp.only_slot);
     @(posedge clk);
     uop_valid <= 1'b0;
     wait_done(200_000);

@@ -16,7 +16,6 @@ module tb_mmul;
   localparam integer NMAX = 1 << LOGN_MAX;
   localparam integer LPS = 32;
   localparam integer VEC_MAX = 2_000_000;
-  localparam integer RD_LAT = `BXM_SPAD_RD_LAT;
   localparam integer COEF_PER_BEAT = AXI_DW / 64;
   localparam integer WATCHDOG_CYCLES = 5_000_000;
   localparam integer KILL_BOUND = 100;
@@ -102,79 +101,46 @@ module tb_mmul;
   // --------------------------------------------------------------------------
   // Vectors
   // --------------------------------------------------------------------------
-  logic [63:0] slot_words[0:`BXM_SLOT_WORDS-1];
   logic [63:0] vec[0:VEC_MAX-1];
-  logic [35:0] lp_mem[0:LPS-1][0:NMAX-1];
   logic [35:0] expect_mem[0:LPS-1][0:NMAX-1];
   logic [35:0] key_words[$];
-  int          grant_percent = 75;
   int          key_percent = 80;
   string       vec_dir;
 
   // --------------------------------------------------------------------------
-  // Scratchpad responder, fixed read latency and random grant gaps
+  // Scratchpad and constant port
   // --------------------------------------------------------------------------
-  logic [ROW_W-1:0] rd_pipe[RD_LAT];
-  logic [RD_LAT-1:0] rd_pipe_valid;
-  int                row_reads = 0;
-  int                row_writes = 0;
+  bxm_unit_resp #(
+      .LANES(LANES),
+      .LPS  (LPS),
+      .NMAX (NMAX),
+      .UNIT ("bxm_mmul")
+  ) u_resp (
+      .clk        (clk),
+      .rst        (rst),
+      .req_valid  (req_valid),
+      .req_ready  (req_ready),
+      .req_write  (req_write),
+      .req_mode   (req_mode),
+      .req_lp     (req_lp),
+      .req_row    (req_row),
+      .req_logn   (req_logn),
+      .req_wdata  (req_wdata),
+      .rd_valid   (rd_valid),
+      .rd_data    (rd_data),
+      .c_req_valid(c_req_valid),
+      .c_req_ready(c_req_ready),
+      .c_req_addr (c_req_addr),
+      .c_rsp_valid(c_rsp_valid),
+      .c_rsp_data (c_rsp_data)
+  );
 
-  always @(posedge clk) begin
-    if (rst) begin
-      req_ready     <= 1'b0;
-      rd_pipe_valid <= '0;
-    end else begin
-      if (req_valid && req_ready) begin
-        int unsigned base;
-        if (req_mode != `BXM_SPAD_ROW) $fatal(1, "mmul used stride mode");
-        if (int'(req_lp) >= LPS) $fatal(1, "LP %0d outside the bench", req_lp);
-        base = int'(req_row) * LANES;
-        if (req_write) begin
-          for (int j = 0; j < LANES; j++) lp_mem[req_lp][base+j] = req_wdata[j*MW+:MW];
-          row_writes++;
-        end else begin
-          for (int j = 0; j < LANES; j++) rd_pipe[0][j*MW+:MW] <= lp_mem[req_lp][base+j];
-          row_reads++;
-        end
-      end
-      rd_pipe_valid[0] <= req_valid && req_ready && !req_write;
-      for (int s = 1; s < RD_LAT; s++) begin
-        rd_pipe[s]       <= rd_pipe[s-1];
-        rd_pipe_valid[s] <= rd_pipe_valid[s-1];
-      end
-      req_ready <= ($urandom_range(0, 99) < grant_percent);
-    end
+  initial begin
+    u_resp.grant_percent = 75;
+    u_resp.const_percent = 75;
+    u_resp.allow_stride  = 1'b0;
+    u_resp.only_slot     = 5;
   end
-
-  assign rd_valid = rd_pipe_valid[RD_LAT-1];
-  assign rd_data  = rd_pipe[RD_LAT-1];
-
-  // --------------------------------------------------------------------------
-  // Constant responder, in order, three cycles
-  // --------------------------------------------------------------------------
-  logic [63:0] c_pipe[3];
-  logic [ 2:0] c_pipe_valid;
-
-  always @(posedge clk) begin
-    if (rst) begin
-      c_req_ready  <= 1'b0;
-      c_pipe_valid <= '0;
-    end else begin
-      if (c_req_valid && c_req_ready && (c_req_addr[14:12] != 3'd5)) begin
-        $fatal(1, "constant read from slot %0d", c_req_addr[14:12]);
-      end
-      c_pipe[0]       <= slot_words[c_req_addr[11:0]];
-      c_pipe_valid[0] <= c_req_valid && c_req_ready;
-      c_pipe[1]       <= c_pipe[0];
-      c_pipe_valid[1] <= c_pipe_valid[0];
-      c_pipe[2]       <= c_pipe[1];
-      c_pipe_valid[2] <= c_pipe_valid[1];
-      c_req_ready     <= ($urandom_range(0, 3) != 0);
-    end
-  end
-
-  assign c_rsp_valid = c_pipe_valid[2];
-  assign c_rsp_data  = c_pipe[2];
 
   // --------------------------------------------------------------------------
   // Key stream source with random gaps
@@ -271,14 +237,14 @@ module tb_mmul;
     position += 9;
     case_n = 4096 << case_fields[5];
     for (int l = 0; l < LPS; l++) begin
-      for (int i = 0; i < case_n; i++) lp_mem[l][i] = 36'(l * 7919 + i);
+      for (int i = 0; i < case_n; i++) u_resp.mem[l][i] = 36'(l * 7919 + i);
     end
     inputs = int'(vec[position++]);
     for (int k = 0; k < inputs; k++) begin
       lp = int'(vec[position++]);
-      for (int i = 0; i < case_n; i++) lp_mem[lp][i] = vec[position++][35:0];
+      for (int i = 0; i < case_n; i++) u_resp.mem[lp][i] = vec[position++][35:0];
     end
-    expect_mem = lp_mem;
+    expect_mem = u_resp.mem;
     key_words.delete();
     keys = int'(vec[position++]);
     for (int k = 0; k < keys; k++) key_words.push_back(vec[position++][35:0]);
@@ -292,9 +258,9 @@ module tb_mmul;
   task automatic check_memory(input int index);
     for (int l = 0; l < LPS; l++) begin
       for (int i = 0; i < case_n; i++) begin
-        if (lp_mem[l][i] !== expect_mem[l][i]) begin
+        if (u_resp.mem[l][i] !== expect_mem[l][i]) begin
           $fatal(1, "case %0d op %0d: LP %0d coefficient %0d expected %0h got %0h", index,
-                 case_fields[0], l, i, expect_mem[l][i], lp_mem[l][i]);
+                 case_fields[0], l, i, expect_mem[l][i], u_resp.mem[l][i]);
         end
       end
     end
@@ -341,7 +307,7 @@ module tb_mmul;
     };
     rc = $system(command);
     if (rc != 0) $fatal(1, "vector generator failed (%0d)", rc);
-    $readmemh({vec_dir, "/slot.hex"}, slot_words);
+    $readmemh({vec_dir, "/slot.hex"}, u_resp.words);
     $readmemh({vec_dir, "/cases.hex"}, vec);
 
     repeat (5) @(posedge clk);
@@ -360,8 +326,8 @@ module tb_mmul;
       if (case_fields[0] == `BXM_MMUL_KEYMAC) keymac_position = case_position;
       word = make_uop(case_fields, c[0]);
       done_count = 0;
-      row_reads = 0;
-      row_writes = 0;
+      u_resp.row_reads = 0;
+      u_resp.row_writes = 0;
       key_enable = 1'b1;
       start = cycle;
       send_uop(word);
@@ -372,18 +338,18 @@ module tb_mmul;
       key_enable = 1'b0;
       check_memory(c);
       rows = case_n / LANES;
-      if (row_writes != rows * expect_writes(case_fields[0])) begin
-        $fatal(1, "case %0d: %0d row writes", c, row_writes);
+      if (u_resp.row_writes != rows * expect_writes(case_fields[0])) begin
+        $fatal(1, "case %0d: %0d row writes", c, u_resp.row_writes);
       end
-      if (row_reads != rows * expect_reads(case_fields[0], case_fields[8])) begin
-        $fatal(1, "case %0d: %0d row reads", c, row_reads);
+      if (u_resp.row_reads != rows * expect_reads(case_fields[0], case_fields[8])) begin
+        $fatal(1, "case %0d: %0d row reads", c, u_resp.row_reads);
       end
       $display("case %2d op %0d N=%5d: %6d cycles, %0d rows, %0d reads, %0d writes", c,
-               case_fields[0], case_n, cycle - start, rows, row_reads, row_writes);
+               case_fields[0], case_n, cycle - start, rows, u_resp.row_reads, u_resp.row_writes);
     end
 
     // Full grant rate, one ADD, for the row-port throughput
-    grant_percent = 100;
+    u_resp.grant_percent = 100;
     position = first_case_position;
     load_case();
     done_count = 0;
@@ -394,7 +360,7 @@ module tb_mmul;
     $display("ADD at full grant: %0d cycles for %0d rows", cycle - start, case_n / LANES);
 
     // Kill in mid-operation, then the same case again
-    grant_percent = 75;
+    u_resp.grant_percent = 75;
     position = first_case_position;
     load_case();
     done_count = 0;

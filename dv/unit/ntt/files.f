@@ -13,4 +13,5 @@ rtl/ntt/bxm_ntt_buffer.v
 rtl/ntt/bxm_ntt_lanes.v
 rtl/ntt/bxm_ntt.v
 dv/sva/bxm_ntt_sva.sv
+dv/unit/common/bxm_unit_resp.sv
 dv/unit/ntt/tb_ntt.sv

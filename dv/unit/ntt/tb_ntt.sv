@@ -16,7 +16,6 @@ module tb_ntt;
   localparam integer NMAX = 1 << LOGN_MAX;
   localparam integer LPS = 8;
   localparam integer VEC_MAX = 1_500_000;
-  localparam integer RD_LAT = `BXM_SPAD_RD_LAT;
   localparam integer WATCHDOG_CYCLES = 3_000_000;
   localparam integer KILL_BOUND = 100;
   localparam integer CHAIN_MAX = 16;
@@ -99,90 +98,46 @@ module tb_ntt;
   );
 
   // --------------------------------------------------------------------------
+  // Scratchpad and constant port
+  // --------------------------------------------------------------------------
+  bxm_unit_resp #(
+      .LANES(LANES),
+      .LPS  (LPS),
+      .NMAX (NMAX),
+      .UNIT ("bxm_ntt")
+  ) u_resp (
+      .clk        (clk),
+      .rst        (rst),
+      .req_valid  (req_valid),
+      .req_ready  (req_ready),
+      .req_write  (req_write),
+      .req_mode   (req_mode),
+      .req_lp     (req_lp),
+      .req_row    (req_row),
+      .req_logn   (req_logn),
+      .req_wdata  (req_wdata),
+      .rd_valid   (rd_valid),
+      .rd_data    (rd_data),
+      .c_req_valid(c_req_valid),
+      .c_req_ready(c_req_ready),
+      .c_req_addr (c_req_addr),
+      .c_rsp_valid(c_rsp_valid),
+      .c_rsp_data (c_rsp_data)
+  );
+
+  initial begin
+    u_resp.grant_percent = 75;
+    u_resp.const_percent = 75;
+    u_resp.only_slot     = 2;
+  end
+
+  // --------------------------------------------------------------------------
   // Vectors and scratchpad image
   // --------------------------------------------------------------------------
-  logic [63:0] slot_words[0:`BXM_SLOT_WORDS-1];
   logic [63:0] vec[0:VEC_MAX-1];
-  logic [35:0] lp_mem[0:LPS-1][0:NMAX-1];
   logic [35:0] expect_mem[0:LPS-1][0:NMAX-1];
   logic [35:0] middle_mem[0:LPS-1][0:NMAX-1];
-  int          grant_percent = 75;
   string       vec_dir;
-
-  // Coefficient held by lane j of a row, in row or stride mode
-  function automatic int coefficient(input logic mode, input logic [1:0] logn, input int row,
-                                     input int lane);
-    int n;
-    int group;
-    int groups;
-    int rows_per_group;
-    n = 4096 << logn;
-    group = (n == 4096) ? 64 : 128;
-    groups = n / group;
-    rows_per_group = groups / LANES;
-    if (mode == `BXM_SPAD_ROW) return row * LANES + lane;
-    return ((row % rows_per_group) * LANES + lane) * group + row / rows_per_group;
-  endfunction
-
-  // --------------------------------------------------------------------------
-  // Scratchpad responder, fixed read latency and random grant gaps
-  // --------------------------------------------------------------------------
-  logic [ ROW_W-1:0] rd_pipe      [RD_LAT];
-  logic [RD_LAT-1:0] rd_pipe_valid;
-
-  always @(posedge clk) begin
-    if (rst) begin
-      req_ready     <= 1'b0;
-      rd_pipe_valid <= '0;
-    end else begin
-      if (req_valid && req_ready) begin
-        if (int'(req_lp) >= LPS) $fatal(1, "LP %0d outside the bench", req_lp);
-        if ((int'(req_row) + 1) * LANES > (4096 << req_logn)) $fatal(1, "row %0d out of range", req_row);
-        for (int j = 0; j < LANES; j++) begin
-          int c;
-          c = coefficient(req_mode, req_logn, int'(req_row), j);
-          if (req_write) lp_mem[req_lp][c] = req_wdata[j*MW+:MW];
-          else rd_pipe[0][j*MW+:MW] <= lp_mem[req_lp][c];
-        end
-      end
-      rd_pipe_valid[0] <= req_valid && req_ready && !req_write;
-      for (int s = 1; s < RD_LAT; s++) begin
-        rd_pipe[s]       <= rd_pipe[s-1];
-        rd_pipe_valid[s] <= rd_pipe_valid[s-1];
-      end
-      req_ready <= ($urandom_range(0, 99) < grant_percent);
-    end
-  end
-
-  assign rd_valid = rd_pipe_valid[RD_LAT-1];
-  assign rd_data  = rd_pipe[RD_LAT-1];
-
-  // --------------------------------------------------------------------------
-  // Constant responder, in order, three cycles
-  // --------------------------------------------------------------------------
-  logic [63:0] c_pipe      [3];
-  logic [ 2:0] c_pipe_valid;
-
-  always @(posedge clk) begin
-    if (rst) begin
-      c_req_ready  <= 1'b0;
-      c_pipe_valid <= '0;
-    end else begin
-      if (c_req_valid && c_req_ready && (c_req_addr[14:12] != 3'd2)) begin
-        $fatal(1, "constant read from slot %0d", c_req_addr[14:12]);
-      end
-      c_pipe[0]       <= slot_words[c_req_addr[11:0]];
-      c_pipe_valid[0] <= c_req_valid && c_req_ready;
-      c_pipe[1]       <= c_pipe[0];
-      c_pipe_valid[1] <= c_pipe_valid[0];
-      c_pipe[2]       <= c_pipe[1];
-      c_pipe_valid[2] <= c_pipe_valid[1];
-      c_req_ready     <= ($urandom_range(0, 3) != 0);
-    end
-  end
-
-  assign c_rsp_valid = c_pipe_valid[2];
-  assign c_rsp_data  = c_pipe[2];
 
   // --------------------------------------------------------------------------
   // Done, kill and lane-use monitors
@@ -262,23 +217,23 @@ module tb_ntt;
     for (int f = 0; f < 5; f++) case_fields[f] = int'(vec[position+f]);
     position += 5;
     case_n = 4096 << case_fields[4];
-    foreach (slot_words[i]) slot_words[i] = 64'hBAD0_0000_0000_0000 + 64'(i);
+    foreach (u_resp.words[i]) u_resp.words[i] = 64'hBAD0_0000_0000_0000 + 64'(i);
     base = `BXM_SLOT_MOD_BASE + case_fields[3] * `BXM_SLOT_MOD_STRIDE;
-    slot_words[base+`BXM_MREC_P]    = vec[position++];
-    slot_words[base+`BXM_MREC_MU]   = vec[position++];
-    slot_words[base+`BXM_MREC_NINV] = vec[position++];
-    slot_words[`BXM_SLOT_W_T]       = vec[position++];
-    for (int k = 0; k < 14; k++) slot_words[base+`BXM_MREC_PSI_FWD+k] = vec[position++];
-    for (int k = 0; k < 14; k++) slot_words[base+`BXM_MREC_PSI_INV+k] = vec[position++];
+    u_resp.words[base+`BXM_MREC_P]    = vec[position++];
+    u_resp.words[base+`BXM_MREC_MU]   = vec[position++];
+    u_resp.words[base+`BXM_MREC_NINV] = vec[position++];
+    u_resp.words[`BXM_SLOT_W_T]       = vec[position++];
+    for (int k = 0; k < 14; k++) u_resp.words[base+`BXM_MREC_PSI_FWD+k] = vec[position++];
+    for (int k = 0; k < 14; k++) u_resp.words[base+`BXM_MREC_PSI_INV+k] = vec[position++];
     for (int l = 0; l < LPS; l++) begin
-      for (int i = 0; i < case_n; i++) lp_mem[l][i] = 36'(l * 7919 + i);
+      for (int i = 0; i < case_n; i++) u_resp.mem[l][i] = 36'(l * 7919 + i);
     end
     count = int'(vec[position++]);
     for (int k = 0; k < count; k++) begin
       lp = int'(vec[position++]);
-      for (int i = 0; i < case_n; i++) lp_mem[lp][i] = vec[position++][35:0];
+      for (int i = 0; i < case_n; i++) u_resp.mem[lp][i] = vec[position++][35:0];
     end
-    expect_mem = lp_mem;
+    expect_mem = u_resp.mem;
     count = int'(vec[position++]);
     for (int k = 0; k < count; k++) begin
       lp = int'(vec[position++]);
@@ -291,10 +246,10 @@ module tb_ntt;
     errors = 0;
     for (int l = 0; l < LPS; l++) begin
       for (int i = 0; i < case_n; i++) begin
-        if (lp_mem[l][i] !== expect_mem[l][i]) begin
+        if (u_resp.mem[l][i] !== expect_mem[l][i]) begin
           if (errors < 8) begin
             $display("case %0d: LP %0d coefficient %0d expected %0h got %0h", index, l, i,
-                     expect_mem[l][i], lp_mem[l][i]);
+                     expect_mem[l][i], u_resp.mem[l][i]);
           end
           errors++;
         end
@@ -324,22 +279,22 @@ module tb_ntt;
     int base;
     logn_code = int'(vec[position++]);
     case_n = 4096 << logn_code;
-    foreach (slot_words[i]) slot_words[i] = 64'hBAD0_0000_0000_0000 + 64'(i);
+    foreach (u_resp.words[i]) u_resp.words[i] = 64'hBAD0_0000_0000_0000 + 64'(i);
     for (int mi = 0; mi < 4; mi++) begin
       base = `BXM_SLOT_MOD_BASE + mi * `BXM_SLOT_MOD_STRIDE;
-      slot_words[base+`BXM_MREC_P]    = vec[position++];
-      slot_words[base+`BXM_MREC_MU]   = vec[position++];
-      slot_words[base+`BXM_MREC_NINV] = vec[position++];
-      slot_words[`BXM_SLOT_W_T]       = vec[position++];
-      for (int k = 0; k < 14; k++) slot_words[base+`BXM_MREC_PSI_FWD+k] = vec[position++];
-      for (int k = 0; k < 14; k++) slot_words[base+`BXM_MREC_PSI_INV+k] = vec[position++];
+      u_resp.words[base+`BXM_MREC_P]    = vec[position++];
+      u_resp.words[base+`BXM_MREC_MU]   = vec[position++];
+      u_resp.words[base+`BXM_MREC_NINV] = vec[position++];
+      u_resp.words[`BXM_SLOT_W_T]       = vec[position++];
+      for (int k = 0; k < 14; k++) u_resp.words[base+`BXM_MREC_PSI_FWD+k] = vec[position++];
+      for (int k = 0; k < 14; k++) u_resp.words[base+`BXM_MREC_PSI_INV+k] = vec[position++];
     end
     chain_uops = int'(vec[position++]);
     for (int u = 0; u < chain_uops; u++) begin
       for (int f = 0; f < 5; f++) chain_fields[u][f] = int'(vec[position++]);
     end
     for (int l = 0; l < LPS; l++) begin
-      for (int i = 0; i < case_n; i++) lp_mem[l][i] = vec[position++][35:0];
+      for (int i = 0; i < case_n; i++) u_resp.mem[l][i] = vec[position++][35:0];
     end
     for (int l = 0; l < LPS; l++) begin
       for (int i = 0; i < case_n; i++) middle_mem[l][i] = vec[position++][35:0];
@@ -361,7 +316,7 @@ module tb_ntt;
     int last_shared;
     int lp;
     int errors;
-    grant_percent = percent;
+    u_resp.grant_percent = percent;
     done_count    = 0;
     active_cycles = 0;
     fire_cycles   = 0;
@@ -392,10 +347,10 @@ module tb_ntt;
           lp = chain_fields[u][2];
           errors = 0;
           for (int i = 0; i < case_n; i++) begin
-            if (lp_mem[lp][i] !== ((u < chain_uops / 2) ? middle_mem[lp][i] : expect_mem[lp][i])) begin
+            if (u_resp.mem[lp][i] !== ((u < chain_uops / 2) ? middle_mem[lp][i] : expect_mem[lp][i])) begin
               if (errors < 8) begin
                 $display("back-to-back micro-op %0d LP %0d coefficient %0d: got %0h", u, lp, i,
-                         lp_mem[lp][i]);
+                         u_resp.mem[lp][i]);
               end
               errors++;
             end
@@ -486,7 +441,7 @@ module tb_ntt;
     chain_position = position;
 
     // Full grant rate for the lane-use figure
-    grant_percent = 100;
+    u_resp.grant_percent = 100;
     position = first_position;
     load_case();
     done_count = 0;
@@ -500,7 +455,7 @@ module tb_ntt;
              cycle - start, fire_cycles * 100 / active_cycles);
 
     // Kill in mid-transform, then the same case again
-    grant_percent = 75;
+    u_resp.grant_percent = 75;
     position = first_position;
     load_case();
     done_count = 0;
@@ -532,7 +487,7 @@ module tb_ntt;
     begin
       logic [35:0] original[];
       original = new[case_n];
-      for (int i = 0; i < case_n; i++) original[i] = lp_mem[case_fields[1]][i];
+      for (int i = 0; i < case_n; i++) original[i] = u_resp.mem[case_fields[1]][i];
       case_fields[0] = `BXM_NTT_FWD;
       case_fields[2] = 5;
       done_count = 0;
@@ -545,8 +500,8 @@ module tb_ntt;
       send_uop(make_uop(1'b1));
       wait_done(200_000);
       for (int i = 0; i < case_n; i++) begin
-        if (lp_mem[6][i] !== original[i]) begin
-          $fatal(1, "round trip: coefficient %0d expected %0h got %0h", i, original[i], lp_mem[6][i]);
+        if (u_resp.mem[6][i] !== original[i]) begin
+          $fatal(1, "round trip: coefficient %0d expected %0h got %0h", i, original[i], u_resp.mem[6][i]);
         end
       end
       $display("round trip N=%0d passed", case_n);

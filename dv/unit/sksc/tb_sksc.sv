@@ -20,8 +20,6 @@ module tb_sksc;
   localparam integer SLOTS = 3;
   localparam integer TOY_SLOT = 2;
   localparam integer VEC_MAX = 2_000_000;
-  localparam integer RD_LAT = `BXM_SPAD_RD_LAT;
-  localparam integer CP_LAT = `BXM_CP_LATENCY;
   localparam integer WATCHDOG_CYCLES = 5_000_000;
   localparam integer WATCHDOG_FULL = 400_000_000;
   localparam integer KILL_BOUND = 100;
@@ -142,95 +140,72 @@ module tb_sksc;
   );
 
   // --------------------------------------------------------------------------
-  // Scratchpad responder, fixed read latency and random grant gaps
+  // Requests of the active unit
   // --------------------------------------------------------------------------
-  logic [     35:0] mem          [LPS*N];
-  logic             rd_ring_valid[16];
-  logic [ROW_W-1:0] rd_ring_data [16];
-  int               grant_percent = 70;
-  int               row_reads, row_writes;
-  int               limbs_now, bsk_now;
+  logic                 side_req_valid;
+  logic                 side_req_write;
+  logic                 side_req_mode;
+  logic [`BXM_LP_W-1:0] side_req_lp;
+  logic [          9:0] side_req_row;
+  logic [          1:0] side_req_logn;
+  logic [    ROW_W-1:0] side_req_wdata;
+  logic                 side_c_req_valid;
+  logic [         14:0] side_c_req_addr;
 
-  initial begin
-    for (int i = 0; i < 16; i++) rd_ring_valid[i] = 1'b0;
+  assign side_req_valid   = toy ? req_valid[1] : req_valid[0];
+  assign side_req_write   = toy ? req_write[1] : req_write[0];
+  assign side_req_mode    = toy ? req_mode[1] : req_mode[0];
+  assign side_req_lp      = toy ? req_lp[1] : req_lp[0];
+  assign side_req_row     = toy ? req_row[1] : req_row[0];
+  assign side_req_logn    = toy ? req_logn[1] : req_logn[0];
+  assign side_req_wdata   = toy ? req_wdata[1] : req_wdata[0];
+  assign side_c_req_valid = toy ? c_req_valid[1] : c_req_valid[0];
+  assign side_c_req_addr  = toy ? c_req_addr[1] : c_req_addr[0];
+
+  always @(posedge clk) begin
+    if (!rst && (toy ? req_valid[0] : req_valid[1])) $fatal(1, "request from the idle unit");
   end
 
-  function automatic bit lp_readable(input int lp);
-    return (lp >= SRC0_LP && lp < SRC0_LP + limbs_now) ||
-           (lp >= SRC1_LP && lp < SRC1_LP + bsk_now);
+  // --------------------------------------------------------------------------
+  // Scratchpad and constant port
+  // --------------------------------------------------------------------------
+  bxm_unit_resp #(
+      .LANES(LANES),
+      .LPS  (LPS),
+      .NMAX (N),
+      .UNIT ("bxm_sksc")
+  ) u_resp (
+      .clk        (clk),
+      .rst        (rst),
+      .req_valid  (side_req_valid),
+      .req_ready  (req_ready),
+      .req_write  (side_req_write),
+      .req_mode   (side_req_mode),
+      .req_lp     (side_req_lp),
+      .req_row    (side_req_row),
+      .req_logn   (side_req_logn),
+      .req_wdata  (side_req_wdata),
+      .rd_valid   (rd_valid),
+      .rd_data    (rd_data),
+      .c_req_valid(side_c_req_valid),
+      .c_req_ready(c_req_ready),
+      .c_req_addr (side_c_req_addr),
+      .c_rsp_valid(c_rsp_valid),
+      .c_rsp_data (c_rsp_data)
+  );
+
+  initial begin
+    u_resp.allow_stride = 1'b0;
+    u_resp.logn_code    = 0;
+    u_resp.slots_used   = SLOTS;
+  end
+
+  // Readable sources and the written destination of the current micro-op
+  function automatic void set_windows(input int limbs, input int bsk);
+    u_resp.read_window(SRC0_LP, SRC0_LP + limbs - 1);
+    for (int k = 0; k < bsk; k++) u_resp.readable[SRC1_LP+k] = 1'b1;
+    u_resp.write_window(DST_LP, DST_LP + limbs - 1);
   endfunction
-
-  always @(posedge clk) begin
-    int slot_now;
-    int side;
-    slot_now = cycle % 16;
-    side = toy ? 1 : 0;
-    if (rst) begin
-      req_ready <= 1'b0;
-      rd_valid  <= 1'b0;
-    end else begin
-      if (req_valid[1-side]) $fatal(1, "request from the idle unit");
-      if (req_valid[side] && req_ready) begin
-        int base;
-        if (req_mode[side] != `BXM_SPAD_ROW) $fatal(1, "non-row request");
-        if (req_logn[side] != 2'd0) $fatal(1, "wrong logn code %0d", req_logn[side]);
-        base = int'(req_lp[side]) * N + int'(req_row[side]) * LANES;
-        if (req_write[side]) begin
-          if (req_lp[side] < DST_LP || req_lp[side] >= DST_LP + limbs_now) begin
-            $fatal(1, "write to LP %0d", req_lp[side]);
-          end
-          for (int j = 0; j < LANES; j++) mem[base+j] = req_wdata[side][j*MW+:MW];
-          row_writes++;
-        end else begin
-          logic [ROW_W-1:0] row;
-          if (!lp_readable(int'(req_lp[side]))) $fatal(1, "read of LP %0d", req_lp[side]);
-          for (int j = 0; j < LANES; j++) row[j*MW+:MW] = mem[base+j];
-          rd_ring_valid[(slot_now+RD_LAT)%16] = 1'b1;
-          rd_ring_data[(slot_now+RD_LAT)%16]  = row;
-          row_reads++;
-        end
-      end
-      req_ready <= ($urandom_range(99) < grant_percent);
-      rd_valid  <= rd_ring_valid[(slot_now+1)%16];
-      rd_data   <= rd_ring_data[(slot_now+1)%16];
-      rd_ring_valid[(slot_now+1)%16] = 1'b0;
-    end
-  end
-
-  // --------------------------------------------------------------------------
-  // Constant port responder
-  // --------------------------------------------------------------------------
-  logic [63:0] slot_words  [SLOTS*`BXM_SLOT_WORDS];
-  logic        c_ring_valid[8];
-  logic [63:0] c_ring_data [8];
-
-  initial begin
-    for (int i = 0; i < 8; i++) c_ring_valid[i] = 1'b0;
-  end
-
-  always @(posedge clk) begin
-    int slot_now;
-    int side;
-    slot_now = cycle % 8;
-    side = toy ? 1 : 0;
-    if (rst) begin
-      c_req_ready <= 1'b0;
-      c_rsp_valid <= 1'b0;
-    end else begin
-      if (c_req_valid[side] && c_req_ready) begin
-        int slot;
-        slot = int'(c_req_addr[side][14:12]);
-        if (slot >= SLOTS) $fatal(1, "constant read of slot %0d", slot);
-        c_ring_valid[(slot_now+CP_LAT)%8] = 1'b1;
-        c_ring_data[(slot_now+CP_LAT)%8] =
-            slot_words[slot*`BXM_SLOT_WORDS+int'(c_req_addr[side][11:0])];
-      end
-      c_req_ready <= ($urandom_range(99) < 60);
-      c_rsp_valid <= c_ring_valid[(slot_now+1)%8];
-      c_rsp_data  <= c_ring_data[(slot_now+1)%8];
-      c_ring_valid[(slot_now+1)%8] = 1'b0;
-    end
-  end
 
   // --------------------------------------------------------------------------
   // Done and kill_ack counters
@@ -272,13 +247,12 @@ module tb_sksc;
 
   task automatic run_uop(input int slot, input int limbs, input int bsk, input bit job);
     int start;
-    limbs_now  = limbs;
-    bsk_now    = bsk;
+    set_windows(limbs, bsk);
     done_count = 0;
-    row_reads  = 0;
-    row_writes = 0;
+    u_resp.row_reads  = 0;
+    u_resp.row_writes = 0;
     for (int i = 0; i < limbs; i++) begin
-      for (int c = 0; c < N; c++) mem[(DST_LP+i)*N+c] = MARK;
+      for (int c = 0; c < N; c++) u_resp.mem[DST_LP+i][c] = MARK;
     end
     send_uop(make_uop(slot, limbs, job));
     start = cycle;
@@ -288,8 +262,8 @@ module tb_sksc;
     end
     repeat (2) @(posedge clk);
     if (done_count != 1) $fatal(1, "%0d uop_done pulses", done_count);
-    if (row_reads != (limbs + bsk) * N / LANES) $fatal(1, "%0d row reads", row_reads);
-    if (row_writes != limbs * N / LANES) $fatal(1, "%0d row writes", row_writes);
+    if (u_resp.row_reads != (limbs + bsk) * N / LANES) $fatal(1, "%0d row reads", u_resp.row_reads);
+    if (u_resp.row_writes != limbs * N / LANES) $fatal(1, "%0d row writes", u_resp.row_writes);
   endtask
 
   // --------------------------------------------------------------------------
@@ -307,11 +281,11 @@ module tb_sksc;
     case_bsk    = int'(vec[position+3]);
     in_position = position + 4;
     for (int i = 0; i < case_limbs; i++) begin
-      for (int c = 0; c < N; c++) mem[(SRC0_LP+i)*N+c] = vec[in_position+i*N+c][35:0];
+      for (int c = 0; c < N; c++) u_resp.mem[SRC0_LP+i][c] = vec[in_position+i*N+c][35:0];
     end
     in_position += case_limbs * N;
     for (int k = 0; k < case_bsk; k++) begin
-      for (int c = 0; c < N; c++) mem[(SRC1_LP+k)*N+c] = vec[in_position+k*N+c][35:0];
+      for (int c = 0; c < N; c++) u_resp.mem[SRC1_LP+k][c] = vec[in_position+k*N+c][35:0];
     end
     expect_position = in_position + case_bsk * N;
     position = expect_position + case_limbs * N;
@@ -323,7 +297,7 @@ module tb_sksc;
     for (int i = 0; i < case_limbs; i++) begin
       for (int c = 0; c < N; c++) begin
         logic [35:0] got, want;
-        got  = mem[(DST_LP+i)*N+c];
+        got  = u_resp.mem[DST_LP+i][c];
         want = vec[expect_position+i*N+c][35:0];
         if (got !== want) begin
           if (errors < 8) $display("case %0d: limb %0d coef %0d got %h want %h", index, i, c, got, want);
@@ -405,15 +379,15 @@ module tb_sksc;
   task automatic toy_run(input int index);
     int errors;
     for (int c = 0; c < N; c++) begin
-      mem[SRC0_LP*N+c]     = 36'(tuple_q[c]);
-      mem[SRC1_LP*N+c]     = 36'(tuple_b[c]);
-      mem[(SRC1_LP+1)*N+c] = 36'(tuple_s[c]);
+      u_resp.mem[SRC0_LP][c]     = 36'(tuple_q[c]);
+      u_resp.mem[SRC1_LP][c]     = 36'(tuple_b[c]);
+      u_resp.mem[SRC1_LP+1][c] = 36'(tuple_s[c]);
     end
     run_uop(TOY_SLOT, 1, 2, index[0]);
     errors = 0;
     for (int c = 0; c < N; c++) begin
       longint got, want, exact;
-      got  = longint'(mem[DST_LP*N+c]);
+      got  = longint'(u_resp.mem[DST_LP][c]);
       want = toy_formula(tuple_q[c], tuple_b[c], tuple_s[c]);
       if (toy_exact(tuple_q[c], tuple_b[c], tuple_s[c], exact)) begin
         exact_count++;
@@ -500,8 +474,7 @@ module tb_sksc;
     kill_job   = 1'b0;
     done_count = 0;
     ack_count  = 0;
-    limbs_now  = 0;
-    bsk_now    = 0;
+    set_windows(0, 0);
 
     // Vectors go to the run folder. The generator is found by walking up from
     // there, because the simulation runs inside the build tree.
@@ -512,7 +485,7 @@ module tb_sksc;
     };
     rc = $system(command);
     if (rc != 0) $fatal(1, "vector generator failed (%0d)", rc);
-    $readmemh({vec_dir, "/slots.hex"}, slot_words);
+    $readmemh({vec_dir, "/slots.hex"}, u_resp.words);
     $readmemh({vec_dir, "/cases.hex"}, vec);
     $readmemh({vec_dir, "/toy.hex"}, toy_words);
     if ($test$plusargs("toy_full")) watchdog = WATCHDOG_FULL;
@@ -540,7 +513,7 @@ module tb_sksc;
     end
 
     // Full grant rate, largest limb count of the first slot, for throughput
-    grant_percent = 100;
+    u_resp.grant_percent = 100;
     position = first_position;
     for (int c = 0; c < LMAX; c++) load_case();
     start = cycle;
@@ -550,7 +523,7 @@ module tb_sksc;
              cycle - start);
 
     // Kill during the constant load and in mid-operation
-    grant_percent = 70;
+    u_resp.grant_percent = 70;
     for (int trial = 0; trial < 2; trial++) begin
       done_count = 0;
       ack_count  = 0;
