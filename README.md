@@ -99,6 +99,20 @@ every malformed class reports its own status. The large build misses
 its multiply cycle target, which stands in the known-issues list
 (doc/known_issues.rst) with the other open items.
 
+## Arrays kept in flops
+
+Every register array above 4,096 bits sits behind `bxm_ram_sp` or
+`bxm_ram_tp` unless it is read in many places in the same cycle. The
+arrays that stay in flops are listed below, with sizes at the large
+build's parameters.
+
+| Unit | Array | Bits | Reason |
+|---|---|---|---|
+| bxm_auto | network stages `s1_data_reg`, `s2_data_reg`, `s3_data_reg` | 3 x 4,608 | every switch of the permutation network reads its pair of words in the same cycle |
+| bxm_mmul | staging rows `stage0_reg` to `stage3_reg` and `key_row_reg` | 5 x 2,304 | every lane's operand select reads all five rows in the same cycle |
+| bxm_ksw | staged rows `stage_a_reg`, `stage_top_reg` | 2 x 2,304 | all lanes read both rows in the cycle the joined row arrives |
+| bxm_spad | request registers of `bxm_spad_arb` | 8 x 2,304 | all eight requesters are registered in every cycle |
+
 ## Documents
 
 - doc/interface.rst: ports, registers, memory formats, status codes.
