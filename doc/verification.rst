@@ -324,6 +324,17 @@ module ``tb_<name>``. ``make unit T=<name>`` builds one with the
 parameters of the chosen build and runs it, and it passes when it prints
 ``TEST PASSED``. Each bench has a cycle watchdog and fixed seeds.
 
+The datapath benches (ntt, mmul, bconv, sksc, ksw and auto) share one
+responder, ``bxm_unit_resp`` in ``dv/unit/common``. It holds the
+scratchpad contents in coefficient order, maps row and stride requests
+as the port specifies, returns read data exactly ``BXM_SPAD_RD_LAT``
+cycles after the grant and grants in a random share of cycles. Its
+constant port answers in order after ``BXM_CP_LATENCY`` cycles. Each
+bench sets the allowed access modes, the logn code, the LPs that may be
+read and written, the slot and, for bxm_auto, the one constant address,
+and any other access stops the run. The spad bench drives the real
+scratchpad and keeps its own reference image.
+
 3.1 Bus models bench
 --------------------
 
