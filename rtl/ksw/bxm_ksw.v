@@ -65,6 +65,8 @@ module bxm_ksw #(
   localparam integer LPW = `BXM_LP_W;
   localparam integer ROW_W = LANES * MW;
   localparam integer LOG_LANES = $clog2(LANES);
+
+  // Lane input to result, and to the scaled value that meets the joined row
   localparam integer LANE_LAT = 12;
   localparam integer JOIN_LAT = 11;
   localparam integer JOIN_DEPTH = 16;
