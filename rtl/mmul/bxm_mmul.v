@@ -252,10 +252,12 @@ module bxm_mmul #(
   wire [ROW_W-1:0] rq_data;
   wire [  RCW-1:0] rq_count;
 
+  // Read room is registered from the next reservation count, so the request
+  // offered to the arbiter comes from flops only.
+  reg              read_room_reg;
   wire [RSV_W-1:0] read_reserved = {{(RSV_W - RCW) {1'b0}}, rq_count} + rd_inflight_reg;
-  wire             read_room = (read_reserved < READ_LIMIT);
   wire             want_write = running && wq_valid;
-  wire             want_read = running && !rd_finished_reg && read_room;
+  wire             want_read = running && !rd_finished_reg && read_room_reg;
   wire             pick_write = hold_reg ? hold_write_reg : want_write;
 
   assign req_valid = hold_reg || want_write || want_read;
@@ -527,6 +529,7 @@ module bxm_mmul #(
       rd_index_reg         <= {LPW{1'b0}};
       rd_finished_reg      <= 1'b0;
       rd_inflight_reg      <= {RSV_W{1'b0}};
+      read_room_reg        <= 1'b0;
       term_row_reg         <= 10'd0;
       term_step_reg        <= 3'd0;
       term_digit_reg       <= {LPW{1'b0}};
@@ -557,6 +560,8 @@ module bxm_mmul #(
       lane_busy_reg <= {lane_busy_reg[LANE_LAT-2:0], term_fire};
       rd_inflight_reg <= rd_inflight_reg + {{(RSV_W - 1) {1'b0}}, read_grant}
                                          - {{(RSV_W - 1) {1'b0}}, rd_valid};
+      read_room_reg <= (read_reserved + {{(RSV_W - 1) {1'b0}}, read_grant}
+                                      - {{(RSV_W - 1) {1'b0}}, pop_fire}) < READ_LIMIT;
       results_inflight_reg <= results_inflight_reg + {{(RSV_W - 1) {1'b0}}, result_start}
                                                    - {{(RSV_W - 1) {1'b0}}, result_out};
       if (c_req_valid && c_req_ready) c_sent_reg <= c_sent_reg + 2'd1;
