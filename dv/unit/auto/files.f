@@ -4,5 +4,6 @@ rtl/common/bxm_fifo_ram.v
 rtl/common/bxm_ram_tp.v
 rtl/auto/bxm_auto.v
 dv/sva/bxm_auto_sva.sv
+dv/sva/bxm_fifo_ram_sva.sv
 dv/unit/common/bxm_unit_resp.sv
 dv/unit/auto/tb_auto.sv

@@ -12,5 +12,6 @@ rtl/ksw/bxm_ksw_lane.v
 rtl/ksw/bxm_ksw_stream.v
 rtl/ksw/bxm_ksw.v
 dv/sva/bxm_ksw_sva.sv
+dv/sva/bxm_fifo_ram_sva.sv
 dv/unit/common/bxm_unit_resp.sv
 dv/unit/ksw/tb_ksw.sv

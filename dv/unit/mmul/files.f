@@ -7,5 +7,6 @@ rtl/common/bxm_barrett.v
 rtl/mmul/bxm_mmul_lane.v
 rtl/mmul/bxm_mmul.v
 dv/sva/bxm_mmul_sva.sv
+dv/sva/bxm_fifo_ram_sva.sv
 dv/unit/common/bxm_unit_resp.sv
 dv/unit/mmul/tb_mmul.sv
