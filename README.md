@@ -89,13 +89,17 @@ been run, so nothing here says that the design closes at 400 MHz.
 |---|---|---|---|---|
 | Multiply with relinearization, doorbell to completion | 754,135 cycles (N = 16,384, l = 8) | 441,572 cycles (N = 8,192, l = 4) | 750,000 and 500,000 | `make case C=ctmul_n16384_l8 BUILD=large`, `make case C=ctmul_n8192_l4 BUILD=small` |
 | Butterfly lane use in those multiplies | 96.6% | 97.7% | 75% | same runs (NTT_BUSY over NTT_CYCLES) |
-| Rotation, doorbell to completion | 469,341 cycles (N = 16,384, l = 8) | | | `make case C=rotate_n16384_l8 BUILD=large` |
+| Rotation, doorbell to completion | 469,394 cycles (N = 16,384, l = 8) | | | `make case C=rotate_n16384_l8 BUILD=large` |
 | Plaintext multiply, doorbell to completion | 131,175 cycles (N = 16,384, l = 8) | | | `make case C=ptmul_n16384_l8 BUILD=large` |
-| Lane use, back-to-back NTTs, full grant | 91.2% to 97.7% | 97.4% to 98.3% | 75% | `make unit T=ntt` |
+| Lane use, back-to-back NTTs, full grant | 91.1% to 97.7% | 97.4% to 98.3% | 75% | `make unit T=ntt` |
 | AXI4 read rate, ingest and key stream | 0.91 to 0.93 beats per cycle with interleaved responses, 1.00 in order | 0.91 to 0.93, 0.99 to 1.00 | 1 | `make unit T=dma` |
 
 Every listed top-level case is bit-exact with the reference model, and
-every malformed class reports its own status. The large build misses
+every malformed class reports its own status. The scratchpad read
+latency grew from 8 to 9 cycles when the arbiter was pipelined. The
+small-build figures, the large-build rotation and the NTT lane use were
+measured after that change, and the large-build multiply and plaintext
+multiply figures before it. The large build misses
 its multiply cycle target, which stands in the known-issues list
 (doc/known_issues.rst) with the other open items.
 
