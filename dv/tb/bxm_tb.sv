@@ -891,7 +891,11 @@ module bxm_tb #(
                ));
       end
 
-      default: fail($sformatf("unknown command %s", op));
+      default: begin
+        bit known;
+        corner_command(words, known);
+        if (!known) fail($sformatf("unknown command %s", op));
+      end
     endcase
   endtask
 
@@ -973,6 +977,237 @@ module bxm_tb #(
     $display("TEST PASSED");
     $finish;
   end
+
+
+  // ==========================================================================
+  // Aborts: reads outstanding at detection, writes after it
+  // ==========================================================================
+  typedef struct {
+    longint unsigned addr;
+    bit              on_b;
+    bit              armed;
+    longint          cycle;
+    int              reads;
+    int              writes;
+    int              aw_after;
+    int              w_after;
+    longint unsigned aw_addr[$];
+    int              aw_len[$];
+  } abort_watch_t;
+
+  abort_watch_t abort_watches[string];
+
+  function automatic longint event_seen(input longint unsigned addr, input bit on_b);
+    return on_b ? u_mem.b_seen(addr) : u_mem.read_seen(addr);
+  endfunction
+
+  // The watched event is logged by the memory model in the cycle of its
+  // beat, so the counts below may lag it by one cycle.
+  always @(posedge clk) begin
+    if (!rst) begin
+      foreach (abort_watches[name]) begin
+        if (!abort_watches[name].armed) continue;
+        if (abort_watches[name].cycle < 0) begin
+          if (event_seen(abort_watches[name].addr, abort_watches[name].on_b) >= 0) begin
+            abort_watches[name].cycle  = now();
+            abort_watches[name].reads  = reads_open;
+            abort_watches[name].writes = writes_open;
+          end
+        end else begin
+          if (m_awvalid && m_awready) begin
+            abort_watches[name].aw_after++;
+            abort_watches[name].aw_addr.push_back(longint'(m_awaddr));
+            abort_watches[name].aw_len.push_back(int'(m_awlen));
+          end
+          if (m_wvalid && m_wready) abort_watches[name].w_after++;
+        end
+      end
+    end
+  end
+
+  task automatic abort_check(input string name, input longint unsigned cpl, input int min_reads);
+    abort_watch_t watch;
+    if (!abort_watches.exists(name)) fail($sformatf("no abort watch named %s", name));
+    watch = abort_watches[name];
+    if (watch.cycle < 0) fail($sformatf("abort event %s never seen", name));
+    $display("abort %s: cycle %0d, %0d reads and %0d writes outstanding, then %0d AW and %0d W",
+             name, watch.cycle, watch.reads, watch.writes, watch.aw_after, watch.w_after);
+    if (watch.reads < min_reads)
+      fail($sformatf(
+           "abort %s: %0d read bursts outstanding at detection, expected at least %0d",
+           name,
+           watch.reads,
+           min_reads
+           ));
+    if (reads_open != 0 || writes_open != 0)
+      fail($sformatf(
+           "abort %s: %0d reads and %0d writes still outstanding", name, reads_open, writes_open));
+    foreach (watch.aw_addr[k]) begin
+      if (watch.aw_len[k] != 0 || watch.aw_addr[k] > cpl || watch.aw_addr[k] + BEAT_BYTES <= cpl)
+        fail($sformatf(
+             "abort %s: write of %0d beats at %010h after detection",
+             name,
+             watch.aw_len[k] + 1,
+             watch.aw_addr[k]
+             ));
+    end
+    if (watch.writes == 0 && (watch.aw_after != 1 || watch.w_after != 1))
+      fail($sformatf(
+           "abort %s: %0d writes and %0d W beats after detection, expected the completion only",
+           name,
+           watch.aw_after,
+           watch.w_after
+           ));
+  endtask
+
+  // ==========================================================================
+  // Scratchpad snapshot, flips of written words and the scrub check
+  // ==========================================================================
+  localparam int SPAD_DEPTH = `BXM_SPAD_DEPTH;
+
+  logic [`BXM_SPAD_CODE_W-1:0] spad_snap           [LANES] [SPAD_DEPTH];
+  int                          spad_changed        [LANES];
+  int                          spad_flip_bank = -1;
+  int                          spad_flip_bits      [    2];
+  logic [`BXM_SPAD_CODE_W-1:0] spad_scrub_word;
+  logic [`BXM_SPAD_CODE_W-1:0] spad_first          [LANES];
+  int                          spad_unscrubbed     [LANES];
+  event                        spad_snap_event;
+  event                        spad_flip_event;
+  event                        spad_scan_event;
+
+  for (genvar bank = 0; bank < LANES; bank++) begin : g_spad_scan
+    always @(spad_snap_event) begin
+      for (int w = 0; w < SPAD_DEPTH; w++) begin
+        spad_snap[bank][w] = dut.u_spad.g_bank[bank].u_ram.mem_reg[w];
+      end
+    end
+
+    always @(spad_flip_event) begin
+      spad_changed[bank] = 0;
+      if (spad_flip_bank == bank) begin
+        for (int w = 0; w < SPAD_DEPTH; w++) begin
+          if (dut.u_spad.g_bank[bank].u_ram.mem_reg[w] != spad_snap[bank][w]) begin
+            dut.u_spad.g_bank[bank].u_ram.flip_bit(w, spad_flip_bits[0]);
+            dut.u_spad.g_bank[bank].u_ram.flip_bit(w, spad_flip_bits[1]);
+            spad_changed[bank]++;
+          end
+        end
+      end
+    end
+
+    // Words changed since the snapshot, and those unlike the scrub word
+    always @(spad_scan_event) begin
+      spad_changed[bank]    = 0;
+      spad_unscrubbed[bank] = 0;
+      spad_first[bank]      = '0;
+      for (int w = 0; w < SPAD_DEPTH; w++) begin
+        if (dut.u_spad.g_bank[bank].u_ram.mem_reg[w] != spad_snap[bank][w]) begin
+          if (spad_changed[bank] == 0) spad_first[bank] = dut.u_spad.g_bank[bank].u_ram.mem_reg[w];
+          spad_changed[bank]++;
+          if (dut.u_spad.g_bank[bank].u_ram.mem_reg[w] != spad_scrub_word) spad_unscrubbed[bank]++;
+        end
+      end
+    end
+  end
+
+  task automatic spad_total(output int changed, output int unscrubbed);
+    changed = 0;
+    unscrubbed = 0;
+    for (int b = 0; b < LANES; b++) begin
+      changed += spad_changed[b];
+      unscrubbed += spad_unscrubbed[b];
+    end
+  endtask
+
+  // ==========================================================================
+  // Corner-case script commands
+  // ==========================================================================
+  task automatic corner_command(ref string words[$], output bit known);
+    longint limit;
+    longint start;
+    int     changed;
+    int     unscrubbed;
+
+    known = 1'b1;
+    case (words[0])
+      "wait_watch": begin
+        need(words, 2);
+        if (!watch_addr.exists(words[1])) fail($sformatf("no watch named %s", words[1]));
+        limit = dec(words[2]);
+        start = now();
+        while (event_seen(
+            watch_addr[words[1]], watch_on_b[words[1]]
+        ) < 0) begin
+          if (now() - start > limit)
+            fail($sformatf(
+                 "watched byte %010h not seen within %0d cycles", watch_addr[words[1]], limit));
+          @(posedge clk);
+        end
+        $display("watch %s seen at cycle %0d", words[1], now());
+      end
+
+      "abort_watch": begin
+        abort_watch_t watch;
+        need(words, 1);
+        if (!watch_addr.exists(words[1])) fail($sformatf("no watch named %s", words[1]));
+        watch.addr = watch_addr[words[1]];
+        watch.on_b = watch_on_b[words[1]];
+        watch.armed = 1'b1;
+        watch.cycle = -1;
+        abort_watches[words[1]] = watch;
+      end
+
+      "abort_expect": begin
+        need(words, 3);
+        abort_check(words[1], hex(words[2]), int'(dec(words[3])));
+      end
+
+      "spad_snapshot": begin
+        need(words, 0);
+        ->spad_snap_event;
+        @(posedge clk);
+      end
+
+      "spad_flip_written": begin
+        need(words, 3);
+        spad_flip_bank = int'(dec(words[1]));
+        spad_flip_bits[0] = int'(dec(words[2]));
+        spad_flip_bits[1] = int'(dec(words[3]));
+        if (spad_flip_bank < 0 || spad_flip_bank >= LANES)
+          fail($sformatf("no scratchpad bank %0d", spad_flip_bank));
+        ->spad_flip_event;
+        @(posedge clk);
+        changed = spad_changed[spad_flip_bank];
+        spad_flip_bank = -1;
+        $display("cycle %0d: two bits flipped in %0d written words of bank %s", now(), changed,
+                 words[1]);
+        if (changed == 0) fail("no written word to flip");
+      end
+
+      // A scrubbed word holds a zero residue with its check bits, so every
+      // changed word must equal the first one found
+      "spad_expect_scrubbed": begin
+        need(words, 0);
+        spad_scrub_word = '0;
+        ->spad_scan_event;
+        @(posedge clk);
+        for (int b = LANES - 1; b >= 0; b--) begin
+          if (spad_changed[b] != 0) spad_scrub_word = spad_first[b];
+        end
+        ->spad_scan_event;
+        @(posedge clk);
+        spad_total(changed, unscrubbed);
+        $display(
+            "scratchpad: %0d words changed since the snapshot, %0d unlike the scrub word %011h",
+            changed, unscrubbed, spad_scrub_word);
+        if (changed == 0) fail("no scratchpad word changed since the snapshot");
+        if (unscrubbed != 0) fail($sformatf("%0d scratchpad words not scrubbed", unscrubbed));
+      end
+
+      default: known = 1'b0;
+    endcase
+  endtask
 
 endmodule
 

@@ -205,6 +205,7 @@ class Case:
         return job
 
     def expect_result(self, job, ps, ct):
+        fhe.check_result(ps, ct)
         head = images.header(D["BXM_OBJ_CT"], ps.psid, ps.logn, ct.limbs,
                              ct.level, ct.body(), ct.est)
         memory = Memory()
@@ -1273,12 +1274,17 @@ def names(build):
         for logn in range(12, cfg["logn_max"] + 1):
             for limbs in range(1 if op != "moddrop" else 2, cfg["lmax"] + 1):
                 out.append("%s_n%d_l%d" % (op, 1 << logn, limbs))
-    return out
+    from . import corners
+    return out + corners.names(build)
 
 
 def generate(name, build, seed):
+    from . import corners
     case = Case(name, build, seed)
     cfg = case.cfg
+    if name in corners.GENERATORS:
+        corners.GENERATORS[name](case)
+        return case
     match = re.match(r"^(add|sub|ptadd|ptmul|ctmul|rotate|moddrop)_n(\d+)_l(\d+)(?:_g(\d+))?(_rb)?$", name)
     if match:
         n = int(match.group(2))

@@ -8,11 +8,16 @@ from .ntt import U64, addmod, intt, mulmod, negmod, ntt, submod, to_residue
 
 
 class Ciphertext:
-    def __init__(self, c0, c1, level, est):
+    """msg and sk are the plaintext and key it decrypts under, when known."""
+
+    def __init__(self, c0, c1, level, est, msg=None, sk=None):
         self.c0 = np.asarray(c0, dtype=U64)
         self.c1 = np.asarray(c1, dtype=U64)
         self.level = level
         self.est = est
+        self.msg = msg
+        self.sk = sk
+        self.no_decrypt = None
 
     @property
     def limbs(self):
@@ -88,7 +93,8 @@ def encrypt(ps, sk, m, limbs, rng, error=None):
         c0[i] = submod(body, a_s, qi)
         c1[i] = a
     est = noise.fresh(int(np.max(np.abs(e))))
-    return Ciphertext(c0, c1, ps.L - limbs, est)
+    return Ciphertext(c0, c1, ps.L - limbs, est,
+                      msg=m.astype(np.int64) % ps.t, sk=sk)
 
 
 def phase(ps, sk, ct):
@@ -114,6 +120,21 @@ def decrypt(ps, sk, ct):
     return np.array([int(x) for x in m], dtype=U64), largest
 
 
+def check_result(ps, ct):
+    """Decrypts an expected result: message and noise bound must hold."""
+    if ct.no_decrypt:
+        return
+    assert ct.msg is not None and ct.sk is not None, \
+        "expected result has no plaintext to decrypt against"
+    m, largest = decrypt(ps, ct.sk, ct)
+    bad = np.flatnonzero(m.astype(np.int64) != np.asarray(ct.msg, dtype=np.int64))
+    assert bad.size == 0, "result decrypts wrong at %d coefficients, first %d" % (
+        bad.size, bad[0])
+    assert ct.est is not None and noise.bound_holds(largest, ct.est), \
+        "measured noise 2^%.2f above the estimate 2^%.2f" % (
+            np.log2(max(largest, 1)), (ct.est or 0) / 64)
+
+
 # ----------------------------------------------------------------------------
 # Plaintext arithmetic mod t, for expected messages
 # ----------------------------------------------------------------------------
@@ -137,6 +158,25 @@ def pt_mul(ps, a, b):
             out[i:] += term[:n - i]
             out[:i] -= term[n - i:]
     return np.array([int(x) % ps.t for x in out], dtype=np.int64)
+
+
+def pt_mul_ntt(ps, a, b):
+    """pt_mul through NTTs over three primes of B, exact for t below 2^32."""
+    n = ps.n
+    t = ps.t
+    primes = ps.B[:3]
+    a = np.asarray(a, dtype=np.int64) % t
+    b = np.asarray(b, dtype=np.int64) % t
+    a = np.where(2 * a > t, a - t, a)
+    b = np.where(2 * b > t, b - t, b)
+    rows = np.zeros((3, n), dtype=U64)
+    for k, p in enumerate(primes):
+        rows[k] = intt(mulmod(ntt(to_residue(a, p), p), ntt(to_residue(b, p), p),
+                              p), p)
+    big = ntmath.prod(primes)
+    values = ntmath.crt(rows, primes)
+    return np.array([(int(v) - big if 2 * int(v) > big else int(v)) % t
+                     for v in values], dtype=np.int64)
 
 
 def automorph_int(x, g):
@@ -305,6 +345,15 @@ def shenoy_kumaresan(ps, l, f):
 # ----------------------------------------------------------------------------
 # Operations
 # ----------------------------------------------------------------------------
+def _follow(res, plain, *operands):
+    """Gives res the message plain(*messages) when every operand has one."""
+    keys = {id(x.sk) for x in operands}
+    if all(x.msg is not None for x in operands) and len(keys) == 1:
+        res.msg = plain(*(x.msg for x in operands))
+        res.sk = operands[0].sk
+    return res
+
+
 def _each(ps, ct, fn):
     c0 = np.zeros_like(ct.c0)
     c1 = np.zeros_like(ct.c1)
@@ -316,13 +365,15 @@ def _each(ps, ct, fn):
 def op_add(ps, a, b):
     c0, c1 = _each(ps, a, lambda i, qi: (addmod(a.c0[i], b.c0[i], qi),
                                          addmod(a.c1[i], b.c1[i], qi)))
-    return Ciphertext(c0, c1, a.level, None)
+    return _follow(Ciphertext(c0, c1, a.level, None),
+                   lambda x, y: pt_add(ps, x, y), a, b)
 
 
 def op_sub(ps, a, b):
     c0, c1 = _each(ps, a, lambda i, qi: (submod(a.c0[i], b.c0[i], qi),
                                          submod(a.c1[i], b.c1[i], qi)))
-    return Ciphertext(c0, c1, a.level, None)
+    return _follow(Ciphertext(c0, c1, a.level, None),
+                   lambda x, y: pt_sub(ps, x, y), a, b)
 
 
 def op_ptadd(ps, a, pt):
@@ -330,7 +381,8 @@ def op_ptadd(ps, a, pt):
     c0, c1 = _each(ps, a, lambda i, qi: (
         addmod(a.c0[i], mulmod(pt.m, ps.lrec(l, "DELTA", i), qi), qi),
         a.c1[i].copy()))
-    return Ciphertext(c0, c1, a.level, None)
+    return _follow(Ciphertext(c0, c1, a.level, None),
+                   lambda x: pt_add(ps, x, pt.m), a)
 
 
 def lift(ps, m, qi):
@@ -344,7 +396,8 @@ def op_ptmul(ps, a, pt):
         return (intt(mulmod(ntt(a.c0[i], qi), m_hat, qi), qi),
                 intt(mulmod(ntt(a.c1[i], qi), m_hat, qi), qi))
     c0, c1 = _each(ps, a, limb)
-    return Ciphertext(c0, c1, a.level, None)
+    return _follow(Ciphertext(c0, c1, a.level, None),
+                   lambda x: pt_mul_ntt(ps, x, pt.m), a)
 
 
 def tensor(ps, a, b, l, trace=None):
@@ -387,7 +440,8 @@ def op_ctmul(ps, a, b, rlk, trace=None):
                                          addmod(f[1][i], k1[i], qi)))
     if trace is not None:
         trace["f"] = f
-    return Ciphertext(c0, c1, a.level, None)
+    return _follow(Ciphertext(c0, c1, a.level, None),
+                   lambda x, y: pt_mul_ntt(ps, x, y), a, b)
 
 
 def op_rotate(ps, a, g, glk):
@@ -396,7 +450,8 @@ def op_rotate(ps, a, g, glk):
     r1 = np.array([automorph(a.c1[i], g, qi) for i, qi in enumerate(ps.q[:l])])
     k0, k1 = key_switch(ps, r1, glk)
     c0, c1 = _each(ps, a, lambda i, qi: (addmod(r0[i], k0[i], qi), k1[i]))
-    return Ciphertext(c0, c1, a.level, None)
+    return _follow(Ciphertext(c0, c1, a.level, None),
+                   lambda x: pt_rotate(ps, x, g), a)
 
 
 def op_moddrop(ps, a):
@@ -406,7 +461,8 @@ def op_moddrop(ps, a):
     for poly in (a.c0, a.c1):
         rows.append(mod_down(ps, l, poly[l - 1], poly[:l - 1], p,
                              "DROP_INV", "DROP_MOD_Q"))
-    return Ciphertext(rows[0], rows[1], a.level + 1, None)
+    return _follow(Ciphertext(rows[0], rows[1], a.level + 1, None),
+                   lambda x: x.copy(), a)
 
 
 # ----------------------------------------------------------------------------
