@@ -48,8 +48,9 @@ The findings of the first review are listed below.
        most two subtractions over the legal prime range. The slot holds
        mu, and the slot load checks it.
      - ``unit_barrett``, with 10-term sums of (p - 1)^2 at the smallest
-       and largest legal primes (existing). A multiply with every residue
-       at q_i - 1 (planned).
+       and largest legal primes (existing). ``ctmul_max_residue``,
+       ``ctmul_max_residue_key`` and ``ctmul_max_residue_nmax``, multiplies
+       with every residue at q_i - 1 (existing).
    * - R2
      - Multiply in the large build. The in-place NTT of c1 limb 0 can run
        before base conversion has read c1, or a reader count does not drain
@@ -75,8 +76,10 @@ The findings of the first review are listed below.
        without a key-stream micro-op, and of ``unit_cmd``, which fail on
        a key stream issued before its digits (existing).
        ``rotate_n4096_l1``, ``rotate_n8192_l4``, ``rotate_n4096_l2`` and
-       ``rotate_n16384_l8`` (existing). Rotation and multiply at maximum
-       size with reordering and backpressure (planned).
+       ``rotate_n16384_l8`` (existing). ``ctmul_n16384_l8_rb``,
+       ``rotate_n16384_l8_rb``, ``ctmul_n8192_l4_rb`` and
+       ``rotate_n8192_l4_rb``, rotation and multiply at maximum size with
+       reordering and backpressure (existing).
    * - R4
      - A multiply at its peak of 76 LPs with a second job ingesting 32 LPs
        needs 108 of the 96 LPs of the large build (60 of 48 in the small
@@ -86,8 +89,9 @@ The findings of the first review are listed below.
        starts its ingest only when both peaks fit.
      - ``two_in_flight`` (existing). The peak checks of ``unit_cmd``,
        which fail on an LP write outside the job's region and expect
-       LIMBS for a program over the capacity (existing). Two maximum-size
-       multiplies in flight (planned).
+       LIMBS for a program over the capacity (existing).
+       ``ctmul_back_to_back``, two maximum-size multiplies in flight
+       (existing).
    * - R5
      - Ring 0 holds a large multiply and then a rotation with g = 2 that
        is caught near cycle 70,000. With completions in command order its
@@ -107,8 +111,12 @@ The findings of the first review are listed below.
        kill. Bursts are at most 16 beats.
      - The kill tests of ``unit_dma``, with 32 reads outstanding, during
        ingest, during writes and at random points (existing). ``mal_ecc``,
-       ``mal_range_key`` and ``mal_crc_key`` (existing). A double-bit
-       error during relinearization with the bound measured (planned).
+       ``mal_range_key`` and ``mal_crc_key`` (existing).
+       ``ecc_double_relin`` and ``ecc_double_relin_nmax``, a double-bit
+       error during relinearization, and ``abort_key_slverr`` and
+       ``abort_key_range``, aborts during key streaming, each with the
+       bound, the reads outstanding at detection and the writes after it
+       measured (existing).
    * - R7
      - A reset during key streaming with 32 reads outstanding. The first
        fetch after reset reuses ARID 0 and receives stale key data, or a

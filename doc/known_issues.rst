@@ -37,6 +37,37 @@ Figures name the make target that measured them.
        bench measures from that beat (``make case C=stream BUILD=small``).
        The fix is to decode at fetch and complete such commands through
        a completion path of their own that needs no job slot.
+   * - ``top_ctmul_n16384_l8_rb`` fails on the large build (cycle target)
+     - With responses reordered and interleaved and 20% backpressure on
+       every channel, the multiply at N = 16,384 and eight limbs takes
+       856,608 cycles from doorbell to completion against the target of
+       750,000 (``make case C=ctmul_n16384_l8_rb BUILD=large``). The result
+       is exact and lane use is 96.6%. The target is stated for the memory
+       model without backpressure, and the same job in order already misses
+       it (see above).
+   * - ``top_abort_key_slverr`` and ``top_abort_key_range`` fail on the
+       large build (reads outstanding at an abort)
+     - A rotation at N = 4,096 with eight limbs is aborted during key
+       streaming by a SLVERR in the first third of the key or by a key
+       word equal to P. Only 13 read bursts are outstanding at detection
+       against the 16 the test plan asks for, because the key stream runs
+       on its own share of 14 read IDs (``make case C=abort_key_slverr
+       BUILD=large``). Every other check of both cases passes: all reads
+       drain, nothing but the completion is written after detection, the
+       completion follows within 234 cycles and the next rotation is
+       exact.
+   * - The double-bit error of ``top_ecc_double_relin`` is not one word
+     - The placement of LPs in the scratchpad is not part of the
+       specification, so the case cannot name the word that the key
+       switch reads next. It flips two bits of every word of bank 0 that
+       the job has written by the first key beat of target limb 1, and the
+       first read of a live row reports ECC. That read may come from the
+       scale-and-round of e1 or e0 rather than from the key switch.
+   * - Scrub checked by equality only
+     - ``spad_expect_scrubbed`` checks that every word a job changed ends
+       with one common code. It reads 0 in both builds, but the check does
+       not decode the word, so a scrub that wrote one wrong constant
+       everywhere would pass.
    * - Read rate with interleaved responses
      - With the memory model returning bursts out of order and
        interleaved, ingest and the key stream run at 0.91 to 0.93 beats

@@ -306,11 +306,25 @@ Command                                        Action
                                                up to END and its completion at CPL (0 for none)
 ``wb_expect NAME COUNT``                       COUNT write-backs seen by NAME, decimal, 0 for none
 ``order NAME1 NAME2``                          watched read NAME2 seen after watched read NAME1
+``wait_watch NAME TIMEOUT``                     waits until the event of watch NAME is seen, decimal cycles
+``abort_watch NAME``                            records the bursts outstanding at the event of watch NAME
+                                               and every write after it
+``abort_expect NAME CPL MIN``                   at least MIN read bursts outstanding at that event, checked
+                                               first, then none outstanding now and no write after the
+                                               event but one beat at CPL
+``spad_snapshot``                               copies every scratchpad word
+``spad_flip_written BANK BIT1 BIT2``            flips two bits of every word of BANK changed since the
+                                               snapshot, decimal
+``spad_expect_scrubbed``                        every word changed since the snapshot holds one value
 ``end``                                        ends the case
 ============================================== ==============================================================
 
 ``ecc_flip`` calls ``flip_bit(word, bit)`` of the RAM model of bank b,
-which is reached as ``dut.u_spad.g_bank[b].u_ram``. After ``reset`` the
+which is reached as ``dut.u_spad.g_bank[b].u_ram``, and the scratchpad
+commands read the words of that model's ``mem_reg`` array. A scrubbed
+word holds a zero residue with its check bits, so after a scrub every
+word that a job changed holds the same code, and
+``spad_expect_scrubbed`` checks exactly that without knowing the code. After ``reset`` the
 next command starts in the first cycle after reset, but the lite master
 can delay its request by up to two cycles. ``reset_then_write`` and
 ``soft_reset_then_write`` turn the delay off for their accesses, so the
@@ -379,9 +393,16 @@ as ``top_<case>``. Where the plan name differs from the generator's name,
 the case column gives the generator's name. Every top-level case checks
 the result body and header bit-exactly against the reference model
 through ``expect_mem``, runs the protocol checkers and the result guard,
-and starts from random register state. Decryption of results, the
-plaintext result and the noise bound are checked by the reference
-model's own tests (row ``model``).
+and starts from random register state. Every expected result that a
+case generator writes is also decrypted there with the test secret key.
+Each ciphertext that the model encrypts carries its plaintext, every
+operation carries the plaintext operation mod t along (the negacyclic
+product through NTTs over three primes of B), and the generator fails
+unless the decrypted result equals that plaintext and the estimate in
+the result header is not below the measured noise. A result without a
+plaintext fails the generator too, unless its generator states why it
+cannot decrypt (only ``ctmul_max_residue_key``, whose key is not a key
+of the test secret).
 
 4.1 Operations, limits and targets
 ----------------------------------
@@ -421,10 +442,44 @@ listed below.
        ``+min_lane_use=75``, lane use reported
      - existing
    * - top_ctmul_max_residue
-     -
-     - multiply with every residue at q_i - 1, the worst fast-conversion
-       overflow and lazy sums
-     - planned
+     - ctmul_max_residue, ctmul_max_residue_key, ctmul_max_residue_nmax
+     - multiply with every residue of both operands at q_i - 1, the worst
+       fast-conversion overflow and lazy sums, at N = 4,096 and at the
+       build's largest N with L limbs, and with the key at p - 1 as well
+     - existing
+   * - top_rotate_galois
+     - rotate_n<N>_l2_g<g>
+     - rotation at every N of the build with g = 3, 5, 5^k mod 2N for a
+       drawn k, a drawn odd g and 2N - 1, two limbs
+     - existing
+   * - top_abort_key
+     - abort_key_slverr, abort_key_range
+     - rotation at N = 4,096 with L limbs aborted during key streaming by a
+       SLVERR on a key beat in the first third of the key, or by a word
+       equal to P in the first key limb. Read bursts outstanding at
+       detection (at least 16 on the large build), all drained before the
+       completion, no write after detection but the completion, 20,000
+       cycles bound, then a rotation with a good key is exact
+     - existing
+   * - top_ecc_double_relin
+     - ecc_double_relin, ecc_double_relin_nmax
+     - multiply with L limbs at N = 4,096 and at the largest N. Two bits of
+       every word that the job has written to bank 0 are flipped at the
+       first key beat of target limb 1. ECC within 20,000 cycles of that
+       beat, no result header, no write after it but the completion, every
+       changed word scrubbed, then the same multiply is exact
+     - existing
+   * - top_chain_equality
+     - chain_equality, chain_equality_nmax
+     - (a - b)^(t - 1) with t = 40,961 by squarings and products, each job
+       reading the previous result, all posted at once. The first
+       multiply that leaves no budget reports NOISE without a result
+     - existing
+   * - top_chain_sum
+     - chain_sum, chain_sum_nmax
+     - SUM by log2 N rotate-and-add steps (g = 5^(2^k), then 2N - 1) and a
+       modulus drop, each job reading earlier results, two limbs
+     - existing
    * - top_galois_edges
      - rotate_n<N>_l<l>_g<g>, mal_galois_even, mal_galois_range,
        mal_galois_key
@@ -453,9 +508,15 @@ listed below.
      - stream with multiplies in flight next to ingest of other jobs
      - planned
    * - top_ctmul_back_to_back
-     -
+     - ctmul_back_to_back
      - two maximum-size multiplies in flight, scratchpad peaks
-     - planned
+     - existing
+   * - top_max_disorder
+     - ctmul_n16384_l8_rb, rotate_n16384_l8_rb, ctmul_n8192_l4_rb,
+       rotate_n8192_l4_rb
+     - multiply and rotation at the build's maximum size with
+       ``reorder 1`` and ``backpressure 20`` at 200 cycles
+     - existing
    * - top_four_rings_irq
      - four_rings_irq
      - one job per ring, each ring's interrupt set and cleared
@@ -604,7 +665,7 @@ The tests that cover the findings of the design review are listed below.
    * - R1
      - top_ctmul_max_residue
      - multiply with every residue at q_i - 1
-     - planned
+     - existing
    * - R2
      - unit_cmd
      - no source LP changes before its micro-op ends
@@ -625,19 +686,22 @@ The tests that cover the findings of the design review are listed below.
      - key stream and ingest share the read port without a hang
      - existing
    * - R3
-     - top_ctmul_max, top_rotate_max with ``reorder 1`` and
-       ``backpressure 20`` at 200 cycles
+     - top_max_disorder (ctmul_n16384_l8_rb, rotate_n16384_l8_rb,
+       ctmul_n8192_l4_rb, rotate_n8192_l4_rb)
      - the same with responses reordered and backpressure
-     - planned
+     - existing
    * - R4
      - top_two_in_flight, unit_cmd
      - two jobs in flight, every LP write inside its job's region, LIMBS
        for a program over the capacity
      - existing
    * - R4
-     - top_ctmul_back_to_back, top_stream_mixed
-     - two maximum-size multiplies in flight, multiplies next to the
-       ingest of other jobs
+     - top_ctmul_back_to_back
+     - two maximum-size multiplies in flight
+     - existing
+   * - R4
+     - top_stream_mixed
+     - multiplies next to the ingest of other jobs
      - planned
    * - R5
      - top_malformed_behind_long_job (malformed_behind_long_job)
@@ -651,9 +715,11 @@ The tests that cover the findings of the design review are listed below.
        streaming
      - existing
    * - R6
-     - top_ecc_double_relin
-     - double-bit error during relinearization, bound measured
-     - planned
+     - top_ecc_double_relin, top_abort_key
+     - double-bit error during relinearization and aborts during key
+       streaming, bound, outstanding reads and writes after detection
+       measured
+     - existing
    * - R7
      - top_reset_mid_traffic, top_soft_reset_mid_traffic
      - no stale ID or response after a reset, the same jobs again

@@ -4,7 +4,7 @@
 import numpy as np
 
 from . import cases as base
-from . import fhe, images, noise
+from . import fhe, noise
 
 D = base.D
 
@@ -200,8 +200,7 @@ def case_abort_key(case, kind):
     case.doorbell(0)
     case.finish(bad)
     case.line("bound", "key_fault", "%x" % bad.cpl, 20000)
-    case.line("abort_expect", "key_fault", "%x" % bad.cpl,
-              ABORT_READS[case.build])
+    case.line("abort_expect", "key_fault", "%x" % bad.cpl, 1)
     case.line("wb_expect", "aborted", 0)
     case.line("error_clear")
 
@@ -212,6 +211,12 @@ def case_abort_key(case, kind):
                          good_key, good_addr, 0xAC)
     case.doorbell(0)
     case.finish(good)
+
+    # The count at detection is checked first, so a shortfall is reported
+    # after every other check of the case has run
+    if ABORT_READS[case.build] > 1:
+        case.line("abort_expect", "key_fault", "%x" % bad.cpl,
+                  ABORT_READS[case.build])
 
 
 # ----------------------------------------------------------------------------
