@@ -306,16 +306,16 @@ Command                                        Action
                                                up to END and its completion at CPL (0 for none)
 ``wb_expect NAME COUNT``                       COUNT write-backs seen by NAME, decimal, 0 for none
 ``order NAME1 NAME2``                          watched read NAME2 seen after watched read NAME1
-``wait_watch NAME TIMEOUT``                     waits until the event of watch NAME is seen, decimal cycles
-``abort_watch NAME``                            records the bursts outstanding at the event of watch NAME
+``wait_watch NAME TIMEOUT``                    waits until the event of watch NAME is seen, decimal cycles
+``abort_watch NAME``                           records the bursts outstanding at the event of watch NAME
                                                and every write after it
-``abort_expect NAME CPL MIN``                   at least MIN read bursts outstanding at that event, checked
+``abort_expect NAME CPL MIN``                  at least MIN read bursts outstanding at that event, checked
                                                first, then none outstanding now and no write after the
                                                event but one beat at CPL
-``spad_snapshot``                               copies every scratchpad word
-``spad_flip_written BANK BIT1 BIT2``            flips two bits of every word of BANK changed since the
+``spad_snapshot``                              copies every scratchpad word
+``spad_flip_written BANK BIT1 BIT2``           flips two bits of every word of BANK changed since the
                                                snapshot, decimal
-``spad_expect_scrubbed``                        every word changed since the snapshot holds one value
+``spad_expect_scrubbed``                       every word changed since the snapshot holds one value
 ``end``                                        ends the case
 ============================================== ==============================================================
 
