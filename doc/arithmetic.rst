@@ -72,6 +72,20 @@ argument holds for every p in (2^35, 2^36), prime or not. The largest lazy
 sum in the engine is eleven products of residues (Shenoy-Kumaresan with
 NB = 10 plus the gamma term), and 11 (2^36 - 1)^2 < 2^75.5.
 
+The hardware (bxm_barrett) splits x1 and mu into a 21-bit low and a
+20-bit high half and forms x1 mu as three rows: the outer products and
+the two cross products shifted by 21 bits. To keep each pipeline stage
+to one carry-propagate add, every row is shifted right on its own
+before the rows are summed, so the carries of the dropped low bits are
+lost. Each row loses less than 1, and the sum of the three truncated
+rows is at most 2 below qhat. The hardware quotient therefore satisfies
+floor(x / p) - 4 <= qhat' <= floor(x / p), so 0 <= r < 5p. The
+candidates r - p, r - 2p, r - 3p and r - 4p are formed side by side,
+each within (-4p, 4p), and the largest one that is not negative is the
+result. Only the low 39 bits of qhat' p and of each candidate are needed.
+The reduction has four stages: the quotient partial products, the
+quotient sum, the low bits of qhat' p, and the candidates with the select.
+
 3 Number-theoretic transform
 ============================
 

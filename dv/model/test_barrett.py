@@ -54,3 +54,29 @@ def test_two_subtractions_are_reached():
 
 def test_largest_lazy_sum_fits():
     assert 11 * ((1 << 36) - 1) ** 2 < (1 << 76)
+
+
+def truncated_quotient(x, mu):
+    # Rows of the hardware estimate, each shifted right before the sum
+    high = x >> 35
+    high_lo, high_hi = high & ((1 << 21) - 1), high >> 21
+    mu_lo, mu_hi = mu & ((1 << 21) - 1), mu >> 21
+    outer = ((high_hi * mu_hi) << 42) + high_lo * mu_lo
+    return (outer >> 41) + ((high_lo * mu_hi) >> 20) + ((high_hi * mu_lo) >> 20)
+
+
+def test_truncated_quotient_four_subtractions():
+    rng = random.Random(9)
+    top = (1 << 76) - 1
+    for p in extreme_moduli():
+        mu = ntmath.barrett_mu(p)
+        samples = [0, p - 1, p, top, top - p, 11 * (p - 1) ** 2, (p - 1) ** 2]
+        samples += [rng.randrange(top) for _ in range(3000)]
+        samples += [top - rng.randrange(1 << 40) for _ in range(500)]
+        for x in samples:
+            exact = ((x >> 35) * mu) >> 41
+            qhat = truncated_quotient(x, mu)
+            assert exact - 2 <= qhat <= exact
+            r = x - qhat * p
+            assert 0 <= r < 5 * p
+            assert r < (1 << 39)

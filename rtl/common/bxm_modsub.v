@@ -15,11 +15,18 @@ module bxm_modsub #(
     output wire [MW-1:0] out_r
 );
 
-  reg           valid_reg;
-  reg  [MW-1:0] r_reg;
+  reg valid_reg;
+  reg [MW-1:0] r_reg;
 
-  wire [  MW:0] difference = {1'b0, in_a} - {1'b0, in_b};
-  wire [MW-1:0] wrapped = difference[MW-1:0] + p;
+  // a - b and a - b + p are formed side by side, the second through one
+  // carry-save row, so the stage holds one carry-propagate add
+  wire [MW-1:0] row_b = ~in_b;
+  wire [MW-1:0] save_sum = in_a ^ row_b ^ p;
+  wire [MW-1:0] save_carry = {
+    (in_a[MW-2:0] & row_b[MW-2:0]) | (in_a[MW-2:0] & p[MW-2:0]) | (row_b[MW-2:0] & p[MW-2:0]), 1'b1
+  };
+  wire [MW:0] difference = {1'b0, in_a} - {1'b0, in_b};
+  wire [MW-1:0] wrapped = save_sum + save_carry;
 
   always @(posedge clk) begin
     if (rst) begin

@@ -28,8 +28,10 @@ module bxm_mul #(
   reg  [    MW-1:0] pp_hl_reg;
   reg  [2*HI_W-1:0] pp_hh_reg;
 
-  reg  [    PW-1:0] outer_reg;
-  reg  [      MW:0] middle_reg;
+  reg  [    MW-1:0] low_reg;
+  reg               low_carry_reg;
+  reg  [    MW-1:0] sum_high_reg;
+  reg  [    MW-1:0] carry_high_reg;
 
   reg  [    PW-1:0] product_reg;
 
@@ -37,6 +39,20 @@ module bxm_mul #(
   wire [  HI_W-1:0] a_hi = a_reg[MW-1:LO_W];
   wire [  LO_W-1:0] b_lo = b_reg[LO_W-1:0];
   wire [  HI_W-1:0] b_hi = b_reg[MW-1:LO_W];
+
+  // Three partial-product rows in carry-save form
+  wire [    PW-1:0] row_outer = {pp_hh_reg, pp_ll_reg};
+  wire [    PW-1:0] row_lh = {{HI_W{1'b0}}, pp_lh_reg, {LO_W{1'b0}}};
+  wire [    PW-1:0] row_hl = {{HI_W{1'b0}}, pp_hl_reg, {LO_W{1'b0}}};
+  wire [    PW-1:0] save_sum = row_outer ^ row_lh ^ row_hl;
+  wire [    PW-1:0] save_majority = (row_outer & row_lh) | (row_outer & row_hl) | (row_lh & row_hl);
+  wire [    PW-1:0] save_carry = {save_majority[PW-2:0], 1'b0};
+  wire [      MW:0] low_sum = {1'b0, save_sum[MW-1:0]} + {1'b0, save_carry[MW-1:0]};
+
+  // The product is below 2^PW, so the carry out of the top bit is dropped
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire              unused_top = save_majority[PW-1];
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Valid pipeline
   always @(posedge clk) begin
@@ -65,18 +81,20 @@ module bxm_mul #(
     end
   end
 
-  // Middle sum
+  // Low half and its carry
   always @(posedge clk) begin
     if (en) begin
-      outer_reg  <= {pp_hh_reg, pp_ll_reg};
-      middle_reg <= {1'b0, pp_lh_reg} + {1'b0, pp_hl_reg};
+      low_reg        <= low_sum[MW-1:0];
+      low_carry_reg  <= low_sum[MW];
+      sum_high_reg   <= save_sum[PW-1:MW];
+      carry_high_reg <= save_carry[PW-1:MW];
     end
   end
 
-  // Final add
+  // High half
   always @(posedge clk) begin
     if (en) begin
-      product_reg <= outer_reg + {{(MW - LO_W - 1) {1'b0}}, middle_reg, {LO_W{1'b0}}};
+      product_reg <= {sum_high_reg + carry_high_reg + {{(MW - 1) {1'b0}}, low_carry_reg}, low_reg};
     end
   end
 
