@@ -51,14 +51,13 @@ Figures name the make target that measured them.
      - ``make synth``, ``make pnr``, ``make coverage`` and ``make formal``
        do not exist yet. No unit has been synthesized or timed, so the
        400 MHz closure at ASAP7 and the pipelining of long paths (the
-       scratchpad arbiter's same-cycle grant, Barrett stage 2, the
-       scoreboard head check) are unverified. The SymbiYosys proofs of
-       ring ordering and bank exclusivity are not written.
+       scratchpad arbiter's same-cycle grant, the scoreboard head check)
+       are unverified. The SymbiYosys proofs of ring ordering and bank
+       exclusivity are not written.
    * - Arrays over 4,096 bits outside the RAM wrapper
-     - The NTT group-scale tables, the mmul read and write queues, the
-       bxm_ksw write queue and the bxm_auto group pipeline hold large
-       register arrays. They must move behind ``bxm_ram_sp`` or shrink
-       before layout.
+     - The mmul read and write queues, the bxm_ksw write queue and the
+       bxm_auto group pipeline hold large register arrays. They must
+       move behind ``bxm_ram_sp`` or shrink before layout.
    * - Ring wrap not exercised at the top level
      - The case scripts cannot rewrite memory, so no case posts more
        commands than a ring holds and the completion phase bit is only

@@ -42,8 +42,10 @@ rtl/mmul/bxm_mmul_lane.v
 rtl/ntt/bxm_ntt.v
 rtl/ntt/bxm_ntt_bfly.v
 rtl/ntt/bxm_ntt_buffer.v
+rtl/ntt/bxm_ntt_compute.v
 rtl/ntt/bxm_ntt_const.v
 rtl/ntt/bxm_ntt_lanes.v
+rtl/ntt/bxm_ntt_port.v
 rtl/ntt/bxm_ntt_table.v
 rtl/ntt/bxm_ntt_twiddle.v
 rtl/regs/bxm_regs.v

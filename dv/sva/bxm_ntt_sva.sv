@@ -94,13 +94,13 @@ bind bxm_ntt bxm_ntt_sva #(
     .ctx_valid_reg   (ctx_valid_reg),
     .head_reg        (head_reg),
     .retire          (retire),
-    .port_ctx_reg    (port_ctx_reg),
+    .port_ctx_reg    (port_ctx),
     .flush_reg       (flush_reg),
-    .load_seq_reg    (load_seq_reg),
-    .load_done_reg   (load_done_reg),
-    .compute_seq_reg (compute_seq_reg),
-    .compute_done_reg(compute_done_reg),
-    .store_done_reg  (store_done_reg)
+    .load_seq_reg    (load_seq),
+    .load_done_reg   (load_done),
+    .compute_seq_reg (compute_seq),
+    .compute_done_reg(compute_done),
+    .store_done_reg  (store_done)
 );
 
 // ----------------------------------------------------------------------------
@@ -163,4 +163,50 @@ bind bxm_ntt_buffer bxm_ntt_buffer_sva u_bxm_ntt_buffer_sva (
     .read_ram_b (read_ram_b),
     .write_ram_a(write_ram_a),
     .write_ram_b(write_ram_b)
+);
+
+// ----------------------------------------------------------------------------
+// Group-scale RAMs: one write per bank, no read of a row being written
+// ----------------------------------------------------------------------------
+module bxm_ntt_table_sva #(
+    parameter integer AW = 7
+) (
+    input logic          clk,
+    input logic          rst,
+    input logic [   1:0] seed_write,
+    input logic [   1:0] low_write,
+    input logic [   1:0] high_write,
+    input logic [   1:0] write_en,
+    input logic [AW-1:0] write_addr_0,
+    input logic [AW-1:0] write_addr_1,
+    input logic          read,
+    input logic [AW-1:0] read_addr
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (rst);
+
+  a_bank0_one_writer: assert property ($onehot0({seed_write[0], low_write[0], high_write[0]}));
+  a_bank1_one_writer: assert property ($onehot0({seed_write[1], low_write[1], high_write[1]}));
+
+  // The RAM returns undefined data for a row read in the cycle it is written
+  a_bank0_no_collision: assert property (read && write_en[0] |-> read_addr != write_addr_0);
+  a_bank1_no_collision: assert property (read && write_en[1] |-> read_addr != write_addr_1);
+
+endmodule
+
+bind bxm_ntt_table bxm_ntt_table_sva #(
+    .AW(BANK_AW)
+) u_bxm_ntt_table_sva (
+    .clk         (clk),
+    .rst         (rst),
+    .seed_write  ({g_bank[1].from_seed, g_bank[0].from_seed}),
+    .low_write   ({g_bank[1].from_low, g_bank[0].from_low}),
+    .high_write  ({g_bank[1].from_high, g_bank[0].from_high}),
+    .write_en    ({g_bank[1].write_en, g_bank[0].write_en}),
+    .write_addr_0(g_bank[0].write_addr),
+    .write_addr_1(g_bank[1].write_addr),
+    .read        (group_read),
+    .read_addr   (read_addr)
 );

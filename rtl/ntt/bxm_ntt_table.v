@@ -26,7 +26,7 @@ module bxm_ntt_table #(
     input  wire [           2:0] issue_stage,
     input  wire                  issue_stride,
     input  wire                  issue_scale,
-    // Table reads for the twiddle lanes
+    // Table reads for the twiddle lanes, group scales one cycle after issue
     output wire [64*`BXM_MW-1:0] base_table,
     output wire [   `BXM_MW-1:0] group_scale_low,
     output wire [   `BXM_MW-1:0] group_scale_high
@@ -43,6 +43,9 @@ module bxm_ntt_table #(
   localparam integer TAB_GROUPS = (1 << LOG_BUF) / 64;
   localparam integer LOG_TAB = LOG_BUF - 6;
   localparam integer MUL_LAT = 8;
+  localparam integer SCALAR_LAT = MUL_LAT + 1;
+  localparam integer BANK_DEPTH = 4 * TAB_GROUPS;
+  localparam integer BANK_AW = LOG_TAB + 2;
 
   `include "bxm_ntt_defs.vh"
 
@@ -82,11 +85,12 @@ module bxm_ntt_table #(
   // --------------------------------------------------------------------------
   // The twiddle of stage s for pair k is base_reg[k mod 2^s] times a scale.
   // base_reg[r] = psi^brv_n(r) for r < 64. The stride pass scale is the seed
-  // psi^(2^(n-1-s)). The contiguous pass scale of group beta is
-  // group_reg[s][j] = psi^(2^(e-1-s)) psi^(2^(e-s) beta), with j the group's
-  // slot in the batch, stepped on by GB groups after every use.
+  // psi^(2^(n-1-s)). The contiguous pass scale of group beta is entry
+  // (s, j) of the group-scale RAMs, psi^(2^(e-1-s)) psi^(2^(e-s) beta), with
+  // j the group's slot in the batch, stepped on by GB groups after every use.
+  // Entries of even j sit in bank 0 and odd j in bank 1, so each scalar
+  // multiplier reads and writes its own bank.
   reg [MW-1:0] base_reg[0:63];
-  reg [MW-1:0] group_reg[0:8*TAB_GROUPS-1];
 
   wire [2:0] contig_loge = (logn == 4'd12) ? 3'd6 : 3'd7;
   wire [2:0] contig_groups_log = LOG_BUF[2:0] - contig_loge;
@@ -98,6 +102,7 @@ module bxm_ntt_table #(
   // table and the group scales are built side by side, the group scales in
   // the cycles the base build leaves free while it waits for a round. The
   // stride pass may start on the base table before either is complete.
+  // The group build first writes the seeds of entry 0, one stage a cycle.
   reg base_busy_reg;
   reg base_wait_reg;
   reg [2:0] base_round_reg;
@@ -106,6 +111,7 @@ module bxm_ntt_table #(
   reg base_done_reg;
 
   reg group_busy_reg;
+  reg group_seeding_reg;
   reg group_wait_reg;
   reg [2:0] group_round_reg;
   reg [4:0] group_item_reg;
@@ -118,14 +124,15 @@ module bxm_ntt_table #(
   wire [5:0] group_size = 6'd1 << group_round_reg;
   wire [4:0] group_half = (group_round_reg == 3'd0) ? 5'd1 : group_size[5:1];
   wire base_issue = base_busy_reg && !base_wait_reg;
-  wire group_issue = group_busy_reg && !group_wait_reg && !base_issue;
+  wire group_issue = group_busy_reg && !group_seeding_reg && !group_wait_reg && !base_issue;
   wire group_stage_last = (group_stage_reg == contig_loge - 3'd1);
   wire [3:0] base_seed = logn - 4'd1 - {1'b0, base_round_reg};
   wire [3:0] group_seed = {1'b0, contig_loge} - {1'b0, group_stage_reg} + {1'b0, group_round_reg};
+  wire [3:0] entry_seed = {1'b0, contig_loge} - 4'd1 - {1'b0, group_stage_reg};
 
   // Results of a round are written back before the next round reads them
-  wire base_wait_over = (base_count_reg == MUL_LAT[3:0] + 4'd1);
-  wire group_wait_over = (group_count_reg == MUL_LAT[3:0] + 4'd1);
+  wire base_wait_over = (base_count_reg == SCALAR_LAT[3:0]);
+  wire group_wait_over = (group_count_reg == SCALAR_LAT[3:0]);
 
   // Base table
   always @(posedge clk) begin
@@ -168,23 +175,31 @@ module bxm_ntt_table #(
   // Group scales
   always @(posedge clk) begin
     if (rst || abort) begin
-      group_busy_reg  <= 1'b0;
-      group_wait_reg  <= 1'b0;
-      group_round_reg <= 3'd0;
-      group_item_reg  <= 5'd0;
-      group_stage_reg <= 3'd0;
-      group_count_reg <= 4'd0;
-      group_done_reg  <= 1'b0;
+      group_busy_reg    <= 1'b0;
+      group_seeding_reg <= 1'b0;
+      group_wait_reg    <= 1'b0;
+      group_round_reg   <= 3'd0;
+      group_item_reg    <= 5'd0;
+      group_stage_reg   <= 3'd0;
+      group_count_reg   <= 4'd0;
+      group_done_reg    <= 1'b0;
     end else if (init) begin
-      group_busy_reg  <= 1'b1;
-      group_wait_reg  <= 1'b0;
-      group_round_reg <= 3'd0;
-      group_item_reg  <= 5'd0;
-      group_stage_reg <= 3'd0;
-      group_count_reg <= 4'd0;
-      group_done_reg  <= 1'b0;
+      group_busy_reg    <= 1'b1;
+      group_seeding_reg <= 1'b1;
+      group_wait_reg    <= 1'b0;
+      group_round_reg   <= 3'd0;
+      group_item_reg    <= 5'd0;
+      group_stage_reg   <= 3'd0;
+      group_count_reg   <= 4'd0;
+      group_done_reg    <= 1'b0;
     end else if (group_busy_reg) begin
-      if (group_wait_reg) begin
+      if (group_seeding_reg) begin
+        group_stage_reg <= group_stage_reg + 3'd1;
+        if (group_stage_last) begin
+          group_stage_reg   <= 3'd0;
+          group_seeding_reg <= 1'b0;
+        end
+      end else if (group_wait_reg) begin
         group_count_reg <= group_count_reg + 4'd1;
         if (group_wait_over) begin
           group_wait_reg  <= 1'b0;
@@ -210,35 +225,95 @@ module bxm_ntt_table #(
   end
 
   // --------------------------------------------------------------------------
-  // Scalar multipliers: table build, then group-scale steps
+  // Group-scale RAMs
   // --------------------------------------------------------------------------
+  // Both banks are read at one address. An issue spanning two groups reads
+  // the even slot from bank 0 and the odd one from bank 1, an issue of one
+  // group uses the bank of its slot.
   wire [2:0] issue_gpb_log = (issue_loge < LOG_BEAT[2:0]) ? LOG_BEAT[2:0] - issue_loge : 3'd0;
+  wire issue_two = (issue_gpb_log != 3'd0);
   wire [3:0] issue_groups_log = LOG_BUF[3:0] - {1'b0, issue_loge};
   wire [3:0] step_seed = {1'b0, issue_loge} - {1'b0, issue_stage} + issue_groups_log;
-  wire       group_step = issue && !issue_stride && !issue_scale;
+  wire group_step = issue && !issue_stride && !issue_scale;
+  wire [LOG_TAB-1:0] issue_slot = group_slot(issue_index, issue_loge, 0);
+  wire [BANK_AW-1:0] issue_addr = {issue_stage, issue_slot[LOG_TAB-1:1]};
+  wire [BANK_AW-1:0] build_addr = {group_stage_reg, group_item_reg[LOG_TAB-2:0]};
+  wire group_read = group_issue || group_step;
+  wire [BANK_AW-1:0] read_addr = group_issue ? build_addr : issue_addr;
 
+  // Read cycle
+  reg read_two_reg;
+  reg read_odd_reg;
+
+  always @(posedge clk) begin
+    read_two_reg <= group_issue || issue_two;
+    read_odd_reg <= issue_slot[0];
+  end
+
+  wire [MW-1:0] bank_data[0:1];
+  wire [MW-1:0] slot_low = (read_two_reg || !read_odd_reg) ? bank_data[0] : bank_data[1];
+  wire [MW-1:0] slot_high = read_two_reg ? bank_data[1] : slot_low;
+
+  // Writes, seeds first, then one result of each scalar multiplier
+  wire [1:0] result_valid;
+  wire [LOG_TAB+2:0] result_dest[0:1];
+  wire [MW-1:0] result[0:1];
+  wire [1:0] result_group;
+
+  genvar bank;
+  generate
+    for (bank = 0; bank < 2; bank = bank + 1) begin : g_bank
+      wire from_seed = group_seeding_reg && (bank == 0);
+      wire from_low = result_group[0] && (result_dest[0][0] == bank);
+      wire from_high = result_group[1] && (result_dest[1][0] == bank);
+      wire [BANK_AW-1:0] dest = from_low ? {result_dest[0][LOG_TAB+2:LOG_TAB], result_dest[0][LOG_TAB-1:1]} :
+                                           {result_dest[1][LOG_TAB+2:LOG_TAB], result_dest[1][LOG_TAB-1:1]};
+      wire [BANK_AW-1:0] write_addr = from_seed ? {group_stage_reg, {(LOG_TAB - 1) {1'b0}}} : dest;
+      wire write_en = from_seed || from_low || from_high;
+      wire [MW-1:0] write_data = from_seed ? seed_reg[entry_seed] : from_low ? result[0] : result[1];
+
+      bxm_ram_tp #(
+          .WIDTH(MW),
+          .DEPTH(BANK_DEPTH),
+          .AW   (BANK_AW)
+      ) u_ram (
+          .clk    (clk),
+          .wr_en  (write_en),
+          .wr_addr(write_addr),
+          .wr_data(write_data),
+          .rd_en  (group_read),
+          .rd_addr(read_addr),
+          .rd_data(bank_data[bank])
+      );
+    end
+  endgenerate
+
+  // --------------------------------------------------------------------------
+  // Scalar multipliers: table build, then group-scale steps
+  // --------------------------------------------------------------------------
+  // Operands are taken one cycle after the issue, when the RAM data is out
   genvar scalar;
   generate
     for (scalar = 0; scalar < 2; scalar = scalar + 1) begin : g_scalar
       wire [LOG_TAB-1:0] slot = group_slot(issue_index, issue_loge, scalar * (LANES / 2));
       wire [LOG_TAB+2:0] group_index = {issue_stage, slot};
       wire [5:0] base_from = {1'b0, base_item_reg} + ((scalar == 1) ? {1'b0, base_half} : 6'd0);
-      wire [5:0] group_item = {1'b0, group_item_reg} + ((scalar == 1) ? {1'b0, group_half} : 6'd0);
+      wire [5:0] group_item = (group_round_reg == 3'd0) ? 6'd0 : {group_item_reg, scalar[0]};
       wire [LOG_TAB+2:0] group_from = {group_stage_reg, group_item[LOG_TAB-1:0]};
       wire base_build = base_issue && ((scalar == 0) || (base_round_reg != 3'd0));
       wire group_build = group_issue && ((scalar == 0) || (group_round_reg != 3'd0));
-      wire step = group_step && ((scalar == 0) || (issue_gpb_log != 3'd0));
-      wire [     MW-1:0] in_a = base_build ? base_reg[base_from] :
-                                group_build ? group_reg[group_from] : group_reg[group_index];
-      wire [     MW-1:0] in_b = base_build ? seed_reg[base_seed] :
-                                group_build ? seed_reg[group_seed] : seed_reg[step_seed];
+      wire step = group_step && ((scalar == 0) || issue_two);
       wire [LOG_TAB+8:0] group_wide = {{(LOG_TAB + 3) {1'b0}}, group_size};
       wire [LOG_TAB+8:0] base_wide = {{(LOG_TAB + 3) {1'b0}}, base_size + base_from};
       wire [LOG_TAB+2:0] dest = base_build ? base_wide[LOG_TAB+2:0] :
                                 group_build ? group_from + group_wide[LOG_TAB+2:0] : group_index;
-      wire to_base = base_build;
-      wire [MW-1:0] result;
-      wire out_valid;
+
+      reg valid_reg;
+      reg [MUL_LAT-1:0] valid_pipe_reg;
+      reg from_base_reg;
+      reg [MW-1:0] base_operand_reg;
+      reg [MW-1:0] seed_operand_reg;
+      reg [LOG_TAB+2:0] dest_reg;
       reg [LOG_TAB+2:0] dest_pipe_reg[0:MUL_LAT-1];
       reg [MUL_LAT-1:0] base_pipe_reg;
       integer stage_index;
@@ -249,6 +324,28 @@ module bxm_ntt_table #(
                            group_item[5:LOG_TAB]};
       /* verilator lint_on UNUSEDSIGNAL */
 
+      always @(posedge clk) begin
+        if (rst) begin
+          valid_reg      <= 1'b0;
+          valid_pipe_reg <= {MUL_LAT{1'b0}};
+        end else begin
+          valid_reg      <= base_build || group_build || step;
+          valid_pipe_reg <= {valid_pipe_reg[MUL_LAT-2:0], valid_reg};
+        end
+      end
+
+      always @(posedge clk) begin
+        from_base_reg <= base_build;
+        base_operand_reg <= base_reg[base_from];
+        seed_operand_reg <= base_build ? seed_reg[base_seed] :
+                            group_build ? seed_reg[group_seed] : seed_reg[step_seed];
+        dest_reg <= dest;
+      end
+
+      wire [MW-1:0] ram_operand = (scalar == 0) ? slot_low : slot_high;
+      wire [MW-1:0] out_r;
+      wire out_valid;
+
       bxm_mulred #(
           .MW(MW)
       ) u_scalar (
@@ -257,51 +354,40 @@ module bxm_ntt_table #(
           .en       (1'b1),
           .p        (p),
           .mu       (mu),
-          .in_valid (base_build || group_build || step),
-          .in_a     (in_a),
-          .in_b     (in_b),
+          .in_valid (valid_reg),
+          .in_a     (from_base_reg ? base_operand_reg : ram_operand),
+          .in_b     (seed_operand_reg),
           .out_valid(out_valid),
-          .out_r    (result)
+          .out_r    (out_r)
       );
 
       always @(posedge clk) begin
-        dest_pipe_reg[0] <= dest;
-        base_pipe_reg    <= {base_pipe_reg[MUL_LAT-2:0], to_base};
+        dest_pipe_reg[0] <= dest_reg;
+        base_pipe_reg    <= {base_pipe_reg[MUL_LAT-2:0], from_base_reg};
         for (stage_index = 1; stage_index < MUL_LAT; stage_index = stage_index + 1) begin
           dest_pipe_reg[stage_index] <= dest_pipe_reg[stage_index-1];
         end
       end
 
-      wire [LOG_TAB+2:0] dest_out = dest_pipe_reg[MUL_LAT-1];
-      wire               base_out = base_pipe_reg[MUL_LAT-1];
+      wire base_out = base_pipe_reg[MUL_LAT-1];
+
+      assign result_valid[scalar] = out_valid;
+      assign result_group[scalar] = out_valid && !base_out;
+      assign result_dest[scalar]  = dest_pipe_reg[MUL_LAT-1];
+      assign result[scalar]       = out_r;
     end
   endgenerate
 
-  // Table writes
-  integer seed_stage;
-
+  // Base table writes
   always @(posedge clk) begin
     if (init) begin
       base_reg[0] <= {{(MW - 1) {1'b0}}, 1'b1};
-      for (seed_stage = 0; seed_stage < 7; seed_stage = seed_stage + 1) begin
-        if (seed_stage < {29'd0, contig_loge}) begin
-          group_reg[seed_stage*TAB_GROUPS] <= seed_reg[{1'b0, contig_loge-3'd1-seed_stage[2:0]}];
-        end
-      end
     end
-    if (g_scalar[0].out_valid) begin
-      if (g_scalar[0].base_out) begin
-        base_reg[g_scalar[0].dest_out[5:0]] <= g_scalar[0].result;
-      end else begin
-        group_reg[g_scalar[0].dest_out] <= g_scalar[0].result;
-      end
+    if (result_valid[0] && !result_group[0]) begin
+      base_reg[result_dest[0][5:0]] <= result[0];
     end
-    if (g_scalar[1].out_valid) begin
-      if (g_scalar[1].base_out) begin
-        base_reg[g_scalar[1].dest_out[5:0]] <= g_scalar[1].result;
-      end else begin
-        group_reg[g_scalar[1].dest_out] <= g_scalar[1].result;
-      end
+    if (result_valid[1] && !result_group[1]) begin
+      base_reg[result_dest[1][5:0]] <= result[1];
     end
   end
 
@@ -315,13 +401,15 @@ module bxm_ntt_table #(
     end
   endgenerate
 
-  assign group_scale_low  = group_reg[g_scalar[0].group_index];
-  assign group_scale_high = group_reg[g_scalar[1].group_index];
+  assign group_scale_low = slot_low;
+  assign group_scale_high = slot_high;
 
   // Stage s of the stride pass may issue once rounds 0 to s-1 are written
-  assign base_rounds      = base_done_reg ? 3'd7 : base_round_reg;
-  assign table_done       = base_done_reg && group_done_reg;
-  assign busy             = g_scalar[0].out_valid || g_scalar[1].out_valid;
+  assign base_rounds = base_done_reg ? 3'd7 : base_round_reg;
+  assign table_done = base_done_reg && group_done_reg;
+  assign busy             = g_scalar[0].valid_reg || g_scalar[1].valid_reg ||
+                            (g_scalar[0].valid_pipe_reg != {MUL_LAT{1'b0}}) ||
+                            (g_scalar[1].valid_pipe_reg != {MUL_LAT{1'b0}});
 
   /* verilator lint_off UNUSEDSIGNAL */
   wire unused_ok = &{1'b0, MODE_CT, MODE_GS, MODE_SCALE};

@@ -1,0 +1,372 @@
+// ============================================================================
+// bxm_ntt_port.v : NTT batch loads and stores on the scratchpad port
+// ============================================================================
+`include "bxm_defs.vh"
+
+module bxm_ntt_port #(
+    parameter LANES = 64,
+    parameter BW    = 4
+) (
+    input  wire                     clk,
+    input  wire                     rst,
+    input  wire                     flush,
+    input  wire                     clear,
+    // Held micro-ops
+    input  wire [              1:0] ctx_job,
+    input  wire [              1:0] ctx_inverse,
+    input  wire [              3:0] ctx_xform,
+    input  wire [  2*`BXM_LP_W-1:0] ctx_src,
+    input  wire [  2*`BXM_LP_W-1:0] ctx_dst,
+    input  wire [              3:0] ctx_logn_code,
+    input  wire [              7:0] ctx_logn,
+    input  wire [         2*BW-1:0] ctx_batches,
+    input  wire [    2*`BXM_MW-1:0] ctx_p,
+    input  wire [             63:0] ctx_plain_t,
+    // Pass list
+    input  wire                     pass_push,
+    input  wire                     push_ctx,
+    input  wire                     push_second,
+    input  wire [              3:0] pass_ctx,
+    input  wire [              3:0] pass_second,
+    output wire                     load_open,
+    // Batch progress
+    input  wire [              3:0] compute_done,
+    output wire [              3:0] load_seq,
+    output wire [              3:0] load_done,
+    output wire [              3:0] store_done,
+    output wire                     retire,
+    output wire                     first_stored,
+    output wire                     port_ctx,
+    output wire                     idle,
+    // Scratchpad
+    output wire                     req_valid,
+    input  wire                     req_ready,
+    output wire                     req_write,
+    output wire                     req_mode,
+    output wire                     req_job,
+    output wire [    `BXM_LP_W-1:0] req_lp,
+    output wire [              9:0] req_row,
+    output wire [              1:0] req_logn,
+    output wire [LANES*`BXM_MW-1:0] req_wdata,
+    input  wire                     rd_valid,
+    input  wire [LANES*`BXM_MW-1:0] rd_data,
+    // Batch buffer
+    output wire                     load_valid,
+    output wire                     load_buffer,
+    output wire [              4:0] load_row,
+    output wire [              1:0] load_logc,
+    output wire [LANES*`BXM_MW-1:0] load_data,
+    output wire                     store_fetch,
+    output wire                     store_buffer,
+    output wire                     store_copy,
+    output wire [              4:0] store_row,
+    output wire [              1:0] store_logc,
+    input  wire [LANES*`BXM_MW-1:0] store_data
+);
+
+  // --------------------------------------------------------------------------
+  // Sizes
+  // --------------------------------------------------------------------------
+  localparam integer MW = `BXM_MW;
+  localparam integer LPW = `BXM_LP_W;
+  localparam integer LOG_LANES = $clog2(LANES);
+  localparam integer LOG_BEAT = LOG_LANES + 1;
+  localparam integer LOG_BUF = LOG_BEAT + 4;
+  localparam integer BUF_ROWS = 32;
+  localparam integer RD_LAT = `BXM_SPAD_RD_LAT;
+  localparam integer SW = 4;
+  localparam [BW-1:0] ONE_BATCH = 1;
+  localparam [SW-1:0] ONE_SEQ = 1;
+  localparam [SW-1:0] TWO_SEQ = 2;
+
+  localparam [1:0] XFORM_RED = 2'd1;
+  localparam [1:0] XFORM_LIFT = 2'd2;
+
+  `include "bxm_ntt_defs.vh"
+
+  // Stride pass: groups of A = N / G, contiguous pass: groups of G
+  function automatic [2:0] group_log;
+    input stride;
+    input [3:0] logn;
+    begin
+      if (stride) group_log = (logn == 4'd14) ? 3'd7 : 3'd6;
+      else group_log = (logn == 4'd12) ? 3'd6 : 3'd7;
+    end
+  endfunction
+
+  wire [1:0] xform[0:1];
+  wire [LPW-1:0] src[0:1];
+  wire [LPW-1:0] dst[0:1];
+  wire [1:0] logn_code[0:1];
+  wire [3:0] logn[0:1];
+  wire [BW-1:0] batches[0:1];
+  wire [MW-1:0] p_value[0:1];
+  wire [31:0] plain_t[0:1];
+
+  genvar entry;
+  generate
+    for (entry = 0; entry < 2; entry = entry + 1) begin : g_ctx
+      assign xform[entry]     = ctx_xform[entry*2+:2];
+      assign src[entry]       = ctx_src[entry*LPW+:LPW];
+      assign dst[entry]       = ctx_dst[entry*LPW+:LPW];
+      assign logn_code[entry] = ctx_logn_code[entry*2+:2];
+      assign logn[entry]      = ctx_logn[entry*4+:4];
+      assign batches[entry]   = ctx_batches[entry*BW+:BW];
+      assign p_value[entry]   = ctx_p[entry*MW+:MW];
+      assign plain_t[entry]   = ctx_plain_t[entry*32+:32];
+    end
+  endgenerate
+
+  // --------------------------------------------------------------------------
+  // Batch bookkeeping
+  // --------------------------------------------------------------------------
+  reg [1:0] store_ptr_reg;
+  reg load_open_reg;
+  reg load_ctx_reg;
+  reg load_second_reg;
+  reg [BW-1:0] load_batch_reg;
+  reg [SW-1:0] load_seq_reg;
+  reg [SW-1:0] load_done_reg;
+  reg [SW-1:0] store_seq_reg;
+  reg [SW-1:0] store_done_reg;
+  reg [BW-1:0] store_batch_reg;
+
+  wire [SW-1:0] load_ahead = load_seq_reg - store_done_reg;
+  wire load_ready = load_open_reg && (load_ahead < TWO_SEQ);
+  wire load_last = (load_batch_reg == batches[load_ctx_reg] - ONE_BATCH);
+  wire store_ready = (store_seq_reg != compute_done);
+  wire store_ctx = pass_ctx[store_ptr_reg];
+  wire store_second = pass_second[store_ptr_reg];
+  wire store_last = (store_batch_reg == batches[store_ctx] - ONE_BATCH);
+
+  // --------------------------------------------------------------------------
+  // Scratchpad port
+  // --------------------------------------------------------------------------
+  reg port_busy_reg;
+  reg port_store_reg;
+  reg port_ctx_reg;
+  reg port_second_reg;
+  reg port_buffer_reg;
+  reg port_pass_last_reg;
+  reg [BW-1:0] port_batch_reg;
+  reg [4:0] port_row_reg;
+  reg hold_reg;
+
+  wire port_inverse = ctx_inverse[port_ctx_reg];
+  wire [3:0] port_logn = logn[port_ctx_reg];
+  wire port_stride = port_inverse ? port_second_reg : !port_second_reg;
+  wire [2:0] port_loge = group_log(port_stride, port_logn);
+  wire [2:0] port_rows_log = port_loge - LOG_LANES[2:0];
+  wire [5:0] port_groups_log = LOG_BUF[5:0] - {3'd0, port_loge};
+  wire [3:0] port_brv_bits = port_logn - {1'b0, port_loge};
+
+  // Contiguous groups go in bit-reversed order so the group scales step by one
+  wire [         15:0] port_group_linear = ({{(16 - BW) {1'b0}}, port_batch_reg} << port_groups_log) +
+                                           ({11'd0, port_row_reg} >> port_rows_log);
+  wire [6:0] port_group_brv;
+
+  genvar bit_index;
+  generate
+    for (bit_index = 0; bit_index < 7; bit_index = bit_index + 1) begin : g_brv
+      assign port_group_brv[bit_index] = (port_brv_bits == 4'd7) ? port_group_linear[6-bit_index] :
+                                         (bit_index < 6) ? port_group_linear[5-bit_index] : 1'b0;
+    end
+  endgenerate
+
+  wire [15:0] port_row_in_group = {11'd0, port_row_reg} & ((16'd1 << port_rows_log) - 16'd1);
+  wire [         15:0] port_spad_row = port_stride ?
+                                       ({{(16 - BW) {1'b0}}, port_batch_reg} << 5) + {11'd0, port_row_reg} :
+                                       ({9'd0, port_group_brv} << port_rows_log) + port_row_in_group;
+  wire [1:0] port_logc = logc_of(port_loge);
+  wire port_copy = port_loge[0] ^ (port_inverse && port_stride);
+
+  // Store rows are read from the buffer one cycle ahead of their request
+  reg store_kick_reg;
+  reg store_have_reg;
+  wire grant;
+  wire port_last;
+
+  assign store_fetch = port_store_reg && (store_kick_reg || (grant && !port_last));
+  assign store_row = store_kick_reg ? port_row_reg : port_row_reg + 5'd1;
+  assign store_buffer = port_buffer_reg;
+  assign store_copy = port_copy;
+  assign store_logc = port_logc;
+
+  assign req_valid = port_busy_reg && (!port_store_reg || store_have_reg) && (!flush || hold_reg);
+  assign req_write = port_store_reg;
+  assign req_mode = port_stride ? `BXM_SPAD_STRIDE : `BXM_SPAD_ROW;
+  assign req_job = ctx_job[port_ctx_reg];
+  assign req_lp = (port_store_reg || port_second_reg) ? dst[port_ctx_reg] : src[port_ctx_reg];
+  assign req_row = port_spad_row[9:0];
+  assign req_logn = logn_code[port_ctx_reg];
+  assign req_wdata = store_data;
+  assign grant = req_valid && req_ready;
+  assign port_last = (port_row_reg == BUF_ROWS[4:0] - 5'd1);
+
+  wire port_start_store = !port_busy_reg && !flush && store_ready;
+  wire port_start_load = !port_busy_reg && !flush && !store_ready && load_ready;
+  wire store_finish = grant && port_last && port_store_reg;
+
+  // Read tags, one per read in flight
+  reg [RD_LAT-1:0] tag_valid_reg;
+  reg [RD_LAT-1:0] tag_last_reg;
+  reg [RD_LAT-1:0] tag_first_reg;
+  reg [RD_LAT-1:0] tag_ctx_reg;
+  reg [4:0] tag_row_reg[0:RD_LAT-1];
+  reg [1:0] tag_logc_reg[0:RD_LAT-1];
+  reg [RD_LAT-1:0] tag_buffer_reg;
+  integer tag;
+
+  always @(posedge clk) begin
+    tag_row_reg[0]  <= port_row_reg;
+    tag_logc_reg[0] <= port_logc;
+    tag_buffer_reg  <= {tag_buffer_reg[RD_LAT-2:0], port_buffer_reg};
+    tag_ctx_reg     <= {tag_ctx_reg[RD_LAT-2:0], port_ctx_reg};
+    for (tag = 1; tag < RD_LAT; tag = tag + 1) begin
+      tag_row_reg[tag]  <= tag_row_reg[tag-1];
+      tag_logc_reg[tag] <= tag_logc_reg[tag-1];
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Loaded rows
+  // --------------------------------------------------------------------------
+  wire          rows_ctx = tag_ctx_reg[RD_LAT-1];
+  wire          rows_red = tag_first_reg[RD_LAT-1] && (xform[rows_ctx] == XFORM_RED);
+  wire          rows_lift = tag_first_reg[RD_LAT-1] && (xform[rows_ctx] == XFORM_LIFT);
+  wire [MW-1:0] rows_p = p_value[rows_ctx];
+  wire [  31:0] rows_t = plain_t[rows_ctx];
+
+  assign load_valid  = tag_valid_reg[RD_LAT-1] && rd_valid;
+  assign load_buffer = tag_buffer_reg[RD_LAT-1];
+  assign load_row    = tag_row_reg[RD_LAT-1];
+  assign load_logc   = tag_logc_reg[RD_LAT-1];
+
+  // Load transforms, one conditional subtract or the centred lift from t
+  genvar load_lane;
+  generate
+    for (load_lane = 0; load_lane < LANES; load_lane = load_lane + 1) begin : g_load
+      wire [MW-1:0] word = rd_data[load_lane*MW+:MW];
+      wire [  MW:0] reduced = {1'b0, word} - {1'b0, rows_p};
+      wire [MW-1:0] lifted = word + rows_p - {4'd0, rows_t};
+      wire          upper = ({word, 1'b0} > {5'd0, rows_t});
+      assign load_data[load_lane*MW+:MW] = (rows_red && !reduced[MW]) ? reduced[MW-1:0] :
+                                           (rows_lift && upper) ? lifted : word;
+    end
+  endgenerate
+
+  // --------------------------------------------------------------------------
+  // Control state
+  // --------------------------------------------------------------------------
+  always @(posedge clk) begin
+    if (rst) begin
+      store_ptr_reg      <= 2'd0;
+      load_open_reg      <= 1'b0;
+      load_ctx_reg       <= 1'b0;
+      load_second_reg    <= 1'b0;
+      load_batch_reg     <= {BW{1'b0}};
+      load_seq_reg       <= {SW{1'b0}};
+      load_done_reg      <= {SW{1'b0}};
+      store_seq_reg      <= {SW{1'b0}};
+      store_done_reg     <= {SW{1'b0}};
+      store_batch_reg    <= {BW{1'b0}};
+      port_busy_reg      <= 1'b0;
+      port_store_reg     <= 1'b0;
+      port_ctx_reg       <= 1'b0;
+      port_second_reg    <= 1'b0;
+      port_buffer_reg    <= 1'b0;
+      port_pass_last_reg <= 1'b0;
+      port_batch_reg     <= {BW{1'b0}};
+      port_row_reg       <= 5'd0;
+      hold_reg           <= 1'b0;
+      store_kick_reg     <= 1'b0;
+      store_have_reg     <= 1'b0;
+      tag_valid_reg      <= {RD_LAT{1'b0}};
+      tag_last_reg       <= {RD_LAT{1'b0}};
+      tag_first_reg      <= {RD_LAT{1'b0}};
+    end else begin
+      if (pass_push) begin
+        load_open_reg   <= 1'b1;
+        load_ctx_reg    <= push_ctx;
+        load_second_reg <= push_second;
+        load_batch_reg  <= {BW{1'b0}};
+      end
+
+      // Read tags
+      tag_valid_reg <= {tag_valid_reg[RD_LAT-2:0], grant && !port_store_reg};
+      tag_last_reg  <= {tag_last_reg[RD_LAT-2:0], port_last};
+      tag_first_reg <= {tag_first_reg[RD_LAT-2:0], !port_second_reg};
+      if (tag_valid_reg[RD_LAT-1] && tag_last_reg[RD_LAT-1])
+        load_done_reg <= load_done_reg + ONE_SEQ;
+
+      // Port transfers
+      hold_reg       <= req_valid && !req_ready;
+      store_kick_reg <= 1'b0;
+      if (store_fetch) begin
+        store_have_reg <= 1'b1;
+      end else if (grant) begin
+        store_have_reg <= 1'b0;
+      end
+      if (grant) begin
+        port_row_reg <= port_row_reg + 5'd1;
+        if (port_last) begin
+          port_busy_reg <= 1'b0;
+          if (port_store_reg) store_done_reg <= store_done_reg + ONE_SEQ;
+        end
+      end else if (port_start_store) begin
+        port_busy_reg      <= 1'b1;
+        port_store_reg     <= 1'b1;
+        store_kick_reg     <= 1'b1;
+        port_ctx_reg       <= store_ctx;
+        port_second_reg    <= store_second;
+        port_buffer_reg    <= store_seq_reg[0];
+        port_pass_last_reg <= store_last;
+        port_batch_reg     <= store_batch_reg;
+        port_row_reg       <= 5'd0;
+        store_seq_reg      <= store_seq_reg + ONE_SEQ;
+        store_batch_reg    <= store_last ? {BW{1'b0}} : store_batch_reg + ONE_BATCH;
+        if (store_last) store_ptr_reg <= store_ptr_reg + 2'd1;
+      end else if (port_start_load) begin
+        port_busy_reg      <= 1'b1;
+        port_store_reg     <= 1'b0;
+        port_ctx_reg       <= load_ctx_reg;
+        port_second_reg    <= load_second_reg;
+        port_buffer_reg    <= load_seq_reg[0];
+        port_pass_last_reg <= load_last;
+        port_batch_reg     <= load_batch_reg;
+        port_row_reg       <= 5'd0;
+        load_seq_reg       <= load_seq_reg + ONE_SEQ;
+        load_batch_reg     <= load_batch_reg + ONE_BATCH;
+        if (load_last) load_open_reg <= 1'b0;
+      end
+
+      // Kill: the port stops at the row boundary, the counters clear when quiet
+      if (flush && !hold_reg) port_busy_reg <= 1'b0;
+      if (clear) begin
+        store_ptr_reg   <= 2'd0;
+        load_open_reg   <= 1'b0;
+        load_seq_reg    <= {SW{1'b0}};
+        load_done_reg   <= {SW{1'b0}};
+        store_seq_reg   <= {SW{1'b0}};
+        store_done_reg  <= {SW{1'b0}};
+        store_batch_reg <= {BW{1'b0}};
+      end
+    end
+  end
+
+  assign load_open    = load_open_reg;
+  assign load_seq     = load_seq_reg;
+  assign load_done    = load_done_reg;
+  assign store_done   = store_done_reg;
+  assign retire       = store_finish && port_pass_last_reg && port_second_reg;
+  assign first_stored = store_finish && port_pass_last_reg && !port_second_reg;
+  assign port_ctx     = port_ctx_reg;
+  assign idle         = (tag_valid_reg == {RD_LAT{1'b0}}) && !hold_reg;
+
+  // Row bits beyond the scratchpad row field
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire unused_ok = &{1'b0, port_spad_row[15:10], port_group_linear[15:7], MODE_CT, MODE_GS,
+                     MODE_SCALE};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+endmodule
