@@ -4,6 +4,8 @@ rtl/bconv/bxm_bconv.v
 rtl/bconv/bxm_bconv_const.v
 rtl/bconv/bxm_bconv_io.v
 rtl/bconv/bxm_bconv_lane.v
+rtl/bconv/bxm_slot_loader.v
+rtl/bconv/bxm_uop_control.v
 rtl/check/bxm_check.v
 rtl/check/bxm_check_job.v
 rtl/cmd/bxm_cmd.v
@@ -21,6 +23,7 @@ rtl/common/bxm_barrett.v
 rtl/common/bxm_crc32c_shift.v
 rtl/common/bxm_crc32c_step.v
 rtl/common/bxm_fifo.v
+rtl/common/bxm_fifo_ram.v
 rtl/common/bxm_modadd.v
 rtl/common/bxm_modsub.v
 rtl/common/bxm_mul.v

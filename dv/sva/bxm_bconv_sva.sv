@@ -119,8 +119,8 @@ bind bxm_bconv bxm_bconv_sva #(
     .c_req_valid(c_req_valid),
     .c_req_ready(c_req_ready),
     .c_req_addr (c_req_addr),
-    .state_reg  (state_reg),
-    .job_reg    (job_reg),
+    .state_reg  (u_control.state_reg),
+    .job_reg    (u_control.job_reg),
     .rd_inflight(u_io.rd_inflight_reg),
     .rq_count   (u_io.rq_count),
     .x_full     (u_io.x_full_reg),
@@ -130,4 +130,59 @@ bind bxm_bconv bxm_bconv_sva #(
     .red_mi     (red_mu_mi),
     .y_write    (y_write),
     .y_read     (y_read)
+);
+
+// ----------------------------------------------------------------------------
+// RAM-backed FIFO: occupancy, ordering stage and RAM port use
+// ----------------------------------------------------------------------------
+module bxm_fifo_ram_sva #(
+    parameter integer DEPTH = 8,
+    parameter integer AW    = 3,
+    parameter integer WIDTH = 32
+) (
+    input logic             clk,
+    input logic             rst,
+    input logic             in_valid,
+    input logic             in_ready,
+    input logic             out_valid,
+    input logic             out_ready,
+    input logic [WIDTH-1:0] out_data,
+    input logic [     AW:0] count,
+    input logic [      1:0] stage_count,
+    input logic             store,
+    input logic             read,
+    input logic [   AW-1:0] wr_ptr,
+    input logic [   AW-1:0] rd_ptr
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (rst);
+
+  a_count_bound: assert property (count <= (AW + 1)'(DEPTH));
+  a_stage_bound: assert property (stage_count <= 2'd2);
+  a_no_push_full: assert property (count == (AW + 1)'(DEPTH) |-> !in_ready);
+  a_head_held: assert property (out_valid && !out_ready |=> out_valid && $stable(out_data));
+  a_read_not_written: assert property (read && store |-> rd_ptr != wr_ptr);
+
+endmodule
+
+bind bxm_fifo_ram bxm_fifo_ram_sva #(
+    .DEPTH(DEPTH),
+    .AW   (AW),
+    .WIDTH(WIDTH)
+) u_bxm_fifo_ram_sva (
+    .clk        (clk),
+    .rst        (rst),
+    .in_valid   (in_valid),
+    .in_ready   (in_ready),
+    .out_valid  (out_valid),
+    .out_ready  (out_ready),
+    .out_data   (out_data),
+    .count      (count),
+    .stage_count(stage_count_reg),
+    .store      (store),
+    .read       (read),
+    .wr_ptr     (wr_ptr_reg),
+    .rd_ptr     (rd_ptr_reg)
 );

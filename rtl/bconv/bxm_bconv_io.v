@@ -148,7 +148,7 @@ module bxm_bconv_io #(
   wire rq_pop;
   wire rq_in_ready;
 
-  bxm_fifo #(
+  bxm_fifo_ram #(
       .WIDTH(ROW_W),
       .DEPTH(RQ_DEPTH)
   ) u_read_queue (
@@ -270,7 +270,7 @@ module bxm_bconv_io #(
   wire           wq_in_ready;
   wire           wq_pop;
 
-  bxm_fifo #(
+  bxm_fifo_ram #(
       .WIDTH(E_W),
       .DEPTH(WQ_DEPTH)
   ) u_write_queue (

@@ -59,10 +59,6 @@ module bxm_sksc #(
   localparam integer MODW = $clog2(NMOD);
   localparam integer SLOT_LAST_I = SLOTS - 1;
 
-  localparam [1:0] ST_IDLE = 2'd0;
-  localparam [1:0] ST_CONST = 2'd1;
-  localparam [1:0] ST_RUN = 2'd2;
-  localparam [1:0] ST_FLUSH = 2'd3;
 
   // Program phases
   localparam [3:0] PH_WAIT = 4'd0;
@@ -109,10 +105,42 @@ module bxm_sksc #(
   localparam integer REC_W = 24;
 
   // --------------------------------------------------------------------------
+  // Micro-op control
+  // --------------------------------------------------------------------------
+  wire accept;
+  wire kill_hit;
+  wire run_start;
+  wire running;
+  wire flushing;
+  wire job;
+  wire c_ready;
+  wire wr_last;
+  wire quiet;
+
+  bxm_uop_control u_control (
+      .clk        (clk),
+      .rst        (rst),
+      .uop_valid  (uop_valid),
+      .uop_ready  (uop_ready),
+      .uop_job    (uop[`BXM_UOP_JOB]),
+      .uop_done   (uop_done),
+      .kill_valid (kill_valid),
+      .kill_job   (kill_job),
+      .kill_ack   (kill_ack),
+      .const_ready(c_ready),
+      .finish     (wr_last),
+      .quiet      (quiet),
+      .accept     (accept),
+      .kill_hit   (kill_hit),
+      .run_start  (run_start),
+      .running    (running),
+      .flushing   (flushing),
+      .job        (job)
+  );
+
+  // --------------------------------------------------------------------------
   // Micro-op registers
   // --------------------------------------------------------------------------
-  reg  [          1:0] state_reg;
-  reg                  job_reg;
   reg  [          1:0] logn_reg;
   reg  [`BXM_LP_W-1:0] src0_reg;
   reg  [`BXM_LP_W-1:0] src1_reg;
@@ -120,21 +148,12 @@ module bxm_sksc #(
   reg  [          4:0] limbs_reg;
   reg  [          9:0] batch_last_reg;
 
-  reg                  done_reg;
-  reg                  ack_reg;
-  reg                  other_ack_reg;
-
-  wire                 accept = uop_valid && uop_ready;
-  wire                 kill_hit = kill_valid && (state_reg != ST_IDLE) && (kill_job == job_reg);
   wire [          3:0] uop_limbs = uop[`BXM_UOP_LIMBS];
   wire [         15:0] uop_coefs = 16'd4096 << uop[`BXM_UOP_LOGN];
   wire [         15:0] uop_batches = uop_coefs >> $clog2(SLOTS * MAC_LANES);
 
-  assign uop_ready = (state_reg == ST_IDLE) && !kill_valid;
-
   always @(posedge clk) begin
     if (accept) begin
-      job_reg        <= uop[`BXM_UOP_JOB];
       logn_reg       <= uop[`BXM_UOP_LOGN];
       src0_reg       <= uop[`BXM_UOP_SRC0];
       src1_reg       <= uop[`BXM_UOP_SRC1];
@@ -147,7 +166,6 @@ module bxm_sksc #(
   // --------------------------------------------------------------------------
   // Constants
   // --------------------------------------------------------------------------
-  wire                     c_ready;
   wire                     c_quiet;
   wire [              3:0] nb;
   wire [      NMOD*MW-1:0] mod_p;
@@ -211,7 +229,6 @@ module bxm_sksc #(
 
   wire          x_full;
   wire          out_room;
-  wire          wr_last;
   wire          io_idle;
 
   wire [   4:0] l_last = limbs_reg - 5'd1;
@@ -312,7 +329,6 @@ module bxm_sksc #(
   // A reduction whose modulus differs from the one issued a cycle earlier
   // waits one cycle, because the reducer reads p in two successive stages.
   wire bubble = op_reduce && op_last && prev_red_reg && (prev_mi_reg != op_mi);
-  wire running = (state_reg == ST_RUN);
   wire issue = running && op_valid && !bubble;
   wire slot_end = issue && op_end && (slot_idx_reg == SLOT_LAST);
   wire x_release = slot_end && (phase_reg == PH_W) && (block_reg == nb);
@@ -579,8 +595,6 @@ module bxm_sksc #(
   // --------------------------------------------------------------------------
   // Scratchpad side
   // --------------------------------------------------------------------------
-  wire flushing = (state_reg == ST_FLUSH);
-  wire run_start = (state_reg == ST_CONST) && c_ready && !kill_hit;
 
   bxm_bconv_io #(
       .LANES    (LANES),
@@ -594,7 +608,7 @@ module bxm_sksc #(
       .rst        (rst),
       .start      (run_start),
       .flush      (flushing),
-      .job        (job_reg),
+      .job        (job),
       .logn       (logn_reg),
       .rd_base_a  (src0_reg),
       .rd_count_a (limbs_reg),
@@ -627,56 +641,7 @@ module bxm_sksc #(
       .rd_data    (rd_data)
   );
 
-  // --------------------------------------------------------------------------
-  // Control state
-  // --------------------------------------------------------------------------
-  wire quiet = io_idle && !pipe_busy && c_quiet;
-
-  always @(posedge clk) begin
-    if (rst) begin
-      state_reg     <= ST_IDLE;
-      done_reg      <= 1'b0;
-      ack_reg       <= 1'b0;
-      other_ack_reg <= 1'b0;
-    end else begin
-      done_reg <= wr_last && running && !kill_hit;
-
-      // A kill of the held job is answered once everything is quiet, any
-      // other kill one cycle later, so two answers never share a pulse
-      ack_reg  <= (flushing && quiet) || other_ack_reg;
-      if (kill_valid && !kill_hit) begin
-        other_ack_reg <= 1'b1;
-      end else if (!(flushing && quiet)) begin
-        other_ack_reg <= 1'b0;
-      end
-
-      case (state_reg)
-        ST_IDLE: begin
-          if (accept) state_reg <= ST_CONST;
-        end
-        ST_CONST: begin
-          if (kill_hit) begin
-            state_reg <= ST_FLUSH;
-          end else if (c_ready) begin
-            state_reg <= ST_RUN;
-          end
-        end
-        ST_RUN: begin
-          if (kill_hit) begin
-            state_reg <= ST_FLUSH;
-          end else if (wr_last) begin
-            state_reg <= ST_IDLE;
-          end
-        end
-        default: begin
-          if (quiet) state_reg <= ST_IDLE;
-        end
-      endcase
-    end
-  end
-
-  assign uop_done = done_reg;
-  assign kill_ack = ack_reg;
+  assign quiet = io_idle && !pipe_busy && c_quiet;
 
   // Fields that this unit leaves unread
   /* verilator lint_off UNUSEDSIGNAL */

@@ -70,7 +70,6 @@ module bxm_sksc_const #(
   localparam [3:0] SEG_END = 4'd15;
 
   localparam [11:0] MOD_BASE = `BXM_SLOT_MOD_BASE;
-  localparam [11:0] LVL_BASE = `BXM_SLOT_LVL_BASE;
   localparam [4:0] MI_B0 = `BXM_MI_B0;
   localparam [4:0] MI_MSK = `BXM_MI_MSK;
   localparam [4:0] LMAX_V = LMAX[4:0];
@@ -126,27 +125,8 @@ module bxm_sksc_const #(
   assign nb = nb_reg;
 
   // --------------------------------------------------------------------------
-  // Request and response walks
+  // Segment table
   // --------------------------------------------------------------------------
-  reg  [ 2:0] slot_reg;
-  reg  [11:0] lvl_base_reg;
-  reg  [ 3:0] cq_seg_reg;
-  reg  [ 6:0] cq_off_reg;
-  reg  [ 3:0] cr_seg_reg;
-  reg  [ 6:0] cr_off_reg;
-  reg  [ 8:0] pending_reg;
-  reg         hold_reg;
-  reg         abort_reg;
-
-  wire [11:0] level = {8'd0, limbs - 4'd1};
-
-  always @(posedge clk) begin
-    if (start) begin
-      slot_reg     <= slot;
-      lvl_base_reg <= LVL_BASE + (level << 8) + (level << 7);
-    end
-  end
-
   function [6:0] seg_length;
     input [3:0] seg;
     begin
@@ -169,16 +149,23 @@ module bxm_sksc_const #(
     end
   endfunction
 
-  wire [ 4:0] cq_bsk = cq_off_reg[5:1];
+  wire        loaded;
+  wire        loader_quiet;
+  wire        aborted;
+  wire [ 3:0] cq_seg;
+  wire [ 6:0] cq_off;
+  wire [11:0] cq_lvl;
+  wire [ 3:0] cr_seg;
+  wire [ 6:0] cr_off;
+  wire [ 4:0] cq_bsk = cq_off[5:1];
   wire [ 4:0] cq_bsk_mi = (cq_bsk == 5'd10) ? MI_MSK : MI_B0 + cq_bsk;
-  wire [11:0] cq_lvl = lvl_base_reg + {5'd0, cq_off_reg};
   reg  [11:0] cq_word;
 
   always @(*) begin
-    case (cq_seg_reg)
+    case (cq_seg)
       SEG_INFO:  cq_word = `BXM_SLOT_W_INFO;
-      SEG_QMOD:  cq_word = MOD_BASE + {cq_off_reg[6:1], 5'd0} + {11'd0, cq_off_reg[0]};
-      SEG_BMOD:  cq_word = MOD_BASE + {2'b00, cq_bsk_mi, 5'd0} + {11'd0, cq_off_reg[0]};
+      SEG_QMOD:  cq_word = MOD_BASE + {cq_off[6:1], 5'd0} + {11'd0, cq_off[0]};
+      SEG_BMOD:  cq_word = MOD_BASE + {2'b00, cq_bsk_mi, 5'd0} + {11'd0, cq_off[0]};
       SEG_TW:    cq_word = cq_lvl + `BXM_LREC_SKSC_TW;
       SEG_HW:    cq_word = cq_lvl + `BXM_LREC_SKSC_HW;
       SEG_MAT:   cq_word = cq_lvl + `BXM_LREC_BCONV_MAT;
@@ -194,13 +181,33 @@ module bxm_sksc_const #(
     endcase
   end
 
-  // A request still waiting for its grant at an abort stays up until taken
-  assign c_req_valid = abort_reg ? hold_reg : (cq_seg_reg != SEG_END);
-  assign c_req_addr  = {slot_reg, cq_word};
+  bxm_slot_loader #(
+      .SEGMENTS(SEG_END)
+  ) u_loader (
+      .clk           (clk),
+      .rst           (rst),
+      .start         (start),
+      .abort         (abort),
+      .slot          (slot),
+      .limbs         (limbs),
+      .loaded        (loaded),
+      .aborted       (aborted),
+      .quiet         (loader_quiet),
+      .req_segment   (cq_seg),
+      .req_offset    (cq_off),
+      .req_level_word(cq_lvl),
+      .req_length    (seg_length(cq_seg)),
+      .req_word      (cq_word),
+      .rsp_segment   (cr_seg),
+      .rsp_offset    (cr_off),
+      .rsp_length    (seg_length(cr_seg)),
+      .c_req_valid   (c_req_valid),
+      .c_req_ready   (c_req_ready),
+      .c_req_addr    (c_req_addr),
+      .c_rsp_valid   (c_rsp_valid)
+  );
 
-  wire c_take = c_req_valid && c_req_ready;
-  wire loaded = (cr_seg_reg == SEG_END);
-  wire [5:0] cr_mod = cr_off_reg[6:1] + ((cr_seg_reg == SEG_BMOD) ? {1'b0, LMAX_V} : 6'd0);
+  wire [5:0] cr_mod = cr_off[6:1] + ((cr_seg == SEG_BMOD) ? {1'b0, LMAX_V} : 6'd0);
   wire [MW-1:0] word = c_rsp_data[MW-1:0];
 
   // --------------------------------------------------------------------------
@@ -219,7 +226,7 @@ module bxm_sksc_const #(
   wire [MW-1:0] fold_a = (fold_op_reg == 2'd0) ? tqinv_reg[fold_k_reg] :
                          (fold_op_reg == 2'd1) ? hqinv_reg[fold_k_reg] :
                          fold_p - qinv_reg[fold_k_reg];
-  wire fold_issue = loaded && !fold_done_reg && !fold_busy_reg && !abort_reg;
+  wire fold_issue = loaded && !fold_done_reg && !fold_busy_reg && !aborted;
   wire fold_valid;
   wire [MW-1:0] fold_r;
 
@@ -240,27 +247,27 @@ module bxm_sksc_const #(
 
   always @(posedge clk) begin
     if (c_rsp_valid) begin
-      case (cr_seg_reg)
+      case (cr_seg)
         SEG_INFO: nb_reg <= c_rsp_data[27:24];
         SEG_QMOD, SEG_BMOD: begin
-          if (cr_off_reg[0]) begin
+          if (cr_off[0]) begin
             mod_mu_reg[cr_mod[MODW-1:0]] <= c_rsp_data[MUW-1:0];
           end else begin
             mod_p_reg[cr_mod[MODW-1:0]] <= word;
           end
         end
-        SEG_TW:    tw_reg[cr_off_reg[LW-1:0]] <= word;
-        SEG_HW:    hw_reg[cr_off_reg[LW-1:0]] <= word;
-        SEG_MAT:   mat_reg[cr_off_reg[MATW-1:0]] <= word;
-        SEG_QINV:  qinv_reg[cr_off_reg[3:0]] <= word;
-        SEG_TQINV: tqinv_reg[cr_off_reg[3:0]] <= word;
-        SEG_HQINV: hqinv_reg[cr_off_reg[3:0]] <= word;
-        SEG_MBINV: mbinv_reg[cr_off_reg[3:0]] <= word;
-        SEG_BINV:  binv_reg[cr_off_reg[3:0]] <= word;
+        SEG_TW:    tw_reg[cr_off[LW-1:0]] <= word;
+        SEG_HW:    hw_reg[cr_off[LW-1:0]] <= word;
+        SEG_MAT:   mat_reg[cr_off[MATW-1:0]] <= word;
+        SEG_QINV:  qinv_reg[cr_off[3:0]] <= word;
+        SEG_TQINV: tqinv_reg[cr_off[3:0]] <= word;
+        SEG_HQINV: hqinv_reg[cr_off[3:0]] <= word;
+        SEG_MBINV: mbinv_reg[cr_off[3:0]] <= word;
+        SEG_BINV:  binv_reg[cr_off[3:0]] <= word;
         SEG_NMINV: mbinv_reg[4'd10] <= word;
-        SEG_MBQ:   mbq_reg[cr_off_reg[MBQW-1:0]] <= word;
-        SEG_MQ:    mq_reg[cr_off_reg[LW-1:0]] <= word;
-        SEG_NMQ:   nmq_reg[cr_off_reg[LW-1:0]] <= word;
+        SEG_MBQ:   mbq_reg[cr_off[MBQW-1:0]] <= word;
+        SEG_MQ:    mq_reg[cr_off[LW-1:0]] <= word;
+        SEG_NMQ:   nmq_reg[cr_off[LW-1:0]] <= word;
         default:   ;
       endcase
     end
@@ -274,69 +281,36 @@ module bxm_sksc_const #(
   end
 
   // --------------------------------------------------------------------------
-  // Control
+  // Fold control
   // --------------------------------------------------------------------------
   always @(posedge clk) begin
     if (rst) begin
-      cq_seg_reg    <= SEG_END;
-      cq_off_reg    <= 7'd0;
-      cr_seg_reg    <= SEG_END;
-      cr_off_reg    <= 7'd0;
-      pending_reg   <= 9'd0;
-      hold_reg      <= 1'b0;
-      abort_reg     <= 1'b0;
       fold_k_reg    <= 4'd0;
       fold_op_reg   <= 2'd0;
       fold_busy_reg <= 1'b0;
       fold_done_reg <= 1'b1;
+    end else if (start) begin
+      fold_k_reg    <= 4'd0;
+      fold_op_reg   <= 2'd0;
+      fold_busy_reg <= 1'b0;
+      fold_done_reg <= 1'b0;
     end else begin
-      pending_reg <= pending_reg + {8'd0, c_take} - {8'd0, c_rsp_valid};
-      hold_reg    <= c_req_valid && !c_req_ready;
-      if (start) begin
-        cq_seg_reg    <= SEG_INFO;
-        cq_off_reg    <= 7'd0;
-        cr_seg_reg    <= SEG_INFO;
-        cr_off_reg    <= 7'd0;
-        abort_reg     <= 1'b0;
-        fold_k_reg    <= 4'd0;
-        fold_op_reg   <= 2'd0;
+      if (fold_issue) fold_busy_reg <= 1'b1;
+      if (fold_valid) begin
         fold_busy_reg <= 1'b0;
-        fold_done_reg <= 1'b0;
-      end else begin
-        if (abort) abort_reg <= 1'b1;
-        if (c_take) begin
-          if (cq_off_reg == seg_length(cq_seg_reg) - 7'd1) begin
-            cq_seg_reg <= cq_seg_reg + 4'd1;
-            cq_off_reg <= 7'd0;
-          end else begin
-            cq_off_reg <= cq_off_reg + 7'd1;
-          end
-        end
-        if (c_rsp_valid && !loaded) begin
-          if (cr_off_reg == seg_length(cr_seg_reg) - 7'd1) begin
-            cr_seg_reg <= cr_seg_reg + 4'd1;
-            cr_off_reg <= 7'd0;
-          end else begin
-            cr_off_reg <= cr_off_reg + 7'd1;
-          end
-        end
-        if (fold_issue) fold_busy_reg <= 1'b1;
-        if (fold_valid) begin
-          fold_busy_reg <= 1'b0;
-          if (fold_op_reg != 2'd2) begin
-            fold_op_reg <= fold_op_reg + 2'd1;
-          end else begin
-            fold_op_reg <= 2'd0;
-            fold_k_reg  <= fold_k_reg + 4'd1;
-            if (fold_k_reg == 4'd10) fold_done_reg <= 1'b1;
-          end
+        if (fold_op_reg != 2'd2) begin
+          fold_op_reg <= fold_op_reg + 2'd1;
+        end else begin
+          fold_op_reg <= 2'd0;
+          fold_k_reg  <= fold_k_reg + 4'd1;
+          if (fold_k_reg == 4'd10) fold_done_reg <= 1'b1;
         end
       end
     end
   end
 
   assign ready = loaded && fold_done_reg;
-  assign quiet = (pending_reg == 9'd0) && !hold_reg && !fold_busy_reg;
+  assign quiet = loader_quiet && !fold_busy_reg;
 
   // Slot word bits and index carries that this unit leaves unread
   /* verilator lint_off UNUSEDSIGNAL */

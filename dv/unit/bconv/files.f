@@ -1,9 +1,12 @@
 +incdir+rtl/include
-rtl/common/bxm_fifo.v
 rtl/common/bxm_mul.v
 rtl/common/bxm_barrett.v
 rtl/common/bxm_ram_sp.v
+rtl/common/bxm_ram_tp.v
+rtl/common/bxm_fifo_ram.v
 rtl/bconv/bxm_bconv_lane.v
+rtl/bconv/bxm_slot_loader.v
+rtl/bconv/bxm_uop_control.v
 rtl/bconv/bxm_bconv_io.v
 rtl/bconv/bxm_bconv_const.v
 rtl/bconv/bxm_bconv.v
