@@ -1,8 +1,9 @@
 // ============================================================================
-// bxm_mul.v : pipelined MW x MW product in four stages
+// bxm_mul.v : pipelined MW x MW product in three or four stages
 // ============================================================================
 module bxm_mul #(
-    parameter MW = 36
+    parameter MW     = 36,
+    parameter IN_REG = 1
 ) (
     input  wire            clk,
     input  wire            rst,
@@ -17,11 +18,12 @@ module bxm_mul #(
   localparam integer LO_W = (MW + 1) / 2;
   localparam integer HI_W = MW - LO_W;
   localparam integer PW = 2 * MW;
+  localparam integer LAT = 3 + IN_REG;
 
-  reg  [       3:0] valid_reg;
+  reg  [   LAT-1:0] valid_reg;
 
-  reg  [    MW-1:0] a_reg;
-  reg  [    MW-1:0] b_reg;
+  wire [    MW-1:0] operand_a;
+  wire [    MW-1:0] operand_b;
 
   reg  [2*LO_W-1:0] pp_ll_reg;
   reg  [    MW-1:0] pp_lh_reg;
@@ -35,10 +37,10 @@ module bxm_mul #(
 
   reg  [    PW-1:0] product_reg;
 
-  wire [  LO_W-1:0] a_lo = a_reg[LO_W-1:0];
-  wire [  HI_W-1:0] a_hi = a_reg[MW-1:LO_W];
-  wire [  LO_W-1:0] b_lo = b_reg[LO_W-1:0];
-  wire [  HI_W-1:0] b_hi = b_reg[MW-1:LO_W];
+  wire [  LO_W-1:0] a_lo = operand_a[LO_W-1:0];
+  wire [  HI_W-1:0] a_hi = operand_a[MW-1:LO_W];
+  wire [  LO_W-1:0] b_lo = operand_b[LO_W-1:0];
+  wire [  HI_W-1:0] b_hi = operand_b[MW-1:LO_W];
 
   // Three partial-product rows in carry-save form
   wire [    PW-1:0] row_outer = {pp_hh_reg, pp_ll_reg};
@@ -57,19 +59,33 @@ module bxm_mul #(
   // Valid pipeline
   always @(posedge clk) begin
     if (rst) begin
-      valid_reg <= 4'd0;
+      valid_reg <= {LAT{1'b0}};
     end else if (en) begin
-      valid_reg <= {valid_reg[2:0], in_valid};
+      valid_reg <= {valid_reg[LAT-2:0], in_valid};
     end
   end
 
-  // Operand registers
-  always @(posedge clk) begin
-    if (en) begin
-      a_reg <= in_a;
-      b_reg <= in_b;
+  // Operand registers, left out where the caller feeds the product from
+  // its own registers through a short select
+  generate
+    if (IN_REG != 0) begin : g_in_reg
+      reg [MW-1:0] a_in_reg;
+      reg [MW-1:0] b_in_reg;
+
+      always @(posedge clk) begin
+        if (en) begin
+          a_in_reg <= in_a;
+          b_in_reg <= in_b;
+        end
+      end
+
+      assign operand_a = a_in_reg;
+      assign operand_b = b_in_reg;
+    end else begin : g_no_in_reg
+      assign operand_a = in_a;
+      assign operand_b = in_b;
     end
-  end
+  endgenerate
 
   // Partial products
   always @(posedge clk) begin
@@ -98,7 +114,7 @@ module bxm_mul #(
     end
   end
 
-  assign out_valid   = valid_reg[3];
+  assign out_valid   = valid_reg[LAT-1];
   assign out_product = product_reg;
 
 endmodule

@@ -1,8 +1,9 @@
 // ============================================================================
-// bxm_mulred.v : eight-stage modular multiply, product then Barrett
+// bxm_mulred.v : modular multiply, product then four-stage Barrett
 // ============================================================================
 module bxm_mulred #(
-    parameter MW = 36
+    parameter MW     = 36,
+    parameter IN_REG = 1
 ) (
     input  wire          clk,
     input  wire          rst,
@@ -20,7 +21,8 @@ module bxm_mulred #(
   wire [2*MW-1:0] product;
 
   bxm_mul #(
-      .MW(MW)
+      .MW    (MW),
+      .IN_REG(IN_REG)
   ) u_mul (
       .clk        (clk),
       .rst        (rst),

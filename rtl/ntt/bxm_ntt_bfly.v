@@ -19,13 +19,31 @@ module bxm_ntt_bfly #(
 
   localparam [1:0] MODE_CT = 2'd0;
   localparam [1:0] MODE_GS = 2'd1;
-  localparam integer MUL_LAT = 8;
+
+  // The product takes its operands straight from the select below, so the
+  // multiply and reduction are one stage shorter than a plain bxm_mulred
+  localparam integer MUL_LAT = 7;
 
   // Input stage
+  // The operands arrive through the buffer RAM and the lane routing, so
+  // they are registered before the modular add and subtract.
   reg  [MW-1:0] x_reg;
   reg  [MW-1:0] y_reg;
   reg  [MW-1:0] w_reg;
   reg  [   1:0] mode_reg;
+
+  always @(posedge clk) begin
+    x_reg    <= in_x;
+    y_reg    <= in_y;
+    w_reg    <= in_w;
+    mode_reg <= in_mode;
+  end
+
+  // Sum and difference
+  reg  [MW-1:0] x_pre_reg;
+  reg  [MW-1:0] y_pre_reg;
+  reg  [MW-1:0] w_pre_reg;
+  reg  [   1:0] mode_pre_reg;
   wire [MW-1:0] sum;
   wire [MW-1:0] difference;
   wire          unused_add_valid;
@@ -38,9 +56,9 @@ module bxm_ntt_bfly #(
       .rst      (rst),
       .en       (1'b1),
       .p        (p),
-      .in_valid (in_valid),
-      .in_a     (in_x),
-      .in_b     (in_y),
+      .in_valid (1'b0),
+      .in_a     (x_reg),
+      .in_b     (y_reg),
       .out_valid(unused_add_valid),
       .out_r    (sum)
   );
@@ -52,23 +70,24 @@ module bxm_ntt_bfly #(
       .rst      (rst),
       .en       (1'b1),
       .p        (p),
-      .in_valid (in_valid),
-      .in_a     (in_x),
-      .in_b     (in_y),
+      .in_valid (1'b0),
+      .in_a     (x_reg),
+      .in_b     (y_reg),
       .out_valid(unused_sub_valid),
       .out_r    (difference)
   );
 
   always @(posedge clk) begin
-    x_reg    <= in_x;
-    y_reg    <= in_y;
-    w_reg    <= in_w;
-    mode_reg <= in_mode;
+    x_pre_reg    <= x_reg;
+    y_pre_reg    <= y_reg;
+    w_pre_reg    <= w_reg;
+    mode_pre_reg <= mode_reg;
   end
 
   // Product and the operand that bypasses it
-  wire [MW-1:0] mul_in = (mode_reg == MODE_CT) ? y_reg : (mode_reg == MODE_GS) ? difference : x_reg;
-  wire [MW-1:0] keep_in = (mode_reg == MODE_CT) ? x_reg : sum;
+  wire [MW-1:0] mul_in = (mode_pre_reg == MODE_CT) ? y_pre_reg :
+                         (mode_pre_reg == MODE_GS) ? difference : x_pre_reg;
+  wire [MW-1:0] keep_in = (mode_pre_reg == MODE_CT) ? x_pre_reg : sum;
   wire [MW-1:0] product;
   wire unused_product_valid;
 
@@ -78,7 +97,8 @@ module bxm_ntt_bfly #(
   integer stage;
 
   bxm_mulred #(
-      .MW(MW)
+      .MW    (MW),
+      .IN_REG(0)
   ) u_mulred (
       .clk      (clk),
       .rst      (rst),
@@ -87,14 +107,14 @@ module bxm_ntt_bfly #(
       .mu       (mu),
       .in_valid (1'b0),
       .in_a     (mul_in),
-      .in_b     (w_reg),
+      .in_b     (w_pre_reg),
       .out_valid(unused_product_valid),
       .out_r    (product)
   );
 
   always @(posedge clk) begin
     keep_pipe_reg[0] <= keep_in;
-    mode_pipe_reg[0] <= mode_reg;
+    mode_pipe_reg[0] <= mode_pre_reg;
     for (stage = 1; stage < MUL_LAT; stage = stage + 1) begin
       keep_pipe_reg[stage] <= keep_pipe_reg[stage-1];
       mode_pipe_reg[stage] <= mode_pipe_reg[stage-1];
@@ -153,7 +173,7 @@ module bxm_ntt_bfly #(
 
   // Valid flags of the shared primitives are not needed, the caller tracks timing
   /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_ok = &{1'b0, unused_add_valid, unused_sub_valid, unused_product_valid,
+  wire unused_ok = &{1'b0, in_valid, unused_add_valid, unused_sub_valid, unused_product_valid,
                      unused_post_add_valid, unused_post_sub_valid};
   /* verilator lint_on UNUSEDSIGNAL */
 
