@@ -180,7 +180,9 @@ module bxm_ntt_table_sva #(
     input logic [AW-1:0] write_addr_0,
     input logic [AW-1:0] write_addr_1,
     input logic          read,
-    input logic [AW-1:0] read_addr
+    input logic [AW-1:0] read_addr,
+    input logic          step,
+    input logic          build_valid
 );
 
   default clocking cb @(posedge clk);
@@ -193,6 +195,10 @@ module bxm_ntt_table_sva #(
   // The RAM returns undefined data for a row read in the cycle it is written
   a_bank0_no_collision: assert property (read && write_en[0] |-> read_addr != write_addr_0);
   a_bank1_no_collision: assert property (read && write_en[1] |-> read_addr != write_addr_1);
+
+  // A step enters the scalar multipliers straight at its issue, a build
+  // operand one cycle later, so the two never meet
+  a_step_not_in_build: assert property (!(step && build_valid));
 
 endmodule
 
@@ -208,5 +214,7 @@ bind bxm_ntt_table bxm_ntt_table_sva #(
     .write_addr_0(g_bank[0].write_addr),
     .write_addr_1(g_bank[1].write_addr),
     .read        (group_read),
-    .read_addr   (read_addr)
+    .read_addr   (read_addr),
+    .step        (group_step),
+    .build_valid (g_scalar[0].valid_reg || g_scalar[1].valid_reg)
 );

@@ -309,6 +309,11 @@ module bxm_ntt #(
   wire [2:0] issue_stage;
   wire issue_stride;
   wire issue_scale;
+  wire prefetch;
+  wire prefetch_ctx;
+  wire [4:0] prefetch_index;
+  wire [2:0] prefetch_loge;
+  wire [2:0] prefetch_stage;
 
   genvar entry;
   generate
@@ -333,6 +338,10 @@ module bxm_ntt #(
           .issue_stage     (issue_stage),
           .issue_stride    (issue_stride),
           .issue_scale     (issue_scale),
+          .prefetch        (prefetch && (prefetch_ctx == entry)),
+          .prefetch_index  (prefetch_index),
+          .prefetch_loge   (prefetch_loge),
+          .prefetch_stage  (prefetch_stage),
           .base_table      (table_base[entry*64*MW+:64*MW]),
           .group_scale_low (table_group_low[entry*MW+:MW]),
           .group_scale_high(table_group_high[entry*MW+:MW])
@@ -398,6 +407,11 @@ module bxm_ntt #(
       .issue_stage      (issue_stage),
       .issue_stride     (issue_stride),
       .issue_scale      (issue_scale),
+      .prefetch         (prefetch),
+      .prefetch_ctx     (prefetch_ctx),
+      .prefetch_index   (prefetch_index),
+      .prefetch_loge    (prefetch_loge),
+      .prefetch_stage   (prefetch_stage),
       .read_valid       (read_valid),
       .read_two         (read_two),
       .read_buffer      (read_buffer),

@@ -41,6 +41,11 @@ module bxm_ntt_compute #(
     output wire [              2:0] issue_stage,
     output wire                     issue_stride,
     output wire                     issue_scale,
+    output wire                     prefetch,
+    output wire                     prefetch_ctx,
+    output wire [              4:0] prefetch_index,
+    output wire [              2:0] prefetch_loge,
+    output wire [              2:0] prefetch_stage,
     // Batch buffer
     output wire                     read_valid,
     output wire                     read_two,
@@ -76,8 +81,8 @@ module bxm_ntt_compute #(
   localparam [BW-1:0] ONE_BATCH = 1;
   localparam [SW-1:0] ONE_SEQ = 1;
 
-  // Issue register, then the twiddle multiply, then the butterfly
-  localparam integer TW_LAT = 9;
+  // Twiddle multiply, then the butterfly
+  localparam integer TW_LAT = 8;
   localparam integer BF_LAT = 10;
   localparam integer WB_LAT = TW_LAT + BF_LAT;
 
@@ -157,7 +162,7 @@ module bxm_ntt_compute #(
 
   assign lanes_empty = (op_valid_pipe_reg == {WB_LAT{1'b0}});
 
-  // Operation pipeline: issue register, twiddle multiply, butterfly, write-back
+  // Operation pipeline: twiddle multiply, butterfly, write-back
   reg [WB_LAT-1:0] op_last_pipe_reg;
   reg [4:0] op_index_pipe_reg[0:WB_LAT-1];
   reg [1:0] op_mode_pipe_reg[0:WB_LAT-1];
@@ -249,37 +254,66 @@ module bxm_ntt_compute #(
     end
   end
 
-  assign issue        = issue_fire;
-  assign issue_ctx    = compute_ctx_reg;
-  assign issue_index  = compute_op_reg;
-  assign issue_loge   = compute_loge;
-  assign issue_stage  = compute_stage;
-  assign issue_stride = compute_stride;
-  assign issue_scale  = compute_scale;
-  assign compute_seq  = compute_seq_reg;
-  assign compute_done = compute_done_reg;
+  // --------------------------------------------------------------------------
+  // Next operation
+  // --------------------------------------------------------------------------
+  // The sequencer state of the next cycle, so the tables can read the group
+  // scales of a contiguous operation one cycle ahead of its issue
+  reg       after_busy;
+  reg       after_ctx;
+  reg       after_second;
+  reg [2:0] after_step;
+  reg [4:0] after_op;
+
+  always @(*) begin
+    after_busy   = compute_busy_reg && !flush;
+    after_ctx    = compute_ctx_reg;
+    after_second = compute_second_reg;
+    after_step   = compute_step_reg;
+    after_op     = compute_op_reg;
+    if (compute_start) begin
+      after_busy   = 1'b1;
+      after_ctx    = next_ctx;
+      after_second = next_second;
+      after_step   = 3'd0;
+      after_op     = 5'd0;
+    end else if (issue_fire) begin
+      if (compute_op_reg != compute_op_last) begin
+        after_op = compute_op_reg + 5'd1;
+      end else begin
+        after_op = 5'd0;
+        if (compute_step_last) begin
+          after_busy = 1'b0;
+        end else begin
+          after_step = compute_step_reg + 3'd1;
+        end
+      end
+    end
+  end
+
+  wire after_inverse = ctx_inverse[after_ctx];
+  wire after_stride = after_inverse ? after_second : !after_second;
+  wire [2:0] after_loge = group_log(after_stride, logn[after_ctx]);
+
+  assign prefetch       = after_busy && !after_stride;
+  assign prefetch_ctx   = after_ctx;
+  assign prefetch_index = after_op;
+  assign prefetch_loge  = after_loge;
+  assign prefetch_stage = after_inverse ? after_loge - 3'd1 - after_step : after_step;
+
+  assign issue          = issue_fire;
+  assign issue_ctx      = compute_ctx_reg;
+  assign issue_index    = compute_op_reg;
+  assign issue_loge     = compute_loge;
+  assign issue_stage    = compute_stage;
+  assign issue_stride   = compute_stride;
+  assign issue_scale    = compute_scale;
+  assign compute_seq    = compute_seq_reg;
+  assign compute_done   = compute_done_reg;
 
   // --------------------------------------------------------------------------
   // Twiddles
   // --------------------------------------------------------------------------
-  // The group scales leave their RAM one cycle after the issue, so the
-  // twiddle operands are selected from a registered copy of the issue
-  reg       twiddle_ctx_reg;
-  reg [4:0] twiddle_index_reg;
-  reg [2:0] twiddle_loge_reg;
-  reg [2:0] twiddle_stage_reg;
-  reg       twiddle_stride_reg;
-  reg       twiddle_scale_reg;
-
-  always @(posedge clk) begin
-    twiddle_ctx_reg    <= compute_ctx_reg;
-    twiddle_index_reg  <= compute_op_reg;
-    twiddle_loge_reg   <= compute_loge;
-    twiddle_stage_reg  <= compute_stage;
-    twiddle_stride_reg <= compute_stride;
-    twiddle_scale_reg  <= compute_scale;
-  end
-
   wire [ROW_W-1:0] twiddle;
 
   bxm_ntt_twiddle #(
@@ -289,17 +323,17 @@ module bxm_ntt_compute #(
       .rst             (rst),
       .p               (lane_p_reg),
       .mu              (lane_mu_reg),
-      .ninv            (ctx_ninv[twiddle_ctx_reg*MW+:MW]),
-      .seeds           (ctx_seeds[twiddle_ctx_reg*SEEDS*MW+:SEEDS*MW]),
-      .logn            (logn[twiddle_ctx_reg]),
-      .base_table      (base_tables[twiddle_ctx_reg*64*MW+:64*MW]),
-      .group_scale_low (group_scales_low[twiddle_ctx_reg*MW+:MW]),
-      .group_scale_high(group_scales_high[twiddle_ctx_reg*MW+:MW]),
-      .issue_index     (twiddle_index_reg),
-      .issue_loge      (twiddle_loge_reg),
-      .issue_stage     (twiddle_stage_reg),
-      .issue_stride    (twiddle_stride_reg),
-      .issue_scale     (twiddle_scale_reg),
+      .ninv            (ctx_ninv[compute_ctx_reg*MW+:MW]),
+      .seeds           (ctx_seeds[compute_ctx_reg*SEEDS*MW+:SEEDS*MW]),
+      .logn            (compute_logn),
+      .base_table      (base_tables[compute_ctx_reg*64*MW+:64*MW]),
+      .group_scale_low (group_scales_low[compute_ctx_reg*MW+:MW]),
+      .group_scale_high(group_scales_high[compute_ctx_reg*MW+:MW]),
+      .issue_index     (compute_op_reg),
+      .issue_loge      (compute_loge),
+      .issue_stage     (compute_stage),
+      .issue_stride    (compute_stride),
+      .issue_scale     (compute_scale),
       .twiddle         (twiddle)
   );
 

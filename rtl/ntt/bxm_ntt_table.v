@@ -26,7 +26,12 @@ module bxm_ntt_table #(
     input  wire [           2:0] issue_stage,
     input  wire                  issue_stride,
     input  wire                  issue_scale,
-    // Table reads for the twiddle lanes, group scales one cycle after issue
+    // Contiguous operation of the next cycle, for the group-scale read
+    input  wire                  prefetch,
+    input  wire [           4:0] prefetch_index,
+    input  wire [           2:0] prefetch_loge,
+    input  wire [           2:0] prefetch_stage,
+    // Table reads for the twiddle lanes
     output wire [64*`BXM_MW-1:0] base_table,
     output wire [   `BXM_MW-1:0] group_scale_low,
     output wire [   `BXM_MW-1:0] group_scale_high
@@ -227,27 +232,31 @@ module bxm_ntt_table #(
   // --------------------------------------------------------------------------
   // Group-scale RAMs
   // --------------------------------------------------------------------------
-  // Both banks are read at one address. An issue spanning two groups reads
-  // the even slot from bank 0 and the odd one from bank 1, an issue of one
-  // group uses the bank of its slot.
+  // Both banks are read at one address. An operation spanning two groups
+  // reads the even slot from bank 0 and the odd one from bank 1, an
+  // operation of one group uses the bank of its slot. The scales of a
+  // contiguous operation are read in the cycle before its issue, so they
+  // reach the twiddle lanes with the issue. A build read is one cycle ahead
+  // of its multiply instead.
   wire [2:0] issue_gpb_log = (issue_loge < LOG_BEAT[2:0]) ? LOG_BEAT[2:0] - issue_loge : 3'd0;
   wire issue_two = (issue_gpb_log != 3'd0);
   wire [3:0] issue_groups_log = LOG_BUF[3:0] - {1'b0, issue_loge};
   wire [3:0] step_seed = {1'b0, issue_loge} - {1'b0, issue_stage} + issue_groups_log;
   wire group_step = issue && !issue_stride && !issue_scale;
-  wire [LOG_TAB-1:0] issue_slot = group_slot(issue_index, issue_loge, 0);
-  wire [BANK_AW-1:0] issue_addr = {issue_stage, issue_slot[LOG_TAB-1:1]};
+  wire prefetch_two = (prefetch_loge < LOG_BEAT[2:0]);
+  wire [LOG_TAB-1:0] prefetch_slot = group_slot(prefetch_index, prefetch_loge, 0);
+  wire [BANK_AW-1:0] prefetch_addr = {prefetch_stage, prefetch_slot[LOG_TAB-1:1]};
   wire [BANK_AW-1:0] build_addr = {group_stage_reg, group_item_reg[LOG_TAB-2:0]};
-  wire group_read = group_issue || group_step;
-  wire [BANK_AW-1:0] read_addr = group_issue ? build_addr : issue_addr;
+  wire group_read = group_issue || prefetch;
+  wire [BANK_AW-1:0] read_addr = group_issue ? build_addr : prefetch_addr;
 
   // Read cycle
   reg read_two_reg;
   reg read_odd_reg;
 
   always @(posedge clk) begin
-    read_two_reg <= group_issue || issue_two;
-    read_odd_reg <= issue_slot[0];
+    read_two_reg <= group_issue || prefetch_two;
+    read_odd_reg <= prefetch_slot[0];
   end
 
   wire [MW-1:0] bank_data[0:1];
@@ -291,7 +300,8 @@ module bxm_ntt_table #(
   // --------------------------------------------------------------------------
   // Scalar multipliers: table build, then group-scale steps
   // --------------------------------------------------------------------------
-  // Operands are taken one cycle after the issue, when the RAM data is out
+  // Build operands are registered while their RAM read is out. A step
+  // takes its prefetched scale at the issue, and no build runs then.
   genvar scalar;
   generate
     for (scalar = 0; scalar < 2; scalar = scalar + 1) begin : g_scalar
@@ -306,7 +316,7 @@ module bxm_ntt_table #(
       wire [LOG_TAB+8:0] group_wide = {{(LOG_TAB + 3) {1'b0}}, group_size};
       wire [LOG_TAB+8:0] base_wide = {{(LOG_TAB + 3) {1'b0}}, base_size + base_from};
       wire [LOG_TAB+2:0] dest = base_build ? base_wide[LOG_TAB+2:0] :
-                                group_build ? group_from + group_wide[LOG_TAB+2:0] : group_index;
+                                group_from + group_wide[LOG_TAB+2:0];
 
       reg valid_reg;
       reg [MUL_LAT-1:0] valid_pipe_reg;
@@ -329,16 +339,15 @@ module bxm_ntt_table #(
           valid_reg      <= 1'b0;
           valid_pipe_reg <= {MUL_LAT{1'b0}};
         end else begin
-          valid_reg      <= base_build || group_build || step;
-          valid_pipe_reg <= {valid_pipe_reg[MUL_LAT-2:0], valid_reg};
+          valid_reg      <= base_build || group_build;
+          valid_pipe_reg <= {valid_pipe_reg[MUL_LAT-2:0], valid_reg || step};
         end
       end
 
       always @(posedge clk) begin
         from_base_reg <= base_build;
         base_operand_reg <= base_reg[base_from];
-        seed_operand_reg <= base_build ? seed_reg[base_seed] :
-                            group_build ? seed_reg[group_seed] : seed_reg[step_seed];
+        seed_operand_reg <= base_build ? seed_reg[base_seed] : seed_reg[group_seed];
         dest_reg <= dest;
       end
 
@@ -354,16 +363,16 @@ module bxm_ntt_table #(
           .en       (1'b1),
           .p        (p),
           .mu       (mu),
-          .in_valid (valid_reg),
-          .in_a     (from_base_reg ? base_operand_reg : ram_operand),
-          .in_b     (seed_operand_reg),
+          .in_valid (valid_reg || step),
+          .in_a     ((from_base_reg && !step) ? base_operand_reg : ram_operand),
+          .in_b     (step ? seed_reg[step_seed] : seed_operand_reg),
           .out_valid(out_valid),
           .out_r    (out_r)
       );
 
       always @(posedge clk) begin
-        dest_pipe_reg[0] <= dest_reg;
-        base_pipe_reg    <= {base_pipe_reg[MUL_LAT-2:0], from_base_reg};
+        dest_pipe_reg[0] <= step ? group_index : dest_reg;
+        base_pipe_reg    <= {base_pipe_reg[MUL_LAT-2:0], from_base_reg && !step};
         for (stage_index = 1; stage_index < MUL_LAT; stage_index = stage_index + 1) begin
           dest_pipe_reg[stage_index] <= dest_pipe_reg[stage_index-1];
         end
