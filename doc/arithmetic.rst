@@ -85,6 +85,11 @@ each within (-4p, 4p), and the largest one that is not negative is the
 result. Only the low 39 bits of qhat' p and of each candidate are needed.
 The reduction has four stages: the quotient partial products, the
 quotient sum, the low bits of qhat' p, and the candidates with the select.
+The 36 x 36 product ahead of it (bxm_mul) has four stages: operand
+registers, 18 x 18 partial products, the low half of the sum with its
+carry, and the high half. The NTT butterfly feeds the product from its
+own registers and leaves out the operand stage, so its modular multiply
+takes seven cycles and every other one eight.
 
 3 Number-theoretic transform
 ============================
