@@ -91,7 +91,7 @@ been run, so nothing here says that the design closes at 400 MHz.
 | Butterfly lane use in those multiplies | 96.6% | 97.7% | 75% | same runs (NTT_BUSY over NTT_CYCLES) |
 | Rotation, doorbell to completion | 469,341 cycles (N = 16,384, l = 8) | | | `make case C=rotate_n16384_l8 BUILD=large` |
 | Plaintext multiply, doorbell to completion | 131,175 cycles (N = 16,384, l = 8) | | | `make case C=ptmul_n16384_l8 BUILD=large` |
-| Lane use, back-to-back NTTs, full grant | 91.0% to 97.7% | 97.4% to 98.3% | 75% | `make unit T=ntt` |
+| Lane use, back-to-back NTTs, full grant | 91.2% to 97.7% | 97.4% to 98.3% | 75% | `make unit T=ntt` |
 | AXI4 read rate, ingest and key stream | 0.91 to 0.93 beats per cycle with interleaved responses, 1.00 in order | 0.91 to 0.93, 0.99 to 1.00 | 1 | `make unit T=dma` |
 
 Every listed top-level case is bit-exact with the reference model, and
