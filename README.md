@@ -87,7 +87,7 @@ been run, so nothing here says that the design closes at 400 MHz.
 
 | Figure | Large build | Small build | Target | Measured by |
 |---|---|---|---|---|
-| Multiply with relinearization, doorbell to completion | 754,135 cycles (N = 16,384, l = 8) | 448,769 cycles (N = 8,192, l = 4) | 750,000 and 500,000 | `make case C=ctmul_n16384_l8 BUILD=large`, `make case C=ctmul_n8192_l4 BUILD=small` |
+| Multiply with relinearization, doorbell to completion | 754,135 cycles (N = 16,384, l = 8) | 448,632 cycles (N = 8,192, l = 4) | 750,000 and 500,000 | `make case C=ctmul_n16384_l8 BUILD=large`, `make case C=ctmul_n8192_l4 BUILD=small` |
 | Butterfly lane use in those multiplies | 96.6% | 97.7% | 75% | same runs (NTT_BUSY over NTT_CYCLES) |
 | Rotation, doorbell to completion | 469,341 cycles (N = 16,384, l = 8) | | | `make case C=rotate_n16384_l8 BUILD=large` |
 | Plaintext multiply, doorbell to completion | 131,175 cycles (N = 16,384, l = 8) | | | `make case C=ptmul_n16384_l8 BUILD=large` |
