@@ -4,6 +4,8 @@ rtl/bconv/bxm_bconv.v
 rtl/bconv/bxm_bconv_const.v
 rtl/bconv/bxm_bconv_io.v
 rtl/bconv/bxm_bconv_lane.v
+rtl/bconv/bxm_slot_loader.v
+rtl/bconv/bxm_uop_control.v
 rtl/check/bxm_check.v
 rtl/check/bxm_check_job.v
 rtl/cmd/bxm_cmd.v
@@ -43,8 +45,10 @@ rtl/mmul/bxm_mmul_lane.v
 rtl/ntt/bxm_ntt.v
 rtl/ntt/bxm_ntt_bfly.v
 rtl/ntt/bxm_ntt_buffer.v
+rtl/ntt/bxm_ntt_compute.v
 rtl/ntt/bxm_ntt_const.v
 rtl/ntt/bxm_ntt_lanes.v
+rtl/ntt/bxm_ntt_port.v
 rtl/ntt/bxm_ntt_table.v
 rtl/ntt/bxm_ntt_twiddle.v
 rtl/regs/bxm_regs.v
