@@ -31,6 +31,7 @@ rtl/common/bxm_secded_dec.v
 rtl/common/bxm_secded_enc.v
 rtl/dma/bxm_dma.v
 rtl/dma/bxm_dma_ingest.v
+rtl/dma/bxm_dma_pool.v
 rtl/dma/bxm_dma_rob.v
 rtl/dma/bxm_dma_split.v
 rtl/dma/bxm_dma_wr.v

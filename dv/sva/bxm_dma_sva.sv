@@ -52,7 +52,11 @@ module bxm_dma_sva #(
     input logic        ing_valid,
     input logic        ing_hdr,
     input logic [ 1:0] ing_body,
-    input logic [ 4:0] ing_mi
+    input logic [ 4:0] ing_mi,
+    input logic [27:0] pool_busy,
+    input logic [27:0] pool_client,
+    input logic [ 1:0] pool_pending,
+    input logic [ 5:0] pool_count  [2]
 );
 
   localparam integer BEAT_BYTES = AXI_DW / 8;
@@ -99,15 +103,44 @@ module bxm_dma_sva #(
   a_one_grant :
   assert property ($onehot0(grant));
 
-  // Shares: ingest 0 to 13, key stream 14 to 27, fetch 28 and 29, slot load 30 and 31
+  // Shares: ingest and key stream from the pool 0 to 27, fetch 28 and 29, slot load 30 and 31
   a_share_ing :
-  assert property (grant[0] |-> grant_id < 5'd14);
+  assert property (grant[0] |-> grant_id < 5'd28);
   a_share_ks :
-  assert property (grant[1] |-> grant_id >= 5'd14 && grant_id < 5'd28);
+  assert property (grant[1] |-> grant_id < 5'd28);
   a_share_fetch :
   assert property (grant[2] |-> grant_id[4:1] == 4'd14);
   a_share_slot :
   assert property (grant[3] |-> grant_id[4:1] == 4'd15);
+
+  // Pool shares: a client takes no ID past 14 while the other waits, and
+  // never the last 6, so the ingest a key burst depends on always has room
+  logic [5:0] held[2];
+  always_comb begin
+    held[0] = '0;
+    held[1] = '0;
+    for (int id = 0; id < 28; id++) begin
+      if (pool_busy[id]) held[pool_client[id]] = held[pool_client[id]] + 6'd1;
+    end
+  end
+
+  a_pool_floor_ing :
+  assert property (held[1] <= 6'd22);
+  a_pool_floor_ks :
+  assert property (held[0] <= 6'd22);
+  a_pool_share_ing :
+  assert property (grant[0] && pool_pending[1] |-> held[0] < 6'd14);
+  a_pool_share_ks :
+  assert property (grant[1] && pool_pending[0] |-> held[1] < 6'd14);
+  a_pool_count :
+  assert property (held[0] == pool_count[0] && held[1] == pool_count[1]);
+
+  c_pool_key_grown :
+  cover property (held[1] == 6'd22);
+  c_pool_ing_grown :
+  cover property (held[0] == 6'd22);
+  c_pool_returned :
+  cover property (held[1] > 6'd14 && pool_pending[0] ##[1:$] held[1] <= 6'd14 && held[0] >= 6'd8);
 
   // Bursts
   a_ar_len :
@@ -256,5 +289,9 @@ bind bxm_dma bxm_dma_sva #(
     .ing_valid       (ing_valid),
     .ing_hdr         (ing_hdr),
     .ing_body        (ing_body),
-    .ing_mi          (ing_mi)
+    .ing_mi          (ing_mi),
+    .pool_busy       (u_pool.busy_reg),
+    .pool_client     (u_pool.client_reg),
+    .pool_pending    (pool_pending),
+    .pool_count      (u_pool.count_reg)
 );

@@ -133,21 +133,21 @@ module bxm_dma #(
   // --------------------------------------------------------------------------
   // Read ID shares
   // --------------------------------------------------------------------------
-  // Fourteen IDs of 16 beats keep 224 beats in flight, enough for one beat per
-  // cycle at 200 cycles of read latency on the ingest and key-stream clients.
+  // Ingest and the key stream draw from one pool of 28 IDs. Each holds at most
+  // 14 while the other has a burst waiting and at most 22 while the other is
+  // quiet, which keeps one beat per cycle at 200 cycles of read latency.
   localparam integer CLIENTS = 4;
   localparam integer INGEST = 0;
   localparam integer KEYS = 1;
   localparam integer FETCH = 2;
   localparam integer SLOT_LOAD = 3;
 
-  localparam integer INGEST_IDS = 14;
-  localparam integer KEY_IDS = 14;
+  localparam integer POOL_IDS = 28;
+  localparam integer POOL_SHARE = 14;
+  localparam integer POOL_FLOOR = 6;
   localparam integer FETCH_IDS = 2;
   localparam integer SLOT_IDS = 2;
 
-  localparam [4:0] INGEST_BASE = 5'd0;
-  localparam [4:0] KEY_BASE = 5'd14;
   localparam [4:0] FETCH_BASE = 5'd28;
   localparam [4:0] SLOT_BASE = 5'd30;
 
@@ -357,28 +357,26 @@ module bxm_dma #(
     end
   end
 
-  wire [       4:0] key_offset = r_id_reg - KEY_BASE;
-
   // Slots count beats, so RLAST adds nothing, and both error codes count alike
   /* verilator lint_off UNUSEDSIGNAL */
-  wire              unused_ok = ^{m_rlast, m_rresp[0], key_offset[4]};
+  wire              unused_ok = ^{m_rlast, m_rresp[0]};
   /* verilator lint_on UNUSEDSIGNAL */
 
-  wire              r_ingest = r_valid_reg && (r_id_reg < KEY_BASE);
-  wire              r_key = r_valid_reg && (r_id_reg >= KEY_BASE) && (r_id_reg < FETCH_BASE);
+  wire              r_pool = r_valid_reg && (r_id_reg < FETCH_BASE);
   wire              r_fetch = r_valid_reg && (r_id_reg[4:1] == FETCH_BASE[4:1]);
   wire              r_slot_load = r_valid_reg && (r_id_reg[4:1] == SLOT_BASE[4:1]);
 
   // ==========================================================================
   // Reorder buffers
   // ==========================================================================
-  wire [       3:0] ingest_slot;
-  wire [       3:0] key_slot;
+  wire [       4:0] pool_id;
+  wire [       1:0] pool_ready;
+  wire [       1:0] pool_pending;
   wire              fetch_slot;
   wire              slot_load_slot;
-  wire [       1:0] ingest_rob_busy;
-  wire [       1:0] key_rob_busy;
-  wire [       3:0] rob_idle;
+  wire [       1:0] pool_busy;
+  wire              pool_idle;
+  wire [       1:0] rob_idle;
 
   wire              din_beat_valid;
   wire              din_beat_ready;
@@ -401,67 +399,53 @@ module bxm_dma #(
   wire              f_rsp_last_slot;
   wire              sl_rsp_last_slot;
 
-  assign rob_alloc_id[INGEST]   = INGEST_BASE + {1'b0, ingest_slot};
-  assign rob_alloc_id[KEYS]    = KEY_BASE + {1'b0, key_slot};
-  assign rob_alloc_id[FETCH] = FETCH_BASE + {4'd0, fetch_slot};
-  assign rob_alloc_id[SLOT_LOAD]  = SLOT_BASE + {4'd0, slot_load_slot};
+  assign rob_alloc_ready[INGEST] = pool_ready[0];
+  assign rob_alloc_ready[KEYS]   = pool_ready[1];
+  assign rob_alloc_id[INGEST]    = pool_id;
+  assign rob_alloc_id[KEYS]      = pool_id;
+  assign rob_alloc_id[FETCH]     = FETCH_BASE + {4'd0, fetch_slot};
+  assign rob_alloc_id[SLOT_LOAD] = SLOT_BASE + {4'd0, slot_load_slot};
 
-  bxm_dma_rob #(
-      .DW    (AXI_DW),
-      .SLOTS (INGEST_IDS),
-      .USER_W(1)
-  ) u_rob_ingest (
+  // A client counts as pending while its splitter holds a live burst
+  assign pool_pending[0]         = split_valid[INGEST] && !kill_mask[din_job_reg];
+  assign pool_pending[1]         = split_valid[KEYS] && !kill_mask[ks_job_reg];
+
+  bxm_dma_pool #(
+      .DW   (AXI_DW),
+      .IDS  (POOL_IDS),
+      .SHARE(POOL_SHARE),
+      .FLOOR(POOL_FLOOR)
+  ) u_pool (
       .clk        (clk),
       .rst        (rst),
       .discard_job(kill_pending_reg),
-      .alloc_ready(rob_alloc_ready[INGEST]),
-      .alloc_valid(grant[INGEST]),
-      .alloc_len  (split_len[INGEST]),
-      .alloc_job  (din_job_reg),
-      .alloc_user (split_last[INGEST]),
-      .alloc_slot (ingest_slot),
-      .wr_valid   (r_ingest),
-      .wr_slot    (r_id_reg[3:0]),
+      .pending    (pool_pending),
+      .alloc_ready(pool_ready),
+      .alloc_valid(grant[KEYS:INGEST]),
+      .alloc_len  (grant_len),
+      .alloc_job  (grant[INGEST] ? din_job_reg : ks_job_reg),
+      .alloc_user (grant[INGEST] ? split_last[INGEST] : split_last[KEYS]),
+      .alloc_id   (pool_id),
+      .wr_valid   (r_pool),
+      .wr_id      (r_id_reg),
       .wr_data    (r_data_reg),
       .wr_err     (r_err_reg),
-      .out_valid  (din_beat_valid),
-      .out_ready  (din_beat_ready),
-      .out_data   (din_beat_data),
-      .out_err    (din_beat_err),
-      .out_last   (din_beat_last),
-      .out_job    (din_beat_job),
-      .out_user   (din_beat_end),
-      .job_busy   (ingest_rob_busy),
-      .idle       (rob_idle[INGEST])
-  );
-
-  bxm_dma_rob #(
-      .DW    (AXI_DW),
-      .SLOTS (KEY_IDS),
-      .USER_W(1)
-  ) u_rob_key (
-      .clk        (clk),
-      .rst        (rst),
-      .discard_job(kill_pending_reg),
-      .alloc_ready(rob_alloc_ready[KEYS]),
-      .alloc_valid(grant[KEYS]),
-      .alloc_len  (split_len[KEYS]),
-      .alloc_job  (ks_job_reg),
-      .alloc_user (split_last[KEYS]),
-      .alloc_slot (key_slot),
-      .wr_valid   (r_key),
-      .wr_slot    (key_offset[3:0]),
-      .wr_data    (r_data_reg),
-      .wr_err     (r_err_reg),
-      .out_valid  (ks_beat_valid),
-      .out_ready  (ks_beat_ready),
-      .out_data   (ks_beat_data),
-      .out_err    (ks_beat_err),
-      .out_last   (ks_beat_last),
-      .out_job    (ks_beat_job),
-      .out_user   (ks_beat_end),
-      .job_busy   (key_rob_busy),
-      .idle       (rob_idle[KEYS])
+      .ing_valid  (din_beat_valid),
+      .ing_ready  (din_beat_ready),
+      .ing_data   (din_beat_data),
+      .ing_err    (din_beat_err),
+      .ing_last   (din_beat_last),
+      .ing_job    (din_beat_job),
+      .ing_user   (din_beat_end),
+      .key_valid  (ks_beat_valid),
+      .key_ready  (ks_beat_ready),
+      .key_data   (ks_beat_data),
+      .key_err    (ks_beat_err),
+      .key_last   (ks_beat_last),
+      .key_job    (ks_beat_job),
+      .key_user   (ks_beat_end),
+      .job_busy   (pool_busy),
+      .idle       (pool_idle)
   );
 
   /* verilator lint_off PINCONNECTEMPTY */
@@ -491,7 +475,7 @@ module bxm_dma #(
       .out_job    (),
       .out_user   (f_rsp_end),
       .job_busy   (),
-      .idle       (rob_idle[FETCH])
+      .idle       (rob_idle[0])
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
@@ -522,7 +506,7 @@ module bxm_dma #(
       .out_job    (),
       .out_user   (sl_rsp_end),
       .job_busy   (),
-      .idle       (rob_idle[SLOT_LOAD])
+      .idle       (rob_idle[1])
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
@@ -798,11 +782,11 @@ module bxm_dma #(
   // ==========================================================================
   // Job occupancy and idle
   // ==========================================================================
-  assign job_busy[0] = ingest_rob_busy[0] || key_rob_busy[0] || ingest_busy[0] || write_busy[0] || (crc_jobs_reg[0] != 6'd0)
+  assign job_busy[0] = pool_busy[0] || ingest_busy[0] || write_busy[0] || (crc_jobs_reg[0] != 6'd0)
       || (!split_req_ready[INGEST] && !din_job_reg) || (!split_req_ready[KEYS] && !ks_job_reg);
-  assign job_busy[1] = ingest_rob_busy[1] || key_rob_busy[1] || ingest_busy[1] || write_busy[1] || (crc_jobs_reg[1] != 6'd0)
+  assign job_busy[1] = pool_busy[1] || ingest_busy[1] || write_busy[1] || (crc_jobs_reg[1] != 6'd0)
       || (!split_req_ready[INGEST] && din_job_reg) || (!split_req_ready[KEYS] && ks_job_reg);
 
-  assign dma_idle = (rob_idle == 4'hF) && write_idle && !m_arvalid;
+  assign dma_idle = pool_idle && (rob_idle == 2'b11) && write_idle && !m_arvalid;
 
 endmodule

@@ -82,6 +82,7 @@ module bxm_dma_ingest #(
   localparam [FILL_W-1:0] FILL_LAST = FILL_LAST_I[FILL_W-1:0];
   localparam integer PART_W = WORDS * 36;
   localparam integer QUEUE_DEPTH = 16;
+  localparam integer KS_QUEUE_DEPTH = 32;
   localparam integer KS_REQUEST_W = 39;
   localparam integer KS_FIRST = 33;
   localparam integer ROW_ITEM_W = ROW_W + `BXM_LP_W + 14;
@@ -115,7 +116,7 @@ module bxm_dma_ingest #(
 
   bxm_fifo #(
       .WIDTH(KS_REQUEST_W),
-      .DEPTH(QUEUE_DEPTH)
+      .DEPTH(KS_QUEUE_DEPTH)
   ) u_ks_queue (
       .clk      (clk),
       .rst      (rst),
@@ -140,7 +141,7 @@ module bxm_dma_ingest #(
 
   // Entries per job, for the kill acknowledge
   reg [4:0] din_count_reg[0:1];
-  reg [4:0] ks_count_reg[0:1];
+  reg [5:0] ks_count_reg[0:1];
 
   // ==========================================================================
   // Beat selection
@@ -445,22 +446,22 @@ module bxm_dma_ingest #(
     if (rst) begin
       din_count_reg[0] <= 5'd0;
       din_count_reg[1] <= 5'd0;
-      ks_count_reg[0]  <= 5'd0;
-      ks_count_reg[1]  <= 5'd0;
+      ks_count_reg[0]  <= 6'd0;
+      ks_count_reg[1]  <= 6'd0;
     end else begin
       for (job = 0; job < 2; job = job + 1) begin
         din_count_reg[job] <= din_count_reg[job]
             + {4'd0, din_uop_push && din_uop_ready && (din_uop_in[`BXM_DIN_JOB] == job[0])}
             - {4'd0, din_uop_pop && (din_job == job[0])};
-        ks_count_reg[job] <= ks_count_reg[job] + {4'd0, ks_request_push && ks_request_ready && (ks_request_job == job[0])}
-            - {4'd0, ks_request_pop && (ks_job == job[0])};
+        ks_count_reg[job] <= ks_count_reg[job] + {5'd0, ks_request_push && ks_request_ready && (ks_request_job == job[0])}
+            - {5'd0, ks_request_pop && (ks_job == job[0])};
       end
     end
   end
 
-  assign job_busy[0] = (din_count_reg[0] != 5'd0) || (ks_count_reg[0] != 5'd0) || (bus_valid_reg && !ing_job)
+  assign job_busy[0] = (din_count_reg[0] != 5'd0) || (ks_count_reg[0] != 6'd0) || (bus_valid_reg && !ing_job)
       || (rows_job_reg[0] != 2'd0);
-  assign job_busy[1] = (din_count_reg[1] != 5'd0) || (ks_count_reg[1] != 5'd0) || (bus_valid_reg && ing_job)
+  assign job_busy[1] = (din_count_reg[1] != 5'd0) || (ks_count_reg[1] != 6'd0) || (bus_valid_reg && ing_job)
       || (rows_job_reg[1] != 2'd0);
 
 endmodule

@@ -1,10 +1,12 @@
 +incdir+rtl/include
 rtl/common/bxm_fifo.v
 rtl/common/bxm_ram_sp.v
+rtl/common/bxm_ram_tp.v
 rtl/common/bxm_crc32c_step.v
 rtl/common/bxm_crc32c_shift.v
 rtl/dma/bxm_dma_split.v
 rtl/dma/bxm_dma_rob.v
+rtl/dma/bxm_dma_pool.v
 rtl/dma/bxm_dma_ingest.v
 rtl/dma/bxm_dma_wr.v
 rtl/dma/bxm_dma.v

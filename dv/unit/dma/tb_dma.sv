@@ -1302,7 +1302,7 @@ module tb_dma #(
     din_job_of[din_next_id] = 1;
     push_din(1'b1, `BXM_DIN_BODYLP, `BXM_BODY_A, 73, LOGN_MAX, body_addr, bytes, 0, 1'b1, 1'b0);
     start = cycle;
-    while (outstanding_reads != 14) begin
+    while (outstanding_reads != 22) begin
       @(posedge clk);
       if (cycle - start > 2000)
         $fatal(1, "kill ingest: only %0d reads outstanding", outstanding_reads);
@@ -1311,7 +1311,7 @@ module tb_dma #(
     wait_kill_ack("kill ingest", drain);
     if (outstanding_job_ids != 0)
       $fatal(1, "kill ingest: ack with %0d reads outstanding", outstanding_job_ids);
-    $display("kill ingest: 14 reads outstanding at kill, kill_ack after %0d cycles", drain);
+    $display("kill ingest: 22 reads outstanding at kill, kill_ack after %0d cycles", drain);
     wait_until_idle("kill ingest");
     wait_cycles(10);
     killed[1] = 1'b0;
@@ -1388,12 +1388,77 @@ module tb_dma #(
     expect_crc("throughput key", 1'b1, `BXM_BODY_KEY, crc_memory(key_addr, bytes), bytes / 1024);
   endtask
 
-  // The memory model can hand out every due burst a beat at a time, which
-  // stalls the in-order ingest bus on the oldest burst. The rate target is
-  // therefore checked with in-order returns, and the interleaved figure is
-  // held to its own floor.
+  // R channel as the bench sees it
+  longint r_offered = 0;
+  longint r_taken = 0;
+  always @(posedge clk) begin
+    if (!rst) begin
+      r_offered <= r_offered + longint'(rvalid);
+      r_taken   <= r_taken + longint'(rvalid && rready);
+    end
+  end
+
+  // Client and R beats over a window in the middle of a long stream of 4 LPs
+  // of ingest, of key requests, or of both at once. The ingest bus carries
+  // both streams, so its count is the combined rate.
+  localparam int STREAM_LPS = 4;
+  localparam int WARMUP = 1024;
+  localparam int WINDOW = 4096;
+
+  task automatic stream_rate(input bit ingest, input bit keys, output real client_rate,
+                             output real bus_rate);
+    int bytes = (1 << LOGN_MAX) * 8;
+    longint unsigned body_addr = REGION + 520 * MIB;
+    longint unsigned key_addr = REGION + 530 * MIB;
+    longint start;
+    int beats0;
+    longint taken0;
+    longint offered0;
+
+    clear_crc();
+    start  = cycle;
+    beats0 = ing_beats + ks_beats;
+    if (ingest) begin
+      fill_memory(body_addr, STREAM_LPS * bytes);
+      for (int lp = 0; lp < STREAM_LPS; lp++) begin
+        din_job_of[din_next_id] = 0;
+        push_din(1'b0, `BXM_DIN_BODYLP, `BXM_BODY_A, 140 + lp, LOGN_MAX, body_addr + lp * bytes, bytes, 0,
+                 1'b1, 1'b0);
+      end
+    end
+    if (keys) begin
+      fill_memory(key_addr, STREAM_LPS * bytes);
+      for (int k = 0; k < STREAM_LPS * bytes / 1024; k++)
+        push_ks(1'b1, key_addr + 1024 * k, 1024, longint'(STREAM_LPS * bytes - 1024 * (k + 1)), k == 0,
+                1'b0);
+    end
+
+    wait (ing_beats + ks_beats != beats0);
+    wait_cycles(WARMUP);
+    beats0   = ingest ? ing_beats : ks_beats;
+    taken0   = r_taken;
+    offered0 = r_offered;
+    wait_cycles(WINDOW);
+    client_rate = real'((ingest ? ing_beats : ks_beats) - beats0) / real'(WINDOW);
+    bus_rate    = real'(r_taken - taken0) / real'(WINDOW);
+    if (r_offered - offered0 != r_taken - taken0)
+      $fatal(1, "throughput: %0d R beats offered, %0d taken", r_offered - offered0, r_taken - taken0);
+
+    wait_until_idle("throughput stream");
+    if (ingest) begin
+      for (int lp = 0; lp < STREAM_LPS; lp++)
+        check_rows("throughput stream", 140 + lp, body_addr + lp * bytes, bytes);
+    end
+    if (keys)
+      expect_crc("throughput stream", 1'b1, `BXM_BODY_KEY, crc_memory(key_addr, STREAM_LPS * bytes),
+                 STREAM_LPS * bytes / 1024);
+  endtask
+
+  // The memory model hands out every due burst a beat at a time, so a lone
+  // LP ends with its last bursts interleaved and drained in order. The rate
+  // target is therefore checked inside a long stream, where the bench counts
+  // the R beats offered and taken and the beats each client received.
   localparam real READ_TARGET = 0.98;
-  localparam real INTERLEAVED_FLOOR = 0.9;
 
   task automatic test_throughput();
     int bytes = (1 << LOGN_MAX) * 8;
@@ -1404,6 +1469,12 @@ module tb_dma #(
     real ingest_ordered;
     real key_ordered;
     real write_rate;
+    real ingest_stream;
+    real ingest_bus;
+    real key_stream;
+    real key_bus;
+    real both_stream;
+    real both_bus;
 
     u_mem.set_latency(200, 200);
     u_mem.set_backpressure(0);
@@ -1412,6 +1483,9 @@ module tb_dma #(
 
     // Interleaved returns, every row granted at once
     measure_reads(100, ingest_rate, key_rate);
+    stream_rate(1'b1, 1'b0, ingest_stream, ingest_bus);
+    stream_rate(1'b0, 1'b1, key_stream, key_bus);
+    stream_rate(1'b1, 1'b1, both_stream, both_bus);
 
     // In-order returns, half the scratchpad cycles granted at random
     u_mem.set_reorder(1'b0);
@@ -1428,13 +1502,17 @@ module tb_dma #(
     wait_until_idle("throughput write");
 
     $display("throughput at 200-cycle latency, beats per cycle: write %.2f", write_rate);
-    $display("  interleaved returns: ingest %.2f, key stream %.2f", ingest_rate, key_rate);
+    $display("  interleaved streams of %0d LPs: ingest %.3f (R %.3f), key stream %.3f (R %.3f), both %.3f (R %.3f)",
+             STREAM_LPS, ingest_stream, ingest_bus, key_stream, key_bus, both_stream, both_bus);
+    $display("  interleaved returns, one LP: ingest %.2f, key stream %.2f", ingest_rate, key_rate);
     $display("  in-order returns, 50%% row grants: ingest %.2f, key stream %.2f", ingest_ordered,
              key_ordered);
     if (ingest_ordered < READ_TARGET || key_ordered < READ_TARGET)
       $fatal(1, "throughput: in-order read rate below %.2f beats per cycle", READ_TARGET);
-    if (ingest_rate < INTERLEAVED_FLOOR || key_rate < INTERLEAVED_FLOOR)
-      $fatal(1, "throughput: interleaved read rate below %.2f beats per cycle", INTERLEAVED_FLOOR);
+    if (ingest_stream < READ_TARGET || key_stream < READ_TARGET || both_stream < READ_TARGET)
+      $fatal(1, "throughput: interleaved read rate below %.2f beats per cycle", READ_TARGET);
+    if (ingest_bus < READ_TARGET || key_bus < READ_TARGET || both_bus < READ_TARGET)
+      $fatal(1, "throughput: interleaved R channel below %.2f beats per cycle", READ_TARGET);
     u_mem.set_latency(20, 200);
     u_mem.set_backpressure(10);
     ks_ready_pct  = 70;
