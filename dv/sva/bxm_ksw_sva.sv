@@ -46,9 +46,9 @@ module bxm_ksw_sva #(
     input logic                write_push,
     input logic                wq_in_ready,
     input logic                fill,
-    input logic                fill_half,
+    input logic [         1:0] fill_buf,
     input logic                drain,
-    input logic                drain_half
+    input logic [         1:0] drain_buf
 );
 
   localparam logic [1:0] ST_IDLE = 2'd0;
@@ -90,8 +90,8 @@ module bxm_ksw_sva #(
   a_ks_stop_after: assert property (own_kill |=> !ks_req_valid && !ks_ready && !key_valid);
   a_key_stable: assert property (key_valid && !key_ready |=> kill_valid || (key_valid && $stable(key_data)));
 
-  // The two reorder halves are never read and written in one cycle
-  a_half_split: assert property (fill && drain |-> fill_half != drain_half);
+  // No step buffer is read and written in one cycle
+  a_half_split: assert property (fill && drain |-> fill_buf != drain_buf);
 
   // Read data and results always have room
   a_read_expected: assert property (rd_valid |-> rd_inflight_reg != 5'd0);
@@ -181,7 +181,7 @@ bind bxm_ksw bxm_ksw_sva #(
     .write_push     (lane_valid[0] && running),
     .wq_in_ready    (wq_in_ready),
     .fill           (u_stream.fill),
-    .fill_half      (u_stream.fill_half_reg),
+    .fill_buf       (u_stream.fill_buf_reg),
     .drain          (u_stream.drain),
-    .drain_half     (u_stream.drain_half_reg)
+    .drain_buf      (u_stream.drain_buf_reg)
 );

@@ -52,25 +52,24 @@ module bxm_ksw_stream #(
   localparam integer LOG_SR = LOG_SB - LOG_KB;
   localparam integer SRW = (LOG_SR > 0) ? LOG_SR : 1;
   localparam integer KBW = (LOG_KB > 0) ? LOG_KB : 1;
-  localparam integer STEP_BYTES = STEP_BEATS * BEAT_BYTES;
   localparam integer POLYS = 2 * LMAX;
   localparam integer PW = $clog2(POLYS);
   localparam integer DEPTH = POLYS * STEP_BEATS;
   localparam integer AW = $clog2(DEPTH);
   localparam integer BW = COEF_PER_BEAT * MW;
   localparam integer OUT_DEPTH = 4;
+  localparam integer STEPS_HELD = 3;
+  localparam integer BEAT_LOG = $clog2(BEAT_BYTES);
+  localparam integer LOG_SB_BYTES = LOG_SB + BEAT_LOG;
 
   // Steps per polynomial are N / (16 COEF_PER_BEAT)
   localparam integer LOG_STEP_COEFS = LOG_SB + $clog2(COEF_PER_BEAT);
 
-  localparam [12:0] PAGE = 13'h1000;
-  localparam [31:0] STEP_BYTES_32 = STEP_BYTES;
-  localparam [12:0] STEP_BYTES_13 = STEP_BYTES_32[12:0];
-  localparam [39:0] STEP_BYTES_40 = {8'd0, STEP_BYTES_32};
   localparam [3:0] OUT_LIMIT = OUT_DEPTH[3:0];
   localparam [PW-1:0] POLY_ONE = 1;
   localparam [3:0] BEAT_ONE = 1;
   localparam [3:0] BEAT_LAST = 4'd15;
+  localparam [4:0] STEP_LEN = 5'd16;
   localparam integer ROW_LAST_I = (1 << LOG_SR) - 1;
   localparam integer KEY_BEAT_LAST_I = KEY_BEATS - 1;
   localparam [SRW-1:0] ROW_LAST = ROW_LAST_I[SRW-1:0];
@@ -91,6 +90,7 @@ module bxm_ksw_stream #(
   reg  [   4:0] shift_reg;
   reg  [PW-1:0] poly_last_reg;
   reg  [   9:0] step_last_reg;
+  reg  [  10:0] steps_reg;
   reg  [  39:0] poly_stride_reg;
   reg           first_reg;
   reg  [   4:0] mi_reg;
@@ -110,6 +110,7 @@ module bxm_ksw_stream #(
       shift_reg       <= start_shift;
       poly_last_reg   <= start_polys[PW-1:0] - POLY_ONE;
       step_last_reg   <= start_steps_last[9:0];
+      steps_reg       <= start_steps[10:0];
       poly_stride_reg <= 40'd32768 << start_logn;
       first_reg       <= (start_target == 4'd0);
       mi_reg          <= (start_target == 4'd0) ? `BXM_MI_P : {1'b0, start_target - 4'd1};
@@ -117,51 +118,59 @@ module bxm_ksw_stream #(
   end
 
   // ==========================================================================
-  // Request walk, target limb blocks of 2l polynomials, 16 beats each step
+  // Request walk, rounds of one request per polynomial
   // ==========================================================================
-  reg  [   9:0] rq_step_reg;
-  reg  [PW-1:0] rq_poly_reg;
-  reg           rq_piece_reg;
-  reg           rq_finished_reg;
-  reg  [  39:0] step_addr_reg;
-  reg  [  31:0] step_after_reg;
-  reg  [  39:0] poly_addr_reg;
-  reg  [  31:0] poly_after_reg;
-  reg  [  39:0] piece_addr_reg;
-  reg  [  23:0] piece_bytes_reg;
-  reg  [  31:0] piece_after_reg;
-  reg           first_sent_reg;
+  // The 64-byte header leaves each polynomial off the 16-beat grid. Round 0
+  // reads the lead beats up to the grid, rounds 1 to steps - 1 read 16 aligned
+  // beats, and the last round reads the rest, so no request crosses 4 KiB and
+  // only the first and last of each polynomial are short.
+  reg  [            10:0] rq_round_reg;
+  reg  [          PW-1:0] rq_poly_reg;
+  reg  [             4:0] rq_len_reg;
+  reg                     rq_finished_reg;
+  reg  [            39:0] round_addr_reg;
+  reg  [            31:0] round_remain_reg;
+  reg  [            39:0] poly_addr_reg;
+  reg  [            31:0] poly_remain_reg;
+  reg                     first_sent_reg;
+  reg  [             3:0] lead_reg;
 
-  reg           slot_valid_reg;
-  reg  [  39:0] slot_addr_reg;
-  reg  [  23:0] slot_bytes_reg;
-  reg  [  31:0] slot_after_reg;
-  reg           slot_first_reg;
+  reg                     slot_valid_reg;
+  reg  [            39:0] slot_addr_reg;
+  reg  [            23:0] slot_bytes_reg;
+  reg  [            31:0] slot_after_reg;
+  reg                     slot_first_reg;
 
-  wire          running = (state_reg == ST_RUN);
-  wire          slot_free = !slot_valid_reg || ks_req_ready;
-  wire          load = running && !flush && slot_free && !rq_finished_reg;
-
-  // The first piece ends at the 4 KiB page if the page ends inside the step
-  wire [  12:0] page_room = PAGE - {1'b0, poly_addr_reg[11:0]};
-  wire          split = (page_room < STEP_BYTES_13);
-  wire [  23:0] first_bytes = split ? {11'd0, page_room} : {11'd0, STEP_BYTES_13};
-  wire          poly_end = !rq_piece_reg ? !split : 1'b1;
-  wire          step_end = poly_end && (rq_poly_reg == poly_last_reg);
+  wire                    running = (state_reg == ST_RUN);
+  wire                    slot_free = !slot_valid_reg || ks_req_ready;
+  wire                    load = running && !flush && slot_free && !rq_finished_reg;
 
   // Offsets of the target block, j l and (l + 1 - j) l polynomial pairs
-  wire [  39:0] target_offset = ({32'd0, jl_reg} << shift_reg) | 40'd64;
-  wire [  39:0] target_rest = {32'd0, rest_reg} << shift_reg;
+  wire [            39:0] target_offset = ({32'd0, jl_reg} << shift_reg) | 40'd64;
+  wire [            39:0] target_rest = {32'd0, rest_reg} << shift_reg;
+  wire [            39:0] block_addr = key_reg + target_offset;
+
+  // Lead beats from the body start to the 16-beat grid
+  wire [LOG_SB_BYTES-1:0] lead_bytes = {LOG_SB_BYTES{1'b0}} - block_addr[LOG_SB_BYTES-1:0];
+  wire [             3:0] setup_lead = lead_bytes[LOG_SB_BYTES-1:BEAT_LOG];
+  wire [             4:0] setup_len = (setup_lead == 4'd0) ? STEP_LEN : {1'b0, setup_lead};
+  wire [            10:0] setup_round = (setup_lead == 4'd0) ? 11'd1 : 11'd0;
+
+  wire [            23:0] rq_bytes = {19'd0, rq_len_reg} << BEAT_LOG;
+  wire                    round_end = (rq_poly_reg == poly_last_reg);
+  wire [            10:0] next_round = rq_round_reg + 11'd1;
+  wire [             4:0] next_len = (next_round == steps_reg) ? (STEP_LEN - {1'b0, lead_reg}) : STEP_LEN;
 
   always @(posedge clk) begin
     if (rst) begin
       slot_valid_reg  <= 1'b0;
       slot_first_reg  <= 1'b0;
       first_sent_reg  <= 1'b0;
-      rq_step_reg     <= 10'd0;
+      rq_round_reg    <= 11'd0;
       rq_poly_reg     <= {PW{1'b0}};
-      rq_piece_reg    <= 1'b0;
+      rq_len_reg      <= 5'd0;
       rq_finished_reg <= 1'b0;
+      lead_reg        <= 4'd0;
     end else begin
       if (flush) begin
         slot_valid_reg <= 1'b0;
@@ -170,47 +179,36 @@ module bxm_ksw_stream #(
       end
 
       if (state_reg == ST_SETUP) begin
-        rq_step_reg     <= 10'd0;
-        rq_poly_reg     <= {PW{1'b0}};
-        rq_piece_reg    <= 1'b0;
-        rq_finished_reg <= 1'b0;
-        first_sent_reg  <= 1'b0;
-        step_addr_reg   <= key_reg + target_offset;
-        step_after_reg  <= target_rest[31:0];
-        poly_addr_reg   <= key_reg + target_offset;
-        poly_after_reg  <= target_rest[31:0];
+        rq_round_reg     <= setup_round;
+        rq_poly_reg      <= {PW{1'b0}};
+        rq_len_reg       <= setup_len;
+        rq_finished_reg  <= 1'b0;
+        first_sent_reg   <= 1'b0;
+        lead_reg         <= setup_lead;
+        round_addr_reg   <= block_addr;
+        round_remain_reg <= target_rest[31:0];
+        poly_addr_reg    <= block_addr;
+        poly_remain_reg  <= target_rest[31:0];
       end else if (load) begin
         slot_first_reg <= first_reg && !first_sent_reg;
         first_sent_reg <= 1'b1;
-        if (!rq_piece_reg) begin
-          slot_addr_reg  <= poly_addr_reg;
-          slot_bytes_reg <= first_bytes;
-          slot_after_reg <= poly_after_reg - {8'd0, first_bytes};
-          if (split) begin
-            rq_piece_reg    <= 1'b1;
-            piece_addr_reg  <= poly_addr_reg + {27'd0, page_room};
-            piece_bytes_reg <= {11'd0, STEP_BYTES_13 - page_room};
-            piece_after_reg <= poly_after_reg - STEP_BYTES_32;
-          end
-        end else begin
-          slot_addr_reg  <= piece_addr_reg;
-          slot_bytes_reg <= piece_bytes_reg;
-          slot_after_reg <= piece_after_reg;
-          rq_piece_reg   <= 1'b0;
-        end
+        slot_addr_reg  <= poly_addr_reg;
+        slot_bytes_reg <= rq_bytes;
+        slot_after_reg <= poly_remain_reg - {8'd0, rq_bytes};
 
-        if (step_end) begin
-          rq_poly_reg    <= {PW{1'b0}};
-          rq_step_reg    <= rq_step_reg + 10'd1;
-          step_addr_reg  <= step_addr_reg + STEP_BYTES_40;
-          step_after_reg <= step_after_reg - STEP_BYTES_32;
-          poly_addr_reg  <= step_addr_reg + STEP_BYTES_40;
-          poly_after_reg <= step_after_reg - STEP_BYTES_32;
-          if (rq_step_reg == step_last_reg) rq_finished_reg <= 1'b1;
-        end else if (poly_end) begin
-          rq_poly_reg    <= rq_poly_reg + POLY_ONE;
-          poly_addr_reg  <= poly_addr_reg + poly_stride_reg;
-          poly_after_reg <= poly_after_reg - poly_stride_reg[31:0];
+        if (round_end) begin
+          rq_poly_reg      <= {PW{1'b0}};
+          rq_round_reg     <= next_round;
+          rq_len_reg       <= next_len;
+          round_addr_reg   <= round_addr_reg + {16'd0, rq_bytes};
+          round_remain_reg <= round_remain_reg - {8'd0, rq_bytes};
+          poly_addr_reg    <= round_addr_reg + {16'd0, rq_bytes};
+          poly_remain_reg  <= round_remain_reg - {8'd0, rq_bytes};
+          if (rq_round_reg == steps_reg) rq_finished_reg <= 1'b1;
+        end else begin
+          rq_poly_reg     <= rq_poly_reg + POLY_ONE;
+          poly_addr_reg   <= poly_addr_reg + poly_stride_reg;
+          poly_remain_reg <= poly_remain_reg - poly_stride_reg[31:0];
         end
       end
     end
@@ -226,20 +224,27 @@ module bxm_ksw_stream #(
   assign ks_req_mi    = mi_reg;
 
   // ==========================================================================
-  // Reorder buffer, one half fills with a step while the other drains
+  // Reorder buffer, three steps deep
   // ==========================================================================
-  reg  [    1:0] half_full_reg;
-  reg            fill_half_reg;
+  // A round ends the step before it and starts the next, so one step fills
+  // its tail while the following one fills its head and a third drains.
+  reg  [    2:0] full_reg;
+  reg  [   10:0] fill_round_reg;
+  reg  [    4:0] fill_len_reg;
+  reg  [    4:0] fill_count_reg;
   reg  [ PW-1:0] fill_poly_reg;
+  reg  [    3:0] fill_start_reg;
+  reg  [    1:0] fill_round_buf_reg;
   reg  [    3:0] fill_beat_reg;
-  reg            drain_half_reg;
+  reg  [    1:0] fill_buf_reg;
+  reg  [    1:0] drain_buf_reg;
   reg  [ PW-1:0] drain_poly_reg;
   reg  [SRW-1:0] drain_row_reg;
   reg  [KBW-1:0] drain_beat_reg;
   reg  [    9:0] drain_step_reg;
   reg            drain_finished_reg;
   reg            rd_pending_reg;
-  reg            rd_half_reg;
+  reg  [    1:0] rd_buf_reg;
 
   wire           out_in_ready;
   wire           out_valid;
@@ -255,14 +260,18 @@ module bxm_ksw_stream #(
     end
   endgenerate
 
-  assign ks_ready = running && !flush && !half_full_reg[fill_half_reg];
+  assign ks_ready = running && !flush && !full_reg[fill_buf_reg];
   wire fill = ks_valid && ks_ready;
-  wire fill_end = fill && (fill_beat_reg == BEAT_LAST) && (fill_poly_reg == poly_last_reg);
+  wire fill_poly_end = fill && (fill_count_reg == fill_len_reg - 5'd1);
+  wire fill_round_end = fill_poly_end && (fill_poly_reg == poly_last_reg);
+  wire fill_step_done = fill_round_end && (fill_round_reg != 11'd0);
   wire [AW-1:0] fill_addr = {fill_poly_reg, fill_beat_reg};
+  wire [10:0] fill_next_round = fill_round_reg + 11'd1;
+  wire [1:0] fill_next_buf = (fill_round_buf_reg == 2'd2) ? 2'd0 : fill_round_buf_reg + 2'd1;
 
   // Drain in term order: row, digit, component, beat
   wire drain_room = ({1'b0, out_count} + {3'd0, rd_pending_reg}) < OUT_LIMIT;
-  wire drain = running && !flush && half_full_reg[drain_half_reg] && drain_room;
+  wire drain = running && !flush && full_reg[drain_buf_reg] && drain_room;
   wire drain_row_end = (drain_beat_reg == KEY_BEAT_LAST) && (drain_poly_reg == poly_last_reg);
   wire drain_end = drain_row_end && (drain_row_reg == ROW_LAST);
   wire [AW-1:0] drain_addr;
@@ -277,14 +286,14 @@ module bxm_ksw_stream #(
     end
   endgenerate
 
-  // Two single-port halves, never read and written in the same cycle
-  wire [BW-1:0] half_rdata[0:1];
+  // Single-port step buffers, never read and written in the same cycle
+  wire [BW-1:0] buf_rdata[0:STEPS_HELD-1];
 
-  genvar half;
+  genvar part;
   generate
-    for (half = 0; half < 2; half = half + 1) begin : g_half
-      wire writing = fill && (fill_half_reg == half);
-      wire reading = drain && (drain_half_reg == half);
+    for (part = 0; part < STEPS_HELD; part = part + 1) begin : g_step
+      wire writing = fill && (fill_buf_reg == part);
+      wire reading = drain && (drain_buf_reg == part);
       bxm_ram_sp #(
           .WIDTH(BW),
           .DEPTH(DEPTH)
@@ -294,35 +303,61 @@ module bxm_ksw_stream #(
           .we   (writing),
           .addr (writing ? fill_addr : drain_addr),
           .wdata(beat_packed),
-          .rdata(half_rdata[half])
+          .rdata(buf_rdata[part])
       );
     end
   endgenerate
 
   always @(posedge clk) begin
     if (rst || flush || state_reg == ST_SETUP) begin
-      half_full_reg      <= 2'b00;
-      fill_half_reg      <= 1'b0;
+      full_reg           <= 3'b000;
+      fill_round_reg     <= setup_round;
+      fill_len_reg       <= setup_len;
+      fill_count_reg     <= 5'd0;
       fill_poly_reg      <= {PW{1'b0}};
+      fill_start_reg     <= 4'd0;
+      fill_round_buf_reg <= 2'd0;
       fill_beat_reg      <= 4'd0;
-      drain_half_reg     <= 1'b0;
+      fill_buf_reg       <= 2'd0;
+      drain_buf_reg      <= 2'd0;
       drain_poly_reg     <= {PW{1'b0}};
       drain_row_reg      <= {SRW{1'b0}};
       drain_beat_reg     <= {KBW{1'b0}};
       drain_step_reg     <= 10'd0;
       drain_finished_reg <= 1'b0;
       rd_pending_reg     <= 1'b0;
-      rd_half_reg        <= 1'b0;
+      rd_buf_reg         <= 2'd0;
     end else begin
       rd_pending_reg <= drain;
-      rd_half_reg    <= drain_half_reg;
+      rd_buf_reg     <= drain_buf_reg;
 
       if (fill) begin
-        fill_beat_reg <= fill_beat_reg + BEAT_ONE;
+        fill_count_reg <= fill_count_reg + 5'd1;
+        fill_beat_reg  <= fill_beat_reg + BEAT_ONE;
         if (fill_beat_reg == BEAT_LAST) begin
-          fill_poly_reg <= (fill_poly_reg == poly_last_reg) ? {PW{1'b0}} : fill_poly_reg + POLY_ONE;
+          fill_buf_reg <= (fill_buf_reg == 2'd2) ? 2'd0 : fill_buf_reg + 2'd1;
         end
-        if (fill_end) fill_half_reg <= !fill_half_reg;
+      end
+
+      // Each polynomial of a round restarts at the round's first beat
+      if (fill_round_end) begin
+        fill_round_reg <= fill_next_round;
+        fill_len_reg   <= (fill_next_round == steps_reg) ? (STEP_LEN - {1'b0, lead_reg}) : STEP_LEN;
+        fill_count_reg <= 5'd0;
+        fill_poly_reg  <= {PW{1'b0}};
+        fill_start_reg <= lead_reg;
+        fill_beat_reg  <= lead_reg;
+        if (fill_round_reg != 11'd0) begin
+          fill_round_buf_reg <= fill_next_buf;
+          fill_buf_reg       <= fill_next_buf;
+        end else begin
+          fill_buf_reg <= fill_round_buf_reg;
+        end
+      end else if (fill_poly_end) begin
+        fill_count_reg <= 5'd0;
+        fill_poly_reg  <= fill_poly_reg + POLY_ONE;
+        fill_beat_reg  <= fill_start_reg;
+        fill_buf_reg   <= fill_round_buf_reg;
       end
 
       if (drain) begin
@@ -339,15 +374,15 @@ module bxm_ksw_stream #(
         end
         if (drain_end) begin
           drain_row_reg  <= {SRW{1'b0}};
-          drain_half_reg <= !drain_half_reg;
+          drain_buf_reg  <= (drain_buf_reg == 2'd2) ? 2'd0 : drain_buf_reg + 2'd1;
           drain_step_reg <= drain_step_reg + 10'd1;
           if (drain_step_reg == step_last_reg) drain_finished_reg <= 1'b1;
         end
       end
 
-      // A half turns full on its last beat and empty on its last read
-      if (fill_end) half_full_reg[fill_half_reg] <= 1'b1;
-      if (drain && drain_end) half_full_reg[drain_half_reg] <= 1'b0;
+      // A step turns full when the round after it ends, and empty on its last read
+      if (fill_step_done) full_reg[fill_round_buf_reg] <= 1'b1;
+      if (drain && drain_end) full_reg[drain_buf_reg] <= 1'b0;
     end
   end
 
@@ -362,7 +397,7 @@ module bxm_ksw_stream #(
       .rst      (rst || flush),
       .in_valid (rd_pending_reg),
       .in_ready (out_in_ready),
-      .in_data  (half_rdata[rd_half_reg]),
+      .in_data  (buf_rdata[rd_buf_reg]),
       .out_valid(out_valid),
       .out_ready(key_ready && !flush),
       .out_data (out_data),
@@ -403,7 +438,7 @@ module bxm_ksw_stream #(
 
   // The splitter in bxm_dma sees whole beats only
   /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_ok = &{1'b0, out_in_ready, start_steps_last[15:10], start_polys[4:PW], target_rest[39:32], ks_data};
+  wire unused_ok = &{1'b0, out_in_ready, start_steps_last[15:10], start_steps[15:11], lead_bytes[BEAT_LOG-1:0], start_polys[4:PW], target_rest[39:32], ks_data};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

@@ -232,9 +232,10 @@ module tb_ksw;
       end
       if (bytes > 16 * BEAT_BYTES) $fatal(1, "key request of %0d beats", bytes / BEAT_BYTES);
       if ((addr % 4096) + bytes > 4096) $fatal(1, "key request %0h of %0d bytes crosses 4 KiB", addr, bytes);
-      if (bytes < 8 * BEAT_BYTES) begin
-        if ((addr + bytes) % 4096 != 0 && addr % 4096 != 0) begin
-          $fatal(1, "short key request %0h of %0d bytes away from a page end", addr, bytes);
+      // Only the lead up to the 16-beat grid and the rest after it are short
+      if (bytes != 16 * BEAT_BYTES || addr % (16 * BEAT_BYTES) != 0) begin
+        if ((addr + bytes) % (16 * BEAT_BYTES) != 0 && addr % (16 * BEAT_BYTES) != 0) begin
+          $fatal(1, "short key request %0h of %0d bytes off the 16-beat grid", addr, bytes);
         end
         short_requests++;
       end
@@ -431,7 +432,9 @@ module tb_ksw;
     if (done_count != 1) $fatal(1, "%0d uop_done pulses for a key stream", done_count);
     if (key_beats != expected) $fatal(1, "%0d key beats, expected %0d", key_beats, expected);
     foreach (beat_seen[b]) if (!beat_seen[b]) $fatal(1, "key beat %0d of the block never read", b);
-    $display("key stream target %0d of %0d, N %0d: %0d requests (%0d split at a page), %0d cycles for %0d beats",
+    if (short_requests != ((block_base % (16 * BEAT_BYTES) != 0) ? 4 * limbs : 0))
+      $fatal(1, "%0d short key requests for %0d polynomials", short_requests, 2 * limbs);
+    $display("key stream target %0d of %0d, N %0d: %0d requests (%0d short), %0d cycles for %0d beats",
              target, limbs, key_n, key_requests, short_requests, cycle - start, expected);
   endtask
 
