@@ -107,14 +107,9 @@ module bxm_dma_pool #(
   wire [1:0] freed_ingest = {1'b0, head_free[0]} + {1'b0, late_free && !late_key};
   wire [1:0] freed_key = {1'b0, head_free[1]} + {1'b0, late_free && late_key};
 
-  // Returns take effect a cycle later, off the path from the heads to the
-  // next free ID
-  reg [IDS-1:0] freeing_reg;
-  reg [1:0] freed_reg[0:CLIENTS-1];
-
   // Lowest free ID for the next grant
   wire [IDS-1:0] alloc_onehot = alloc_fire ? ({{(IDS - 1) {1'b0}}, 1'b1} << free_id_reg) : {IDS{1'b0}};
-  wire [IDS-1:0] free_next = ~((busy_reg & ~freeing_reg) | alloc_onehot);
+  wire [IDS-1:0] free_next = ~((busy_reg & ~freeing) | alloc_onehot);
   reg [4:0] free_id_next;
   integer candidate;
   always @(*) begin
@@ -130,22 +125,16 @@ module bxm_dma_pool #(
     if (rst) begin
       busy_reg     <= {IDS{1'b0}};
       drained_reg  <= {IDS{1'b0}};
-      freeing_reg  <= {IDS{1'b0}};
-      freed_reg[0] <= 2'd0;
-      freed_reg[1] <= 2'd0;
       free_id_reg  <= 5'd0;
       free_any_reg <= 1'b1;
       count_reg[0] <= {COUNT_W{1'b0}};
       count_reg[1] <= {COUNT_W{1'b0}};
     end else begin
-      busy_reg     <= (busy_reg & ~freeing_reg) | alloc_onehot;
-      freeing_reg  <= freeing;
-      freed_reg[0] <= freed_ingest;
-      freed_reg[1] <= freed_key;
+      busy_reg     <= (busy_reg & ~freeing) | alloc_onehot;
       free_id_reg  <= free_id_next;
       free_any_reg <= (free_next != {IDS{1'b0}});
-      count_reg[0] <= count_reg[0] + {{(COUNT_W - 1) {1'b0}}, alloc_valid[0]} - {{(COUNT_W - 2) {1'b0}}, freed_reg[0]};
-      count_reg[1] <= count_reg[1] + {{(COUNT_W - 1) {1'b0}}, alloc_valid[1]} - {{(COUNT_W - 2) {1'b0}}, freed_reg[1]};
+      count_reg[0] <= count_reg[0] + {{(COUNT_W - 1) {1'b0}}, alloc_valid[0]} - {{(COUNT_W - 2) {1'b0}}, freed_ingest};
+      count_reg[1] <= count_reg[1] + {{(COUNT_W - 1) {1'b0}}, alloc_valid[1]} - {{(COUNT_W - 2) {1'b0}}, freed_key};
       if (alloc_fire) begin
         drained_reg[free_id_reg] <= 1'b0;
       end
