@@ -182,6 +182,7 @@ module bxm_dma_wr #(
   reg next_valid_reg;
   reg current_valid_reg;
   reg [ROW_W-1:0] current_row_reg;
+  reg [ROW_W-1:0] next_row_reg;
   reg [BEAT_IDX_W-1:0] row_beat_reg;
   wire [ROW_W-1:0] ram_rdata;
 
@@ -550,9 +551,14 @@ module bxm_dma_wr #(
     end
   end
 
+  // The fetched row is taken off the RAM output at once, because a row
+  // write that follows destroys it on the macros
   always @(posedge clk) begin
+    if (fetch_busy_reg) begin
+      next_row_reg <= ram_rdata;
+    end
     if (promote) begin
-      current_row_reg <= ram_rdata;
+      current_row_reg <= next_row_reg;
     end
   end
 
