@@ -72,20 +72,42 @@ module bxm_crc32c_shift #(
     tag_reg[0]   <= in_tag;
   end
 
-  // Two bits of the byte count per stage
+  // Two bits of the byte count per stage. Each product by a constant is a
+  // fixed matrix, so every output bit is one parity over the stage input
+  // instead of a 32-step fold.
   genvar stage;
+  genvar column;
+  genvar row;
   generate
     for (stage = 0; stage < STAGES; stage = stage + 1) begin : g_stage
       localparam [31:0] FACTOR_LOW = shift_factor(2 * stage);
       localparam [31:0] FACTOR_HIGH = shift_factor(2 * stage + 1);
 
-      wire [31:0] after_low;
-      wire [31:0] after_high;
+      wire [31:0] mask_low[0:31];
+      wire [31:0] mask_high[0:31];
+      wire [31:0] mask_both[0:31];
+      wire [31:0] times_low;
+      wire [31:0] times_high;
+      wire [31:0] times_both;
+      wire [1:0] select = bytes_reg[stage][2*stage+:2];
 
-      assign after_low = bytes_reg[stage][2*stage] ? mul_mod(
-          FACTOR_LOW, crc_reg[stage]
-      ) : crc_reg[stage];
-      assign after_high = bytes_reg[stage][2*stage+1] ? mul_mod(FACTOR_HIGH, after_low) : after_low;
+      for (column = 0; column < 32; column = column + 1) begin : g_column
+        localparam [31:0] UNIT = 32'd1 << column;
+        localparam [31:0] COLUMN_LOW = mul_mod(FACTOR_LOW, UNIT);
+        localparam [31:0] COLUMN_HIGH = mul_mod(FACTOR_HIGH, UNIT);
+        localparam [31:0] COLUMN_BOTH = mul_mod(FACTOR_HIGH, COLUMN_LOW);
+        for (row = 0; row < 32; row = row + 1) begin : g_row
+          assign mask_low[row][column]  = COLUMN_LOW[row];
+          assign mask_high[row][column] = COLUMN_HIGH[row];
+          assign mask_both[row][column] = COLUMN_BOTH[row];
+        end
+      end
+
+      for (row = 0; row < 32; row = row + 1) begin : g_parity
+        assign times_low[row]  = ^(crc_reg[stage] & mask_low[row]);
+        assign times_high[row] = ^(crc_reg[stage] & mask_high[row]);
+        assign times_both[row] = ^(crc_reg[stage] & mask_both[row]);
+      end
 
       always @(posedge clk) begin
         if (rst) begin
@@ -96,7 +118,12 @@ module bxm_crc32c_shift #(
       end
 
       always @(posedge clk) begin
-        crc_reg[stage+1]   <= after_high;
+        case (select)
+          2'b01:   crc_reg[stage+1] <= times_low;
+          2'b10:   crc_reg[stage+1] <= times_high;
+          2'b11:   crc_reg[stage+1] <= times_both;
+          default: crc_reg[stage+1] <= crc_reg[stage];
+        endcase
         bytes_reg[stage+1] <= bytes_reg[stage];
         tag_reg[stage+1]   <= tag_reg[stage];
       end
