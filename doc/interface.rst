@@ -140,6 +140,13 @@ interleaved between bursts, as AXI4 allows. ``m_rready`` and
 ``m_bready`` are held high whenever ``rst`` is low, so the engine does
 not hold up the memory.
 
+Read IDs are used as follows. IDs 0 to 27 carry headers, bodies and
+keys, IDs 28 and 29 command fetches, and IDs 30 and 31 slot loads. No
+two outstanding reads share an ID. A key body is read in bursts of 16
+beats aligned to 16 beats, except the first and last burst of each key
+polynomial of a target limb, which cover the beats up to that grid and
+the beats after it.
+
 Memory is little-endian. Byte b of a beat is on data bits 8b + 7 to 8b,
 so 64-bit word w of a beat is on bits 64w + 63 to 64w. All transfers
 except the completion write start on a 64-byte boundary and use all

@@ -20,15 +20,19 @@ Figures name the make target that measured them.
 
    * - Item
      - Reason
-   * - ``top_ctmul_n16384_l8`` fails on the large build (cycle target)
+   * - ``top_ctmul_n16384_l8`` stays listed on the large build (cycle target)
      - The multiply with relinearization at N = 16,384 and eight limbs
-       takes 754,135 cycles from doorbell to completion against the
-       target of 750,000 (``make case C=ctmul_n16384_l8 BUILD=large``),
-       after two attempts (792,305 before base conversion overlapped
-       the ingest). The result is exact and lane use is 96.6%. The key
-       stream now bounds the job: it runs at about 0.81 beats per cycle
-       because its 14 read IDs do not cover the latency once the 64-byte
-       header offset splits every fourth 16-beat burst at 4 KiB.
+       now takes 686,302 cycles from doorbell to completion on seeds 1
+       to 3 (``make case C=ctmul_n16384_l8 BUILD=large SEED=1``), within
+       the target of 750,000, and ``top_ctmul_n16384_l8`` passes. With
+       the memory model reordering and holding back 20% of the cycles on
+       every channel it takes up to 789,910 cycles
+       (``make case C=ctmul_n16384_l8_rb BUILD=large SEED=2``), so the
+       target is still missed and the case stays on the list. The read
+       channel then delivers at most 0.8 beats per cycle, so the 294,912
+       key beats alone need 368,640 cycles, and the compute that does not
+       overlap the key stream has to shrink by about 40,000 cycles. The
+       result is exact and lane use is 96.6% in every run.
    * - ``top_stream`` fails on the small build (detection bound)
      - While two jobs are in flight, bxm_cmd holds the next fetched
        command undecoded until a job slot frees. A malformed command or
@@ -36,12 +40,20 @@ Figures name the make target that measured them.
        after its fetch beat, against the 20,000-cycle bound that the
        bench measures from that beat (``make case C=stream BUILD=small``).
        The fix is to decode at fetch and complete such commands through
-       a completion path of their own that needs no job slot.
-   * - Read rate with interleaved responses
-     - With the memory model returning bursts out of order and
-       interleaved, ingest and the key stream run at 0.91 to 0.93 beats
-       per cycle instead of one (``make unit T=dma``). In-order returns
-       give 0.99 to 1.00.
+       a completion path of their own that needs no job slot. The
+       longer ``stream_all`` case, which is not in the case list, fails
+       the same way (``make case C=stream_all BUILD=small``, 46,851
+       cycles).
+   * - Read rate of a lone LP with interleaved responses
+     - Inside a stream of transfers, ingest and the key stream take one
+       beat per cycle with interleaved returns (``make unit T=dma``). A
+       single LP with nothing queued behind it runs at 0.86 to 0.88
+       beats per cycle from request to last beat, because the memory
+       model spreads its last bursts over every due ID and bxm_dma hands
+       them out in address order, so they drain after the final beat
+       arrives. With the larger ID share more bursts are in flight at
+       that point than before (0.91 to 0.93). In-order returns give 0.99
+       to 1.00.
    * - Exhaustive Shenoy-Kumaresan sweep outside CI
      - ``unit_sksc`` in ``make test`` checks every integer of the exact
        range and a pair sweep at 10 bits. The sweep over all

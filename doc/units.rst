@@ -319,9 +319,31 @@ c_rsp_data      in  64     slot word
 5 bxm_dma
 =========
 
-bxm_dma serves the read clients and the two write queues below. Each
-read client has its own share of the 32 read IDs and its own reorder
-buffer and is handed data in address order, so RREADY stays high.
+bxm_dma serves the read clients and the two write queues below. Every
+read client is handed its data in address order, and RREADY stays high.
+
+Ingest and the key stream share a pool of 28 read IDs (0 to 27) and one
+reorder buffer of 16 beats per ID. The command fetch has IDs 28 and 29
+and the slot load IDs 30 and 31, each with a small reorder buffer of its
+own. A pool ID is taken for one burst and returns when the burst has
+arrived and drained, so an ID always has its buffer space. The number
+of pool IDs a client may hold is listed below.
+
+================================== ============== ==================
+Other client                       Ingest holds   Key stream holds
+================================== ============== ==================
+has a burst waiting                up to 14       up to 14
+quiet                              up to 22       up to 22
+================================== ============== ==================
+
+A client above 14 takes no new ID while the other has a burst waiting,
+and the IDs it returns go to the other. Neither client can take the
+last 6 IDs, so the ingest of the other job in flight, which a key
+stream may depend on, always finds IDs and buffer space. The buffer has
+one write and one read port. It takes a beat every cycle whatever the
+order and interleaving of IDs and clients, and reads one beat per cycle
+for a client whose next beat has arrived and whose 4-beat output queue
+has room, alternating when both clients qualify.
 
 5.1 Simple read clients
 -----------------------
@@ -416,10 +438,15 @@ on the ingest bus with ``ing_body`` set to the key and ``ing_mi`` set to
 modulus of its target limb (P, or q_(j-1) for target limb j).
 
 Key data reaches bxm_mmul through bxm_ksw, which reads a target limb in
-steps. In each step it requests 16 beats from each of the 2l key
-polynomials of that limb, splitting a request at a 4 KiB boundary, and
-writes the beats into one half of a two-half reorder buffer while the
-other half drains.
+rounds of one request to each of its 2l key polynomials. The 64-byte
+header puts every polynomial body off the grid of 16 beats. Round 0
+reads the beats up to the grid, rounds 1 to S - 1 read 16 aligned beats
+each, and the last round reads the rest, where S = N / (16 AXI_DW / 64)
+is the number of steps of 16 beats in a polynomial. No request crosses
+4 KiB, and only the first and last request of each polynomial are short
+(none when the body starts on the grid). A round ends one step and
+starts the next, so the reorder buffer holds three steps: one fills its
+tail, the next its head, and the third drains.
 It drains in the order in which bxm_mmul forms its terms: row, then
 digit, then component, then beat. bxm_mmul takes the rows on the port
 below, and each row is LANES / (AXI_DW / 64) beats, with one residue in

@@ -87,17 +87,24 @@ been run, so nothing here says that the design closes at 400 MHz.
 
 | Figure | Large build | Small build | Target | Measured by |
 |---|---|---|---|---|
-| Multiply with relinearization, doorbell to completion | 754,135 cycles (N = 16,384, l = 8) | 448,632 cycles (N = 8,192, l = 4) | 750,000 and 500,000 | `make case C=ctmul_n16384_l8 BUILD=large`, `make case C=ctmul_n8192_l4 BUILD=small` |
-| Butterfly lane use in those multiplies | 96.6% | 97.7% | 75% | same runs (NTT_BUSY over NTT_CYCLES) |
-| Rotation, doorbell to completion | 469,341 cycles (N = 16,384, l = 8) | | | `make case C=rotate_n16384_l8 BUILD=large` |
+| Multiply with relinearization, doorbell to completion, worst of seeds 1 to 3 with and without reordering and backpressure | 789,910 cycles (N = 16,384, l = 8), misses | 464,002 cycles (N = 8,192, l = 4) | 750,000 and 500,000 | `make case C=ctmul_n16384_l8_rb BUILD=large SEED=2`, `make case C=ctmul_n8192_l4_rb BUILD=small SEED=2` |
+| Butterfly lane use in those multiplies, worst run | 96.6% | 97.6% | 75% | same runs (NTT_BUSY over NTT_CYCLES) |
+| Rotation, doorbell to completion | 469,341 cycles (N = 16,384, l = 8) | | | `make case C=rotate_n16384_l8 BUILD=large`, before the key-stream changes |
 | Plaintext multiply, doorbell to completion | 131,175 cycles (N = 16,384, l = 8) | | | `make case C=ptmul_n16384_l8 BUILD=large` |
 | Lane use, back-to-back NTTs, full grant | 91.2% to 97.7% | 97.4% to 98.3% | 75% | `make unit T=ntt` |
-| AXI4 read rate, ingest and key stream | 0.91 to 0.93 beats per cycle with interleaved responses, 1.00 in order | 0.91 to 0.93, 0.99 to 1.00 | 1 | `make unit T=dma` |
+| AXI4 read rate inside a stream of 4 LPs with interleaved responses (ingest, key stream and both at once) | 1.00 beats per cycle | 1.00 | 1 | `make unit T=dma` |
+| AXI4 read rate of one lone LP | 0.87 interleaved, 0.99 to 1.00 in order | 0.86 to 0.88, 0.99 to 1.00 | | `make unit T=dma` |
 
-Every listed top-level case is bit-exact with the reference model, and
-every malformed class reports its own status. The large build misses
-its multiply cycle target, which stands in the known-issues list
-(doc/known_issues.rst) with the other open items.
+Without reordering and backpressure the multiply takes 686,302 cycles on
+the large build and 445,413 on the small build for every seed, because
+the memory model then has a fixed latency. Every listed top-level case
+is bit-exact with the reference model, and every malformed class
+reports its own status. With reordering and 20% backpressure the
+large build misses its multiply target, which stands with the other
+open items in the known-issues list (doc/known_issues.rst). The
+large-build multiply runs used a testbench built before the write-path
+row register of bxm_dma and the CRC logic as parity trees, neither of
+which moves a cycle of the schedule.
 
 ## Documents
 
