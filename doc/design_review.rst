@@ -69,14 +69,18 @@ The findings of the first review are listed below.
        digits never appear and the job hangs.
      - high
      - The key-stream micro-op takes its target limb's digit LPs as
-       sources, and each DMA client has its own share of read IDs and
-       reorder buffer.
+       sources. Ingest and the key stream draw read IDs and reorder
+       space from one pool in which neither can take the last 6 IDs, and
+       a client above its share of 14 takes no new ID while the other
+       waits.
      - The key gating checks of ``unit_ksw``, which fail on a key request
        without a key-stream micro-op, and of ``unit_cmd``, which fail on
        a key stream issued before its digits (existing).
        ``rotate_n4096_l1``, ``rotate_n8192_l4``, ``rotate_n4096_l2`` and
-       ``rotate_n16384_l8`` (existing). Rotation and multiply at maximum
-       size with reordering and backpressure (planned).
+       ``rotate_n16384_l8`` (existing). The pool-share assertions of the
+       dma checker in ``unit_dma`` and every top-level case, and
+       ``ctmul_n16384_l8_rb`` (existing). Rotation at maximum size with
+       reordering and backpressure (planned).
    * - R4
      - A multiply at its peak of 76 LPs with a second job ingesting 32 LPs
        needs 108 of the 96 LPs of the large build (60 of 48 in the small

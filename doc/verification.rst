@@ -511,7 +511,8 @@ listed below.
    * - unit_dma
      -
      - ingest, key stream, writes, bus errors, kill with 32 reads
-       outstanding, throughput at 200 cycles
+       outstanding, throughput at 200 cycles, read rate inside streams
+       with interleaved returns
      - existing
    * - unit_dma_crc_order
      - unit_dma
