@@ -2,10 +2,11 @@
 # ============================================================================
 # run.py : apply each mutant to a copy and run its test
 # ============================================================================
-# Usage: run.py BUILD UNIT|ID [UNIT|ID ...]
+# Usage: run.py [-j WORKERS] BUILD UNIT|ID [UNIT|ID ...]
 # A mutant is killed when its test fails after a clean build, including a
 # cycle-watchdog stop. A build error or a wall-clock time-out is no kill.
 # A survivor is accepted when it is waived or its equivalence proof passes.
+import argparse
 import concurrent.futures
 import os
 import pathlib
@@ -20,9 +21,52 @@ PROOFS = ROOT / "dv/mutants/proofs"
 WORK = ROOT / "build/mutants"
 LIMIT_SECONDS = 900
 PROOF_SECONDS = 600
-WORKERS = max(1, (os.cpu_count() or 2) // 2)
 
 
+# ----------------------------------------------------------------------------
+# Finding a row's line
+# ----------------------------------------------------------------------------
+class Unplaced(Exception):
+    pass
+
+
+def hits(file, old):
+    lines = file.read_text().splitlines()
+    return [number for number, text in enumerate(lines, start=1) if text.strip() == old]
+
+
+def nearest(places, line):
+    distance = min(abs(number - line) for _, number in places)
+    closest = [place for place in places if abs(place[1] - line) == distance]
+    if len(closest) > 1:
+        raise Unplaced("ambiguous, equally near at " + ", ".join(f"{path}:{number}" for path, number in closest))
+    return closest[0]
+
+
+# The named file wins while it holds the text. A line moved out of it by a
+# file split is looked for in the other files of its unit folder.
+def locate(path, line, old):
+    named = ROOT / path
+    if named.is_file():
+        found = hits(named, old)
+        if found:
+            return nearest([(path, number) for number in found], line)
+    places = []
+    for file in sorted(named.parent.glob("*.v")):
+        if file != named:
+            relative = file.relative_to(ROOT).as_posix()
+            places += [(relative, number) for number in hits(file, old)]
+    if not places:
+        raise Unplaced(f"text is in no file of {named.parent.relative_to(ROOT).as_posix()}")
+    files = sorted({file for file, _ in places})
+    if len(files) > 1:
+        raise Unplaced("ambiguous, text is in " + ", ".join(files))
+    return nearest(places, line)
+
+
+# ----------------------------------------------------------------------------
+# Copies and proofs
+# ----------------------------------------------------------------------------
 def copy_tree(target):
     if target.exists():
         shutil.rmtree(target)
@@ -35,19 +79,12 @@ def copy_tree(target):
             shutil.copy2(source, target / name)
 
 
-def apply(target, path, line, old, new):
-    # A line moved by later edits is found again as the nearest line with its text
+def apply(target, path, line, new):
     file = target / path
     lines = file.read_text().splitlines(keepends=True)
-    if line > len(lines) or lines[line - 1].strip() != old:
-        matches = [index + 1 for index, text in enumerate(lines) if text.strip() == old]
-        if not matches:
-            return False
-        line = min(matches, key=lambda number: abs(number - line))
     text = lines[line - 1]
     lines[line - 1] = text[: len(text) - len(text.lstrip())] + new + "\n"
     file.write_text("".join(lines))
-    return True
 
 
 def waived():
@@ -87,21 +124,37 @@ def elaborates(target, build):
     return subprocess.run(command, cwd=target, capture_output=True).returncode == 0
 
 
-def run_one(row, build, accepted):
-    ident, unit, path, line, kind, old, new, test = row
+# ----------------------------------------------------------------------------
+# One mutant
+# ----------------------------------------------------------------------------
+# Every copy shares one compiler cache, so after the first build of a bench
+# a mutant build compiles only the C++ files that its fault changes.
+def environment():
+    env = dict(os.environ, TMPDIR="/tmp")
+    env.setdefault("CCACHE_DIR", str(ROOT / "build/ccache"))
+    return env
+
+
+def row_build(test, build):
+    return next((word.split("=", 1)[1] for word in test.split() if word.startswith("BUILD=")), build)
+
+
+def run_one(row, place, build, accepted):
+    ident, unit, _, _, kind, _, new, test = row
     target = WORK / ident
     copy_tree(target)
-    if not apply(target, path, int(line), old, new):
-        return ident, unit, kind, "line-gone"
+    apply(target, place[0], place[1], new)
     if ident in accepted:
         shutil.rmtree(target, ignore_errors=True)
         return ident, unit, kind, "waived"
+
     # A row's test may name its own build
-    row_build = next((word.split("=", 1)[1] for word in test.split() if word.startswith("BUILD=")), build)
+    test_build = row_build(test, build)
     command = ["make", "--no-print-directory", "-C", str(target), f"BUILD={build}", "JOBS=2"] + test.split()
     try:
-        result = subprocess.run(command, capture_output=True, text=True, timeout=LIMIT_SECONDS)
-        if not any(target.glob(f"build/{row_build}/**/sim")):
+        result = subprocess.run(command, capture_output=True, text=True, timeout=LIMIT_SECONDS,
+                                env=environment())
+        if not any(target.glob(f"build/{test_build}/**/sim")):
             verdict = "no-build"
         else:
             verdict = "killed" if result.returncode != 0 else "survived"
@@ -109,7 +162,7 @@ def run_one(row, build, accepted):
         verdict = "timeout"
 
     # Verilator drops an out-of-range constant select that slang refuses
-    if verdict == "survived" and not elaborates(target, row_build):
+    if verdict == "survived" and not elaborates(target, test_build):
         verdict = "no-build"
     if verdict == "survived" and (PROOFS / ident).is_dir():
         verdict = "proved" if prove(ident, target) else "unproved"
@@ -117,13 +170,48 @@ def run_one(row, build, accepted):
     return ident, unit, kind, verdict
 
 
+# ----------------------------------------------------------------------------
+# Table
+# ----------------------------------------------------------------------------
 def main():
-    build, names = sys.argv[1], set(sys.argv[2:])
-    rows = [line.split("\t") for line in TABLE.read_text().splitlines()[1:]]
-    rows = [row for row in rows if row[0] in names or row[1] in names]
+    parser = argparse.ArgumentParser(prog="run.py")
+    parser.add_argument("-j", "--workers", type=int, default=max(1, (os.cpu_count() or 2) // 2))
+    parser.add_argument("build")
+    parser.add_argument("names", nargs="+")
+    args = parser.parse_args()
+
+    rows = [line.split("\t") for line in TABLE.read_text().splitlines()[1:] if line.strip()]
+    rows = [row for row in rows if row[0] in args.names or row[1] in args.names]
     accepted = waived()
-    with concurrent.futures.ThreadPoolExecutor(WORKERS) as pool:
-        verdicts = list(pool.map(lambda row: run_one(row, build, accepted), rows))
+
+    # Every row is placed before any build, and an unplaced row fails the run
+    verdicts, placed = [], []
+    for row in rows:
+        try:
+            place = locate(row[2], int(row[3]), row[5])
+        except Unplaced as reason:
+            print(f"{row[0]}: {row[2]}:{row[3]} not found: {reason}", file=sys.stderr)
+            verdicts.append((row[0], row[1], row[4], "unplaced"))
+            continue
+        if place != (row[2], int(row[3])):
+            print(f"{row[0]}: line found at {place[0]}:{place[1]}")
+        placed.append((row, place))
+
+    # First one row of each bench, so that its cache is filled early, and
+    # rows on another build ahead of the rest because their benches are longer
+    first = {}
+    for index, (row, _) in enumerate(placed):
+        first.setdefault(row[7], index)
+
+    def rank(index):
+        test = placed[index][0][7]
+        return (first[test] != index, row_build(test, args.build) == args.build, index)
+
+    placed = [placed[index] for index in sorted(range(len(placed)), key=rank)]
+
+    with concurrent.futures.ThreadPoolExecutor(args.workers) as pool:
+        verdicts += list(pool.map(lambda item: run_one(item[0], item[1], args.build, accepted), placed))
+    verdicts.sort()
     for ident, unit, kind, verdict in verdicts:
         print(f"{ident} {unit} {kind} {verdict}")
 
