@@ -9,6 +9,10 @@ PYTHON   ?= python3
 TOP      := bxm_top
 export TMPDIR ?= /tmp
 
+# Verilator's C++ compiles go through ccache where it is installed
+export OBJCACHE   ?= $(shell command -v ccache 2>/dev/null)
+export CCACHE_DIR ?= $(CURDIR)/build/ccache
+
 ifeq ($(BUILD),large)
 PARAMS   := LANES=64 AXI_DW=512 LOGN_MAX=14 LMAX=8 MAC_LANES=64
 else ifeq ($(BUILD),small)
@@ -22,10 +26,15 @@ SPARAMS  := $(addprefix -G ,$(PARAMS))
 VFLAGS   := --binary --timing --assert -j $(JOBS) -Irtl/include -Wno-fatal \
             --x-assign unique --x-initial unique
 UNITS    := $(sort $(patsubst dv/unit/%/files.f,%,$(wildcard dv/unit/*/files.f)))
-CASES    := $(shell sed "s/#.*//" dv/tb/cases_$(BUILD).txt 2>/dev/null)
+# Per-landing cases, plus the full cross with FULL=1, longest first by the
+# seconds noted in the lists. A case with no time noted is placed first.
+CASE_LISTS := dv/tb/cases_$(BUILD).txt $(if $(FULL),dv/tb/cases_$(BUILD)_full.txt)
+CASES    := $(shell awk -F'[\#]' '{ split($$1, name, " "); split($$2, note, " "); \
+              if (name[1] != "") print (note[1] ~ /^[0-9.]+$$/ ? note[1] : 1e9), name[1] }' \
+              $(CASE_LISTS) | sort -g -r -s -k1,1 | cut -d" " -f2)
 RESULTS  := $(OUT)/results.txt
 
-.PHONY: all lint test elab unit case model results ci mutants sksc_full print-params clean FORCE
+.PHONY: all lint test test_full elab unit case model results ci mutants sksc_full print-params clean FORCE
 
 all: test
 
@@ -99,6 +108,7 @@ model:
 	PYTHONPATH=dv/model $(PYTHON) -m pytest -q dv/model
 
 PAR      ?= $(JOBS)
+MUTANT_WORKERS ?= $(shell echo $$(( ($(PAR) + 1) / 2 )))
 RESDIR   := $(OUT)/results
 VERDICT   = then echo "PASS $(1) $(BUILD)"; else echo "FAIL $(1) $(BUILD)"; fi > $(RESDIR)/$(1)
 
@@ -112,8 +122,14 @@ $(RESDIR)/model: FORCE
 	@mkdir -p $(RESDIR); if env PYTHONPATH=dv/model $(PYTHON) -m pytest -q dv/model > $(OUT)/model.log 2>&1; \
 	  $(call VERDICT,model)
 
+# A bench that runs for a few seconds builds at -O0, which halves its compile
+# time. sksc and barrett run long enough to keep the default optimization.
+UNITS_O0 := $(filter-out sksc barrett,$(UNITS))
+O0_FLAGS := OPT_FAST=-O0 OPT_GLOBAL=-O0
+
 $(RESDIR)/unit_%: FORCE
-	@mkdir -p $(RESDIR); if $(MAKE) --no-print-directory unit T=$* JOBS=2 > $(OUT)/unit-$*.make.log 2>&1; \
+	@mkdir -p $(RESDIR); if $(MAKE) --no-print-directory unit T=$* JOBS=2 $(if $(filter $*,$(UNITS_O0)),$(O0_FLAGS)) \
+	  > $(OUT)/unit-$*.make.log 2>&1; \
 	  $(call VERDICT,unit_$*)
 
 $(RESDIR)/top_%: $(OUT)/tb/sim FORCE
@@ -122,10 +138,12 @@ $(RESDIR)/top_%: $(OUT)/tb/sim FORCE
 
 FORCE:
 
-# Every check of one build, PAR at a time, gathered into one file
+# Every check of one build, PAR at a time, gathered into one file. The
+# testbench build is started first because it is the longest single job.
 results:
 	@rm -rf $(RESDIR) && mkdir -p $(RESDIR)
-	@$(MAKE) --no-print-directory -k -j $(PAR) $(RESDIR)/lint $(RESDIR)/elab $(RESDIR)/model \
+	@for list in $(CASE_LISTS); do test -f $$list || echo "FAIL $$list $(BUILD)" >> $(RESDIR)/case_lists; done
+	@$(MAKE) --no-print-directory -k -j $(PAR) $(OUT)/tb/sim $(RESDIR)/lint $(RESDIR)/elab $(RESDIR)/model \
 	  $(addprefix $(RESDIR)/unit_,$(UNITS)) $(addprefix $(RESDIR)/top_,$(CASES)) > /dev/null 2>&1 || true
 	@test -f $(RESDIR)/top_$(firstword $(CASES)) || echo "FAIL tb_build $(BUILD)" > $(RESDIR)/tb_build
 	@cat $(RESDIR)/* > $(RESULTS)
@@ -133,14 +151,23 @@ results:
 test: results
 	@$(PYTHON) dv/summary.py dv/known_fail.txt $(RESULTS)
 
+# The per-landing checks plus the full cross of operation sizes
+test_full:
+	@$(MAKE) --no-print-directory test FULL=1
+
 # ----------------------------------------------------------------------------
-# CI: both builds, one closing line
+# CI: both builds and the mutants, a time line per stage, one closing line
 # ----------------------------------------------------------------------------
+# Wall-clock and CPU seconds of one stage, its child processes included
+TIMED = /usr/bin/time -f "%e %U %S" -o build/stage-$(1).time $(2); rc=$$?; \
+  tail -1 build/stage-$(1).time | awk '{ printf "stage $(1): %.0f s wall, %.0f s CPU\n", $$1, $$2 + $$3 }'
+
 ci:
-	@$(MAKE) --no-print-directory BUILD=large results
-	@$(MAKE) --no-print-directory BUILD=small results
-	@mkdir -p build; if $(MAKE) --no-print-directory mutants > build/mutants.log 2>&1; \
-	  then echo "PASS mutants small"; else echo "FAIL mutants small"; fi > build/mutants.txt
+	@mkdir -p build
+	@$(call TIMED,large,$(MAKE) --no-print-directory BUILD=large results)
+	@$(call TIMED,small,$(MAKE) --no-print-directory BUILD=small results)
+	@$(call TIMED,mutants,$(MAKE) --no-print-directory mutants > build/mutants.log 2>&1); \
+	  if [ $$rc -eq 0 ]; then echo "PASS mutants small"; else echo "FAIL mutants small"; fi > build/mutants.txt
 	@tail -1 build/mutants.log
 	@$(PYTHON) dv/summary.py dv/known_fail.txt build/large/results.txt build/small/results.txt \
 	  build/mutants.txt
@@ -151,7 +178,7 @@ ci:
 MUTANT_UNITS := regs dma check spad mmul bconv sksc ksw auto ntt cmd
 
 mutants:
-	$(PYTHON) dv/mutants/run.py small $(MUTANT_UNITS)
+	$(PYTHON) dv/mutants/run.py -j $(MUTANT_WORKERS) --o0 "$(UNITS_O0)" small $(MUTANT_UNITS)
 
 print-params:
 	@echo $(PARAMS)

@@ -139,7 +139,7 @@ def row_build(test, build):
     return next((word.split("=", 1)[1] for word in test.split() if word.startswith("BUILD=")), build)
 
 
-def run_one(row, place, build, accepted):
+def run_one(row, place, build, accepted, quick):
     ident, unit, _, _, kind, _, new, test = row
     target = WORK / ident
     copy_tree(target)
@@ -151,6 +151,8 @@ def run_one(row, place, build, accepted):
     # A row's test may name its own build
     test_build = row_build(test, build)
     command = ["make", "--no-print-directory", "-C", str(target), f"BUILD={build}", "JOBS=2"] + test.split()
+    if test.split()[0] == "unit" and any(f"T={bench}" in test.split() for bench in quick):
+        command += ["OPT_FAST=-O0", "OPT_GLOBAL=-O0"]
     try:
         result = subprocess.run(command, capture_output=True, text=True, timeout=LIMIT_SECONDS,
                                 env=environment())
@@ -176,6 +178,7 @@ def run_one(row, place, build, accepted):
 def main():
     parser = argparse.ArgumentParser(prog="run.py")
     parser.add_argument("-j", "--workers", type=int, default=max(1, (os.cpu_count() or 2) // 2))
+    parser.add_argument("--o0", default="", help="unit benches that build at -O0")
     parser.add_argument("build")
     parser.add_argument("names", nargs="+")
     args = parser.parse_args()
@@ -183,6 +186,7 @@ def main():
     rows = [line.split("\t") for line in TABLE.read_text().splitlines()[1:] if line.strip()]
     rows = [row for row in rows if row[0] in args.names or row[1] in args.names]
     accepted = waived()
+    quick = args.o0.split()
 
     # Every row is placed before any build, and an unplaced row fails the run
     verdicts, placed = [], []
@@ -210,7 +214,7 @@ def main():
     placed = [placed[index] for index in sorted(range(len(placed)), key=rank)]
 
     with concurrent.futures.ThreadPoolExecutor(args.workers) as pool:
-        verdicts += list(pool.map(lambda item: run_one(item[0], item[1], args.build, accepted), placed))
+        verdicts += list(pool.map(lambda item: run_one(item[0], item[1], args.build, accepted, quick), placed))
     verdicts.sort()
     for ident, unit, kind, verdict in verdicts:
         print(f"{ident} {unit} {kind} {verdict}")
