@@ -786,19 +786,111 @@ The last five rows are planned. The first eight are existing.
 5 Runs
 ======
 
+5.1 Checks of one build
+-----------------------
+
 ``make test`` runs, for the build chosen by ``BUILD``, lint and
 elaboration, the reference model's self-test, the unit benches in
-``dv/unit`` and the top-level cases listed in
-``dv/tb/cases_<build>.txt``. A failure listed in ``dv/known_fail.txt`` is
+``dv/unit`` and the per-landing top-level cases of
+``dv/tb/cases_<build>.txt``. ``make test_full`` runs the same checks
+with the cases of ``dv/tb/cases_<build>_full.txt`` added, and a release
+runs it on both builds. A failure listed in ``dv/known_fail.txt`` is
 reported as known and does not fail the run. The fault runs of
 ``dv/unit/axi_bfm/faults.sh`` are not part of ``make test``.
 
-``make mutants`` runs the mutant table ``dv/mutants/table.tsv`` on the
-small build. Each row is a deliberate one-line RTL fault, given as old
-and new text with the test that must catch it. The fault is applied to
-a copy of the repository and that test is run there, and a mutant
-counts as killed only when the copy builds and its test fails. The rows
-run are those of the units named by ``MUTANT_UNITS`` in the Makefile.
+``PAR`` checks run at a time, by default one per core (``nproc``). The
+testbench is built first with one compile job per core, and the cases
+then run longest first. Each unit bench builds with two compile jobs.
+A unit bench spends most of its time in the C++ compiler, so every bench
+except ``sksc`` and ``barrett``, whose runs are longer, is compiled at
+``-O0`` (Verilator's ``OPT_FAST`` and ``OPT_GLOBAL``). Where ccache is
+installed, every Verilator build compiles through it, and the Verilator
+runtime is then compiled once per run rather than once per bench.
 
-``make ci`` runs both builds and the mutants and prints each failure and
-the totals. The measured results are kept in the README.
+5.2 Case lists
+--------------
+
+Each top-level case is named in exactly one of the two lists of its
+build. A line holds the case name and, after ``#``, the CPU seconds of
+its generation and simulation, measured one case at a time with the
+testbench already built. The times were taken on a shared machine and
+vary with its load by up to a factor of three, so they serve to order
+and choose cases rather than to predict a run. The run order is taken
+from them, and a case without a time runs first.
+
+The per-landing list keeps every operation at the smallest and the
+largest N and limb count of the build, so each operation runs on both
+builds in every landing. It also holds every case that is not part of
+the size cross, which includes the malformed cases, the slot loads, the
+ring, ordering and reset cases, the cases of the review tables of
+sections 4.3 and 4.4, the multiply cycle targets, the lane-use floors
+and the 200-job stream. The full list holds the rest of the size cross.
+The split is given below.
+
+============================== ============================================= =====================================
+Cases                          Per-landing list                              Full list
+============================== ============================================= =====================================
+add, sub, ptadd, large         once at every N and once at 1, 4 and 8 limbs  the rest of N 4,096 to 16,384 by
+                               (nine cases)                                  1 to 8 limbs
+add, sub, ptadd, small         N = 4,096 with one limb, N = 8,192 with four  N = 4,096 with 2 and 4 limbs,
+                               limbs                                         N = 8,192 with 1 and 2 limbs
+ptmul                          N = 4,096 with one limb, the build's largest  the rest of the cross
+                               N and limb count
+moddrop                        N = 4,096 with two limbs, the build's         the rest of the cross
+                               largest N and limb count
+rotate, ctmul                  every listed size                             none
+malformed, slot, ring, reset,  all                                           none
+review, stream
+============================== ============================================= =====================================
+
+Rotation and multiply run at the two sizes of each build that the
+per-landing list names (N = 4,096 and the build's largest N), and the
+rest of their size cross is in neither list.
+
+5.3 Mutants
+-----------
+
+``make mutants`` runs the mutant table ``dv/mutants/table.tsv`` on the
+small build. Each row is a deliberate one-line RTL fault, given as file,
+line, old and new text with the test that must catch it. The table is
+committed before any run. A row leaves it only when its mutant does not
+build or its line is gone, and is then kept in ``dv/mutants/dropped.tsv``
+with the reason. Later draws only add rows. The rows run are those of
+the units named by ``MUTANT_UNITS`` in the Makefile.
+
+Each row names the quickest test known to kill it, which is the unit
+bench of its own unit on the small build unless the row names another
+build. A row is moved to a quicker test only after that test has been
+seen to kill it.
+
+Every row is placed before any build. The line is taken from the named
+file when that file still holds the old text, at the match nearest the
+row's line number. When the named file is gone or lacks the text, as
+after a file split, the other files of the same unit folder are
+searched, and the match nearest the row's line number is used. The run
+fails for a row whose text is found nowhere, or whose nearest match is
+not unique or lies in more than one file.
+
+The fault is applied to its own copy of the repository and the row's
+test runs there. A mutant counts as killed only when the copy builds
+and its test fails, and a stop by the bench's cycle watchdog counts as
+a failure. A build error or the wall-clock limit of 900 s is never a
+kill. A survivor is accepted only through its equivalence proof in
+``dv/mutants/proofs`` or a waiver in ``dv/mutants/waived.tsv``.
+
+Every copy compiles through the ccache folder of the repository, with
+the optimization that ``make test`` uses for the same bench. The C++ of
+each unit bench is then compiled once, by ``make test`` or by the first
+row of that bench, and a mutant build compiles only the files that its
+fault changes. One row of each bench runs ahead of the others to fill
+the cache. ``MUTANT_WORKERS`` rows run at a time, by default half
+of ``PAR`` rounded up, each with two compile jobs.
+
+5.4 CI
+------
+
+``make ci`` runs the checks of the large build, those of the small
+build and the mutants, in that order. It prints one line per stage with
+the stage's wall-clock and CPU seconds, children included, then each
+failure and the totals. ``.ci/run`` prints the same line for its
+package installation. The measured results are kept in the README.

@@ -62,9 +62,9 @@ model.
 ## Build and test
 
 The checks need Verilator 5, slang, Yosys with SymbiYosys and eqy, GNU
-make, a C compiler and Python 3.11. `.ci/run` installs the Python
-packages (NumPy, galois, pytest) into a virtual environment and runs
-the test command:
+make, GNU time, ccache, a C compiler and Python 3.11. `.ci/run` installs
+the system packages and the Python packages (NumPy, galois, pytest),
+the latter into a virtual environment, and runs the test command:
 
 ```
 make ci
@@ -72,12 +72,24 @@ make ci
 
 `make ci` runs, for the large and the small build, Verilator and slang
 lint of the top, Yosys elaboration, the reference model's self-test,
-every unit bench and the listed top-level cases, then the mutant table
-on the small build, and prints one line with the totals. Tests listed
-in dv/known_fail.txt are reported but do not fail the run; each is
-explained in doc/known_issues.rst. Single steps are `make lint`, `make elab`,
-`make test`, `make unit T=<bench>` and `make case C=<case>`, each with
-`BUILD=large` or `BUILD=small`.
+every unit bench and the per-landing top-level cases, then the mutant
+table on the small build. It prints the wall-clock and CPU seconds of
+each stage and one line with the totals. Tests listed in
+dv/known_fail.txt are reported but do not fail the run; each is
+explained in doc/known_issues.rst. A release also runs
+`make test_full BUILD=large` and `make test_full BUILD=small`, which
+add the full cross of operation sizes (doc/verification.rst, section
+5.2). Single steps are `make lint`, `make elab`, `make test`,
+`make unit T=<bench>` and `make case C=<case>`, each with `BUILD=large`
+or `BUILD=small`. Checks run one per core by default, and `PAR=<n>`
+sets another count.
+
+The per-landing run time is given below, read from the stage lines of
+`.ci/run` on a clean clone of the merged tree.
+
+| Run | Cores | Wall-clock | CPU time | Aim | Measured by |
+|---|---|---|---|---|---|
+| Per-landing CI, all stages | 8 | __ min | __ CPU-min | 30 min with coverage, formal and mutants | `.ci/run` |
 
 ## Measured results
 
