@@ -21,6 +21,7 @@ PROOFS = ROOT / "dv/mutants/proofs"
 WORK = ROOT / "build/mutants"
 LIMIT_SECONDS = 900
 PROOF_SECONDS = 600
+PROOF_WALL_SECONDS = 3 * PROOF_SECONDS
 
 
 # ----------------------------------------------------------------------------
@@ -93,7 +94,9 @@ def waived():
     return {line.split("\t")[0] for line in WAIVED.read_text().splitlines()[1:] if line.strip()}
 
 
-# Proofs read the original tree as gold/ and the mutated copy as gate/
+# Proofs read the original tree as gold/ and the mutated copy as gate/.
+# Each proof process gets PROOF_SECONDS of CPU time, so a loaded machine
+# does not turn a proof into a time-out, and the wall-clock limit is looser.
 def prove(ident, target):
     folder = PROOFS / ident
     configs = sorted(folder.glob(f"{ident}.sby")) + sorted(folder.glob(f"{ident}.eqy"))
@@ -106,10 +109,10 @@ def prove(ident, target):
     config = configs[0]
     shutil.copy2(config, work / config.name)
     tool = "sby" if config.suffix == ".sby" else "eqy"
-    command = [tool, "-f", config.name]
+    command = ["bash", "-c", f'ulimit -t {PROOF_SECONDS} && exec "$@"', "proof", tool, "-f", config.name]
     try:
         result = subprocess.run(command, cwd=work, capture_output=True, text=True,
-                                timeout=PROOF_SECONDS, env=dict(os.environ, TMPDIR="/tmp"))
+                                timeout=PROOF_WALL_SECONDS, env=dict(os.environ, TMPDIR="/tmp"))
     except subprocess.TimeoutExpired:
         return False
     return result.returncode == 0 and "DONE (PASS" in result.stdout
