@@ -65,6 +65,7 @@ module bxm_dma #(
     input  wire [`BXM_DOUT_W-1:0] dctl_uop,
     input  wire [          511:0] dctl_data,
     output wire                   dctl_done,
+    output wire                   dctl_err,
     // Scratchpad port for ingest rows
     output wire                   spw_req_valid,
     input  wire                   spw_req_ready,
@@ -636,6 +637,7 @@ module bxm_dma #(
       .dctl_uop      (dctl_uop),
       .dctl_data     (dctl_data),
       .dctl_done     (dctl_done),
+      .dctl_err      (dctl_err),
       .spr_req_valid (spr_req_valid),
       .spr_req_ready (spr_req_ready),
       .spr_req_write (spr_req_write),

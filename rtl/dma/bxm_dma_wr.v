@@ -23,6 +23,7 @@ module bxm_dma_wr #(
     input  wire [`BXM_DOUT_W-1:0] dctl_uop,
     input  wire [          511:0] dctl_data,
     output wire                   dctl_done,
+    output wire                   dctl_err,
     // Scratchpad row reads
     output reg                    spr_req_valid,
     input  wire                   spr_req_ready,
@@ -126,17 +127,19 @@ module bxm_dma_wr #(
   reg          ctl_valid_reg;
   reg          ctl_issued_reg;
   reg          ctl_job_reg;
+  reg          ctl_free_reg;
   reg  [  1:0] ctl_kind_reg;
   reg  [ 39:0] ctl_addr_reg;
   reg  [511:0] ctl_data_reg;
 
   wire [  1:0] ctl_in_kind = dctl_uop[`BXM_DOUT_KIND];
   wire         ctl_in_job = dctl_uop[`BXM_DOUT_JOB];
+  wire         ctl_in_free = dctl_uop[`BXM_DOUT_FREE];
   wire         ctl_cpl = (ctl_kind_reg == `BXM_DOUT_CPL);
 
   assign dctl_ready = !ctl_valid_reg && !rst;
-  wire        ctl_accept = dctl_valid && dctl_ready && !kill_mask[ctl_in_job];
-  wire        ctl_kill = ctl_valid_reg && !ctl_issued_reg && kill_mask[ctl_job_reg];
+  wire        ctl_accept = dctl_valid && dctl_ready && (ctl_in_free || !kill_mask[ctl_in_job]);
+  wire        ctl_kill = ctl_valid_reg && !ctl_issued_reg && !ctl_free_reg && kill_mask[ctl_job_reg];
 
   // Burst splitting
   wire        split_valid;
@@ -211,6 +214,7 @@ module bxm_dma_wr #(
   reg [IDS-1:0] id_first_reg;
   reg [IDS-1:0] id_last_reg;
   reg [IDS-1:0] id_ctl_reg;
+  reg [IDS-1:0] id_free_reg;
   reg [4:0] id_alloc_reg;
   reg [4:0] id_retire_reg;
 
@@ -376,6 +380,7 @@ module bxm_dma_wr #(
   always @(posedge clk) begin
     if (ctl_accept) begin
       ctl_job_reg  <= ctl_in_job;
+      ctl_free_reg <= ctl_in_free;
       ctl_kind_reg <= ctl_in_kind;
       ctl_addr_reg <= dctl_uop[`BXM_DOUT_ADDR];
       ctl_data_reg <= dctl_data;
@@ -572,6 +577,7 @@ module bxm_dma_wr #(
   wire retire_job = id_job_reg[id_retire_reg];
   wire retire_err = id_err_reg[id_retire_reg];
   wire retire_ctl = id_ctl_reg[id_retire_reg];
+  wire retire_free = id_free_reg[id_retire_reg];
   reg  err_seen_reg;
   wire err_prior = id_first_reg[id_retire_reg] ? 1'b0 : err_seen_reg;
 
@@ -609,11 +615,13 @@ module bxm_dma_wr #(
       id_first_reg[id_alloc_reg] <= 1'b1;
       id_last_reg[id_alloc_reg]  <= 1'b1;
       id_ctl_reg[id_alloc_reg]   <= 1'b1;
+      id_free_reg[id_alloc_reg]  <= ctl_free_reg;
     end else if (split_take) begin
       id_job_reg[id_alloc_reg]   <= front_job_reg;
       id_first_reg[id_alloc_reg] <= split_first;
       id_last_reg[id_alloc_reg]  <= split_last;
       id_ctl_reg[id_alloc_reg]   <= 1'b0;
+      id_free_reg[id_alloc_reg]  <= 1'b0;
     end
     if (m_bvalid && m_bready) begin
       id_err_reg[m_bid] <= m_bresp[1];
@@ -622,8 +630,11 @@ module bxm_dma_wr #(
 
   // No done is given for a job from the cycle of its kill on
   assign dout_done = retire && !retire_ctl && id_last_reg[id_retire_reg] && !kill_mask[retire_job];
-  assign dctl_done = retire && retire_ctl && !kill_mask[retire_job];
-  assign err_valid = retire && retire_err && !err_prior && !kill_pending[retire_job];
+  // A rejected command's completion belongs to no job, so its error goes back
+  // with its done pulse
+  assign dctl_done = retire && retire_ctl && (retire_free || !kill_mask[retire_job]);
+  assign dctl_err  = dctl_done && retire_err;
+  assign err_valid = retire && retire_err && !err_prior && !retire_free && !kill_pending[retire_job];
   assign err_job   = retire_job;
 
   // ==========================================================================
@@ -634,15 +645,15 @@ module bxm_dma_wr #(
   always @(*) begin
     id_job_busy = 2'b00;
     for (id = 0; id < IDS; id = id + 1) begin
-      if (id_busy_reg[id]) begin
+      if (id_busy_reg[id] && !id_free_reg[id]) begin
         id_job_busy[id_job_reg[id]] = 1'b1;
       end
     end
   end
 
-  assign job_busy[0] = id_job_busy[0] || (front_valid_reg && !front_job_reg) || (ctl_valid_reg && !ctl_job_reg) || flush_reg
+  assign job_busy[0] = id_job_busy[0] || (front_valid_reg && !front_job_reg) || (ctl_valid_reg && !ctl_free_reg && !ctl_job_reg) || flush_reg
       || (crc_valid_reg && !crc_job_reg);
-  assign job_busy[1] = id_job_busy[1] || (front_valid_reg && front_job_reg) || (ctl_valid_reg && ctl_job_reg) || flush_reg
+  assign job_busy[1] = id_job_busy[1] || (front_valid_reg && front_job_reg) || (ctl_valid_reg && !ctl_free_reg && ctl_job_reg) || flush_reg
       || (crc_valid_reg && crc_job_reg);
   assign idle = (id_busy_reg == {IDS{1'b0}}) && !m_awvalid && !m_wvalid && !burst_valid;
 

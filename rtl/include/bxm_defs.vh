@@ -307,6 +307,7 @@
 `define BXM_DOUT_BYTES      77:54
 `define BXM_DOUT_AFTER      109:78
 `define BXM_DOUT_FIRST      110
+`define BXM_DOUT_FREE       111     // completion of a rejected command, no job
 
 `define BXM_DOUT_BODYLP     2'd0
 `define BXM_DOUT_HEADER     2'd1    // 64 bytes from the inline data port
