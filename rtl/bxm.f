@@ -7,13 +7,17 @@ rtl/bconv/bxm_bconv_lane.v
 rtl/check/bxm_check.v
 rtl/check/bxm_check_job.v
 rtl/cmd/bxm_cmd.v
+rtl/cmd/bxm_cmd_check.v
+rtl/cmd/bxm_cmd_ctl.v
 rtl/cmd/bxm_cmd_decode.v
 rtl/cmd/bxm_cmd_dispatch.v
 rtl/cmd/bxm_cmd_fetch.v
+rtl/cmd/bxm_cmd_issue.v
 rtl/cmd/bxm_cmd_job.v
 rtl/cmd/bxm_cmd_plan.v
 rtl/cmd/bxm_cmd_prog.v
 rtl/cmd/bxm_cmd_queue.v
+rtl/cmd/bxm_cmd_reject.v
 rtl/cmd/bxm_cmd_sb.v
 rtl/cmd/bxm_cmd_set.v
 rtl/cmd/bxm_cmd_wb.v

@@ -61,7 +61,8 @@ module bxm_cmd_sva (
     input logic                   srst_quiet,
     input logic                   dma_idle,
     input logic                   cpl_valid,
-    input logic [            1:0] dctl_head_cls
+    input logic [            1:0] dctl_head_cls,
+    input logic                   front_idle
 );
 
   default clocking cb @(posedge clk);
@@ -154,6 +155,7 @@ module bxm_cmd_sva (
   wire dctl_issue = dctl_valid && dctl_ready;
   wire dout_job = dout_uop[`BXM_DOUT_JOB];
   wire dctl_job = dctl_uop[`BXM_DOUT_JOB];
+  wire dctl_free = dctl_uop[`BXM_DOUT_FREE];
   wire dout_body = dout_uop[`BXM_DOUT_KIND] == `BXM_DOUT_BODYLP;
   wire dctl_header = dctl_uop[`BXM_DOUT_KIND] == `BXM_DOUT_HEADER;
   wire dctl_cpl = dctl_uop[`BXM_DOUT_KIND] == `BXM_DOUT_CPL;
@@ -217,7 +219,7 @@ module bxm_cmd_sva (
   a_no_dout_after_kill :
   assert property (dout_issue |-> !draining[dout_job]);
   a_no_dctl_after_kill :
-  assert property (dctl_issue |-> !draining[dctl_job]);
+  assert property (dctl_issue && !dctl_free |-> !draining[dctl_job]);
   a_no_issue_in_kill :
   assert property (kill_valid |-> !(din_issue && din_uop[`BXM_DIN_JOB] == kill_job) &&
                    !(mmul_issue && mmul_uop[`BXM_UOP_JOB] == kill_job) &&
@@ -227,7 +229,7 @@ module bxm_cmd_sva (
                    !(ksw_issue && ksw_uop[`BXM_UOP_JOB] == kill_job) &&
                    !(auto_issue && auto_uop[`BXM_UOP_JOB] == kill_job) &&
                    !(dout_issue && dout_job == kill_job) &&
-                   !(dctl_issue && dctl_job == kill_job));
+                   !(dctl_issue && !dctl_free && dctl_job == kill_job));
 
   // ==========================================================================
   // Write-back order
@@ -244,6 +246,16 @@ module bxm_cmd_sva (
   assert property (dout_issue && dout_body |-> passed[dout_job] && header_seen[dout_job]);
   a_inline_class :
   assert property (dctl_valid && dctl_cpl |-> dctl_head_cls == `BXM_WCLS_CPL);
+  // A write without a job is a completion of a rejected command
+  a_free_is_cpl :
+  assert property (dctl_valid && dctl_free |-> dctl_cpl && !dctl_job);
+
+  // ==========================================================================
+  // Front end
+  // ==========================================================================
+  // A fetch starts only when no earlier command waits for its verdict
+  a_fetch_front_empty :
+  assert property (f_req_valid |-> front_idle);
 
   // ==========================================================================
   // Software reset
@@ -369,3 +381,87 @@ module bxm_cmd_job_sva (
 endmodule
 
 bind bxm_cmd_job bxm_cmd_job_sva u_job_sva (.*);
+
+// ============================================================================
+// Verdict at fetch
+// ============================================================================
+module bxm_cmd_check_sva (
+    input logic                   clk,
+    input logic                   rst,
+    input logic                   stop,
+    input logic                   in_valid,
+    input logic [`BXM_SLOT_W-1:0] in_slot,
+    input logic [`BXM_NSLOTS-1:0] slot_loaded,
+    input logic                   reject_valid,
+    input logic                   reject_ready,
+    input logic [            7:0] reject_status,
+    input logic                   pass_valid,
+    input logic                   hold_valid
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (rst); a_verdict_one :
+  assert property (!(reject_valid && pass_valid));
+  a_verdict_hold :
+  assert property (reject_valid && !reject_ready |=> reject_valid && $stable(reject_status));
+  a_verdict_held_command :
+  assert property (reject_valid || pass_valid |-> in_valid);
+  // A command holding its slot keeps it loaded, since a load waits for users
+  a_pass_loaded :
+  assert property (pass_valid |-> slot_loaded[in_slot]);
+  a_hold_loaded :
+  assert property (hold_valid |-> slot_loaded[in_slot]);
+
+  c_reject_galois :
+  cover property (reject_valid && reject_status == `BXM_ST_GALOIS);
+  c_reject_limbs :
+  cover property (reject_valid && reject_status == `BXM_ST_LIMBS);
+
+endmodule
+
+bind bxm_cmd_check bxm_cmd_check_sva u_check_sva (.*);
+
+// ============================================================================
+// Rejected completions
+// ============================================================================
+module bxm_cmd_reject_sva #(
+    parameter DEPTH = 4
+) (
+    input logic                   clk,
+    input logic                   rst,
+    input logic                   ctl_issued,
+    input logic                   ctl_done,
+    input logic [$clog2(DEPTH):0] wr_ptr_reg,
+    input logic [$clog2(DEPTH):0] sent_ptr_reg,
+    input logic [$clog2(DEPTH):0] issue_ptr_reg,
+    input logic [$clog2(DEPTH):0] rd_ptr_reg
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (rst);
+
+  localparam int PW = $clog2(DEPTH);
+
+  logic [PW:0] held;
+  logic [PW:0] sent;
+  logic [PW:0] issued;
+
+  always_comb begin
+    held   = wr_ptr_reg - rd_ptr_reg;
+    sent   = sent_ptr_reg - rd_ptr_reg;
+    issued = issue_ptr_reg - rd_ptr_reg;
+  end
+
+  // Written, pushed, issued and answered entries stay in that order
+  a_reject_order :
+  assert property (issued <= sent && sent <= held && held <= DEPTH);
+  a_reject_issue_pushed :
+  assert property (ctl_issued |-> issue_ptr_reg != sent_ptr_reg);
+  a_reject_done_issued :
+  assert property (ctl_done |-> rd_ptr_reg != issue_ptr_reg);
+
+endmodule
+
+bind bxm_cmd_reject bxm_cmd_reject_sva #(.DEPTH(DEPTH)) u_reject_sva (.*);

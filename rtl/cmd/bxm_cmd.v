@@ -66,6 +66,7 @@ module bxm_cmd #(
     output wire [                `BXM_DOUT_W-1:0] dctl_uop,
     output wire [                          511:0] dctl_data,
     input  wire                                   dctl_done,
+    input  wire                                   dctl_err,
     input  wire                                   dma_err_valid,
     input  wire                                   dma_err_job,
     input  wire                                   dma_kill_ack,
@@ -141,16 +142,14 @@ module bxm_cmd #(
 );
 
   localparam AW = `BXM_ADDR_W;
-  localparam SW = `BXM_SBT_W;
   localparam LOG_LANES = $clog2(LANES);
   localparam [31:0] SPAD_DEPTH = `BXM_SPAD_DEPTH;
-
-  // Queue indices, the compute queues in target code order from Q_MMUL
-  localparam Q_DIN = 0, Q_DOUT = 1, Q_MMUL = 2, NQ = 8, NCQ = NQ - Q_MMUL;
 
   // ==========================================================================
   // Fetch and decode
   // ==========================================================================
+  // A command is fetched only while decode and check are empty, so a fetched
+  // command never waits behind another one for its verdict.
   wire                       fetch_valid;
   wire                       fetch_ready;
   wire [  8*`BXM_WORD_W-1:0] fetch_cmd;
@@ -159,13 +158,14 @@ module bxm_cmd #(
   wire [             AW-1:0] fetch_cq_addr;
   wire                       fetch_err;
   wire                       fetch_idle;
+  wire                       front_idle;
 
   bxm_cmd_fetch #(
       .AXI_DW(AXI_DW)
   ) u_fetch (
       .clk           (clk),
       .rst           (rst),
-      .enable        (enable),
+      .enable        (enable && front_idle),
       .stop          (srst_req),
       .ring_base     (ring_base),
       .ring_size_log2(ring_size_log2),
@@ -203,7 +203,6 @@ module bxm_cmd #(
   wire [             AW-1:0] dec_addr_res;
   wire [                3:0] dec_uses;
   wire                       dec_malformed;
-  wire                       dec_program;
   wire [`BXM_CMD_RING_W-1:0] dec_ring;
   wire                       dec_phase;
   wire [             AW-1:0] dec_cq_addr;
@@ -232,7 +231,6 @@ module bxm_cmd #(
       .out_addr_res (dec_addr_res),
       .out_uses     (dec_uses),
       .out_malformed(dec_malformed),
-      .out_program  (dec_program),
       .out_ring     (dec_ring),
       .out_phase    (dec_phase),
       .out_cq_addr  (dec_cq_addr),
@@ -240,64 +238,170 @@ module bxm_cmd #(
   );
 
   // ==========================================================================
-  // Dispatch
+  // Verdict at fetch
   // ==========================================================================
-  wire [              1:0] job_idle;
-  wire [              1:0] job_quiet;
-  wire [              1:0] job_killing;
-  wire [         4*AW-1:0] job_start     [0:1];
-  wire [         4*AW-1:0] job_end       [0:1];
-  wire [              1:0] assign_valid;
-  wire [         4*AW-1:0] assign_start;
-  wire [         4*AW-1:0] assign_end;
-  wire                     assign_dep;
-  wire                     assign_now;
-  wire [`BXM_STATUS_W-1:0] assign_status;
-  wire [              7:0] assign_psid;
-  wire [              3:0] assign_bsk;
-  wire                     hold_valid;
-  wire [  `BXM_SLOT_W-1:0] hold_slot;
+  wire                     check_hold_valid;
+  wire [  `BXM_SLOT_W-1:0] check_hold_slot;
+  wire                     check_idle;
+  wire                     reject_valid;
+  wire                     reject_ready;
+  wire [`BXM_STATUS_W-1:0] reject_status;
+  wire                     pass_valid;
+  wire                     pass_ready;
+  wire [              7:0] pass_psid;
+  wire [              4:0] pass_logn;
+  wire [              7:0] pass_limbs;
+  wire [              3:0] pass_nb;
 
-  bxm_cmd_dispatch u_dispatch (
+  bxm_cmd_check u_check (
       .clk          (clk),
       .rst          (rst),
       .stop         (srst_req),
       .in_valid     (dec_valid),
-      .in_ready     (dec_ready),
+      .in_release   (dec_ready),
       .in_op        (dec_op),
       .in_slot      (dec_slot),
-      .in_barrier   (dec_barrier),
-      .in_addr_a    (dec_addr_a),
-      .in_addr_b    (dec_addr_b),
+      .in_galois    (dec_galois),
       .in_addr_key  (dec_addr_key),
       .in_addr_res  (dec_addr_res),
-      .in_uses      (dec_uses),
+      .in_uses_key  (dec_uses[2]),
       .in_malformed (dec_malformed),
-      .in_program   (dec_program),
       .in_err       (dec_err),
       .slot_block   (slot_block),
       .slot_loaded  (slot_loaded),
-      .hold_valid   (hold_valid),
-      .hold_slot    (hold_slot),
+      .hold_valid   (check_hold_valid),
+      .hold_slot    (check_hold_slot),
       .c_req_valid  (c_req_valid),
       .c_req_ready  (c_req_ready),
       .c_req_addr   (c_req_addr),
       .c_rsp_valid  (c_rsp_valid),
       .c_rsp_data   (c_rsp_data),
-      .job_idle     (job_idle),
-      .job_active   (job_active),
-      .job0_start   (job_start[0]),
-      .job0_end     (job_end[0]),
-      .job1_start   (job_start[1]),
-      .job1_end     (job_end[1]),
-      .assign_valid (assign_valid),
-      .assign_start (assign_start),
-      .assign_end   (assign_end),
-      .assign_dep   (assign_dep),
-      .assign_now   (assign_now),
-      .assign_status(assign_status),
-      .assign_psid  (assign_psid),
-      .assign_bsk   (assign_bsk)
+      .reject_valid (reject_valid),
+      .reject_ready (reject_ready),
+      .reject_status(reject_status),
+      .pass_valid   (pass_valid),
+      .pass_ready   (pass_ready),
+      .pass_psid    (pass_psid),
+      .pass_logn    (pass_logn),
+      .pass_limbs   (pass_limbs),
+      .pass_nb      (pass_nb),
+      .idle         (check_idle)
+  );
+
+  assign front_idle = !dec_valid && check_idle;
+
+  // ==========================================================================
+  // Rejected commands, completed without a job
+  // ==========================================================================
+  wire                       rej_push_valid;
+  wire                       rej_push_ready;
+  wire [    `BXM_DOUT_W-1:0] rej_push_uop;
+  wire                       rej_issued;
+  wire                       rej_done;
+  wire [               31:0] rej_t_now;
+  wire [              127:0] rej_cpl_image;
+  wire [`BXM_CMD_RING_W-1:0] rej_done_ring;
+  wire [  `BXM_STATUS_W-1:0] rej_done_status;
+  wire                       rej_idle;
+  wire [               31:0] cpl_t_done;
+
+  bxm_cmd_reject u_reject (
+      .clk           (clk),
+      .rst           (rst),
+      .push_valid    (reject_valid),
+      .push_ready    (reject_ready),
+      .push_ring     (dec_ring),
+      .push_phase    (dec_phase),
+      .push_cq_addr  (dec_cq_addr),
+      .push_tag      (dec_tag),
+      .push_status   (reject_status),
+      .ctl_push_valid(rej_push_valid),
+      .ctl_push_ready(rej_push_ready),
+      .ctl_push_uop  (rej_push_uop),
+      .ctl_issued    (rej_issued),
+      .ctl_done      (rej_done),
+      .t_done        (cpl_t_done),
+      .t_now         (rej_t_now),
+      .cpl_image     (rej_cpl_image),
+      .done_ring     (rej_done_ring),
+      .done_status   (rej_done_status),
+      .idle          (rej_idle)
+  );
+
+  // ==========================================================================
+  // Dispatch
+  // ==========================================================================
+  wire [                1:0] job_idle;
+  wire [                1:0] job_quiet;
+  wire [                1:0] job_killing;
+  wire [           4*AW-1:0] job_start       [0:1];
+  wire [           4*AW-1:0] job_end         [0:1];
+  wire [                1:0] assign_valid;
+  wire [      `BXM_OP_W-1:0] assign_op;
+  wire [    `BXM_SLOT_W-1:0] assign_slot;
+  wire [     `BXM_TAG_W-1:0] assign_tag;
+  wire [               31:0] assign_galois;
+  wire [           4*AW-1:0] assign_start;
+  wire [           4*AW-1:0] assign_end;
+  wire                       assign_uses_b;
+  wire                       assign_uses_key;
+  wire [`BXM_CMD_RING_W-1:0] assign_ring;
+  wire                       assign_phase;
+  wire [             AW-1:0] assign_cq_addr;
+  wire                       assign_dep;
+  wire [                7:0] assign_psid;
+  wire [                3:0] assign_bsk;
+  wire                       park_hold_valid;
+  wire [    `BXM_SLOT_W-1:0] park_hold_slot;
+  wire                       park_idle;
+
+  bxm_cmd_dispatch u_dispatch (
+      .clk            (clk),
+      .rst            (rst),
+      .stop           (srst_req),
+      .in_valid       (pass_valid),
+      .in_ready       (pass_ready),
+      .in_op          (dec_op),
+      .in_slot        (dec_slot),
+      .in_barrier     (dec_barrier),
+      .in_tag         (dec_tag),
+      .in_galois      (dec_galois),
+      .in_addr_a      (dec_addr_a),
+      .in_addr_b      (dec_addr_b),
+      .in_addr_key    (dec_addr_key),
+      .in_addr_res    (dec_addr_res),
+      .in_uses        (dec_uses),
+      .in_ring        (dec_ring),
+      .in_phase       (dec_phase),
+      .in_cq_addr     (dec_cq_addr),
+      .in_psid        (pass_psid),
+      .in_logn        (pass_logn),
+      .in_limbs       (pass_limbs),
+      .in_nb          (pass_nb),
+      .hold_valid     (park_hold_valid),
+      .hold_slot      (park_hold_slot),
+      .job_idle       (job_idle),
+      .job_active     (job_active),
+      .job0_start     (job_start[0]),
+      .job0_end       (job_end[0]),
+      .job1_start     (job_start[1]),
+      .job1_end       (job_end[1]),
+      .assign_valid   (assign_valid),
+      .assign_op      (assign_op),
+      .assign_slot    (assign_slot),
+      .assign_tag     (assign_tag),
+      .assign_galois  (assign_galois),
+      .assign_start   (assign_start),
+      .assign_end     (assign_end),
+      .assign_uses_b  (assign_uses_b),
+      .assign_uses_key(assign_uses_key),
+      .assign_ring    (assign_ring),
+      .assign_phase   (assign_phase),
+      .assign_cq_addr (assign_cq_addr),
+      .assign_dep     (assign_dep),
+      .assign_psid    (assign_psid),
+      .assign_bsk     (assign_bsk),
+      .idle           (park_idle)
   );
 
   // Age of the two jobs
@@ -318,185 +422,90 @@ module bxm_cmd #(
   assign younger[1] = job_active[0] && !older_reg;
 
   // ==========================================================================
-  // Queues and scoreboard
+  // Queues, scoreboard and kill
   // ==========================================================================
-  wire [NQ-1:0] q_sb_job;
-  wire [NQ*SW-1:0] q_sb_tag;
-  wire [NQ-1:0] q_sb_ok;
-  wire [NQ-1:0] q_done_valid;
-  wire [NQ-1:0] q_done_job;
-  wire [NQ*SW-1:0] q_done_sbt;
-  wire [NQ-1:0] q_issued;
-  wire [NQ-1:0] q_issued_job;
+  wire                    prog_push_valid;
+  wire                    prog_push_ready;
+  wire [  `BXM_TGT_W-1:0] prog_push_target;
+  wire                    prog_push_job;
+  wire [  `BXM_DIN_W-1:0] prog_push_data;
+  wire [  `BXM_SBT_W-1:0] prog_push_sbt;
+  wire                    prog_comp_push;
+  wire [             1:0] hdr_push_valid;
+  wire [             1:0] hdr_push_ready;
+  wire [  `BXM_DIN_W-1:0] hdr_push_uop     [0:1];
+  wire [             1:0] wb_push_valid;
+  wire [             1:0] wb_push_ready;
+  wire [ `BXM_DOUT_W-1:0] wb_push_uop      [0:1];
+  wire [             1:0] comp_enable;
+  wire [             1:0] claim_gnt;
+  wire [             1:0] kill_req;
+  wire [             1:0] kill_done;
+  wire                    kill_busy;
+  wire [             5:0] comp_done;
+  wire [             1:0] comp_issue;
+  wire [             1:0] body_done;
+  wire [             5:0] cq_uop_valid;
+  wire [6*`BXM_UOP_W-1:0] cq_uop;
 
-  wire kill_valid_w;
-  wire kill_job_w;
-  wire [1:0] comp_enable;
-
-  // DMA-in: program bodies ahead of header reads
-  wire prog_push_valid;
-  wire [`BXM_TGT_W-1:0] prog_push_target;
-  wire prog_push_ready;
-  wire prog_push_job;
-  wire [`BXM_DIN_W-1:0] prog_push_data;
-  wire [SW-1:0] prog_push_sbt;
-  wire prog_comp_push;
-  wire prog_din_valid = prog_push_valid && (prog_push_target == `BXM_TGT_DIN);
-  wire [1:0] hdr_push_valid;
-  wire [`BXM_DIN_W-1:0] hdr_push_uop[0:1];
-  wire din_push_ready;
-  wire din_from_hdr = !prog_din_valid && (hdr_push_valid != 2'b00);
-  wire din_hdr_job = !hdr_push_valid[0];
-  wire din_push_valid = prog_din_valid || din_from_hdr;
-  wire din_push_job = din_from_hdr ? din_hdr_job : prog_push_job;
-  wire [`BXM_DIN_W-1:0] din_push_data = din_from_hdr ? hdr_push_uop[din_hdr_job] : prog_push_data;
-  wire [SW-1:0] din_push_sbt = din_from_hdr ? {SW{1'b0}} : prog_push_sbt;
-  wire unused_din_job;
-  wire [1:0] unused_din_head_cls;
-  wire [1:0] unused_din_cls;
-
-  bxm_cmd_queue #(
-      .PW    (`BXM_DIN_W),
-      .DEPTH (4),
-      .TDEPTH(8)
-  ) u_q_din (
-      .clk         (clk),
-      .rst         (rst),
-      .push_valid  (din_push_valid),
-      .push_ready  (din_push_ready),
-      .push_job    (din_push_job),
-      .push_data   (din_push_data),
-      .push_sbt    (din_push_sbt),
-      .push_cls    (2'd0),
-      .kill_valid  (kill_valid_w),
-      .kill_job    (kill_job_w),
-      .issue_enable(2'b11),
-      .sb_job      (q_sb_job[Q_DIN]),
-      .sb_tag      (q_sb_tag[Q_DIN*SW+:SW]),
-      .sb_ok       (q_sb_ok[Q_DIN]),
-      .uop_valid   (din_valid),
-      .uop_ready   (din_ready),
-      .uop         (din_uop),
-      .head_job    (unused_din_job),
-      .head_cls    (unused_din_head_cls),
-      .unit_done   (din_done),
-      .issued      (q_issued[Q_DIN]),
-      .issued_job  (q_issued_job[Q_DIN]),
-      .done_valid  (q_done_valid[Q_DIN]),
-      .done_job    (q_done_job[Q_DIN]),
-      .done_sbt    (q_done_sbt[Q_DIN*SW+:SW]),
-      .done_cls    (unused_din_cls)
+  bxm_cmd_issue u_issue (
+      .clk(clk),
+      .rst(rst),
+      .prog_push_valid(prog_push_valid),
+      .prog_push_ready(prog_push_ready),
+      .prog_push_target(prog_push_target),
+      .prog_push_job(prog_push_job),
+      .prog_push_data(prog_push_data),
+      .prog_push_sbt(prog_push_sbt),
+      .hdr_push_valid(hdr_push_valid),
+      .hdr_push_ready(hdr_push_ready),
+      .hdr_push_uop({hdr_push_uop[1], hdr_push_uop[0]}),
+      .wb_push_valid(wb_push_valid),
+      .wb_push_ready(wb_push_ready),
+      .wb_push_uop({wb_push_uop[1], wb_push_uop[0]}),
+      .comp_enable(comp_enable),
+      .job_killing(job_killing),
+      .claim_gnt(claim_gnt),
+      .kill_req(kill_req),
+      .kill_done(kill_done),
+      .kill_valid(kill_valid),
+      .kill_job(kill_job),
+      .kill_busy(kill_busy),
+      .comp_done(comp_done),
+      .comp_issue(comp_issue),
+      .body_done(body_done),
+      .din_valid(din_valid),
+      .din_ready(din_ready),
+      .din_uop(din_uop),
+      .din_done(din_done),
+      .dout_valid(dout_valid),
+      .dout_ready(dout_ready),
+      .dout_uop(dout_uop),
+      .dout_done(dout_done),
+      .cq_uop_valid(cq_uop_valid),
+      .cq_uop_ready({
+        auto_uop_ready,
+        ksw_uop_ready,
+        sksc_uop_ready,
+        bconv_uop_ready,
+        ntt_uop_ready,
+        mmul_uop_ready
+      }),
+      .cq_uop(cq_uop),
+      .cq_uop_done({
+        auto_uop_done, ksw_uop_done, sksc_uop_done, bconv_uop_done, ntt_uop_done, mmul_uop_done
+      }),
+      .kill_acks({
+        dma_kill_ack,
+        auto_kill_ack,
+        ksw_kill_ack,
+        sksc_kill_ack,
+        bconv_kill_ack,
+        mmul_kill_ack,
+        ntt_kill_ack
+      })
   );
 
-  // DMA-out: result bodies of either job. Writes of a failed job are held
-  // from its failure on, because its kill pulse can wait behind the other
-  // job's kill.
-  wire [            1:0] wb_push_valid;
-  wire [`BXM_DOUT_W-1:0] wb_push_uop                   [0:1];
-  wire                   dout_push_ready;
-  wire                   dout_pick = !wb_push_valid[0];
-  wire                   unused_dout_job;
-  wire [            1:0] unused_dout_head_cls;
-  wire [            1:0] unused_dout_cls;
-
-  bxm_cmd_queue #(
-      .PW    (`BXM_DOUT_W),
-      .DEPTH (4),
-      .TDEPTH(8)
-  ) u_q_dout (
-      .clk         (clk),
-      .rst         (rst),
-      .push_valid  (wb_push_valid != 2'b00),
-      .push_ready  (dout_push_ready),
-      .push_job    (dout_pick),
-      .push_data   (wb_push_uop[dout_pick]),
-      .push_sbt    ({SW{1'b0}}),
-      .push_cls    (`BXM_WCLS_BODY),
-      .kill_valid  (kill_valid_w),
-      .kill_job    (kill_job_w),
-      .issue_enable(~job_killing),
-      .sb_job      (q_sb_job[Q_DOUT]),
-      .sb_tag      (q_sb_tag[Q_DOUT*SW+:SW]),
-      .sb_ok       (q_sb_ok[Q_DOUT]),
-      .uop_valid   (dout_valid),
-      .uop_ready   (dout_ready),
-      .uop         (dout_uop),
-      .head_job    (unused_dout_job),
-      .head_cls    (unused_dout_head_cls),
-      .unit_done   (dout_done),
-      .issued      (q_issued[Q_DOUT]),
-      .issued_job  (q_issued_job[Q_DOUT]),
-      .done_valid  (q_done_valid[Q_DOUT]),
-      .done_job    (q_done_job[Q_DOUT]),
-      .done_sbt    (q_done_sbt[Q_DOUT*SW+:SW]),
-      .done_cls    (unused_dout_cls)
-  );
-
-  // Control writes: zero headers, result headers and completions. They have
-  // their own queue so that a completion never waits behind the other job's
-  // body writes.
-  wire [            1:0] ctl_push_valid;
-  wire [`BXM_DOUT_W-1:0] ctl_push_uop                  [0:1];
-  wire [            1:0] ctl_push_cls                  [0:1];
-  wire                   dctl_push_ready;
-  wire                   ctl_pick = !ctl_push_valid[0];
-  wire                   dctl_head_job;
-  wire [            1:0] dctl_head_cls;
-  wire                   dctl_done_valid;
-  wire                   dctl_done_job;
-  wire [            1:0] dctl_done_cls;
-  wire                   unused_dctl_sb_job;
-  wire [         SW-1:0] unused_dctl_sb_tag;
-  wire                   unused_dctl_issued;
-  wire                   unused_dctl_issued_job;
-  wire [         SW-1:0] unused_dctl_sbt;
-
-  bxm_cmd_queue #(
-      .PW    (`BXM_DOUT_W),
-      .DEPTH (2),
-      .TDEPTH(4)
-  ) u_q_dctl (
-      .clk         (clk),
-      .rst         (rst),
-      .push_valid  (ctl_push_valid != 2'b00),
-      .push_ready  (dctl_push_ready),
-      .push_job    (ctl_pick),
-      .push_data   (ctl_push_uop[ctl_pick]),
-      .push_sbt    ({SW{1'b0}}),
-      .push_cls    (ctl_push_cls[ctl_pick]),
-      .kill_valid  (kill_valid_w),
-      .kill_job    (kill_job_w),
-      .issue_enable(~job_killing),
-      .sb_job      (unused_dctl_sb_job),
-      .sb_tag      (unused_dctl_sb_tag),
-      .sb_ok       (1'b1),
-      .uop_valid   (dctl_valid),
-      .uop_ready   (dctl_ready),
-      .uop         (dctl_uop),
-      .head_job    (dctl_head_job),
-      .head_cls    (dctl_head_cls),
-      .unit_done   (dctl_done),
-      .issued      (unused_dctl_issued),
-      .issued_job  (unused_dctl_issued_job),
-      .done_valid  (dctl_done_valid),
-      .done_job    (dctl_done_job),
-      .done_sbt    (unused_dctl_sbt),
-      .done_cls    (dctl_done_cls)
-  );
-
-  // Compute units, in target code order: mmul, ntt, bconv, sksc, ksw, auto
-  wire [           NCQ-1:0] cq_uop_valid;
-  wire [           NCQ-1:0] cq_uop_ready;
-  wire [NCQ*`BXM_UOP_W-1:0] cq_uop;
-  wire [           NCQ-1:0] cq_uop_done;
-  wire [           NCQ-1:0] cq_push_ready;
-
-  assign cq_uop_ready = {
-    auto_uop_ready, ksw_uop_ready, sksc_uop_ready, bconv_uop_ready, ntt_uop_ready, mmul_uop_ready
-  };
-  assign cq_uop_done = {
-    auto_uop_done, ksw_uop_done, sksc_uop_done, bconv_uop_done, ntt_uop_done, mmul_uop_done
-  };
   assign {auto_uop_valid, ksw_uop_valid, sksc_uop_valid, bconv_uop_valid, ntt_uop_valid,
           mmul_uop_valid} = cq_uop_valid;
   assign mmul_uop = cq_uop[0*`BXM_UOP_W+:`BXM_UOP_W];
@@ -505,83 +514,6 @@ module bxm_cmd #(
   assign sksc_uop = cq_uop[3*`BXM_UOP_W+:`BXM_UOP_W];
   assign ksw_uop = cq_uop[4*`BXM_UOP_W+:`BXM_UOP_W];
   assign auto_uop = cq_uop[5*`BXM_UOP_W+:`BXM_UOP_W];
-
-  genvar u;
-  generate
-    for (u = 0; u < NCQ; u = u + 1) begin : g_cq
-      localparam [`BXM_TGT_W-1:0] TGT = `BXM_TGT_MMUL + u;
-      wire       unused_job;
-      wire [1:0] unused_head_cls;
-      wire [1:0] unused_cls;
-
-      bxm_cmd_queue #(
-          .PW    (`BXM_UOP_W),
-          .DEPTH (4),
-          .TDEPTH(8)
-      ) u_q (
-          .clk         (clk),
-          .rst         (rst),
-          .push_valid  (prog_push_valid && (prog_push_target == TGT)),
-          .push_ready  (cq_push_ready[u]),
-          .push_job    (prog_push_job),
-          .push_data   (prog_push_data[`BXM_UOP_W-1:0]),
-          .push_sbt    (prog_push_sbt),
-          .push_cls    (2'd0),
-          .kill_valid  (kill_valid_w),
-          .kill_job    (kill_job_w),
-          .issue_enable(comp_enable),
-          .sb_job      (q_sb_job[Q_MMUL+u]),
-          .sb_tag      (q_sb_tag[(Q_MMUL+u)*SW+:SW]),
-          .sb_ok       (q_sb_ok[Q_MMUL+u]),
-          .uop_valid   (cq_uop_valid[u]),
-          .uop_ready   (cq_uop_ready[u]),
-          .uop         (cq_uop[u*`BXM_UOP_W+:`BXM_UOP_W]),
-          .head_job    (unused_job),
-          .head_cls    (unused_head_cls),
-          .unit_done   (cq_uop_done[u]),
-          .issued      (q_issued[Q_MMUL+u]),
-          .issued_job  (q_issued_job[Q_MMUL+u]),
-          .done_valid  (q_done_valid[Q_MMUL+u]),
-          .done_job    (q_done_job[Q_MMUL+u]),
-          .done_sbt    (q_done_sbt[(Q_MMUL+u)*SW+:SW]),
-          .done_cls    (unused_cls)
-      );
-    end
-  endgenerate
-
-  reg prog_ready_w;
-
-  always @(*) begin
-    case (prog_push_target)
-      `BXM_TGT_DIN:   prog_ready_w = din_push_ready;
-      `BXM_TGT_MMUL:  prog_ready_w = cq_push_ready[0];
-      `BXM_TGT_NTT:   prog_ready_w = cq_push_ready[1];
-      `BXM_TGT_BCONV: prog_ready_w = cq_push_ready[2];
-      `BXM_TGT_SKSC:  prog_ready_w = cq_push_ready[3];
-      `BXM_TGT_KSW:   prog_ready_w = cq_push_ready[4];
-      `BXM_TGT_AUTO:  prog_ready_w = cq_push_ready[5];
-      default:        prog_ready_w = 1'b0;
-    endcase
-  end
-
-  assign prog_push_ready = prog_ready_w;
-
-  wire [1:0] claim_gnt;
-
-  bxm_cmd_sb #(
-      .NQ(NQ)
-  ) u_sb (
-      .clk        (clk),
-      .rst        (rst),
-      .clear_valid(claim_gnt != 2'b00),
-      .clear_job  (claim_gnt[1]),
-      .bump_valid (q_done_valid),
-      .bump_job   (q_done_job),
-      .bump_sbt   (q_done_sbt),
-      .chk_job    (q_sb_job),
-      .chk_sbt    (q_sb_tag),
-      .chk_ok     (q_sb_ok)
-  );
 
   // ==========================================================================
   // Jobs
@@ -596,8 +528,6 @@ module bxm_cmd #(
   wire [       `BXM_LP_W-1:0] claim_base     [0:1];
   wire [                 1:0] prog_req;
   wire [                 1:0] prog_done;
-  wire [                 1:0] kill_req;
-  wire [                 1:0] kill_done;
   wire [                 1:0] scrub_req;
   wire [                 1:0] scrub_done_job;
   wire [                 1:0] slot_user;
@@ -614,24 +544,17 @@ module bxm_cmd #(
   wire [               127:0] cpl_image      [0:1];
   wire [                31:0] job_t_now      [0:1];
   wire [                 1:0] claim_over;
-  wire [                31:0] cpl_t_done;
+  wire [                 1:0] ctl_push_valid;
+  wire [                 1:0] ctl_push_ready;
+  wire [     `BXM_DOUT_W-1:0] ctl_push_uop   [0:1];
+  wire [                 1:0] ctl_push_cls   [0:1];
+  wire                        ctl_done_valid;
+  wire                        ctl_done_job;
+  wire [                 1:0] ctl_done_cls;
 
   genvar j;
   generate
     for (j = 0; j < 2; j = j + 1) begin : g_job
-      reg     [2:0] comp_done_count;
-      reg           comp_issue;
-      integer       c;
-
-      always @(*) begin
-        comp_done_count = 3'd0;
-        comp_issue      = 1'b0;
-        for (c = Q_MMUL; c < NQ; c = c + 1) begin
-          comp_done_count = comp_done_count + {2'd0, q_done_valid[c] && (q_done_job[c] == j)};
-          comp_issue      = comp_issue || (q_issued[c] && (q_issued_job[c] == j));
-        end
-      end
-
       bxm_cmd_job #(
           .JOB(j)
       ) u_job (
@@ -639,21 +562,19 @@ module bxm_cmd #(
           .rst            (rst),
           .srst           (srst_req),
           .assign_valid   (assign_valid[j]),
-          .assign_op      (dec_op),
-          .assign_slot    (dec_slot),
-          .assign_tag     (dec_tag),
-          .assign_galois  (dec_galois),
+          .assign_op      (assign_op),
+          .assign_slot    (assign_slot),
+          .assign_tag     (assign_tag),
+          .assign_galois  (assign_galois),
           .assign_start   (assign_start),
           .assign_end     (assign_end),
-          .assign_uses_b  (dec_uses[1]),
-          .assign_uses_key(dec_uses[2]),
+          .assign_uses_b  (assign_uses_b),
+          .assign_uses_key(assign_uses_key),
           .assign_bsk     (assign_bsk),
-          .assign_ring    (dec_ring),
-          .assign_phase   (dec_phase),
-          .assign_cq_addr (dec_cq_addr),
+          .assign_ring    (assign_ring),
+          .assign_phase   (assign_phase),
+          .assign_cq_addr (assign_cq_addr),
           .assign_dep     (assign_dep),
-          .assign_now     (assign_now),
-          .assign_status  (assign_status),
           .assign_psid    (assign_psid),
           .other_released (job_released[1-j]),
           .chk_start_req  (chk_start_req[j]),
@@ -672,7 +593,7 @@ module bxm_cmd #(
           .err_ecc        (ecc_err_valid && (ecc_err_job == j)),
           .watchdog_limit (watchdog_limit),
           .hdr_push_valid (hdr_push_valid[j]),
-          .hdr_push_ready (din_push_ready && din_from_hdr && (din_hdr_job == j)),
+          .hdr_push_ready (hdr_push_ready[j]),
           .hdr_push_uop   (hdr_push_uop[j]),
           .claim_req      (claim_req[j]),
           .claim_lps      (claim_lps[j]),
@@ -682,20 +603,20 @@ module bxm_cmd #(
           .prog_req       (prog_req[j]),
           .prog_done      (prog_done[j]),
           .comp_push      (prog_comp_push && (prog_push_job == j)),
-          .comp_done      (comp_done_count),
-          .comp_issue     (comp_issue),
+          .comp_done      (comp_done[j*3+:3]),
+          .comp_issue     (comp_issue[j]),
           .kill_req       (kill_req[j]),
           .kill_done      (kill_done[j]),
           .dout_push_valid(wb_push_valid[j]),
-          .dout_push_ready(dout_push_ready && (dout_pick == j)),
+          .dout_push_ready(wb_push_ready[j]),
           .dout_push_uop  (wb_push_uop[j]),
-          .dout_done      (q_done_valid[Q_DOUT] && (q_done_job[Q_DOUT] == j)),
+          .dout_done      (body_done[j]),
           .dctl_push_valid(ctl_push_valid[j]),
-          .dctl_push_ready(dctl_push_ready && (ctl_pick == j)),
+          .dctl_push_ready(ctl_push_ready[j]),
           .dctl_push_uop  (ctl_push_uop[j]),
           .dctl_push_cls  (ctl_push_cls[j]),
-          .dctl_done_valid(dctl_done_valid && (dctl_done_job == j)),
-          .dctl_done_cls  (dctl_done_cls),
+          .dctl_done_valid(ctl_done_valid && (ctl_done_job == j)),
+          .dctl_done_cls  (ctl_done_cls),
           .t_done         (cpl_t_done),
           .t_now          (job_t_now[j]),
           .hdr_image      (hdr_image[j]),
@@ -750,8 +671,8 @@ module bxm_cmd #(
       .job_addr_a  ({job_start[1][0+:AW], job_start[0][0+:AW]}),
       .job_addr_b  ({job_start[1][AW+:AW], job_start[0][AW+:AW]}),
       .job_addr_key({job_start[1][2*AW+:AW], job_start[0][2*AW+:AW]}),
-      .kill_valid  (kill_valid_w),
-      .kill_job    (kill_job_w),
+      .kill_valid  (kill_valid),
+      .kill_job    (kill_job),
       .push_valid  (prog_push_valid),
       .push_target (prog_push_target),
       .push_ready  (prog_push_ready),
@@ -807,59 +728,6 @@ module bxm_cmd #(
       !claim_gnt[0];
 
   // ==========================================================================
-  // Kill sequence, one job at a time
-  // ==========================================================================
-  localparam NACK = 7;
-
-  reg kill_busy_reg;
-  reg kill_job_reg;
-  reg kill_pulse_reg;
-  reg [NACK-1:0] acks_reg;
-
-  wire [NACK-1:0] acks_in = {
-    dma_kill_ack,
-    auto_kill_ack,
-    ksw_kill_ack,
-    sksc_kill_ack,
-    bconv_kill_ack,
-    mmul_kill_ack,
-    ntt_kill_ack
-  };
-  wire [NACK-1:0] acks_now = acks_reg | acks_in;
-  wire kill_all_acked = kill_busy_reg && (&acks_now);
-
-  always @(posedge clk) begin
-    if (rst) begin
-      kill_busy_reg  <= 1'b0;
-      kill_pulse_reg <= 1'b0;
-      kill_job_reg   <= 1'b0;
-      acks_reg       <= {NACK{1'b0}};
-    end else begin
-      kill_pulse_reg <= 1'b0;
-      if (!kill_busy_reg) begin
-        if (kill_req != 2'b00) begin
-          kill_busy_reg  <= 1'b1;
-          kill_pulse_reg <= 1'b1;
-          kill_job_reg   <= !kill_req[0];
-          acks_reg       <= {NACK{1'b0}};
-        end
-      end else if (kill_pulse_reg) begin
-        acks_reg <= acks_in;
-      end else if (kill_all_acked) begin
-        kill_busy_reg <= 1'b0;
-      end else begin
-        acks_reg <= acks_now;
-      end
-    end
-  end
-
-  assign kill_valid_w = kill_pulse_reg;
-  assign kill_job_w = kill_job_reg;
-  assign kill_valid = kill_pulse_reg;
-  assign kill_job = kill_job_reg;
-  assign kill_done = (kill_all_acked && !kill_pulse_reg) ? (kill_job_reg ? 2'b10 : 2'b01) : 2'b00;
-
-  // ==========================================================================
   // Scrub, one region at a time
   // ==========================================================================
   reg [1:0] scrub_state_reg;
@@ -900,100 +768,85 @@ module bxm_cmd #(
       (scrub_job_reg ? 2'b10 : 2'b01) : 2'b00;
 
   // ==========================================================================
-  // Inline write data and completion time
+  // Control writes and completion events
   // ==========================================================================
-  // T_DONE is taken in the first cycle a completion is offered to bxm_dma and
-  // then held, so the payload stays stable until it is accepted.
-  reg         offer_held_reg;
-  reg  [31:0] offer_time_reg;
-  wire [31:0] head_t_now = job_t_now[dctl_head_job];
+  wire       dctl_head_job;
+  wire [1:0] dctl_head_cls;
+  wire       dctl_head_free;
 
-  always @(posedge clk) begin
-    if (rst) begin
-      offer_held_reg <= 1'b0;
-    end else begin
-      offer_held_reg <= dctl_valid && !dctl_ready;
-    end
-  end
+  bxm_cmd_ctl u_ctl (
+      .clk              (clk),
+      .rst              (rst),
+      .kill_valid       (kill_valid),
+      .kill_job         (kill_job),
+      .job_killing      (job_killing),
+      .job_push_valid   (ctl_push_valid),
+      .job_push_ready   (ctl_push_ready),
+      .job_push_uop     ({ctl_push_uop[1], ctl_push_uop[0]}),
+      .job_push_cls     ({ctl_push_cls[1], ctl_push_cls[0]}),
+      .job_hdr_image    ({hdr_image[1], hdr_image[0]}),
+      .job_cpl_image    ({cpl_image[1], cpl_image[0]}),
+      .job_t_now        ({job_t_now[1], job_t_now[0]}),
+      .job_ring         ({job_ring[1], job_ring[0]}),
+      .job_status       ({job_status[1], job_status[0]}),
+      .done_valid       (ctl_done_valid),
+      .done_job         (ctl_done_job),
+      .done_cls         (ctl_done_cls),
+      .t_done           (cpl_t_done),
+      .reject_push_valid(rej_push_valid),
+      .reject_push_ready(rej_push_ready),
+      .reject_push_uop  (rej_push_uop),
+      .reject_issued    (rej_issued),
+      .reject_done      (rej_done),
+      .reject_t_now     (rej_t_now),
+      .reject_cpl_image (rej_cpl_image),
+      .reject_ring      (rej_done_ring),
+      .reject_status    (rej_done_status),
+      .dctl_valid       (dctl_valid),
+      .dctl_ready       (dctl_ready),
+      .dctl_uop         (dctl_uop),
+      .dctl_data        (dctl_data),
+      .dctl_done        (dctl_done),
+      .dctl_err         (dctl_err),
+      .dma_err_valid    (dma_err_valid),
+      .dma_err_job      (dma_err_job),
+      .head_job         (dctl_head_job),
+      .head_cls         (dctl_head_cls),
+      .head_free        (dctl_head_free),
+      .cpl_valid        (cpl_valid),
+      .cpl_ring         (cpl_ring),
+      .err_count_valid  (err_count_valid),
+      .err_count_code   (err_count_code)
+  );
 
-  always @(posedge clk) begin
-    if (dctl_valid && !offer_held_reg) begin
-      offer_time_reg <= head_t_now;
-    end
-  end
-
-  assign cpl_t_done = offer_held_reg ? offer_time_reg : head_t_now;
+  // The head of the control queue is seen only by the bound checker
+  wire unused_ctl_head = ^{dctl_head_job, dctl_head_cls, dctl_head_free};
 
   assign dout_data = 512'd0;
-  assign dctl_data = (dctl_head_cls == `BXM_WCLS_HDR) ? hdr_image[dctl_head_job] :
-      (dctl_head_cls == `BXM_WCLS_CPL) ? {384'd0, cpl_image[dctl_head_job]} : 512'd0;
-
-  // ==========================================================================
-  // Completion events and error counts
-  // ==========================================================================
-  // The event waits two cycles after the write response, because bxm_dma
-  // reports a bus error on the completion write up to two cycles late and it
-  // must still be counted as BUS.
-  localparam CPL_DELAY = 2;
-
-  reg [CPL_DELAY-1:0] cpl_pipe_valid_reg;
-  reg [CPL_DELAY-1:0] cpl_pipe_bus_reg;
-  reg [CPL_DELAY-1:0] cpl_pipe_job_reg;
-  reg [`BXM_CMD_RING_W-1:0] cpl_pipe_ring_reg[0:CPL_DELAY-1];
-  reg [`BXM_STATUS_W-1:0] cpl_pipe_status_reg[0:CPL_DELAY-1];
-  integer p;
-
-  wire cpl_event = dctl_done_valid && (dctl_done_cls == `BXM_WCLS_CPL);
-
-  always @(posedge clk) begin
-    if (rst) begin
-      cpl_pipe_valid_reg <= {CPL_DELAY{1'b0}};
-    end else begin
-      cpl_pipe_valid_reg <= {cpl_pipe_valid_reg[CPL_DELAY-2:0], cpl_event};
-    end
-  end
-
-  always @(posedge clk) begin
-    cpl_pipe_job_reg[0]    <= dctl_done_job;
-    cpl_pipe_ring_reg[0]   <= job_ring[dctl_done_job];
-    cpl_pipe_status_reg[0] <= job_status[dctl_done_job];
-    cpl_pipe_bus_reg[0]    <= dma_err_valid && (dma_err_job == dctl_done_job);
-    for (p = 1; p < CPL_DELAY; p = p + 1) begin
-      cpl_pipe_job_reg[p] <= cpl_pipe_job_reg[p-1];
-      cpl_pipe_ring_reg[p] <= cpl_pipe_ring_reg[p-1];
-      cpl_pipe_status_reg[p] <= cpl_pipe_status_reg[p-1];
-      cpl_pipe_bus_reg[p]    <= cpl_pipe_bus_reg[p-1] ||
-          (dma_err_valid && (dma_err_job == cpl_pipe_job_reg[p-1]));
-    end
-  end
-
-  wire cpl_last_job = cpl_pipe_job_reg[CPL_DELAY-1];
-  wire cpl_bus = cpl_pipe_bus_reg[CPL_DELAY-1] || (dma_err_valid && (dma_err_job == cpl_last_job));
-  wire [`BXM_STATUS_W-1:0] cpl_status = cpl_pipe_status_reg[CPL_DELAY-1];
-
-  assign cpl_valid = cpl_pipe_valid_reg[CPL_DELAY-1];
-  assign cpl_ring = cpl_pipe_ring_reg[CPL_DELAY-1];
-  assign err_count_valid = cpl_valid && ((cpl_status != `BXM_ST_OK) || cpl_bus);
-  assign err_count_code = cpl_bus ? `BXM_ST_BUS : cpl_status;
 
   // ==========================================================================
   // Slot users and software reset
   // ==========================================================================
+  // A command is a user of its slot from its slot test at fetch, through the
+  // dispatch wait, to the end of its job.
   reg     [`BXM_NSLOTS-1:0] busy_w;
   integer                   s;
 
   always @(*) begin
     for (s = 0; s < `BXM_NSLOTS; s = s + 1) begin
-      busy_w[s] = (hold_valid && (hold_slot == s[2:0])) ||
+      busy_w[s] = (check_hold_valid && (check_hold_slot == s[2:0])) ||
+          (park_hold_valid && (park_hold_slot == s[2:0])) ||
           (slot_user[0] && (job_slot[0] == s[2:0])) || (slot_user[1] && (job_slot[1] == s[2:0]));
     end
   end
 
   assign slot_busy = busy_w;
 
+  // Queued rejections are written before the quiet point, because their
+  // control writes would otherwise reach bxm_dma during the clear.
   reg quiet_sent_reg;
-  wire quiet_now = srst_req && fetch_idle && (job_quiet == 2'b11) && !kill_busy_reg &&
-      dma_idle && !quiet_sent_reg;
+  wire quiet_now = srst_req && fetch_idle && front_idle && park_idle && rej_idle &&
+      (job_quiet == 2'b11) && !kill_busy && dma_idle && !quiet_sent_reg;
 
   always @(posedge clk) begin
     if (rst) begin

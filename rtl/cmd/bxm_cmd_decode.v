@@ -30,7 +30,6 @@ module bxm_cmd_decode (
     output reg  [    `BXM_ADDR_W-1:0] out_addr_res,
     output reg  [                3:0] out_uses,
     output reg                        out_malformed,
-    output reg                        out_program,
     output reg  [`BXM_CMD_RING_W-1:0] out_ring,
     output reg                        out_phase,
     output reg  [    `BXM_ADDR_W-1:0] out_cq_addr,
@@ -45,31 +44,25 @@ module bxm_cmd_decode (
   // ==========================================================================
   reg  [            3:0] uses;
   reg                    known;
-  reg                    has_program;
   reg                    uses_galois;
 
   always @(*) begin
     known       = 1'b1;
-    has_program = 1'b0;
     uses_galois = 1'b0;
     uses        = 4'b0000;
     case (op)
       `BXM_OP_ADD, `BXM_OP_SUB, `BXM_OP_PTADD, `BXM_OP_PTMUL: begin
-        uses        = 4'b1011;
-        has_program = 1'b1;
+        uses = 4'b1011;
       end
       `BXM_OP_CTMUL: begin
-        uses        = 4'b1111;
-        has_program = 1'b1;
+        uses = 4'b1111;
       end
       `BXM_OP_ROTATE: begin
         uses        = 4'b1101;
         uses_galois = 1'b1;
-        has_program = 1'b1;
       end
       `BXM_OP_MODDROP: begin
-        uses        = 4'b1001;
-        has_program = 1'b1;
+        uses = 4'b1001;
       end
       default: known = 1'b0;
     endcase
@@ -128,7 +121,6 @@ module bxm_cmd_decode (
       out_addr_res  <= in_cmd[`BXM_CMD_WORD_RES*`BXM_WORD_W+:`BXM_ADDR_W];
       out_uses      <= uses;
       out_malformed <= bad_field;
-      out_program   <= has_program;
       out_ring      <= in_ring;
       out_phase     <= in_phase;
       out_cq_addr   <= in_cq_addr;

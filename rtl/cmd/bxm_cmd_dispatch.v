@@ -1,72 +1,75 @@
 // ============================================================================
-// bxm_cmd_dispatch.v : slot check, job index and hazard set-up
+// bxm_cmd_dispatch.v : job index and hazard set-up of accepted commands
 // ============================================================================
 `include "bxm_defs.vh"
 `include "bxm_regs_defs.vh"
 `include "bxm_cmd_defs.vh"
 
 module bxm_cmd_dispatch (
-    input  wire                      clk,
-    input  wire                      rst,
-    input  wire                      stop,
-    // Decoded command
-    input  wire                      in_valid,
-    output wire                      in_ready,
-    input  wire [     `BXM_OP_W-1:0] in_op,
-    input  wire [   `BXM_SLOT_W-1:0] in_slot,
-    input  wire                      in_barrier,
-    input  wire [   `BXM_ADDR_W-1:0] in_addr_a,
-    input  wire [   `BXM_ADDR_W-1:0] in_addr_b,
-    input  wire [   `BXM_ADDR_W-1:0] in_addr_key,
-    input  wire [   `BXM_ADDR_W-1:0] in_addr_res,
-    input  wire [               3:0] in_uses,
-    input  wire                      in_malformed,
-    input  wire                      in_program,
-    input  wire                      in_err,
-    // Slot state
-    input  wire [   `BXM_NSLOTS-1:0] slot_block,
-    input  wire [   `BXM_NSLOTS-1:0] slot_loaded,
-    output wire                      hold_valid,
-    output wire [   `BXM_SLOT_W-1:0] hold_slot,
-    // Constant port, slot info word
-    output wire                      c_req_valid,
-    input  wire                      c_req_ready,
-    output wire [`BXM_CP_ADDR_W-1:0] c_req_addr,
-    input  wire                      c_rsp_valid,
-    input  wire [              63:0] c_rsp_data,
+    input  wire                       clk,
+    input  wire                       rst,
+    input  wire                       stop,
+    // Accepted command, taken into its own registers
+    input  wire                       in_valid,
+    output wire                       in_ready,
+    input  wire [      `BXM_OP_W-1:0] in_op,
+    input  wire [    `BXM_SLOT_W-1:0] in_slot,
+    input  wire                       in_barrier,
+    input  wire [     `BXM_TAG_W-1:0] in_tag,
+    input  wire [               31:0] in_galois,
+    input  wire [    `BXM_ADDR_W-1:0] in_addr_a,
+    input  wire [    `BXM_ADDR_W-1:0] in_addr_b,
+    input  wire [    `BXM_ADDR_W-1:0] in_addr_key,
+    input  wire [    `BXM_ADDR_W-1:0] in_addr_res,
+    input  wire [                3:0] in_uses,
+    input  wire [`BXM_CMD_RING_W-1:0] in_ring,
+    input  wire                       in_phase,
+    input  wire [    `BXM_ADDR_W-1:0] in_cq_addr,
+    input  wire [                7:0] in_psid,
+    input  wire [                4:0] in_logn,
+    input  wire [                7:0] in_limbs,
+    input  wire [                3:0] in_nb,
+    // Slot user while parked
+    output wire                       hold_valid,
+    output wire [    `BXM_SLOT_W-1:0] hold_slot,
     // Jobs
-    input  wire [               1:0] job_idle,
-    input  wire [               1:0] job_active,
-    input  wire [ 4*`BXM_ADDR_W-1:0] job0_start,
-    input  wire [ 4*`BXM_ADDR_W-1:0] job0_end,
-    input  wire [ 4*`BXM_ADDR_W-1:0] job1_start,
-    input  wire [ 4*`BXM_ADDR_W-1:0] job1_end,
-    output wire [               1:0] assign_valid,
-    output wire [ 4*`BXM_ADDR_W-1:0] assign_start,
-    output reg  [ 4*`BXM_ADDR_W-1:0] assign_end,
-    output reg                       assign_dep,
-    output reg                       assign_now,
-    output reg  [ `BXM_STATUS_W-1:0] assign_status,
-    output reg  [               7:0] assign_psid,
-    output reg  [               3:0] assign_bsk
+    input  wire [                1:0] job_idle,
+    input  wire [                1:0] job_active,
+    input  wire [  4*`BXM_ADDR_W-1:0] job0_start,
+    input  wire [  4*`BXM_ADDR_W-1:0] job0_end,
+    input  wire [  4*`BXM_ADDR_W-1:0] job1_start,
+    input  wire [  4*`BXM_ADDR_W-1:0] job1_end,
+    output wire [                1:0] assign_valid,
+    output reg  [      `BXM_OP_W-1:0] assign_op,
+    output reg  [    `BXM_SLOT_W-1:0] assign_slot,
+    output reg  [     `BXM_TAG_W-1:0] assign_tag,
+    output reg  [               31:0] assign_galois,
+    output wire [  4*`BXM_ADDR_W-1:0] assign_start,
+    output reg  [  4*`BXM_ADDR_W-1:0] assign_end,
+    output wire                       assign_uses_b,
+    output wire                       assign_uses_key,
+    output reg  [`BXM_CMD_RING_W-1:0] assign_ring,
+    output reg                        assign_phase,
+    output reg  [    `BXM_ADDR_W-1:0] assign_cq_addr,
+    output reg                        assign_dep,
+    output reg  [                7:0] assign_psid,
+    output reg  [                3:0] assign_bsk,
+    output wire                       idle
 );
 
-  localparam [2:0] ST_IDLE = 3'd0, ST_SLOT = 3'd1, ST_CREQ = 3'd2, ST_CRSP = 3'd3,
-      ST_RANGE = 3'd4, ST_DEP = 3'd5, ST_ASSIGN = 3'd6;
+  localparam [2:0] ST_IDLE = 3'd0, ST_WAIT = 3'd1, ST_RANGE = 3'd2, ST_DEP = 3'd3, ST_ASSIGN = 3'd4;
   localparam AW = `BXM_ADDR_W;
 
   reg  [   2:0] state_reg;
   reg           index_reg;
+  reg           barrier_reg;
+  reg  [   3:0] uses_reg;
   reg  [   4:0] logn_reg;
   reg  [   7:0] limbs_reg;
+  reg  [AW-1:0] addr_reg                                                                [0:3];
 
-  wire [  23:0] slot_info = c_rsp_data[23:0];
-  wire [   7:0] slot_nb = c_rsp_data[`BXM_SLOT_NB];
-  wire [  38:0] unused_slot_info = {c_rsp_data[63:32], slot_nb[7:4], slot_info[15:13]};
   wire          free_any = job_idle[0] || job_idle[1];
   wire          free_index = !job_idle[0];
-  wire          blocked = slot_block[in_slot];
-  wire          loaded = slot_loaded[in_slot];
 
   // ==========================================================================
   // Conservative object lengths from the slot's N and L
@@ -78,10 +81,10 @@ module bxm_cmd_dispatch (
   wire [AW-1:0] ct_len = `BXM_HDR_BYTES + ({{(AW - 8) {1'b0}}, limbs_reg} << shift);
   wire [AW-1:0] pt_len = `BXM_HDR_BYTES + ({{(AW - 1) {1'b0}}, 1'b1} << (shift - 5'd1));
   wire [AW-1:0] key_len = `BXM_HDR_BYTES + ({{(AW - 8) {1'b0}}, key_limbs} << shift);
-  wire          plain_b = (in_op == `BXM_OP_PTADD) || (in_op == `BXM_OP_PTMUL);
+  wire          plain_b = (assign_op == `BXM_OP_PTADD) || (assign_op == `BXM_OP_PTMUL);
   wire [AW-1:0] b_len = plain_b ? pt_len : ct_len;
 
-  assign assign_start = {in_addr_res, in_addr_key, in_addr_b, in_addr_a};
+  assign assign_start = {addr_reg[3], addr_reg[2], addr_reg[1], addr_reg[0]};
 
   // ==========================================================================
   // Overlap with the other in-flight job
@@ -132,61 +135,33 @@ module bxm_cmd_dispatch (
     if (rst) begin
       state_reg <= ST_IDLE;
       index_reg <= 1'b0;
+    end else if (stop && (state_reg != ST_ASSIGN)) begin
+      state_reg <= ST_IDLE;
     end else begin
       case (state_reg)
         ST_IDLE: begin
-          if (in_valid && free_any && !stop) begin
-            index_reg     <= free_index;
-            assign_dep    <= 1'b0;
-            assign_now    <= 1'b1;
-            assign_psid   <= 8'd0;
-            assign_status <= `BXM_ST_BUS;
-            state_reg     <= in_err ? ST_ASSIGN : ST_SLOT;
+          if (in_valid) begin
+            state_reg <= ST_WAIT;
           end
         end
 
-        ST_SLOT: begin
-          if (!blocked) begin
-            if (!loaded) begin
-              assign_status <= `BXM_ST_SLOT;
-              state_reg     <= ST_ASSIGN;
-            end else if (in_malformed || !in_program) begin
-              assign_status <= `BXM_ST_MALFORMED;
-              state_reg     <= ST_ASSIGN;
-            end else begin
-              assign_status <= `BXM_ST_OK;
-              assign_now    <= 1'b0;
-              state_reg     <= ST_CREQ;
-            end
-          end
-        end
-
-        ST_CREQ: begin
-          if (c_req_ready) begin
-            state_reg <= ST_CRSP;
-          end
-        end
-
-        ST_CRSP: begin
-          if (c_rsp_valid) begin
-            assign_psid <= slot_info[`BXM_SLOT_PSID];
-            logn_reg    <= slot_info[12:8];
-            limbs_reg   <= slot_info[`BXM_SLOT_L];
-            assign_bsk  <= slot_nb[3:0] + 4'd1;
-            state_reg   <= ST_RANGE;
+        ST_WAIT: begin
+          if (free_any) begin
+            index_reg <= free_index;
+            state_reg <= ST_RANGE;
           end
         end
 
         ST_RANGE: begin
-          assign_end[0*AW+:AW] <= in_uses[0] ? in_addr_a + ct_len : in_addr_a;
-          assign_end[1*AW+:AW] <= in_uses[1] ? in_addr_b + b_len : in_addr_b;
-          assign_end[2*AW+:AW] <= in_uses[2] ? in_addr_key + key_len : in_addr_key;
-          assign_end[3*AW+:AW] <= in_uses[3] ? in_addr_res + ct_len : in_addr_res;
+          assign_end[0*AW+:AW] <= uses_reg[0] ? addr_reg[0] + ct_len : addr_reg[0];
+          assign_end[1*AW+:AW] <= uses_reg[1] ? addr_reg[1] + b_len : addr_reg[1];
+          assign_end[2*AW+:AW] <= uses_reg[2] ? addr_reg[2] + key_len : addr_reg[2];
+          assign_end[3*AW+:AW] <= uses_reg[3] ? addr_reg[3] + ct_len : addr_reg[3];
           state_reg            <= ST_DEP;
         end
 
         ST_DEP: begin
-          assign_dep <= other_active && (in_barrier || hazard);
+          assign_dep <= other_active && (barrier_reg || hazard);
           state_reg  <= ST_ASSIGN;
         end
 
@@ -197,14 +172,35 @@ module bxm_cmd_dispatch (
     end
   end
 
-  assign in_ready = (state_reg == ST_ASSIGN);
-  assign assign_valid = (state_reg == ST_ASSIGN) ? (index_reg ? 2'b10 : 2'b01) : 2'b00;
-  assign c_req_valid = (state_reg == ST_CREQ);
-  assign c_req_addr = {in_slot, `BXM_SLOT_W_INFO};
-  assign hold_valid = (state_reg == ST_CREQ) || (state_reg == ST_CRSP) ||
-      (state_reg == ST_RANGE) || (state_reg == ST_DEP) ||
-      ((state_reg == ST_ASSIGN) && !assign_now) ||
-      ((state_reg == ST_SLOT) && !blocked && loaded && !in_malformed && in_program);
-  assign hold_slot = in_slot;
+  // Command fields, no reset
+  always @(posedge clk) begin
+    if (in_valid && in_ready) begin
+      assign_op      <= in_op;
+      assign_slot    <= in_slot;
+      assign_tag     <= in_tag;
+      assign_galois  <= in_galois;
+      assign_ring    <= in_ring;
+      assign_phase   <= in_phase;
+      assign_cq_addr <= in_cq_addr;
+      assign_psid    <= in_psid;
+      assign_bsk     <= in_nb + 4'd1;
+      barrier_reg    <= in_barrier;
+      uses_reg       <= in_uses;
+      logn_reg       <= in_logn;
+      limbs_reg      <= in_limbs;
+      addr_reg[0]    <= in_addr_a;
+      addr_reg[1]    <= in_addr_b;
+      addr_reg[2]    <= in_addr_key;
+      addr_reg[3]    <= in_addr_res;
+    end
+  end
+
+  assign in_ready        = (state_reg == ST_IDLE) && !stop;
+  assign assign_valid    = (state_reg == ST_ASSIGN) ? (index_reg ? 2'b10 : 2'b01) : 2'b00;
+  assign assign_uses_b   = uses_reg[1];
+  assign assign_uses_key = uses_reg[2];
+  assign hold_valid      = (state_reg != ST_IDLE);
+  assign hold_slot       = assign_slot;
+  assign idle            = (state_reg == ST_IDLE);
 
 endmodule

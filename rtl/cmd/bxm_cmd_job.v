@@ -26,8 +26,6 @@ module bxm_cmd_job #(
     input  wire                        assign_phase,
     input  wire [     `BXM_ADDR_W-1:0] assign_cq_addr,
     input  wire                        assign_dep,
-    input  wire                        assign_now,
-    input  wire [   `BXM_STATUS_W-1:0] assign_status,
     input  wire [                 7:0] assign_psid,
     // The other job
     input  wire                        other_released,
@@ -130,7 +128,6 @@ module bxm_cmd_job #(
   reg phase_reg;
   reg [AW-1:0] cq_addr_reg;
   reg dep_reg;
-  reg now_reg;
   reg [`BXM_STATUS_W-1:0] status_reg;
   reg [`BXM_STATUS_W-1:0] late_status_reg;
   reg [7:0] psid_reg;
@@ -307,7 +304,6 @@ module bxm_cmd_job #(
       pass_reg        <= 1'b0;
       cpl_started_reg <= 1'b0;
       wd_run_reg      <= 1'b0;
-      now_reg         <= 1'b0;
     end else begin
       cpl_started_reg <= 1'b0;
       // A pass can still arrive after a body error while the kill waits for
@@ -339,31 +335,29 @@ module bxm_cmd_job #(
         case (state_reg)
           ST_IDLE: begin
             if (assign_valid) begin
-              op_reg          <= assign_op;
-              slot_reg        <= assign_slot;
-              tag_reg         <= assign_tag;
-              galois_reg      <= assign_galois;
-              uses_b_reg      <= assign_uses_b;
-              uses_key_reg    <= assign_uses_key;
-              bsk_reg         <= assign_bsk;
-              start_reg       <= assign_now ? {4 * AW{1'b0}} : assign_start;
-              end_reg         <= assign_now ? {4 * AW{1'b0}} : assign_end;
-              ring_reg        <= assign_ring;
-              phase_reg       <= assign_phase;
-              cq_addr_reg     <= assign_cq_addr;
-              dep_reg         <= assign_dep;
-              now_reg         <= assign_now;
-              status_reg      <= assign_status;
-              psid_reg        <= assign_psid;
-              t_now_reg       <= 32'd0;
-              t_detect_reg    <= 32'd0;
-              claimed_reg     <= 1'b0;
-              gen_done_reg    <= 1'b0;
-              killed_reg      <= 1'b0;
-              pass_reg        <= 1'b0;
-              wd_count_reg    <= 32'd0;
-              state_reg       <= assign_now ? ST_CPL : ST_DEP;
-              cpl_started_reg <= assign_now;
+              op_reg       <= assign_op;
+              slot_reg     <= assign_slot;
+              tag_reg      <= assign_tag;
+              galois_reg   <= assign_galois;
+              uses_b_reg   <= assign_uses_b;
+              uses_key_reg <= assign_uses_key;
+              bsk_reg      <= assign_bsk;
+              start_reg    <= assign_start;
+              end_reg      <= assign_end;
+              ring_reg     <= assign_ring;
+              phase_reg    <= assign_phase;
+              cq_addr_reg  <= assign_cq_addr;
+              dep_reg      <= assign_dep;
+              status_reg   <= `BXM_ST_OK;
+              psid_reg     <= assign_psid;
+              t_now_reg    <= 32'd0;
+              t_detect_reg <= 32'd0;
+              claimed_reg  <= 1'b0;
+              gen_done_reg <= 1'b0;
+              killed_reg   <= 1'b0;
+              pass_reg     <= 1'b0;
+              wd_count_reg <= 32'd0;
+              state_reg    <= ST_DEP;
             end
           end
 
@@ -566,7 +560,7 @@ module bxm_cmd_job #(
   // ==========================================================================
   // Outputs
   // ==========================================================================
-  wire gone = (state_reg == ST_IDLE) || now_reg || killed_reg || (state_reg == ST_HALT);
+  wire gone = (state_reg == ST_IDLE) || killed_reg || (state_reg == ST_HALT);
 
   assign chk_start_req = (state_reg == ST_START) && !stopping;
   assign claim_req     = (state_reg == ST_CLAIM) && !fail && !stopping;
@@ -578,7 +572,7 @@ module bxm_cmd_job #(
   assign active        = !idle;
   assign quiet         = idle || (state_reg == ST_HALT);
   assign killing       = (state_reg == ST_KILL) || (state_reg == ST_HALT);
-  assign slot_user     = !idle && !now_reg;
+  assign slot_user     = !idle;
   assign slot          = slot_reg;
   assign op            = op_reg;
   assign galois        = galois_reg;

@@ -142,8 +142,8 @@ module bxm_cmd_plan (
   wire [LW-1:0] ingest_base = (upper ? y0 : {LW{1'b0}}) + ((phase == 4'd0) ? n : {LW{1'b0}});
 
   // e2, then e1 and e0
-  wire [LW-1:0] tail_base = ((phase == 4'd5) || (phase == 4'd6)) ? y0 : (i[0] ? {LW{1'b0}} : x1);
-  wire          tail_one = (phase == 4'd5) || (phase == 4'd6);
+  wire          tail_one = (phase == 4'd4);
+  wire [LW-1:0] tail_base = tail_one ? y0 : (i[0] ? {LW{1'b0}} : x1);
 
   always @(*) begin
     i_last     = 5'd0;
@@ -302,7 +302,7 @@ module bxm_cmd_plan (
         end
       end
 
-    end else if ((is_rot && (phase == 4'd2)) || (!is_rot && (phase == 4'd9))) begin
+    end else if ((is_rot && (phase == 4'd2)) || (!is_rot && (phase == 4'd7))) begin
       phase_last = 1'b0;
       i_last     = l_last + 5'd2;
       j_last     = l_last + 5'd4;
@@ -337,7 +337,7 @@ module bxm_cmd_plan (
         d_lp    = ks_acc_inv;
       end
 
-    end else if (is_rot || (phase == 4'd10)) begin
+    end else if (is_rot || (phase == 4'd8)) begin
       // mod-down of limb j of component i, in place over the joined term
       i_last  = 5'd1;
       j_last  = l_last;
@@ -355,11 +355,7 @@ module bxm_cmd_plan (
       d_lp    = s1_v ? s1_lp : md_acc;
 
     end else if (phase == 4'd2) begin
-      // bconv was issued with the ingest
-      phase_last = 1'b0;
-      target     = `BXM_TGT_NONE;
-
-    end else if (phase == 4'd3) begin
+      // forward NTT of c1, d1, c0 and d0, bconv went out with the ingest
       phase_last = 1'b0;
       i_last     = 5'd3;
       j_last     = n_last;
@@ -371,7 +367,7 @@ module bxm_cmd_plan (
       s0_lp      = mul_base + jw;
       d_lp       = mul_base + jw;
 
-    end else if (phase == 4'd4) begin
+    end else if (phase == 4'd3) begin
       // c0 d0, c0 d1 + c1 d0, c1 d1 per LP, over c0, c1 and d0. The inverse
       // transform of each e2 LP follows its tensor step, because the queues are
       // short and a later push would leave bxm_ntt idle for the whole tensor.
@@ -403,13 +399,9 @@ module bxm_cmd_plan (
       end
 
     end else if (phase == 4'd5) begin
-      // e2 was inverse transformed with the tensor
+      // e1 and e0, e2 was inverse transformed with the tensor
       phase_last = 1'b0;
-      target     = `BXM_TGT_NONE;
-
-    end else if (phase == 4'd7) begin
-      phase_last = 1'b0;
-      i_last     = tail_one ? 5'd0 : 5'd1;
+      i_last     = 5'd1;
       j_last     = n_last;
       target     = `BXM_TGT_NTT;
       unit_op    = `BXM_NTT_INV;

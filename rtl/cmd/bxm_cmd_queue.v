@@ -15,6 +15,7 @@ module bxm_cmd_queue #(
     input  wire                  push_valid,
     output wire                  push_ready,
     input  wire                  push_job,
+    input  wire                  push_free,
     input  wire [        PW-1:0] push_data,
     input  wire [`BXM_SBT_W-1:0] push_sbt,
     input  wire [           1:0] push_cls,
@@ -31,6 +32,7 @@ module bxm_cmd_queue #(
     input  wire                  uop_ready,
     output wire [        PW-1:0] uop,
     output wire                  head_job,
+    output wire                  head_free,
     output wire [           1:0] head_cls,
     input  wire                  unit_done,
     // Events
@@ -38,6 +40,7 @@ module bxm_cmd_queue #(
     output wire                  issued_job,
     output wire                  done_valid,
     output wire                  done_job,
+    output wire                  done_free,
     output wire [`BXM_SBT_W-1:0] done_sbt,
     output wire [           1:0] done_cls
 );
@@ -53,45 +56,51 @@ module bxm_cmd_queue #(
   // ==========================================================================
   // Pending entries
   // ==========================================================================
-  reg  [        PW-1:0] data_reg                                           [ 0:DEPTH-1];
-  reg  [`BXM_SBT_W-1:0] sbt_reg                                            [ 0:DEPTH-1];
-  reg  [           1:0] cls_reg                                            [ 0:DEPTH-1];
-  reg  [     DEPTH-1:0] job_reg;
-  reg  [     DEPTH-1:0] killed_reg;
-  reg  [        AW-1:0] wr_ptr_reg;
-  reg  [        AW-1:0] rd_ptr_reg;
-  reg  [          AW:0] count_reg;
-  reg                   seen_reg;
-  reg                   offered_reg;
+  reg [PW-1:0] data_reg[0:DEPTH-1];
+  reg [`BXM_SBT_W-1:0] sbt_reg[0:DEPTH-1];
+  reg [1:0] cls_reg[0:DEPTH-1];
+  reg [DEPTH-1:0] job_reg;
+  reg [DEPTH-1:0] free_reg;
+  reg [DEPTH-1:0] killed_reg;
+  reg [AW-1:0] wr_ptr_reg;
+  reg [AW-1:0] rd_ptr_reg;
+  reg [AW:0] count_reg;
+  reg seen_reg;
+  reg offered_reg;
 
   // ==========================================================================
   // Tracker of issued entries, oldest at index 0
   // ==========================================================================
-  reg  [`BXM_SBT_W-1:0] t_sbt_reg                                          [0:TDEPTH-1];
-  reg  [           1:0] t_cls_reg                                          [0:TDEPTH-1];
-  reg  [    TDEPTH-1:0] t_job_reg;
-  reg  [    TDEPTH-1:0] t_dead_reg;
-  reg  [        TW-1:0] t_count_reg;
+  reg [`BXM_SBT_W-1:0] t_sbt_reg[0:TDEPTH-1];
+  reg [1:0] t_cls_reg[0:TDEPTH-1];
+  reg [TDEPTH-1:0] t_job_reg;
+  reg [TDEPTH-1:0] t_free_reg;
+  reg [TDEPTH-1:0] t_dead_reg;
+  reg [TW-1:0] t_count_reg;
 
-  reg  [`BXM_SBT_W-1:0] t_sbt_next                                         [0:TDEPTH-1];
-  reg  [           1:0] t_cls_next                                         [0:TDEPTH-1];
-  reg  [    TDEPTH-1:0] t_job_next;
-  reg  [    TDEPTH-1:0] t_dead_next;
-  reg  [        TW-1:0] t_count_next;
+  reg [`BXM_SBT_W-1:0] t_sbt_next[0:TDEPTH-1];
+  reg [1:0] t_cls_next[0:TDEPTH-1];
+  reg [TDEPTH-1:0] t_job_next;
+  reg [TDEPTH-1:0] t_free_next;
+  reg [TDEPTH-1:0] t_dead_next;
+  reg [TW-1:0] t_count_next;
 
-  wire                  head_valid = (count_reg != {(AW + 1) {1'b0}});
-  wire                  head_killed = killed_reg[rd_ptr_reg];
-  wire                  head_job_w = job_reg[rd_ptr_reg];
-  wire                  kill_head = kill_valid && (kill_job == head_job_w);
-  wire                  track_room = (t_count_reg != TDEPTH_V);
+  wire head_valid = (count_reg != {(AW + 1) {1'b0}});
+  wire head_killed = killed_reg[rd_ptr_reg];
+  wire head_job_w = job_reg[rd_ptr_reg];
+  wire head_free_w = free_reg[rd_ptr_reg];
+  wire kill_head = kill_valid && (kill_job == head_job_w) && !head_free_w;
+  wire track_room = (t_count_reg != TDEPTH_V);
 
   // An offered micro-op is withdrawn in the cycle that kills its job, because
   // the unit would take it after its own kill handling and run it. The issue
-  // gate only holds back new offers.
+  // gate only holds back new offers. An entry without a job (free) is never
+  // killed or gated.
   assign uop_valid = head_valid && !head_killed && !kill_head && seen_reg && sb_ok &&
-      (issue_enable[head_job_w] || offered_reg) && track_room;
+      (issue_enable[head_job_w] || offered_reg || head_free_w) && track_room;
   assign uop = data_reg[rd_ptr_reg];
   assign head_job = head_job_w;
+  assign head_free = head_free_w;
   assign head_cls = cls_reg[rd_ptr_reg];
   assign sb_job = head_job_w;
   assign sb_tag = sbt_reg[rd_ptr_reg];
@@ -126,6 +135,7 @@ module bxm_cmd_queue #(
 
   assign done_valid = unit_done && live_found;
   assign done_job   = t_job_reg[live_index];
+  assign done_free  = t_free_reg[live_index];
   assign done_sbt   = t_sbt_reg[live_index];
   assign done_cls   = t_cls_reg[live_index];
 
@@ -150,8 +160,8 @@ module bxm_cmd_queue #(
       offered_reg <= uop_valid && !uop_ready;
       for (pi = 0; pi < DEPTH; pi = pi + 1) begin
         if (push && (wr_ptr_reg == pi[AW-1:0])) begin
-          killed_reg[pi] <= kill_valid && (kill_job == push_job);
-        end else if (kill_valid && (job_reg[pi] == kill_job)) begin
+          killed_reg[pi] <= kill_valid && (kill_job == push_job) && !push_free;
+        end else if (kill_valid && (job_reg[pi] == kill_job) && !free_reg[pi]) begin
           killed_reg[pi] <= 1'b1;
         end
       end
@@ -165,6 +175,7 @@ module bxm_cmd_queue #(
       sbt_reg[wr_ptr_reg]  <= push_sbt;
       cls_reg[wr_ptr_reg]  <= push_cls;
       job_reg[wr_ptr_reg]  <= push_job;
+      free_reg[wr_ptr_reg] <= push_free;
     end
   end
 
@@ -191,11 +202,13 @@ module bxm_cmd_queue #(
         t_sbt_next[ti]  = t_sbt_reg[ti+1];
         t_cls_next[ti]  = t_cls_reg[ti+1];
         t_job_next[ti]  = t_job_reg[ti+1];
+        t_free_next[ti] = t_free_reg[ti+1];
         t_dead_next[ti] = t_dead_reg[ti+1];
       end else begin
         t_sbt_next[ti]  = t_sbt_reg[ti];
         t_cls_next[ti]  = t_cls_reg[ti];
         t_job_next[ti]  = t_job_reg[ti];
+        t_free_next[ti] = t_free_reg[ti];
         t_dead_next[ti] = t_dead_reg[ti];
       end
     end
@@ -207,6 +220,7 @@ module bxm_cmd_queue #(
         t_sbt_next[ti]  = sbt_reg[rd_ptr_reg];
         t_cls_next[ti]  = cls_reg[rd_ptr_reg];
         t_job_next[ti]  = head_job_w;
+        t_free_next[ti] = head_free_w;
         t_dead_next[ti] = 1'b0;
       end
     end
@@ -214,7 +228,7 @@ module bxm_cmd_queue #(
 
     // Kill marks
     for (ti = 0; ti < TDEPTH; ti = ti + 1) begin
-      if (kill_valid && (t_job_next[ti] == kill_job)) begin
+      if (kill_valid && (t_job_next[ti] == kill_job) && !t_free_next[ti]) begin
         t_dead_next[ti] = 1'b1;
       end
     end
@@ -232,9 +246,10 @@ module bxm_cmd_queue #(
 
   always @(posedge clk) begin
     for (si = 0; si < TDEPTH; si = si + 1) begin
-      t_sbt_reg[si] <= t_sbt_next[si];
-      t_cls_reg[si] <= t_cls_next[si];
-      t_job_reg[si] <= t_job_next[si];
+      t_sbt_reg[si]  <= t_sbt_next[si];
+      t_cls_reg[si]  <= t_cls_next[si];
+      t_job_reg[si]  <= t_job_next[si];
+      t_free_reg[si] <= t_free_next[si];
     end
   end
 

@@ -143,6 +143,7 @@ module bxm_top #(
   wire [`BXM_DOUT_W-1:0]                dctl_uop;
   wire [511:0]                          dctl_data;
   wire                                  dctl_done;
+  wire                                  dctl_err;
   wire                                  dma_err_valid;
   wire                                  dma_err_job;
   wire                                  dma_kill_ack;
@@ -386,6 +387,7 @@ module bxm_top #(
       .dctl_uop        (dctl_uop),
       .dctl_data       (dctl_data),
       .dctl_done       (dctl_done),
+      .dctl_err        (dctl_err),
       .dma_err_valid   (dma_err_valid),
       .dma_err_job     (dma_err_job),
       .dma_kill_ack    (dma_kill_ack),
@@ -510,6 +512,7 @@ module bxm_top #(
       .dctl_uop     (dctl_uop),
       .dctl_data    (dctl_data),
       .dctl_done    (dctl_done),
+      .dctl_err     (dctl_err),
       .spw_req_valid(sp_req_valid[`BXM_SPAD_DMA_IN]),
       .spw_req_ready(sp_req_ready[`BXM_SPAD_DMA_IN]),
       .spw_req_write(sp_req_write[`BXM_SPAD_DMA_IN]),

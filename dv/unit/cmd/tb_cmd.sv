@@ -80,6 +80,7 @@ module tb_cmd #(
   wire [`BXM_DOUT_W-1:0] dctl_uop;
   wire [511:0] dctl_data;
   logic dctl_done;
+  logic dctl_err;
   logic dma_err_valid;
   logic dma_err_job;
   logic dma_kill_ack;
@@ -197,6 +198,7 @@ module tb_cmd #(
       .dctl_uop        (dctl_uop),
       .dctl_data       (dctl_data),
       .dctl_done       (dctl_done),
+      .dctl_err        (dctl_err),
       .dma_err_valid   (dma_err_valid),
       .dma_err_job     (dma_err_job),
       .dma_kill_ack    (dma_kill_ack),
@@ -322,6 +324,7 @@ module tb_cmd #(
     longint        drained_at;              // every kill_ack of its abort collected
     longint        cpl_at;
     int            cpl_count;
+    bit            at_fetch;                // verdict due at the fetch, bound from its R beat
   } script_t;
 
   script_t scripts[$];
@@ -402,6 +405,11 @@ module tb_cmd #(
         f_rsp_err   <= 1'b0;
         foreach (fetch_err_addr[e]) if (fetch_err_addr[e] == fetch_q[0].addr) f_rsp_err <= 1'b1;
         if (fetch_beat == 512 / AXI_DW - 1) begin
+          int key;
+          key = ring_of(fetch_q[0].addr) * 65536 + int'((fetch_q[0].addr & 40'hFFFF) >> 6);
+          if (by_slot_index.exists(key) && scripts[by_slot_index[key]].at_fetch &&
+              scripts[by_slot_index[key]].cpl_count == 0)
+            scripts[by_slot_index[key]].detect_at = cycle + 1;
           f_rsp_last <= 1'b1;
           fetch_beat = 0;
           void'(fetch_q.pop_front());
@@ -549,6 +557,8 @@ module tb_cmd #(
   dq_t dctl_q[$];
   // Cycles per body LP write when nonzero, served one after another
   int body_cycles;
+  int rejected_writes;
+  bit dctl_hold;
   longint body_last_due;
   int ctl_past_body;
   bit ctl_waiting;
@@ -792,6 +802,7 @@ module tb_cmd #(
       dout_done <= 1'b0;
       dctl_ready <= 1'b0;
       dctl_done <= 1'b0;
+      dctl_err <= 1'b0;
       dma_kill_ack <= 1'b0;
       dma_err_valid <= 1'b0;
       u_ready <= '0;
@@ -832,11 +843,12 @@ module tb_cmd #(
     end else begin
       din_ready  <= ($urandom_range(0, 3) != 0);
       dout_ready <= ($urandom_range(0, 3) != 0);
-      dctl_ready <= ($urandom_range(0, 3) != 0);
+      dctl_ready <= ($urandom_range(0, 3) != 0) && !dctl_hold;
       for (int k = 0; k < NU; k++) u_ready[k] <= ($urandom_range(0, 2) != 0);
       din_done <= 1'b0;
       dout_done <= 1'b0;
       dctl_done <= 1'b0;
+      dctl_err <= 1'b0;
       u_done <= '0;
       dma_kill_ack <= 1'b0;
       u_ack <= '0;
@@ -866,7 +878,8 @@ module tb_cmd #(
         foreach (dout_q[i]) if (dout_q[i].job != kill_job) keep.push_back(dout_q[i]);
         dout_q = keep;
         keep   = {};
-        foreach (dctl_q[i]) if (dctl_q[i].job != kill_job) keep.push_back(dctl_q[i]);
+        foreach (dctl_q[i])
+        if (dctl_q[i].job != kill_job || dctl_q[i].uop[`BXM_DOUT_FREE]) keep.push_back(dctl_q[i]);
         dctl_q = keep;
         for (int k = 0; k < NU; k++) begin
           ukeep = {};
@@ -1085,12 +1098,19 @@ module tb_cmd #(
         e.data = dctl_data;
         e.job  = dctl_uop[`BXM_DOUT_JOB];
         e.due  = cycle + $urandom_range(4, 60);
-        si     = job_script[e.job];
+        si     = dctl_uop[`BXM_DOUT_FREE] ? -1 : job_script[e.job];
+        if (dctl_uop[`BXM_DOUT_FREE]) begin
+          if (dctl_uop[`BXM_DOUT_KIND] != `BXM_DOUT_CPL || dctl_uop[`BXM_DOUT_JOB])
+            $fatal(1, "write without a job that is not a completion");
+          if (dctl_data[95:64] != 0 || dctl_data[`BXM_CPL_NOISE] != 0)
+            $fatal(1, "rejected completion with T_DETECT or noise set");
+          rejected_writes++;
+        end
         if (dctl_uop[`BXM_DOUT_KIND] == `BXM_DOUT_BODYLP)
           $fatal(1, "body write of job %0d on the control queue", e.job);
         if (job_killed[e.job] && dctl_uop[`BXM_DOUT_KIND] != `BXM_DOUT_CPL)
           $fatal(1, "header write for killed job %0d", e.job);
-        if (job_killed[e.job] && kill_pending[e.job])
+        if (!dctl_uop[`BXM_DOUT_FREE] && job_killed[e.job] && kill_pending[e.job])
           $fatal(1, "completion of job %0d before every kill_ack", e.job);
         if (dctl_uop[`BXM_DOUT_KIND] == `BXM_DOUT_HEADER) begin
           if (!job_passed[e.job])
@@ -1125,7 +1145,7 @@ module tb_cmd #(
         int si;
         logic [AW-1:0] a;
         e  = dctl_q.pop_front();
-        si = job_script[e.job];
+        si = e.uop[`BXM_DOUT_FREE] ? -1 : job_script[e.job];
         dctl_done <= 1'b1;
         a = e.uop[`BXM_DOUT_ADDR];
         if (e.uop[`BXM_DOUT_KIND] == `BXM_DOUT_HEADER) begin
@@ -1139,6 +1159,13 @@ module tb_cmd #(
           mem[a+8] = e.data[127:64];
           if (si >= 0 && scripts[si].err_kind == ERR_CPL_BUS && scripts[si].cpl_at == 0)
             late_write_error(e.job, si);
+          // A rejected completion gets its error with the response
+          if (e.uop[`BXM_DOUT_FREE]) begin
+            foreach (scripts[k])
+            if (scripts[k].cpl_count == 0 && cq_addr(scripts[k].ring) + 16 * scripts[k].index == a &&
+                scripts[k].err_kind == ERR_CPL_BUS)
+              dctl_err <= 1'b1;
+          end
         end
       end
     end
@@ -1293,6 +1320,7 @@ module tb_cmd #(
     s.cpl_at = 0;
     scripts.push_back(s);
     si = scripts.size() - 1;
+    by_slot_index[r*65536+idx] = si;
     by_addr[s.a] = si;
     ring_fill[r]++;
     mem[cq_addr(r)+16*idx] = CPL_MARK;
@@ -1319,6 +1347,7 @@ module tb_cmd #(
     s.err_after = 0;
     s.err_status = 0;
     s.want = 0;
+    s.at_fetch = 0;
     return s;
   endfunction
 
@@ -1530,6 +1559,7 @@ module tb_cmd #(
   task automatic clear_scripts();
     scripts.delete();
     by_addr.delete();
+    by_slot_index.delete();
     fetch_log_ring.delete();
     fetch_count.delete();
     hdr_writes.delete();
@@ -1622,6 +1652,7 @@ module tb_cmd #(
     for (int form = 0; form < 14; form++) begin
       s = base_script(`BXM_OP_ADD, 0, 1);
       s.want = `BXM_ST_MALFORMED;
+      s.at_fetch = 1;
       cmd_words(s, w);
       case (form)
         0: w[0][7:0] = 8'h00;
@@ -1641,6 +1672,7 @@ module tb_cmd #(
           // key header just below the result header
           s = base_script(`BXM_OP_ROTATE, 0, 1);
           s.want = `BXM_ST_MALFORMED;
+      s.at_fetch = 1;
           s.k = s.r - 64;
           cmd_words(s, w);
         end
@@ -1657,6 +1689,7 @@ module tb_cmd #(
           // key header inside the result body
           s = base_script(`BXM_OP_CTMUL, 0, 1);
           s.want = `BXM_ST_MALFORMED;
+      s.at_fetch = 1;
           s.k = s.r + 64'h1000;
           cmd_words(s, w);
         end
@@ -1666,15 +1699,18 @@ module tb_cmd #(
     // unloaded slot outranks malformed
     s = base_script(`BXM_OP_ADD, 7, 1);
     s.want = `BXM_ST_SLOT;
+    s.at_fetch = 1;
     cmd_words(s, w);
     w[5] = 64'h1;
     void'(post(1, w, s));
     s = base_script(`BXM_OP_PTADD, 7, 1);
     s.want = `BXM_ST_SLOT;
+    s.at_fetch = 1;
     void'(post_script(2, s));
     // fetch bus error completes with tag 0
     s = base_script(`BXM_OP_ADD, 0, 1);
     s.want = `BXM_ST_BUS;
+    s.at_fetch = 1;
     s.tag = 16'd0;
     si = post_script(3, s);
     fetch_err_addr.push_back(ring_addr(3) + 64 * scripts[si].index);
@@ -1974,11 +2010,20 @@ module tb_cmd #(
           3: begin
             s.slot = 3'd7;
             s.want = `BXM_ST_SLOT;
+            s.at_fetch = 1;
           end
           default: ;
         endcase
+        // an even Galois element is rejected at fetch
+        if (s.op == `BXM_OP_ROTATE && s.want != `BXM_ST_SLOT && $urandom_range(0, 3) == 0) begin
+          s.galois[0] = 1'b0;
+          s.want = `BXM_ST_GALOIS;
+          s.hdr_status = 0;
+          s.err_kind = ERR_NONE;
+          s.at_fetch = 1;
+        end
         // a one-limb modulus drop fails its limb count at header parse
-        if (s.op == `BXM_OP_MODDROP && s.limbs == 1 && s.want != `BXM_ST_SLOT) begin
+        if (s.op == `BXM_OP_MODDROP && s.limbs == 1 && !s.at_fetch) begin
           s.hdr_status = `BXM_ST_LIMBS;
           s.want = `BXM_ST_LIMBS;
           s.err_kind = ERR_NONE;
@@ -2146,6 +2191,235 @@ module tb_cmd #(
   endtask
 
 
+  // Verdicts at fetch: Galois element, a one-limb slot, their priorities and
+  // a command whose slot is being loaded
+  task automatic test_fetch_verdicts();
+    logic [63:0] w[8];
+    script_t s;
+    int si;
+    int blocked;
+    int n_slot0;
+    clear_scripts();
+    n_slot0 = 4096 << slot_logn[0];
+
+    // even, zero, 2N + 1 and a high bit, then 2N - 1 and 1 pass
+    for (int form = 0; form < 6; form++) begin
+      s = base_script(`BXM_OP_ROTATE, 0, 1);
+      s.want = `BXM_ST_GALOIS;
+      s.at_fetch = 1;
+      case (form)
+        0: s.galois = 15'd4;
+        1: s.galois = 15'd0;
+        2: s.galois = 15'(2 * n_slot0 + 1);
+        3: s.galois = 15'd5;
+        4: begin
+          s.galois = 15'(2 * n_slot0 - 1);
+          s.want = `BXM_ST_OK;
+          s.at_fetch = 0;
+        end
+        default: begin
+          s.galois = 15'd1;
+          s.want = `BXM_ST_OK;
+          s.at_fetch = 0;
+        end
+      endcase
+      cmd_words(s, w);
+      if (form == 3) w[0][63] = 1'b1;
+      void'(post(form % 4, w, s));
+    end
+
+    // modulus drop on a one-limb slot
+    s = base_script(`BXM_OP_MODDROP, 6, 1);
+    s.want = `BXM_ST_LIMBS;
+    s.at_fetch = 1;
+    void'(post_script(1, s));
+
+    // SLOT over GALOIS, MALFORMED over GALOIS and LIMBS
+    s = base_script(`BXM_OP_ROTATE, 7, 1);
+    s.galois = 15'd4;
+    s.want = `BXM_ST_SLOT;
+    s.at_fetch = 1;
+    void'(post_script(2, s));
+    s = base_script(`BXM_OP_ROTATE, 0, 1);
+    s.galois = 15'd4;
+    s.want = `BXM_ST_MALFORMED;
+    s.at_fetch = 1;
+    cmd_words(s, w);
+    w[0][13] = 1'b1;
+    void'(post(3, w, s));
+    s = base_script(`BXM_OP_ROTATE, 0, 1);
+    s.galois = 15'd4;
+    s.k = s.r - 64;
+    s.want = `BXM_ST_MALFORMED;
+    s.at_fetch = 1;
+    void'(post_script(0, s));
+    s = base_script(`BXM_OP_MODDROP, 6, 1);
+    s.want = `BXM_ST_MALFORMED;
+    s.at_fetch = 1;
+    cmd_words(s, w);
+    w[7] = 64'h1;
+    void'(post(1, w, s));
+    for (int r = 0; r < 4; r++) ring_doorbell(r);
+    wait_all(200_000);
+    check_results();
+
+    // Slot under load: the command waits, then meets the new N
+    slot_block[1] = 1'b1;
+    s = base_script(`BXM_OP_ROTATE, 1, 1);
+    s.galois = 15'(3 * 4096 + 1);
+    s.want = `BXM_ST_GALOIS;
+    blocked = post_script(2, s);
+    ring_doorbell(2);
+    repeat (1500) begin
+      @(posedge clk);
+      if (scripts[blocked].cpl_count != 0 || chk_start_valid)
+        $fatal(1, "command on a slot under load went ahead");
+      if (slot_busy[1]) $fatal(1, "command waiting for a load counted as a slot user");
+    end
+    slot_logn[1] = 0;
+    slot_block[1] = 1'b0;
+    scripts[blocked].detect_at = cycle;
+    wait_all(50_000);
+    check_results();
+    slot_logn[1] = (LOGN_MAX == 14) ? 2 : 1;
+    $display("verdicts at fetch: %0d commands", scripts.size());
+  endtask
+
+  // Rejected commands against waiting and running jobs: behind a waiting
+  // valid command on its ring, two rings in one cycle with a fetch error,
+  // and a write error on a rejected completion while a job is in flight
+  task automatic test_reject_order();
+    logic [63:0] w[8];
+    script_t s;
+    int held;
+    int bad;
+    int long0;
+    int m[3];
+    longint order[$];
+    clear_scripts();
+    body_cycles = 2048;
+    void'(post_script(1, base_script(`BXM_OP_ADD, 0, LMAX)));
+    void'(post_script(2, base_script(`BXM_OP_SUB, 1, LMAX)));
+    ring_doorbell(1);
+    ring_doorbell(2);
+    do @(posedge clk); while (job_active != 2'b11);
+    held = post_script(0, base_script(`BXM_OP_ADD, 0, 1));
+    s = base_script(`BXM_OP_ADD, 0, 1);
+    s.want = `BXM_ST_MALFORMED;
+    s.at_fetch = 1;
+    cmd_words(s, w);
+    w[0][7:0] = 8'h00;
+    bad = post(0, w, s);
+    ring_doorbell(0);
+    while (scripts[bad].cpl_count == 0) begin
+      @(posedge clk);
+      if (scripts[held].first_read_at != 0) $fatal(1, "no job freed, yet the waiting one ran");
+    end
+    if (job_active != 2'b11) $fatal(1, "rejected command completed only after a job ended");
+
+    // Two rings in one cycle with a fetch error behind them
+    s = base_script(`BXM_OP_SUB, 0, 1);
+    s.want = `BXM_ST_MALFORMED;
+    s.at_fetch = 1;
+    s.barrier = 1;
+    cmd_words(s, w);
+    w[5] = 64'h10;
+    m[0] = post(1, w, s);
+    s = base_script(`BXM_OP_PTADD, 7, 1);
+    s.want = `BXM_ST_SLOT;
+    s.at_fetch = 1;
+    m[1] = post_script(2, s);
+    s = base_script(`BXM_OP_ADD, 0, 1);
+    s.want = `BXM_ST_BUS;
+    s.tag = 16'd0;
+    s.at_fetch = 1;
+    m[2] = post_script(3, s);
+    fetch_err_addr.push_back(ring_addr(3) + 64 * scripts[m[2]].index);
+    ring_doorbell(1);
+    ring_doorbell(2);
+    ring_doorbell(3);
+    while (scripts[m[0]].cpl_count == 0 || scripts[m[1]].cpl_count == 0 ||
+           scripts[m[2]].cpl_count == 0)
+    @(posedge clk);
+    if (job_active != 2'b11) $fatal(1, "rejected commands waited for a job");
+    // completions follow the fetch order
+    for (int k = 0; k < 3; k++) order.push_back(scripts[m[k]].detect_at);
+    for (int a = 0; a < 3; a++)
+    for (int b = 0; b < 3; b++)
+    if (order[a] < order[b] && scripts[m[a]].cpl_at > scripts[m[b]].cpl_at)
+      $fatal(1, "rejected completions out of fetch order");
+    wait_all(400_000);
+    check_results();
+    fetch_err_addr.delete();
+
+    // Write error on a rejected completion while a job is in flight
+    long0 = post_script(1, base_script(`BXM_OP_ADD, 1, LMAX));
+    ring_doorbell(1);
+    do @(posedge clk); while (job_active == 2'b00);
+    s = base_script(`BXM_OP_ROTATE, 0, 1);
+    s.galois = 15'd2;
+    s.want = `BXM_ST_GALOIS;
+    s.at_fetch = 1;
+    s.err_kind = ERR_CPL_BUS;
+    bad = post_script(0, s);
+    ring_doorbell(0);
+    while (scripts[bad].cpl_count == 0) @(posedge clk);
+    if (job_active == 2'b00 || scripts[long0].cpl_count != 0)
+      $fatal(1, "job ended before the rejected completion");
+    wait_all(400_000);
+    check_results();
+    body_cycles = 0;
+    $display("rejected commands beside jobs: %0d commands", scripts.size());
+  endtask
+
+  // Rejected and job completions offered to the control queue in one cycle
+  int ctl_meet;
+  always @(posedge clk) begin
+    if (!rst && dut.rej_push_valid && dut.ctl_push_valid != 2'b00) ctl_meet++;
+  end
+
+  task automatic test_reject_meets_job();
+    logic [63:0] w[8];
+    script_t s;
+    int rejected[3];
+    int job;
+    clear_scripts();
+    ctl_meet  = 0;
+    dctl_hold = 1;
+    for (int k = 0; k < 2; k++) begin
+      s = base_script(`BXM_OP_ADD, 0, 1);
+      s.want = `BXM_ST_MALFORMED;
+      s.at_fetch = 1;
+      cmd_words(s, w);
+      w[4][3] = 1'b1;
+      rejected[k] = post(2, w, s);
+    end
+    s = base_script(`BXM_OP_ADD, 0, 1);
+    s.want = `BXM_ST_BUS;
+    s.tag = 16'd0;
+    s.at_fetch = 1;
+    rejected[2] = post_script(2, s);
+    fetch_err_addr.push_back(ring_addr(2) + 64 * scripts[rejected[2]].index);
+    job = post_script(3, base_script(`BXM_OP_PTADD, 0, 1));
+    // Two rejected completions fill the stalled queue, and the fetch error's
+    // completion waits beside the job's first control write
+    ring_doorbell(2);
+    while (scripts[rejected[2]].detect_at == 0) @(posedge clk);
+    ring_doorbell(3);
+    repeat (50_000) begin
+      @(posedge clk);
+      if (ctl_meet != 0) break;
+    end
+    dctl_hold = 0;
+    if (ctl_meet == 0) $fatal(1, "rejected and job control writes never met");
+    wait_all(200_000);
+    check_results();
+    fetch_err_addr.delete();
+    if (scripts[job].cpl_at == 0) $fatal(1, "job did not complete");
+    $display("rejected and job control writes met in %0d cycles", ctl_meet);
+  endtask
+
+
   initial begin
     enable = 1'b1;
     srst_req = 1'b0;
@@ -2166,16 +2440,23 @@ module tb_cmd #(
     // odd |Bsk| and fewer Bsk limbs than q limbs on two slots
     slot_nb[2] = 3;
     slot_nb[3] = LMAX + 1;
+    // one q limb on slot 6
+    slot_limbs[6] = 1;
     foreach (lp_token[i]) lp_token[i] = 0;
     foreach (lp_writer[i]) lp_writer[i] = 0;
     region_live = '{0, 0};
     for (int r = 0; r < 4; r++) ring_fill[r] = 0;
     cpl_total   = 0;
     body_cycles = 0;
+    rejected_writes = 0;
+    dctl_hold = 0;
     reset_dut();
 
     test_round_robin();
     test_malformed();
+    test_fetch_verdicts();
+    test_reject_order();
+    test_reject_meets_job();
     test_key_range();
     test_key_programs();
     test_slot_block();

@@ -1,0 +1,199 @@
+// ============================================================================
+// bxm_cmd_check.v : command verdict at fetch, slot and field rules
+// ============================================================================
+`include "bxm_defs.vh"
+`include "bxm_regs_defs.vh"
+`include "bxm_cmd_defs.vh"
+
+module bxm_cmd_check (
+    input  wire                      clk,
+    input  wire                      rst,
+    input  wire                      stop,
+    // Decoded command, held until released
+    input  wire                      in_valid,
+    output wire                      in_release,
+    input  wire [     `BXM_OP_W-1:0] in_op,
+    input  wire [   `BXM_SLOT_W-1:0] in_slot,
+    input  wire [              31:0] in_galois,
+    input  wire [   `BXM_ADDR_W-1:0] in_addr_key,
+    input  wire [   `BXM_ADDR_W-1:0] in_addr_res,
+    input  wire                      in_uses_key,
+    input  wire                      in_malformed,
+    input  wire                      in_err,
+    // Slot state
+    input  wire [   `BXM_NSLOTS-1:0] slot_block,
+    input  wire [   `BXM_NSLOTS-1:0] slot_loaded,
+    output wire                      hold_valid,
+    output wire [   `BXM_SLOT_W-1:0] hold_slot,
+    // Constant port, slot info word
+    output wire                      c_req_valid,
+    input  wire                      c_req_ready,
+    output wire [`BXM_CP_ADDR_W-1:0] c_req_addr,
+    input  wire                      c_rsp_valid,
+    input  wire [              63:0] c_rsp_data,
+    // Rejected command
+    output wire                      reject_valid,
+    input  wire                      reject_ready,
+    output reg  [ `BXM_STATUS_W-1:0] reject_status,
+    // Accepted command and its slot
+    output wire                      pass_valid,
+    input  wire                      pass_ready,
+    output reg  [               7:0] pass_psid,
+    output reg  [               4:0] pass_logn,
+    output reg  [               7:0] pass_limbs,
+    output reg  [               3:0] pass_nb,
+    output wire                      idle
+);
+
+  localparam [2:0] ST_IDLE = 3'd0, ST_SLOT = 3'd1, ST_CREQ = 3'd2, ST_CRSP = 3'd3,
+      ST_EVAL = 3'd4, ST_REJECT = 3'd5, ST_PASS = 3'd6;
+  localparam AW = `BXM_ADDR_W;
+  localparam LINE_W = AW - 6;
+  localparam SPAN_W = 20;
+
+  reg  [       2:0] state_reg;
+  reg  [LINE_W-1:0] gap_reg;
+  reg               res_below_reg;
+
+  wire              blocked = slot_block[in_slot];
+  wire              loaded = slot_loaded[in_slot];
+  // The slot load keeps LOGN below 32 and NB below 16, and the low bits of
+  // g only matter for its parity
+  wire [      38:0] unused_info = {c_rsp_data[63:28], c_rsp_data[15:13]};
+  wire [      23:0] unused_fields = {in_galois[12:1], in_addr_key[5:0], in_addr_res[5:0]};
+
+  // ==========================================================================
+  // Result against key at one limb, in 64-byte lines
+  // ==========================================================================
+  // Ranges only grow with l, so an overlap at l = 1 and the slot's N is an
+  // overlap for every header that can pass. The distance is registered while
+  // the slot word is read.
+  wire [LINE_W-1:0] key_line = in_addr_key[AW-1:6];
+  wire [LINE_W-1:0] res_line = in_addr_res[AW-1:6];
+  wire [  LINE_W:0] res_minus_key = {1'b0, res_line} - {1'b0, key_line};
+  wire [LINE_W-1:0] key_minus_res = key_line - res_line;
+
+  always @(posedge clk) begin
+    res_below_reg <= res_minus_key[LINE_W];
+    gap_reg       <= res_minus_key[LINE_W] ? key_minus_res : res_minus_key[LINE_W-1:0];
+  end
+
+  // Key body of N/2 lines above the result, result body of N/4 lines below
+  wire [4:0] logn = pass_logn;
+  wire [4:0] span_shift = logn - (res_below_reg ? 5'd2 : 5'd1);
+  wire [SPAN_W-1:0] span = {{(SPAN_W - 1) {1'b0}}, 1'b1} << span_shift;
+  wire              key_over = in_uses_key && (gap_reg[LINE_W-1:SPAN_W] == {(LINE_W - SPAN_W) {1'b0}}) &&
+      (gap_reg[SPAN_W-1:0] <= span);
+
+  // ==========================================================================
+  // Galois element and limb rules of the slot
+  // ==========================================================================
+  reg galois_wide;
+
+  always @(*) begin
+    case (logn)
+      5'd12:   galois_wide = (in_galois[31:13] != 19'd0);
+      5'd13:   galois_wide = (in_galois[31:14] != 18'd0);
+      default: galois_wide = (in_galois[31:15] != 17'd0);
+    endcase
+  end
+
+  wire galois_bad = (in_op == `BXM_OP_ROTATE) && (!in_galois[0] || galois_wide);
+  wire drop_short = (in_op == `BXM_OP_MODDROP) && (pass_limbs < 8'd2);
+
+  // ==========================================================================
+  // Sequence
+  // ==========================================================================
+  // A software reset drops a command that has no verdict yet or was
+  // accepted, but a rejected one still gets its completion
+  wire drop = stop && ((state_reg == ST_IDLE) || (state_reg == ST_SLOT) || (state_reg == ST_PASS));
+
+  always @(posedge clk) begin
+    if (rst) begin
+      state_reg <= ST_IDLE;
+    end else if (drop) begin
+      state_reg <= ST_IDLE;
+    end else begin
+      case (state_reg)
+        ST_IDLE: begin
+          if (in_valid) begin
+            reject_status <= `BXM_ST_BUS;
+            state_reg     <= in_err ? ST_REJECT : ST_SLOT;
+          end
+        end
+
+        // SLOT outranks every rule, MALFORMED needs no slot word
+        ST_SLOT: begin
+          if (!blocked) begin
+            if (!loaded) begin
+              reject_status <= `BXM_ST_SLOT;
+              state_reg     <= ST_REJECT;
+            end else if (in_malformed) begin
+              reject_status <= `BXM_ST_MALFORMED;
+              state_reg     <= ST_REJECT;
+            end else begin
+              state_reg <= ST_CREQ;
+            end
+          end
+        end
+
+        ST_CREQ: begin
+          if (c_req_ready) begin
+            state_reg <= ST_CRSP;
+          end
+        end
+
+        ST_CRSP: begin
+          if (c_rsp_valid) begin
+            pass_psid  <= c_rsp_data[`BXM_SLOT_PSID];
+            pass_logn  <= c_rsp_data[12:8];
+            pass_limbs <= c_rsp_data[`BXM_SLOT_L];
+            pass_nb    <= c_rsp_data[27:24];
+            state_reg  <= ST_EVAL;
+          end
+        end
+
+        // Lowest code first: MALFORMED, LIMBS, GALOIS
+        ST_EVAL: begin
+          if (key_over) begin
+            reject_status <= `BXM_ST_MALFORMED;
+            state_reg     <= ST_REJECT;
+          end else if (drop_short) begin
+            reject_status <= `BXM_ST_LIMBS;
+            state_reg     <= ST_REJECT;
+          end else if (galois_bad) begin
+            reject_status <= `BXM_ST_GALOIS;
+            state_reg     <= ST_REJECT;
+          end else begin
+            state_reg <= ST_PASS;
+          end
+        end
+
+        ST_REJECT: begin
+          if (reject_ready) begin
+            state_reg <= ST_IDLE;
+          end
+        end
+
+        default: begin
+          if (pass_ready) begin
+            state_reg <= ST_IDLE;
+          end
+        end
+      endcase
+    end
+  end
+
+  assign reject_valid = (state_reg == ST_REJECT);
+  assign pass_valid = (state_reg == ST_PASS) && !stop;
+  assign in_release   = (reject_valid && reject_ready) || (pass_valid && pass_ready) ||
+      (drop && in_valid);
+  assign c_req_valid = (state_reg == ST_CREQ);
+  assign c_req_addr = {in_slot, `BXM_SLOT_W_INFO};
+  // A command that passed the slot test is a user of its slot from then on
+  assign hold_valid   = (state_reg == ST_CREQ) || (state_reg == ST_CRSP) ||
+      (state_reg == ST_EVAL) || (state_reg == ST_PASS);
+  assign hold_slot = in_slot;
+  assign idle = (state_reg == ST_IDLE) && !in_valid;
+
+endmodule
