@@ -764,7 +764,8 @@ def malformed_job(case, ps, sk, kind, ring=0, tag=0x77, limbs=None,
         # The flip is not on the bus. Both operand bodies are in before the
         # add reads the row back, so their last beats give an upper bound.
         events = [("watch", a_addr + a_len - 8), ("watch", b_addr + b_len - 8)]
-    elif kind == "slot" or (status == "malformed" and kind != "cmd_key_overlap"):
+    elif kind in ("slot", "galois_even", "galois_range") or status == "malformed":
+        # Decided from the command and its slot as the command arrives
         events = [("watch", command_end)]
     else:
         # Header read order is not fixed, so every header gets a bound and
