@@ -218,9 +218,9 @@ specification.
        waits for the load, or a stream of new jobs postpones the load for
        ever.
      - high
-     - A started load blocks the dispatch of new jobs naming the slot at
-       once, and the load waits only for jobs that had already passed the
-       slot check (sections 6.4 and 8).
+     - A started load blocks the command check of new commands naming
+       the slot at once, and the load waits only for commands and jobs
+       that had already passed the slot check (sections 6.4 and 8).
      - ``c4_slot_reload`` (existing)
    * - C5
      - Modulus drop of a ciphertext with one limb would leave a result

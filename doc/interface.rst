@@ -176,19 +176,35 @@ zeroes the completion queue before first use and recognises a new entry
 by its phase bit. Completions k and k + size share one entry, so the
 host reads completion k before it posts command k + size.
 
-3.2 Fetch and dispatch
-----------------------
+3.2 Fetch, command check and dispatch
+-------------------------------------
 
 While CTRL.ENABLE is set, the engine fetches from rings that are not
 empty in round-robin order (section 8). HEAD advances once the command
-has been read, and the host may then reuse that ring entry. A read error on a command fetch completes that ring
-index at once with status BUS, tag 0 and noise 0.
+has been read, and the host may then reuse that ring entry. The engine
+fetches one command at a time and starts a fetch only when no earlier
+command is waiting for its check.
 
-At dispatch the engine checks the slot and decodes the command. A job
-naming an unloaded slot completes with status SLOT. A job naming a slot
-whose load has started waits until the load ends (section 8). A command
-that breaks a rule of section 7.3 completes with status MALFORMED.
-Otherwise the job takes one of the two in-flight indices.
+Each command is checked as soon as its last read beat has arrived,
+whatever the in-flight jobs are doing. The check reads the slot state
+and the slot's N and L and applies the command rules of section 7.3.
+A command that fails the check is rejected. A rejected command takes no
+in-flight index, reads no object and writes nothing but its own
+completion, which carries its status, its tag, noise 0 and the phase
+bit of its ring index (section 7.5). A read error on the fetch itself
+rejects the command with status BUS and tag 0, without further checks.
+
+A command naming a slot whose load has started waits in the check until
+the load ends, and the check then uses the slot as the load left it. No
+further command is fetched while it waits.
+
+A command that passes the check is accepted. The engine holds at most
+one accepted command that waits for an in-flight index. While it waits,
+the next command is fetched and checked, so a rejected command behind
+it completes without waiting for a job. A second accepted command stays
+in the check until the first one has an in-flight index, and fetch
+stops meanwhile. An accepted command takes one of the two in-flight
+indices as soon as one is free.
 
 3.3 Headers, ingest and compute
 -------------------------------
@@ -248,7 +264,8 @@ of the memory model unless stated otherwise.
 Bound                           Value              Measured
 =============================== ================== ==========================================
 Error detection to completion   20,000 cycles      from the event of section 7.1 to the
-                                                   completion's W beat
+                                                   completion's W beat, for rejected
+                                                   commands and aborted jobs alike
 Job watchdog                    WATCHDOG register  from the job's first compute micro-op to
                                                    its completion write
 CTMUL, large, N = 16,384, l = 8 750,000 cycles     from the accepted doorbell write to the
@@ -562,9 +579,11 @@ Word Bits   Field     Content
                       completion is first offered to the AXI4 write path
 ==== ====== ========= =======================================================
 
-Both cycle counts saturate at 0xFFFFFFFF. The reference model cannot
-predict them, so verification checks only that T_DETECT is at most
-T_DONE.
+Both cycle counts of a job saturate at 0xFFFFFFFF. A rejected command has
+no dispatch, so its counts start at its check verdict, T_DETECT is 0 and
+T_DONE counts to the first offer of its completion. The reference model
+cannot predict the counts, so verification checks only that T_DETECT is
+at most T_DONE.
 
 6 Registers
 ===========
@@ -680,10 +699,10 @@ Bits   Field      Content
 15:12  RESULT     result of the last load, table below
 ====== ========== =========================================================
 
-On the start write, BUSY is set and jobs naming slot s stop being
-dispatched. The load waits until no in-flight job that passed its slot
-check on slot s remains (section 8), then clears LOADED[s] and reads the
-object. When it ends, BUSY is cleared, RESULT is written and LOADED[s]
+On the start write, BUSY is set and commands naming slot s stop passing
+the command check. The load waits until no command or job that passed
+its check on slot s remains (section 8), then clears LOADED[s] and reads
+the object. When it ends, BUSY is cleared, RESULT is written and LOADED[s]
 is set only if all checks passed. The index and address are taken at
 the start write, so writes to SLOT_INDEX and SLOT_ADDR during a load
 apply to the next load. A start written while BUSY is set is ignored.
@@ -770,17 +789,23 @@ are listed below.
 Code Name      Meaning                                Detected    Bound measured from
 ==== ========= ====================================== =========== ===============================
 0x00 OK        result written
-0x01 SLOT      the command names an unloaded slot     dispatch    R beat of the command
-0x02 MALFORMED the command breaks a rule of 7.3       dispatch,   R beat of the command, or the
-                                                      or header   last header beat for the key
-                                                      stage       overlap
+0x01 SLOT      the command names an unloaded slot     command     R beat of the command
+                                                      check
+0x02 MALFORMED the command breaks a rule of 7.3       command     R beat of the command, or the
+                                                      check or    last header beat for the key
+                                                      header      overlap found at the header
+                                                      stage       stage
 0x03 BUS       SLVERR or DECERR                       response    the R beat or B response
 0x04 PARAM     header does not match the slot, the    header      last header beat of the job
                operation or the other operands        stage
-0x05 LIMBS     limb count out of range                header      last header beat of the job
+0x05 LIMBS     limb count out of range                command     R beat of the command, or the
+                                                      check or    last header beat of the job
+                                                      header
                                                       stage
-0x06 GALOIS    Galois element even, out of range or   header      last header beat of the job
-               not the key's                          stage
+0x06 GALOIS    Galois element even, out of range or   command     R beat of the command, or the
+               not the key's                          check or    last header beat of the job
+                                                      header
+                                                      stage
 0x07 NOISE     est_out not below NOISE_LIMIT          header      last header beat of the job
                                                       stage
 0x08 CRC       body CRC-32C differs from its header   end of body last R beat of the body
@@ -794,11 +819,26 @@ Code Name      Meaning                                Detected    Bound measured
 A job killed by a software reset gets no completion, so code 0x0C is
 never written.
 
+A command check finds the classes below from the command, the slot
+state and slot word 0 alone (section 3.2). Here N and L are those of the
+named slot.
+
+========= ===================================================================
+Status    Findings of the command check
+========= ===================================================================
+SLOT      the slot is not loaded
+MALFORMED a rule of section 7.3 decided at the check
+LIMBS     MODDROP on a slot with L = 1, which leaves no legal limb count
+GALOIS    for ROTATE, g even (g = 0 included) or g at least 2N
+========= ===================================================================
+
 The findings behind each header class are listed below.
 
 ========= ===================================================================
-Status    Findings
+Status    Findings of the header stage
 ========= ===================================================================
+MALFORMED the result range overlaps the key range with the lengths of the
+          headers (section 7.3)
 PARAM     wrong magic, wrong object type for the role (section 4.1), a
           nonzero reserved field, a nonzero Galois field in an object other
           than a Galois key, PSID or LOGN different from the slot's, a level
@@ -808,17 +848,17 @@ PARAM     wrong magic, wrong object type for the role (section 4.1), a
 LIMBS     a limb count of A or B outside the range of section 4.1, a
           plaintext limb count other than 1, a program that does not fit
           the scratchpad (section 4.2)
-GALOIS    for ROTATE, g even, g outside 1 to 2N - 1 with N of the verified
-          slot, or g different from the key's GALOIS field
+GALOIS    for ROTATE, g different from the key's GALOIS field
 NOISE     the budget test of section 4.3 failed
 ========= ===================================================================
 
 The level comparisons of PARAM are made only for limb counts in range,
 so a limb count out of range reports LIMBS.
 
-SLOT and MALFORMED found at dispatch are held to the 20,000-cycle bound
-from the command's R beat when an in-flight index is free as the command
-arrives.
+Every class of the command check is held to the 20,000-cycle bound from
+the command's R beat, whatever the in-flight jobs are doing. For a
+command that waited for a slot load (section 3.2), the bound runs from
+the end of the load.
 
 7.2 Priority
 ------------
@@ -826,9 +866,11 @@ arrives.
 One job reports one status. When several classes apply, it is chosen in
 three stages, each of which ends the job before the next begins:
 
-1. Dispatch. SLOT is decided first. A job naming an unloaded slot
-   reports SLOT whatever else is wrong with the command. Otherwise the
-   decode rules of section 7.3 give MALFORMED.
+1. Command check. A read error on the fetch reports BUS and ends the
+   check. Otherwise SLOT is decided first, so a command naming an
+   unloaded slot reports SLOT whatever else is wrong with it. Among the
+   other classes of the check (MALFORMED, LIMBS and GALOIS) the lowest
+   code is reported.
 2. Header stage. All classes found in the headers (MALFORMED for a
    result range overlapping the key range, BUS on a header read, PARAM,
    LIMBS, GALOIS and NOISE) is decided before any body read is issued,
@@ -836,8 +878,10 @@ three stages, each of which ends the job before the next begins:
 3. Body stage. BUS, CRC, RANGE, ECC and WATCHDOG report the first class
    found. Classes found in the same cycle report the lowest code.
 
-For example, MODDROP of a one-limb ciphertext with an exhausted budget
-reports LIMBS. A range error in the first limb of a body whose CRC is
+For example, ROTATE with an even g and a reserved bit set reports
+MALFORMED, and the same command on an unloaded slot reports SLOT. MODDROP
+of a one-limb ciphertext on a slot with L = 2 and an exhausted budget
+reports LIMBS at the header stage. A range error in the first limb of a body whose CRC is
 also wrong reports RANGE, because it is found before the body ends. A
 CRC mismatch counts as found on the last beat of its body, so a range
 error on that beat, or on any later beat of the job, reports CRC.
@@ -854,10 +898,16 @@ A command reports MALFORMED when any of the following holds:
 - A used address is not a multiple of 64 or has a bit of 63:40 set.
 - The result range overlaps the key range. The key range is the key
   header and a body of (l + 1) x l x 2 x N x 8 bytes, and the result
-  range is the result header and a body of 2 x l x N x 8 bytes, with l
-  and N taken from the headers. The test is made with these real
-  lengths after the header verdict and ranks as MALFORMED among the
-  header classes (section 7.2).
+  range is the result header and a body of 2 x l x N x 8 bytes.
+
+The last rule is tested twice. The command check tests it with l = 1
+and N of the slot, that is a key range of 64 + 32 N bytes and a result
+range of 64 + 16 N bytes. Both ranges grow with l, so a command that
+overlaps here overlaps for every limb count a header can pass with, and
+it is rejected. A command that passes is tested again after the header
+verdict with l and N taken from the headers, and an overlap found there
+ranks as MALFORMED among the header classes (section 7.2). The other
+rules depend on the command alone and are all decided at the check.
 
 The result range may overlap the operand ranges. The host must keep
 all object ranges below 2^40, because the engine does not check where
@@ -888,6 +938,24 @@ BUS on the completion write     result written, entry undefined
 A bus error on the completion write is still counted in ERR[0x03], and
 INT_STATUS.CPL is still set.
 
+7.5 Rejected commands
+---------------------
+
+A command rejected by the command check (section 3.2) does not become a
+job. It reads no object, writes no result header and no result body,
+and touches neither in-flight index nor the state of a job in flight.
+Its completion is written at its own ring index with its status, the
+tag of the command (0 after a fetch error), noise 0 and the phase bit
+of that index, and then INT_STATUS.CPL of its ring is set and ERR of
+its status is counted, as for a job. The BARRIER flag of a rejected
+command has no effect, and no later command waits for it.
+
+A bus error on the write of a rejected command's completion is charged
+to that command alone. It is counted in ERR[0x03] instead of the
+command's own status, INT_STATUS.CPL of its ring is still set, and the
+entry in memory is undefined. No job in flight is aborted or counted for
+it.
+
 Units, buffers and constant registers are reloaded before use, and the
 scratchpad region of a job is zeroed after its completion, so no data
 of one job reaches another.
@@ -911,18 +979,45 @@ cycle                             the ring served last, in index order, is
 TAIL written in the cycle HEAD    Both take effect.
 advances
 Doorbell while CTRL.ENABLE is 0   The commands wait until ENABLE is set.
-Slot load started while jobs      Jobs that passed the slot check before
-naming that slot are in flight    the start finish on the old contents,
-                                  and the load waits for them only.
-Job naming a slot whose load has  The job waits at dispatch and then runs
-started                           on the new contents, or reports SLOT if
-                                  the load failed. A stream of such jobs
-                                  does not postpone the load.
-Job fetched around the cycle of   Free. It runs either on the old contents
-the start write                   before the load or on the new contents.
-Order of other jobs behind a job  Free. Later commands may or may not be
-waiting for a slot load           dispatched ahead of it.
+Slot load started while commands  Commands that passed their check on the
+or jobs naming that slot are in   slot before the start, waiting for an
+flight                            in-flight index or running, finish on the
+                                  old contents, and the load waits for them
+                                  only.
+Command naming a slot whose load  The command waits in its check and is
+has started                       then checked against the new contents, so
+                                  it reports SLOT if the load failed, and
+                                  GALOIS and LIMBS use the new N and L.
+                                  A stream of such commands does not
+                                  postpone the load.
+Command fetched around the cycle  Free. It is checked and runs either on
+of the start write                the old contents or on the new contents.
+Commands behind a command waiting Fixed. No later command is fetched until
+for a slot load                   the waiting command has its verdict.
 Load start while a load runs      Ignored.
+Rejected command behind an        The rejected command is checked and
+accepted command that waits for   completed without waiting for an
+an in-flight index, on the same   in-flight index. The order of the two
+ring or another                   completions is free.
+Command behind two accepted       The second accepted command holds the
+commands waiting for in-flight    check, so the next command is fetched
+indices                           only once the first of them has an
+                                  in-flight index.
+Two rejected commands, on one     Fixed. They are checked one at a time in
+ring or on rings made ready in    fetch order (round-robin between rings),
+one cycle                         and their completions are written and
+                                  signalled in that order.
+Fetch read error beside rejected  As for two rejected commands. The failed
+commands                          fetch completes with BUS in fetch order.
+Rejected command and a job        Free. Both completions are written at
+completion ready in the same      their own indices with their own status,
+cycle                             and each sets INT_STATUS.CPL of its ring.
+Rejected command with BARRIER     The flag has no effect. The command waits
+set                               for no job, and no later job waits for it.
+Rejected command whose ranges     No wait on either side. A rejected command
+overlap a job's ranges            reads and writes no object range.
+Bus error on a rejected command's Charged to that command alone (section
+completion while jobs run         7.5). No job is aborted or counted for it.
 Two jobs whose ranges overlap     The younger waits before its first read
 (section 3.3)                     until the older counts as done.
 Two jobs with the same result     The younger waits, so the memory ends
@@ -932,7 +1027,8 @@ aborts                            have drained and all its started write
                                   bursts have their responses. The younger then
                                   proceeds.
 Completion order between jobs     Free. Each completion is written at its
-                                  own index as soon as its job ends.
+and rejected commands             own index as soon as its job ends or its
+                                  command is rejected.
 Two in-flight jobs with one tag   Each job is handled alone. An abort of
                                   one does not end the other, and each
                                   completion carries the tag of its
@@ -957,6 +1053,10 @@ engine updates that register
 Software reset in mid-traffic     Jobs in flight end without completions,
                                   and the engine is cleared once no AXI4
                                   transaction is outstanding (section 9.2).
+                                  A rejected command whose verdict is in
+                                  gets its completion before the clear. A
+                                  command still in its check or waiting for
+                                  an in-flight index gets none.
 ================================= ===========================================
 
 9 Reset

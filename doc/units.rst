@@ -295,13 +295,14 @@ Index Client       Words read
 4     bxm_sksc     scale-and-round and Shenoy-Kumaresan constants
 5     bxm_ksw      mod-down and modulus-drop constants
 6     bxm_auto     modulus
-7     bxm_cmd      slot word 0 at dispatch
+7     bxm_cmd      slot word 0 at the command check
 ===== ============ ===================================================
 
-bxm_cmd reads slot word 0 (PSID, LOGN, L and NB) of each job's slot at
-dispatch. It takes the conservative object lengths for the waits
-between jobs from LOGN and L, and the Bsk size NB + 1 for the peak LP
-count of a multiply.
+bxm_cmd reads slot word 0 (PSID, LOGN, L and NB) of each command's slot
+in the command check, once the slot has passed its loaded test. The
+check takes N and L for its own rules from it, and dispatch takes the
+conservative object lengths for the waits between jobs from LOGN and L,
+and the Bsk size NB + 1 for the peak LP count of a multiply.
 
 The signals of one client port are listed below, with directions seen
 from the client.
@@ -382,7 +383,11 @@ with zero.
 
 bxm_cmd pushes result headers, the all-zero header that precedes a
 body, and completions on the control queue below. The micro-op has the
-DMA-out format, and only its JOB, KIND and ADDR fields are used.
+DMA-out format, and only its JOB, KIND, ADDR and FREE fields are used.
+FREE marks the completion of a command rejected at its check, which
+belongs to no job. Its JOB bit is 0 and means nothing, no kill drops it,
+and its write does not count towards either job's outstanding
+transactions.
 
 =============== === ============ ============================================
 Signal          Dir Width        Meaning
@@ -392,6 +397,8 @@ dctl_ready      out 1            taken
 dctl_uop        in  BXM_DOUT_W   DMA-out micro-op of kind HEADER or CPL
 dctl_data       in  512          header image, or the completion in 127:0
 dctl_done       out 1            write response of the oldest control write
+dctl_err        out 1            with ``dctl_done``, the response was SLVERR
+                                 or DECERR
 =============== === ============ ============================================
 
 bxm_dma holds one control write at a time and issues it at the next
@@ -402,7 +409,9 @@ waits for the W beats of no more than two body bursts. A header is one
 16 bytes. Write
 responses are retired in issue order, and ``dctl_done`` pulses once per
 control write. Neither done pulse is given for a job from the cycle of
-its kill on.
+its kill on, while a FREE write always gets its pulse. The error of a
+FREE write is reported only on ``dctl_err``, never on ``dma_err_valid``,
+so no job is charged with it.
 
 5.5 Key stream
 --------------
@@ -497,21 +506,56 @@ bxm_cmd pulses ``cpl_valid`` with ``cpl_ring`` two cycles after the
 ``dctl_done`` of a completion write, and bxm_regs then sets that ring's
 interrupt status. The delay lets a bus error on the completion write,
 which bxm_dma reports up to two cycles after the response, be counted
-as BUS. ``err_count_valid`` with ``err_count_code`` bumps an error
-counter in the same cycle as ``cpl_valid``.
+as BUS. A rejected command's completion takes its error from
+``dctl_err`` and the same delay, so the events of jobs and of rejected
+commands leave in response order, at most one per cycle.
+``err_count_valid`` with ``err_count_code`` bumps an error counter in
+the same cycle as ``cpl_valid``.
 
 Slot ownership follows a two-sided rule. bxm_regs raises
-``slot_block[s]`` as soon as a load of slot s is started, and bxm_cmd
-dispatches no job naming a blocked slot. bxm_cmd drives
-``slot_busy[s]`` for every in-flight job that passed the slot check, and
-bxm_regs starts the load once ``slot_busy[s]`` is low. A waiting job
-therefore never counts as a user, and a stream of jobs cannot postpone a
-load. ``slot_loaded`` gives the loaded slots.
+``slot_block[s]`` as soon as a load of slot s is started, and the
+command check of bxm_cmd passes no command naming a blocked slot.
+bxm_cmd drives ``slot_busy[s]`` from the cycle after a command passes
+its slot test, through its wait for an in-flight index, to the end of
+its job, and bxm_regs starts the load once ``slot_busy[s]`` is low. A
+command waiting on a blocked slot therefore never counts as a user, and
+a stream of commands cannot postpone a load. ``slot_loaded`` gives the
+loaded slots.
 
-A software reset raises ``srst_req``. bxm_cmd stops fetch, kills its jobs
-without writing completions, waits for ``dma_idle`` and pulses
-``srst_quiet``. bxm_regs then pulses ``soft_clear`` for one cycle, and the
+A software reset raises ``srst_req``. bxm_cmd stops fetch, drops the
+command in its check unless it was rejected, drops an accepted command
+waiting for an index, kills its jobs without writing completions,
+writes the completions of rejected commands already queued, waits for
+``dma_idle`` and pulses ``srst_quiet``. bxm_regs then pulses ``soft_clear`` for one cycle, and the
 top turns it into the units' reset.
+
+7.1 Command path inside bxm_cmd
+-------------------------------
+
+A command passes the modules of bxm_cmd listed below. Fetch starts only
+while decode and check are empty, so a fetched command reaches its
+verdict without waiting behind another command.
+
+================= ============================================================
+Module            Role
+================= ============================================================
+bxm_cmd_fetch     ring arbitration, command read, HEAD and phase bits
+bxm_cmd_decode    field rules of the command, registered
+bxm_cmd_check     slot test, slot word 0 read, key overlap at one limb,
+                  Galois element and one-limb slot rules, registered verdict
+bxm_cmd_reject    queue of rejected commands and their completions, no job
+bxm_cmd_dispatch  one accepted command parked until an in-flight index frees,
+                  conservative ranges and the hazard test
+bxm_cmd_job       one in-flight job, header verdict to completion
+bxm_cmd_prog      program generator with bxm_cmd_plan and the LP versions
+bxm_cmd_issue     micro-op queues, scoreboard and kill sequence
+bxm_cmd_ctl       control write queue shared by jobs and rejected commands,
+                  completion events and error counts
+bxm_cmd_wb        write-back of one job
+================= ============================================================
+
+The control queue takes a rejected completion ahead of a job's control
+write offered in the same cycle.
 
 8 Top level
 ===========

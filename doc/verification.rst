@@ -212,8 +212,10 @@ CRC mismatch                          last R beat of the body
 read bus error                        R beat of the first word inside the error window
 write bus error                       B response of the burst holding the first word
                                       inside the error window (``watch_b``)
-header classes, key overlap           last beat of each header the operation reads
-slot, malformed command               last beat of the command fetch
+header classes                        last beat of each header the operation reads
+slot, malformed command, Galois       last beat of the command fetch
+element even or out of range
+(command check)
 scratchpad ECC                        last R beat of each operand body
 ===================================== ==================================================
 
@@ -521,6 +523,27 @@ listed below.
        unit_auto
      -
      - unit benches of those units
+     - existing
+   * - unit_cmd_fetch_verdicts
+     - unit_cmd
+     - command check at fetch: even, zero and too large Galois elements,
+       MODDROP on a one-limb slot, key overlap at one limb, SLOT over
+       MALFORMED over LIMBS and GALOIS, and a command that waits for a
+       slot load and is then checked against the new N
+     - existing
+   * - unit_cmd_reject_order
+     - unit_cmd
+     - with two jobs in flight, a rejected command behind a waiting
+       accepted one on its ring completes while both jobs still run;
+       rejected commands of rings made ready in one cycle and a fetch
+       read error complete in fetch order; a write error on a rejected
+       completion is counted as BUS for that command while the job in
+       flight ends OK
+     - existing
+   * - unit_cmd_reject_meets_job
+     - unit_cmd
+     - a rejected completion and a job's control write offered in the
+       same cycle, both completions correct
      - existing
    * - unit_ntt
      -
