@@ -29,14 +29,6 @@ Figures name the make target that measured them.
        stream now bounds the job: it runs at about 0.81 beats per cycle
        because its 14 read IDs do not cover the latency once the 64-byte
        header offset splits every fourth 16-beat burst at 4 KiB.
-   * - ``top_stream`` fails on the small build (detection bound)
-     - While two jobs are in flight, bxm_cmd holds the next fetched
-       command undecoded until a job slot frees. A malformed command or
-       one naming an unloaded slot is then completed up to 38,185 cycles
-       after its fetch beat, against the 20,000-cycle bound that the
-       bench measures from that beat (``make case C=stream BUILD=small``).
-       The fix is to decode at fetch and complete such commands through
-       a completion path of their own that needs no job slot.
    * - Read rate with interleaved responses
      - With the memory model returning bursts out of order and
        interleaved, ingest and the key stream run at 0.91 to 0.93 beats

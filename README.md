@@ -92,6 +92,8 @@ been run, so nothing here says that the design closes at 400 MHz.
 | Rotation, doorbell to completion | 469,341 cycles (N = 16,384, l = 8) | | | `make case C=rotate_n16384_l8 BUILD=large` |
 | Plaintext multiply, doorbell to completion | 131,175 cycles (N = 16,384, l = 8) | | | `make case C=ptmul_n16384_l8 BUILD=large` |
 | Lane use, back-to-back NTTs, full grant | 91.2% to 97.7% | 97.4% to 98.3% | 75% | `make unit T=ntt` |
+| Rejected command (malformed, unloaded slot, Galois element), last fetch beat to completion, 20-cycle write latency | 48 cycles at most | 32 cycles at most | 20,000 | `make case C=stream BUILD=large`, `make case C=stream BUILD=small` |
+| Any malformed job of the stream, detection to completion | 388 cycles at most | 673 cycles at most | 20,000 | same runs |
 | AXI4 read rate, ingest and key stream | 0.91 to 0.93 beats per cycle with interleaved responses, 1.00 in order | 0.91 to 0.93, 0.99 to 1.00 | 1 | `make unit T=dma` |
 
 Every listed top-level case is bit-exact with the reference model, and
