@@ -51,10 +51,12 @@ module bxm_cmd_reject #(
   reg [PW:0] issue_ptr_reg;
   reg [PW:0] rd_ptr_reg;
   reg [31:0] now_reg;
+  reg [31:0] age_reg;
 
   wire [PW-1:0] wr_index = wr_ptr_reg[PW-1:0];
   wire [PW-1:0] sent_index = sent_ptr_reg[PW-1:0];
   wire [PW-1:0] issue_index = issue_ptr_reg[PW-1:0];
+  wire [PW-1:0] issue_next = issue_index + {{(PW - 1) {1'b0}}, ctl_issued};
   wire [PW-1:0] rd_index = rd_ptr_reg[PW-1:0];
   wire full = (wr_ptr_reg == {~rd_ptr_reg[PW], rd_ptr_reg[PW-1:0]});
   wire push = push_valid && push_ready;
@@ -110,8 +112,15 @@ module bxm_cmd_reject #(
 
   assign ctl_push_valid = (sent_ptr_reg != wr_ptr_reg);
 
-  // Both cycle counts start at the verdict, so T_DETECT is zero
-  assign t_now = now_reg - stamp_reg[issue_index];
+  // Both cycle counts start at the verdict, so T_DETECT is zero. The age of
+  // the next entry to issue is registered to keep the subtract off the
+  // inline data path. An entry is pushed at least two cycles before it can
+  // be issued, so its stamp is in place when its age is taken.
+  always @(posedge clk) begin
+    age_reg <= now_reg + 32'd1 - stamp_reg[issue_next];
+  end
+
+  assign t_now = age_reg;
   assign cpl_image = {
     t_done,
     32'd0,
