@@ -33,17 +33,6 @@ Figures name the make target that measured them.
        key beats alone need 368,640 cycles, and the compute that does not
        overlap the key stream has to shrink by about 40,000 cycles. The
        result is exact and lane use is 96.6% in every run.
-   * - ``top_stream`` fails on the small build (detection bound)
-     - While two jobs are in flight, bxm_cmd holds the next fetched
-       command undecoded until a job slot frees. A malformed command or
-       one naming an unloaded slot is then completed up to 38,185 cycles
-       after its fetch beat, against the 20,000-cycle bound that the
-       bench measures from that beat (``make case C=stream BUILD=small``).
-       The fix is to decode at fetch and complete such commands through
-       a completion path of their own that needs no job slot. The
-       longer ``stream_all`` case, which is not in the case list, fails
-       the same way (``make case C=stream_all BUILD=small``, 46,851
-       cycles).
    * - ``top_ctmul_n16384_l8_rb`` fails on the large build (cycle target)
      - With responses reordered and interleaved and 20% backpressure on
        every channel, the multiply at N = 16,384 and eight limbs takes

@@ -104,6 +104,8 @@ been run, so nothing here says that the design closes at 400 MHz.
 | Rotation, doorbell to completion | 469,341 cycles (N = 16,384, l = 8) | | | `make case C=rotate_n16384_l8 BUILD=large`, before the key-stream changes |
 | Plaintext multiply, doorbell to completion | 131,175 cycles (N = 16,384, l = 8) | | | `make case C=ptmul_n16384_l8 BUILD=large` |
 | Lane use, back-to-back NTTs, full grant | 91.2% to 97.7% | 97.4% to 98.3% | 75% | `make unit T=ntt` |
+| Rejected command (malformed, unloaded slot, Galois element), last fetch beat to completion, 20-cycle write latency | 48 cycles at most | 32 cycles at most | 20,000 | `make case C=stream BUILD=large`, `make case C=stream BUILD=small` |
+| Any malformed job of the stream, detection to completion | 388 cycles at most | 673 cycles at most | 20,000 | same runs |
 | AXI4 read rate inside a stream of 4 LPs with interleaved responses (ingest, key stream and both at once) | 1.00 beats per cycle | 1.00 | 1 | `make unit T=dma` |
 | AXI4 read rate of one lone LP | 0.87 interleaved, 0.99 to 1.00 in order | 0.86 to 0.88, 0.99 to 1.00 | | `make unit T=dma` |
 
