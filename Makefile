@@ -3,7 +3,15 @@
 # ============================================================================
 BUILD    ?= large
 SEED     ?= 1
+RAM      ?= array
+ifeq ($(RAM),macro)
+OUT      ?= build/$(BUILD)-macro
+RAMFLAGS := +define+BXM_RAM_MACROS $(sort $(wildcard dv/macro/*.v))
+else ifeq ($(RAM),array)
 OUT      ?= build/$(BUILD)
+else
+$(error RAM must be array or macro)
+endif
 JOBS     ?= $(shell nproc)
 PYTHON   ?= python3
 TOP      := bxm_top
@@ -25,16 +33,18 @@ UNITS    := $(sort $(patsubst dv/unit/%/files.f,%,$(wildcard dv/unit/*/files.f))
 CASES    := $(shell sed "s/#.*//" dv/tb/cases_$(BUILD).txt 2>/dev/null)
 RESULTS  := $(OUT)/results.txt
 
-.PHONY: all lint test elab unit case model results ci mutants sksc_full print-params clean FORCE
+.PHONY: all lint test elab unit case model results ci mutants sksc_full synth synth-all print-params clean FORCE
 
 all: test
 
 # ----------------------------------------------------------------------------
 # Lint: Verilator -Wall and slang on the shipped top
 # ----------------------------------------------------------------------------
+# The last line reads the top as synthesis does, with the RAM macros.
 lint:
 	verilator --lint-only -Wall -Irtl/include $(GPARAMS) -f rtl/bxm.f --top-module $(TOP)
 	slang -q -Irtl/include $(SPARAMS) -f rtl/bxm.f --top $(TOP)
+	slang -q -D SYNTHESIS -Irtl/include $(SPARAMS) -f rtl/bxm.f $(sort $(wildcard dv/macro/*.v)) --top $(TOP)
 
 # ----------------------------------------------------------------------------
 # Elab: Yosys reads the whole design, no latch, loop, undriven or multi-driven net
@@ -59,7 +69,7 @@ unit:
 	  tail -3 ../../unit-$(T).log; grep -q "TEST PASSED" ../../unit-$(T).log && test $$rc -eq 0
 
 # ----------------------------------------------------------------------------
-# One top-level case: make case C=<name>
+# One top-level case: make case C=<name>, RAM=macro for the macro models
 # ----------------------------------------------------------------------------
 # Cycle targets of the requirements, doorbell to completion, and the lane-use
 # floor during NTT phases. A case name ending in _rb runs the same job with
@@ -73,9 +83,9 @@ LANE_CASES := ptmul_n16384_l8 ptmul_n8192_l4 rotate_n16384_l8 rotate_n8192_l4 ct
 LANE_CASES += $(addsuffix _rb,$(LANE_CASES))
 LANE_FLOOR := $(if $(filter $(LANE_CASES),$(C)),+min_lane_use=75)
 
-$(OUT)/tb/sim: $(wildcard rtl/*/*.v rtl/include/*.vh dv/tb/*.sv dv/sva/*.sv) rtl/bxm.f dv/tb/files.f
+$(OUT)/tb/sim: $(wildcard rtl/*/*.v rtl/include/*.vh dv/tb/*.sv dv/sva/*.sv dv/macro/*.v) rtl/bxm.f dv/tb/files.f
 	@mkdir -p $(OUT)/tb
-	verilator $(VFLAGS) $(GPARAMS) -f rtl/bxm.f -f dv/tb/files.f --top-module bxm_tb \
+	verilator $(VFLAGS) $(GPARAMS) $(RAMFLAGS) -f rtl/bxm.f -f dv/tb/files.f --top-module bxm_tb \
 	  -Mdir $(OUT)/tb -o sim > $(OUT)/tb.build.log 2>&1 || (tail -30 $(OUT)/tb.build.log; exit 1)
 
 case: $(OUT)/tb/sim
@@ -152,6 +162,36 @@ MUTANT_UNITS := regs dma check spad mmul bconv sksc ksw auto ntt cmd
 
 mutants:
 	$(PYTHON) dv/mutants/run.py small $(MUTANT_UNITS)
+
+# ----------------------------------------------------------------------------
+# Synthesis: make synth BUILD=large|small, or synth-all for both
+# ----------------------------------------------------------------------------
+# Each unit is synthesized alone at full size and timed at the slow corner, one
+# at a time, so the peak memory is the largest unit's. syn/report.py prints the
+# table and fails on a missing or unparsed report.
+FLOW_HOME  ?= /opt/orfs/flow
+SYN_UNITS  ?= regs cmd dma check spad ntt mmul bconv sksc ksw auto
+SYN_CORES  ?= 4
+SYN_OUT    := $(CURDIR)/build/syn/$(BUILD)
+SYN_FLOW    = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+              DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(SYN_OUT) \
+              BUILD=$(BUILD) NUM_CORES=$(SYN_CORES) UNIT=$(1)
+
+synth:
+	@rm -rf $(SYN_OUT) && mkdir -p $(SYN_OUT)
+	@for unit in $(SYN_UNITS); do \
+	  echo "synth $(BUILD) $$unit"; \
+	  /usr/bin/time -v -o $(SYN_OUT)/$$unit.time $(call SYN_FLOW,$$unit) synth \
+	    > $(SYN_OUT)/$$unit.log 2>&1 && \
+	  $(call SYN_FLOW,$$unit) run RUN_SCRIPT=$(CURDIR)/syn/sta.tcl \
+	    > $(SYN_OUT)/$$unit.sta.log 2>&1 || \
+	  { echo "FAIL synth $(BUILD) $$unit, see $(SYN_OUT)/$$unit.log"; tail -5 $(SYN_OUT)/$$unit.log; }; \
+	done
+	@$(PYTHON) syn/report.py $(SYN_OUT) $(SYN_UNITS)
+
+synth-all:
+	@$(MAKE) --no-print-directory BUILD=small synth
+	@$(MAKE) --no-print-directory BUILD=large synth
 
 print-params:
 	@echo $(PARAMS)

@@ -271,6 +271,32 @@ ecc_err_job     out 1         that job
 Scrub writes zero residues with valid check bits and takes the cycles
 that no other requester asks for.
 
+3.1 Banks and RAM macros
+------------------------
+
+Each bank holds 24,576 words of 43 bits, a 36-bit residue and its seven
+SECDED check bits, behind one ``bxm_ram_sp``. In synthesis the wrapper
+builds the bank from ``fakeram7_2048x39`` macros, 12 deep and 2 wide. A
+word's low 39 bits are in the first macro of its row and the top 4 bits
+in the second, whose other 35 data inputs are tied to zero. The
+one-port macros have no write mask, so two words cannot share a macro
+row without a read-modify-write, and the second column stays mostly
+empty. The upper address bits select the macro row, and a register of
+them steers the read data one cycle later.
+
+The bank composition of each build is listed below.
+
+===== ===== ============ ================ ============== ===============
+Build Banks Words x bits Macros per bank  Bank macros    Macro area
+===== ===== ============ ================ ============== ===============
+large 64    24,576 x 43  24 (12 x 2)      1,536          5.15 mm2
+small 16    24,576 x 43  24 (12 x 2)      384            1.29 mm2
+===== ===== ============ ================ ============== ===============
+
+Narrower macros fill the bits better but multiply the count. Pairs of
+``fakeram7_256x32`` would need 192 macros per bank for 18% less macro
+area, which the floorplan cannot carry.
+
 4 Constant port
 ===============
 
@@ -574,3 +600,43 @@ m_rresp          in  2
 m_rlast          in  1
 irq              out 4             one level interrupt per ring
 ================ === ============= ==========================================
+
+9 RAM wrappers
+==============
+
+Every RAM sits behind one of two wrappers in rtl/common. ``bxm_ram_sp``
+has one port that reads or writes per cycle, and ``bxm_ram_tp`` has one
+write port and one read port. Both return read data one cycle after the
+read is enabled and hold it while the port is idle. After a write,
+``bxm_ram_sp`` read data is undefined, and a ``bxm_ram_tp`` read of the
+address written in the same cycle is undefined, so clients must not
+rely on either.
+
+In synthesis, and in simulation with ``BXM_RAM_MACROS`` defined, an array
+of at most 4,096 bits stays a register array, because the flow refuses
+an inferred memory over 4,096 bits. A larger array is tiled from one
+kind of ASAP7 macro, as many rows deep and columns wide as its shape
+needs. The kind chosen has the least macro area plus 250 um2 per macro,
+a charge for the halo and pin access of each macro. The upper address
+bits pick the row, and unused data bits of the last column are tied to
+zero. The macros each wrapper can use are listed below.
+
+============== ======================================================
+Wrapper        Macros
+============== ======================================================
+bxm_ram_sp     fakeram7_2048x39, fakeram7_256x256, fakeram7_64x256,
+               fakeram7_256x34, fakeram7_256x32, fakeram7_128x64,
+               fakeram7_64x28, fakeram7_64x25, fakeram7_64x21
+bxm_ram_tp     fakeregfile_128x64, fakeregfile_64x64, fakeregfile_32x46
+============== ======================================================
+
+Any width and depth is supported. The write mask of the register files
+is held at all ones.
+
+Simulation uses the behavioural array unless ``BXM_RAM_MACROS`` is
+defined (``make case C=<case> RAM=macro``). The macro models in
+dv/macro are written from the pin lists of the platform's LEF and
+Liberty files. They drive X on a one-port read after a write and on a
+register-file read of the address being written, so a client that
+relies on either fails. The testbench's ``flip_bit`` task works with
+both models.

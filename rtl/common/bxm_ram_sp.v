@@ -14,12 +14,343 @@ module bxm_ram_sp #(
     output reg  [WIDTH-1:0] rdata
 );
 
+  // Clients must not rely on rdata after a write. The behavioural array
+  // keeps it, but the macros give no read-during-write guarantee.
+
+`ifdef SYNTHESIS
+  `define BXM_RAM_SP_MACROS
+`elsif BXM_RAM_MACROS
+  `define BXM_RAM_SP_MACROS
+`endif
+
+`ifdef BXM_RAM_SP_MACROS
+  // --------------------------------------------------------------------------
+  // Macro tiling
+  // --------------------------------------------------------------------------
+  // The flow refuses an inferred array over MAX_BITS, so every larger array
+  // is tiled from one kind of fakeram7 macro, ROWS deep and COLS wide. The
+  // kind with the least macro area plus MACRO_COST per macro (halo and pin
+  // access) is chosen.
+  localparam integer MAX_BITS = 4096;
+  localparam integer MACRO_COST = 250;
+  localparam integer KINDS = 9;
+
+  // Depth, width and area in square micrometres of each kind
+  function integer kind_depth;
+    input integer kind;
+    case (kind)
+      0: kind_depth = 2048;
+      1: kind_depth = 256;
+      2: kind_depth = 64;
+      3: kind_depth = 256;
+      4: kind_depth = 256;
+      5: kind_depth = 128;
+      6: kind_depth = 64;
+      7: kind_depth = 64;
+      8: kind_depth = 64;
+      default: kind_depth = 0;
+    endcase
+  endfunction
+  function integer kind_width;
+    input integer kind;
+    case (kind)
+      0: kind_width = 39;
+      1: kind_width = 256;
+      2: kind_width = 256;
+      3: kind_width = 34;
+      4: kind_width = 32;
+      5: kind_width = 64;
+      6: kind_width = 28;
+      7: kind_width = 25;
+      8: kind_width = 21;
+      default: kind_width = 0;
+    endcase
+  endfunction
+  function integer kind_area;
+    input integer kind;
+    case (kind)
+      0: kind_area = 3354;
+      1: kind_area = 2752;
+      2: kind_area = 1517;
+      3: kind_area = 365;
+      4: kind_area = 344;
+      5: kind_area = 344;
+      6: kind_area = 75;
+      7: kind_area = 67;
+      8: kind_area = 56;
+      default: kind_area = 0;
+    endcase
+  endfunction
+
+  function integer kind_cost;
+    input integer kind;
+    integer rows;
+    integer cols;
+    begin
+      rows      = (DEPTH + kind_depth(kind) - 1) / kind_depth(kind);
+      cols      = (WIDTH + kind_width(kind) - 1) / kind_width(kind);
+      kind_cost = rows * cols * (kind_area(kind) + MACRO_COST);
+    end
+  endfunction
+
+  function integer best_kind;
+    input integer first;
+    integer kind;
+    begin
+      best_kind = first;
+      for (kind = first + 1; kind < KINDS; kind = kind + 1) begin
+        if (kind_cost(kind) < kind_cost(best_kind)) begin
+          best_kind = kind;
+        end
+      end
+    end
+  endfunction
+
+  localparam integer KIND = best_kind(0);
+  localparam integer MD = kind_depth(KIND);
+  localparam integer MWD = kind_width(KIND);
+  localparam integer MA = $clog2(MD);
+  localparam integer ROWS = (DEPTH + MD - 1) / MD;
+  localparam integer COLS = (WIDTH + MWD - 1) / MWD;
+  localparam integer RW = (ROWS <= 2) ? 1 : $clog2(ROWS);
+  localparam integer LW = COLS * MWD;
+
+`ifndef SYNTHESIS
+  // Error injection
+  // The testbench names a word and a bit. The task posts them, and the
+  // storage that holds the word applies the flip.
+  /* verilator lint_off UNUSEDSIGNAL */
+  integer flip_word;
+  integer flip_index;
+  /* verilator lint_on UNUSEDSIGNAL */
+  event   flip_event;
+
+  task flip_bit;
+    input integer word;
+    input integer bit_index;
+    begin
+      flip_word  = word;
+      flip_index = bit_index;
+      ->flip_event;
+    end
+  endtask
+`endif
+
+  generate
+    if (WIDTH * DEPTH > MAX_BITS) begin : g_macro
+      // Address bits above the tiles are zero and unused
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [AW+MA+RW-1:0] addr_wide = {{(MA + RW) {1'b0}}, addr};
+      /* verilator lint_on UNUSEDSIGNAL */
+      wire [      MA-1:0] macro_addr = addr_wide[MA-1:0];
+      wire [      RW-1:0] row = addr_wide[MA+RW-1:MA];
+      wire [      LW-1:0] line_wdata;
+      wire [ ROWS*LW-1:0] row_rdata;
+      reg  [      RW-1:0] row_reg;
+
+      assign line_wdata[WIDTH-1:0] = wdata;
+      if (LW > WIDTH) begin : g_pad
+        assign line_wdata[LW-1:WIDTH] = {(LW - WIDTH) {1'b0}};
+      end
+
+      // Row of the last read
+      always @(posedge clk) begin
+        if (en && !we) begin
+          row_reg <= row;
+        end
+      end
+
+      always @(*) begin
+        rdata = row_rdata[row_reg*LW+:WIDTH];
+      end
+
+      genvar r;
+      genvar c;
+      for (r = 0; r < ROWS; r = r + 1) begin : g_row
+        localparam [RW-1:0] ROW_INDEX = r;
+        wire tile_ce = en && (row == ROW_INDEX);
+
+        for (c = 0; c < COLS; c = c + 1) begin : g_col
+          wire [MWD-1:0] tile_wdata = line_wdata[c*MWD+:MWD];
+          wire [MWD-1:0] tile_rdata;
+
+          assign row_rdata[r*LW+c*MWD+:MWD] = tile_rdata;
+
+          if (KIND == 0) begin : g_2048x39
+            fakeram7_2048x39 u_macro (
+                .clk    (clk),
+                .ce_in  (tile_ce),
+                .we_in  (we),
+                .addr_in(macro_addr),
+                .wd_in  (tile_wdata),
+                .rd_out (tile_rdata)
+            );
+`ifndef SYNTHESIS
+            always @(flip_event) begin
+              if (flip_word / MD == r && flip_index / MWD == c) begin
+                u_macro.u_array.flip_bit(flip_word % MD, flip_index % MWD);
+              end
+            end
+`endif
+          end else if (KIND == 1) begin : g_256x256
+            fakeram7_256x256 u_macro (
+                .clk    (clk),
+                .ce_in  (tile_ce),
+                .we_in  (we),
+                .addr_in(macro_addr),
+                .wd_in  (tile_wdata),
+                .rd_out (tile_rdata)
+            );
+`ifndef SYNTHESIS
+            always @(flip_event) begin
+              if (flip_word / MD == r && flip_index / MWD == c) begin
+                u_macro.u_array.flip_bit(flip_word % MD, flip_index % MWD);
+              end
+            end
+`endif
+          end else if (KIND == 2) begin : g_64x256
+            fakeram7_64x256 u_macro (
+                .clk    (clk),
+                .ce_in  (tile_ce),
+                .we_in  (we),
+                .addr_in(macro_addr),
+                .wd_in  (tile_wdata),
+                .rd_out (tile_rdata)
+            );
+`ifndef SYNTHESIS
+            always @(flip_event) begin
+              if (flip_word / MD == r && flip_index / MWD == c) begin
+                u_macro.u_array.flip_bit(flip_word % MD, flip_index % MWD);
+              end
+            end
+`endif
+          end else if (KIND == 3) begin : g_256x34
+            fakeram7_256x34 u_macro (
+                .clk    (clk),
+                .ce_in  (tile_ce),
+                .we_in  (we),
+                .addr_in(macro_addr),
+                .wd_in  (tile_wdata),
+                .rd_out (tile_rdata)
+            );
+`ifndef SYNTHESIS
+            always @(flip_event) begin
+              if (flip_word / MD == r && flip_index / MWD == c) begin
+                u_macro.u_array.flip_bit(flip_word % MD, flip_index % MWD);
+              end
+            end
+`endif
+          end else if (KIND == 4) begin : g_256x32
+            fakeram7_256x32 u_macro (
+                .clk    (clk),
+                .ce_in  (tile_ce),
+                .we_in  (we),
+                .addr_in(macro_addr),
+                .wd_in  (tile_wdata),
+                .rd_out (tile_rdata)
+            );
+`ifndef SYNTHESIS
+            always @(flip_event) begin
+              if (flip_word / MD == r && flip_index / MWD == c) begin
+                u_macro.u_array.flip_bit(flip_word % MD, flip_index % MWD);
+              end
+            end
+`endif
+          end else if (KIND == 5) begin : g_128x64
+            fakeram7_128x64 u_macro (
+                .clk    (clk),
+                .ce_in  (tile_ce),
+                .we_in  (we),
+                .addr_in(macro_addr),
+                .wd_in  (tile_wdata),
+                .rd_out (tile_rdata)
+            );
+`ifndef SYNTHESIS
+            always @(flip_event) begin
+              if (flip_word / MD == r && flip_index / MWD == c) begin
+                u_macro.u_array.flip_bit(flip_word % MD, flip_index % MWD);
+              end
+            end
+`endif
+          end else if (KIND == 6) begin : g_64x28
+            fakeram7_64x28 u_macro (
+                .clk    (clk),
+                .ce_in  (tile_ce),
+                .we_in  (we),
+                .addr_in(macro_addr),
+                .wd_in  (tile_wdata),
+                .rd_out (tile_rdata)
+            );
+`ifndef SYNTHESIS
+            always @(flip_event) begin
+              if (flip_word / MD == r && flip_index / MWD == c) begin
+                u_macro.u_array.flip_bit(flip_word % MD, flip_index % MWD);
+              end
+            end
+`endif
+          end else if (KIND == 7) begin : g_64x25
+            fakeram7_64x25 u_macro (
+                .clk    (clk),
+                .ce_in  (tile_ce),
+                .we_in  (we),
+                .addr_in(macro_addr),
+                .wd_in  (tile_wdata),
+                .rd_out (tile_rdata)
+            );
+`ifndef SYNTHESIS
+            always @(flip_event) begin
+              if (flip_word / MD == r && flip_index / MWD == c) begin
+                u_macro.u_array.flip_bit(flip_word % MD, flip_index % MWD);
+              end
+            end
+`endif
+          end else if (KIND == 8) begin : g_64x21
+            fakeram7_64x21 u_macro (
+                .clk    (clk),
+                .ce_in  (tile_ce),
+                .we_in  (we),
+                .addr_in(macro_addr),
+                .wd_in  (tile_wdata),
+                .rd_out (tile_rdata)
+            );
+`ifndef SYNTHESIS
+            always @(flip_event) begin
+              if (flip_word / MD == r && flip_index / MWD == c) begin
+                u_macro.u_array.flip_bit(flip_word % MD, flip_index % MWD);
+              end
+            end
+`endif
+          end
+        end
+      end
+    end else begin : g_array
+      reg [WIDTH-1:0] mem_reg[0:DEPTH-1];
+
+      always @(posedge clk) begin
+        if (en) begin
+          if (we) begin
+            mem_reg[addr] <= wdata;
+          end else begin
+            rdata <= mem_reg[addr];
+          end
+        end
+      end
+
+`ifndef SYNTHESIS
+      always @(flip_event) begin
+        mem_reg[flip_word][flip_index] = ~mem_reg[flip_word][flip_index];
+      end
+`endif
+    end
+  endgenerate
+
+  `undef BXM_RAM_SP_MACROS
+`else
+  // --------------------------------------------------------------------------
+  // Behavioural array
+  // --------------------------------------------------------------------------
   reg [WIDTH-1:0] mem_reg[0:DEPTH-1];
 
-  // Write or read
-  // A write leaves rdata unchanged. Clients must not rely on rdata after a
-  // write, so a macro with any read-during-write behaviour can replace the
-  // array.
   always @(posedge clk) begin
     if (en) begin
       if (we) begin
@@ -30,7 +361,6 @@ module bxm_ram_sp #(
     end
   end
 
-`ifndef SYNTHESIS
   // Error injection
   // The indices are plain integers for the testbench, so their upper bits
   // are unused.

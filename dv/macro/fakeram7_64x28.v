@@ -1,0 +1,26 @@
+// ============================================================================
+// fakeram7_64x28.v : simulation model of the fakeram7_64x28 macro
+// ============================================================================
+module fakeram7_64x28 (
+    input  wire        clk,
+    input  wire        ce_in,
+    input  wire        we_in,
+    input  wire [ 5:0] addr_in,
+    input  wire [27:0] wd_in,
+    output wire [27:0] rd_out
+);
+
+  bxm_macro_sp #(
+      .WIDTH(28),
+      .DEPTH(64),
+      .AW   (6)
+  ) u_array (
+      .clk  (clk),
+      .ce   (ce_in),
+      .we   (we_in),
+      .addr (addr_in),
+      .wdata(wd_in),
+      .rdata(rd_out)
+  );
+
+endmodule

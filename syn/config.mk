@@ -1,0 +1,68 @@
+# ============================================================================
+# config.mk : OpenROAD flow configuration, ASAP7
+# ============================================================================
+# BUILD picks the parameter set, UNIT the module (top for bxm_top). The
+# Makefile's synth target passes both.
+BUILD ?= large
+UNIT  ?= top
+
+SYN_DIR   := $(dir $(abspath $(lastword $(MAKEFILE_LIST))))
+REPO_DIR  := $(abspath $(SYN_DIR)/..)
+
+# ----------------------------------------------------------------------------
+# Design
+# ----------------------------------------------------------------------------
+export PLATFORM           = asap7
+export DESIGN_NAME        = bxm_$(UNIT)
+export DESIGN_NICKNAME    = bxm_$(BUILD)_$(UNIT)
+export VERILOG_FILES      = $(addprefix $(REPO_DIR)/,$(filter %.v,$(file < $(REPO_DIR)/rtl/bxm.f)))
+export VERILOG_INCLUDE_DIRS = $(REPO_DIR)/rtl/include
+export SDC_FILE           = $(SYN_DIR)/bxm.sdc
+
+# Build parameters, passed only to the ones the unit declares
+PARAMS_large     := LANES=64 AXI_DW=512 LOGN_MAX=14 LMAX=8 MAC_LANES=64
+PARAMS_small     := LANES=16 AXI_DW=256 LOGN_MAX=13 LMAX=4 MAC_LANES=32
+KEYS_top         := LANES AXI_DW LOGN_MAX LMAX MAC_LANES
+KEYS_regs        := LANES AXI_DW LOGN_MAX LMAX MAC_LANES
+KEYS_cmd         := LANES AXI_DW LOGN_MAX LMAX MAC_LANES
+KEYS_check       := LANES AXI_DW LOGN_MAX LMAX MAC_LANES
+KEYS_dma         := LANES AXI_DW
+KEYS_mmul        := LANES AXI_DW
+KEYS_spad        := LANES
+KEYS_ntt         := LANES LOGN_MAX
+KEYS_auto        := LANES LOGN_MAX
+KEYS_bconv       := LANES MAC_LANES LMAX
+KEYS_sksc        := LANES MAC_LANES LMAX
+KEYS_ksw         := LANES AXI_DW LMAX
+param_value       = $(patsubst $(1)=%,%,$(filter $(1)=%,$(PARAMS_$(BUILD))))
+export VERILOG_TOP_PARAMS = $(foreach k,$(KEYS_$(UNIT)),$(k) $(call param_value,$(k)))
+
+# ----------------------------------------------------------------------------
+# Synthesis
+# ----------------------------------------------------------------------------
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS         = -noabc
+export ADDER_MAP_FILE     =
+export NUM_CORES         ?= 4
+
+# ----------------------------------------------------------------------------
+# Corners and macros
+# ----------------------------------------------------------------------------
+FAKERAMS := fakeram7_2048x39 fakeram7_256x256 fakeram7_64x256 fakeram7_256x32 \
+            fakeram7_256x34 fakeram7_128x64 fakeram7_64x28 fakeram7_64x25 fakeram7_64x21 \
+            fakeregfile_128x64 fakeregfile_64x64 \
+            fakeregfile_32x46
+export ADDITIONAL_LEFS    = $(foreach m,$(FAKERAMS),$(PLATFORM_DIR)/lef/$(m).lef)
+export ADDITIONAL_LIBS    = $(foreach m,$(FAKERAMS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
+export CORNER             = WC
+export CORNERS            = WC BC
+export WC_LIB_FILES       = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES       = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export GDS_ALLOW_EMPTY    = fake.*
+
+# ----------------------------------------------------------------------------
+# Floorplan, for runs past synthesis
+# ----------------------------------------------------------------------------
+export CORE_UTILIZATION   = 40
+export PLACE_DENSITY      = 0.50
+export MACRO_PLACE_HALO   = 2 2
