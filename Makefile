@@ -49,9 +49,14 @@ lint:
 # ----------------------------------------------------------------------------
 # Elab: Yosys reads the whole design, no latch, loop, undriven or multi-driven net
 # ----------------------------------------------------------------------------
+# Yosys defines SYNTHESIS, so the RAM wrappers tile macros, which stay black
+# boxes with the ports of their models.
+MACROS   := $(basename $(notdir $(sort $(wildcard dv/macro/fake*.v))))
+
 elab:
 	@mkdir -p $(OUT)
-	yosys -q -l $(OUT)/elab.log -p "read_slang -Irtl/include $(SPARAMS) -f rtl/bxm.f --top $(TOP); \
+	yosys -q -l $(OUT)/elab.log -p "read_slang -Irtl/include $(SPARAMS) -f rtl/bxm.f \
+	  $(sort $(wildcard dv/macro/*.v)) $(addprefix --blackboxed-module ,$(MACROS)) --top $(TOP); \
 	  hierarchy -check -top $(TOP); proc; select -assert-none t:\$$dlatch t:\$$adlatch t:\$$sr; \
 	  check -assert"
 
