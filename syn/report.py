@@ -16,7 +16,7 @@ def register(name):
     """Strip bit indices and mapped-cell suffixes from a pin or port name."""
     name = re.sub(r"\$_.*$", "", name.split(" ")[0])
     name = re.sub(r"/[A-Z]+[0-9]*$", "", name)
-    return re.sub(r"\[\d+\]$", "", name)
+    return re.sub(r"\[\d+\]", "", name)
 
 
 def read_unit(out, unit):
@@ -47,6 +47,8 @@ def read_unit(out, unit):
     times = log.read_text()
     row["seconds"] = sum(int(part) * 60 ** index for index, part in
                          enumerate(reversed(re.search(r"Elapsed.*: (\S+)", times).group(1).split(".")[0].split(":"))))
+    row["cpu_s"] = round(sum(float(value) for value in
+                             re.findall(r"(?:User|System) time \(seconds\): ([\d.]+)", times)))
     row["peak_mb"] = int(re.search(r"Maximum resident set size \(kbytes\): (\d+)", times).group(1)) // 1024
     return row
 
@@ -54,7 +56,7 @@ def read_unit(out, unit):
 def main():
     out = Path(sys.argv[1])
     failed = []
-    print(f"{'unit':<6} {'cells':>9} {'area_um2':>11} {'slack_ps':>9} {'tns_ps':>12} {'time_s':>7} {'peak_MB':>8}")
+    print(f"{'unit':<6} {'cells':>9} {'area_um2':>11} {'slack_ps':>9} {'tns_ps':>12} {'time_s':>7} {'cpu_s':>6} {'peak_MB':>8}")
     rows = {}
     for unit in sys.argv[2:]:
         try:
@@ -64,7 +66,7 @@ def main():
             failed.append(unit)
             continue
         print(f"{unit:<6} {row['cells']:>9.0f} {row['area']:>11.1f} {row['worst_slack']:>9.1f} "
-              f"{row['tns']:>12.1f} {row['seconds']:>7d} {row['peak_mb']:>8d}")
+              f"{row['tns']:>12.1f} {row['seconds']:>7d} {row['cpu_s']:>6d} {row['peak_mb']:>8d}")
     if rows:
         print(f"{'total':<6} {sum(r['cells'] for r in rows.values()):>9.0f} "
               f"{sum(r['area'] for r in rows.values()):>11.1f}")

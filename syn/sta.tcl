@@ -38,7 +38,25 @@ close $out
 # ----------------------------------------------------------------------------
 # Worst paths
 # ----------------------------------------------------------------------------
-# One path per endpoint, enough of them that report.py can group the failing
-# ones by register.
-report_checks -path_delay max -group_path_count 500 -endpoint_path_count 1 \
-  -digits 1 >> $report
+# The worst path overall, then the worst path into each failing register or
+# port, named without bit indices, up to max_groups of them.
+set max_groups 40
+report_checks -path_delay max -group_path_count 1 -digits 1 >> $report
+set groups [dict create]
+foreach path_end [find_timing_paths -path_delay max -group_path_count 1000000 \
+                    -endpoint_path_count 1 -slack_max 0.0] {
+  set pin [get_full_name [$path_end pin]]
+  set key [regsub -all {\[[0-9]+\]|\$_.*$|/[A-Z]+[0-9]*$} $pin ""]
+  if {![dict exists $groups $key] && [dict size $groups] < $max_groups} {
+    dict set groups $key $pin
+  }
+}
+
+# Path ends are freed by the next search, so report only after the loop
+dict for {key pin} $groups {
+  set to [get_pins -quiet $pin]
+  if {[llength $to] == 0} {
+    set to [get_ports $pin]
+  }
+  report_checks -path_delay max -to $to -digits 1 >> $report
+}
