@@ -47,18 +47,49 @@ Figures name the make target that measured them.
        range and a pair sweep at 10 bits. The sweep over all
        147,413,303 residue tuples of three primes below 2^10 takes
        about 18 minutes and runs only with ``make sksc_full``.
-   * - Synthesis, layout, coverage and formal flows
-     - ``make synth``, ``make pnr``, ``make coverage`` and ``make formal``
-       do not exist yet. No unit has been synthesized or timed, so the
-       400 MHz closure at ASAP7 and the pipelining of long paths (the
-       scratchpad arbiter's same-cycle grant, Barrett stage 2, the
-       scoreboard head check) are unverified. The SymbiYosys proofs of
-       ring ordering and bank exclusivity are not written.
-   * - Arrays over 4,096 bits outside the RAM wrapper
-     - The NTT group-scale tables, the mmul read and write queues, the
-       bxm_ksw write queue and the bxm_auto group pipeline hold large
-       register arrays. They must move behind ``bxm_ram_sp`` or shrink
-       before layout.
+   * - Layout, coverage and formal flows
+     - ``make pnr``, ``make coverage`` and ``make formal`` do not exist
+       yet. Synthesis and slow-corner timing before placement are run by
+       ``make synth``, but no unit has been placed or routed, so wire
+       delay, clock skew and hold timing are unverified. The SymbiYosys
+       proofs of ring ordering and bank exclusivity are not written.
+   * - Slot-load CRC path of bxm_regs fails timing (small build)
+     - ``u_load.crc_reg`` to itself has -4,371 ps of slack at the slow
+       corner (``make synth BUILD=small``). bxm_crc32c_step folds the
+       beat one bit at a time, and synthesis keeps the XOR chain about 80
+       gates deep. Each CRC bit should be written as the parity of a
+       constant mask over the state and the beat.
+   * - CRC paths of bxm_dma fail timing (small build)
+     - The write-path CRC (``u_wr.crc_first_reg`` to ``u_wr.crc_run_reg``,
+       -4,542 ps), the ingest CRC (``u_ingest.bus_key_reg`` to
+       ``u_ingest.crc_din_reg``, -4,507 ps) and the x^(8n) shift
+       (``u_crc_shift.crc_reg`` to itself, -728 ps) fail at the slow
+       corner (``make synth BUILD=small``), for the same reason as in
+       bxm_regs.
+   * - Units not synthesized
+     - In the small build bxm_mmul, bxm_cmd, bxm_ntt, bxm_bconv, bxm_sksc
+       and bxm_ksw did not finish synthesis within the session, so the
+       Barrett stages, the 72-bit final add of bxm_mul, the scoreboard
+       head check and the decode path are still untimed. No unit of the
+       large build was synthesized. Its bxm_cmd was stopped by the
+       out-of-memory killer at 7.6 GB resident, on a machine whose
+       24 GiB were shared with other jobs.
+   * - ``add_n4096_l1`` fails on the macro models (small build)
+     - ``make case C=add_n4096_l1 BUILD=small RAM=macro`` reports 7,953
+       result words wrong, while ``ctmul_n4096_l2`` passes the same way.
+       bxm_dma_wr keeps a fetched row in the read port of its row RAM
+       until the row is promoted, and writes of later rows into that RAM
+       destroy it on a macro, whose read data is undefined after a write.
+       The case passes when only that RAM keeps its read data. The
+       macro-model cases are not part of ``make test``.
+   * - Arrays over 4,096 bits outside the RAM wrappers
+     - The bxm_fifo queues of bxm_mmul, bxm_bconv, bxm_sksc, bxm_ksw and
+       bxm_auto hold register arrays of up to 18,488 bits
+       (8 x 2,311 in the small build). The flow refuses them, so
+       ``make synth`` fails for those units until the queues move behind
+       ``bxm_ram_tp``. The figures for those units in the README come
+       from a run that let the flow keep them as flip-flops
+       (``SYNTH_MEMORY_MAX_BITS`` raised on the command line).
    * - Ring wrap not exercised at the top level
      - The case scripts cannot rewrite memory, so no case posts more
        commands than a ring holds and the completion phase bit is only

@@ -310,7 +310,9 @@ Command                                        Action
 ============================================== ==============================================================
 
 ``ecc_flip`` calls ``flip_bit(word, bit)`` of the RAM model of bank b,
-which is reached as ``dut.u_spad.g_bank[b].u_ram``. After ``reset`` the
+which is reached as ``dut.u_spad.g_bank[b].u_ram``. The wrapper keeps the
+task with the macro models too (``make case C=<case> RAM=macro``), and
+``unit_ram`` checks it there. After ``reset`` the
 next command starts in the first cycle after reset, but the lite master
 can delay its request by up to two cycles. ``reset_then_write`` and
 ``soft_reset_then_write`` turn the delay off for their accesses, so the
@@ -525,6 +527,12 @@ listed below.
    * - unit_ntt
      -
      - forward and inverse NTT against the reference model at every N
+     - existing
+   * - unit_ram
+     -
+     - both RAM wrappers on the macro models against a reference array,
+       for the scratchpad bank, wide, shallow, odd-depth and register
+       shapes, with ``flip_bit``
      - existing
    * - unit_bconv
      -

@@ -82,8 +82,9 @@ explained in doc/known_issues.rst. Single steps are `make lint`, `make elab`,
 ## Measured results
 
 The figures below come from the simulation of the RTL with the AXI4
-memory model at 200 cycles of read latency. No synthesis or layout has
-been run, so nothing here says that the design closes at 400 MHz.
+memory model at 200 cycles of read latency. Synthesis results follow in
+the next section. No layout has been run, so nothing here says that the
+design closes at 400 MHz after placement and routing.
 
 | Figure | Large build | Small build | Target | Measured by |
 |---|---|---|---|---|
@@ -98,6 +99,53 @@ Every listed top-level case is bit-exact with the reference model, and
 every malformed class reports its own status. The large build misses
 its multiply cycle target, which stands in the known-issues list
 (doc/known_issues.rst) with the other open items.
+
+## Synthesis
+
+`make synth BUILD=large|small` synthesizes every unit of one build at
+full size with the OpenROAD flow for ASAP7 (syn/config.mk, syn/bxm.sdc)
+and times it at the slow corner (SS, 0.63 V, 100 C) against the
+2,500 ps clock. `make synth-all` runs the small build and then the large
+one. The units run one after another, each with its own ports timed
+against 500 ps of input and output delay, because bxm_top holds only
+wiring between them. Before timing, high-fanout nets are buffered as
+placement would buffer them (syn/sta.tcl), and wires are not estimated.
+The table printed by syn/report.py gives the cells, area, worst setup
+slack and run time of each unit and the start and end of its failing
+path groups. An array over 4,096 bits outside the RAM wrappers stops
+the run, as does a missing or unreadable report.
+
+The figures of the units that finished are listed below. They were
+measured with the flow commands of `make synth BUILD=small`, with up
+to three units running side by side to fit the session. Every run set
+`SYNTH_MEMORY_MAX_BITS=200000` on the command line, which changes only
+bxm_auto, whose output FIFO is a register array over 4,096 bits. The run
+time is wall-clock on a machine shared with other jobs, so the CPU time
+is the better guide.
+
+| Unit | Cells | Area (um2) | Worst slack (ps) | Worst path | Time (s) | CPU (s) | Peak (MB) |
+|---|---|---|---|---|---|---|---|
+| bxm_spad | 55,019 | 1,306,979 | +1,009 | `req_valid` to `req_ready` | 492 | 86 | 438 |
+| bxm_check | 15,099 | 2,221 | +1,469 | `chk_start_valid` to `g_job.u_job.bytes_reg` | 141 | 51 | 325 |
+| bxm_regs | 34,055 | 93,365 | -4,371 | `u_load.crc_reg` to `u_load.crc_reg` | 434 | 112 | 377 |
+| bxm_dma | 194,473 | 46,899 | -4,542 | `u_wr.crc_first_reg` to `u_wr.crc_run_reg` | 3,022 | 586 | 755 |
+| bxm_auto | 184,686 | 24,215 | +1,248 | `p_reg` to `g_level.level_in` | 1,321 | 296 | 718 |
+
+The small build's synthesis of bxm_mmul, bxm_cmd, bxm_ntt, bxm_bconv,
+bxm_sksc and bxm_ksw did not finish within the session (bxm_mmul alone
+ran for more than 110 minutes, at about a fifth of one core). The full
+large build could not be synthesized on this machine. Its bxm_cmd was
+stopped by the out-of-memory killer at 7.6 GB resident after 60 minutes,
+while the 24 GiB were shared with other simulations, and no other
+large unit was started. The largest size that ran is the small build
+(16 lanes) for the five units in the table. The measured cost of
+`make synth BUILD=small` is therefore the sum of the CPU times above
+plus the units that did not finish.
+
+Only synthesis and static timing were run. Placement, clock tree
+synthesis, routing and hold timing were not run. The scratchpad macro
+composition is given in doc/units.rst (section 3.1), and the RAM
+wrappers in section 9 of that document.
 
 ## Documents
 
