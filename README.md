@@ -142,10 +142,15 @@ large unit was started. The largest size that ran is the small build
 `make synth BUILD=small` is therefore the sum of the CPU times above
 plus the units that did not finish.
 
+Each scratchpad bank of 24,576 words of 43 bits is built from 24
+fakeram7_2048x39 macros, 12 deep and 2 wide, because the one-port
+macros have no write mask. That makes 1,536 macros (5.15 mm2) in the
+large build and 384 (1.29 mm2) in the small one. The composition is
+described in doc/units.rst (section 3.1), and the RAM wrappers and the
+macro shapes they support in section 9 of that document.
+
 Only synthesis and static timing were run. Placement, clock tree
-synthesis, routing and hold timing were not run. The scratchpad macro
-composition is given in doc/units.rst (section 3.1), and the RAM
-wrappers in section 9 of that document.
+synthesis, routing and hold timing were not run.
 
 ## Documents
 
