@@ -66,14 +66,18 @@ Figures name the make target that measured them.
        (``u_crc_shift.crc_reg`` to itself, -728 ps) fail at the slow
        corner (``make synth BUILD=small``), for the same reason as in
        bxm_regs.
+   * - bxm_cmd cannot be synthesized within 8 GB
+     - Yosys was stopped by the out-of-memory killer while synthesizing
+       bxm_cmd, at 8.3 GB resident after 54 minutes in the small build
+       and at 7.6 GB after 60 minutes in the large build
+       (``make synth``, unit cmd). The scoreboard head check and the
+       decode path are therefore untimed.
    * - Units not synthesized
-     - In the small build bxm_mmul, bxm_cmd, bxm_ntt, bxm_bconv, bxm_sksc
-       and bxm_ksw did not finish synthesis within the session, so the
-       Barrett stages, the 72-bit final add of bxm_mul, the scoreboard
-       head check and the decode path are still untimed. No unit of the
-       large build was synthesized. Its bxm_cmd was stopped by the
-       out-of-memory killer at 7.6 GB resident, on a machine whose
-       24 GiB were shared with other jobs.
+     - In the small build bxm_mmul, bxm_ntt, bxm_bconv, bxm_sksc and
+       bxm_ksw did not finish synthesis within the session, so the
+       Barrett stages and the 72-bit final add of bxm_mul are still
+       untimed. No other unit of the large build was synthesized, on a
+       machine whose 24 GiB were shared with other jobs.
    * - ``add_n4096_l1`` fails on the macro models (small build)
      - ``make case C=add_n4096_l1 BUILD=small RAM=macro`` reports 7,953
        result words wrong, while ``ctmul_n4096_l2`` passes the same way.

@@ -131,16 +131,17 @@ is the better guide.
 | bxm_dma | 194,473 | 46,899 | -4,542 | `u_wr.crc_first_reg` to `u_wr.crc_run_reg` | 3,022 | 586 | 755 |
 | bxm_auto | 184,686 | 24,215 | +1,248 | `p_reg` to `g_level.level_in` | 1,321 | 296 | 718 |
 
-The small build's synthesis of bxm_mmul, bxm_cmd, bxm_ntt, bxm_bconv,
-bxm_sksc and bxm_ksw did not finish within the session (bxm_mmul alone
-ran for more than 110 minutes, at about a fifth of one core). The full
-large build could not be synthesized on this machine. Its bxm_cmd was
-stopped by the out-of-memory killer at 7.6 GB resident after 60 minutes,
-while the 24 GiB were shared with other simulations, and no other
-large unit was started. The largest size that ran is the small build
-(16 lanes) for the five units in the table. The measured cost of
-`make synth BUILD=small` is therefore the sum of the CPU times above
-plus the units that did not finish.
+The small build's bxm_cmd could not be synthesized on this machine. Yosys
+was stopped by the out-of-memory killer at 8.3 GB resident after 54
+minutes, and the large build's bxm_cmd at 7.6 GB after 60 minutes, on a
+machine whose 24 GiB were shared with other jobs. The small build's
+bxm_mmul was still in technology mapping after 120 minutes at about a
+fifth of one core, and bxm_ntt, bxm_bconv, bxm_sksc and bxm_ksw did not
+finish within the session. No other large unit was started, so the
+full large build has not been synthesized. The largest size that ran is
+the small build (16 lanes) for the five units in the table. The measured
+cost of `make synth BUILD=small` is therefore the sum of the CPU times
+above plus the units that did not finish.
 
 Each scratchpad bank of 24,576 words of 43 bits is built from 24
 fakeram7_2048x39 macros, 12 deep and 2 wide, because the one-port
