@@ -11,7 +11,7 @@ set report $::env(REPORTS_DIR)/bxm_sta.rpt
 set out [open $report w]
 
 # ----------------------------------------------------------------------------
-# Summary
+# Size after synthesis
 # ----------------------------------------------------------------------------
 set block [ord::get_db_block]
 set cells 0
@@ -25,6 +25,9 @@ foreach inst [$block getInsts] {
 puts $out [format "cells %d" $cells]
 puts $out [format "area %.1f" $area]
 
+# ----------------------------------------------------------------------------
+# Buffering and slack
+# ----------------------------------------------------------------------------
 # High-fanout nets get the buffer trees that placement would build, so the
 # slack below measures logic depth and not an unbuffered load. Wires are
 # not estimated.
