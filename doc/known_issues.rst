@@ -79,12 +79,28 @@ Figures name the make target that measured them.
        range and a pair sweep at 10 bits. The sweep over all
        147,413,303 residue tuples of three primes below 2^10 takes
        about 18 minutes and runs only with ``make sksc_full``.
-   * - Synthesis, layout, coverage and formal flows
-     - ``make synth``, ``make pnr``, ``make coverage`` and ``make formal``
-       do not exist yet. No unit has been synthesized or timed, so the
-       400 MHz closure at ASAP7 and the pipelining of long paths (the
-       scoreboard head check) are unverified. The SymbiYosys proofs of
-       ring ordering and bank exclusivity are not written.
+   * - Layout, coverage and formal flows
+     - ``make pnr``, ``make coverage`` and ``make formal`` do not exist
+       yet. Synthesis and slow-corner timing before placement are run by
+       ``make synth``, but no unit has been placed or routed, so wire
+       delay, clock skew and hold timing are unverified. The SymbiYosys
+       proofs of ring ordering and bank exclusivity are not written.
+   * - Synthesis of the whole design not finished
+     - ``make synth BUILD=small`` finished five units (spad, check, auto,
+       regs, dma) on a machine whose cores and 24 GiB were shared with
+       other jobs. bxm_mmul, bxm_ntt, bxm_bconv, bxm_sksc and bxm_ksw
+       did not finish within the session, bxm_cmd was stopped by the
+       out-of-memory killer at 8.3 GB (small) and 7.6 GB (large), and no
+       unit of the large build finished. The Barrett stages, the 72-bit
+       final add of bxm_mul, the scoreboard head check and the decode
+       path are therefore untimed.
+   * - CRC paths not re-timed after their rewrite
+     - The run above found the slot-load CRC of bxm_regs (-4,371 ps) and
+       the write, ingest and x^(8n) CRC paths of bxm_dma (-4,542 ps,
+       -4,507 ps and -728 ps) failing at the slow corner, because the
+       bit-serial XOR fold stayed about 80 gates deep. bxm_crc32c_step
+       and bxm_crc32c_shift now form each bit as the parity of a
+       constant mask, but neither unit has been synthesized again.
    * - Ring wrap not exercised at the top level
      - The case scripts cannot rewrite memory, so no case posts more
        commands than a ring holds and the completion phase bit is only

@@ -326,7 +326,10 @@ which is reached as ``dut.u_spad.g_bank[b].u_ram``, and the scratchpad
 commands read the words of that model's ``mem_reg`` array. A scrubbed
 word holds a zero residue with its check bits, so after a scrub every
 word that a job changed holds the same code, and
-``spad_expect_scrubbed`` checks exactly that without knowing the code. After ``reset`` the
+``spad_expect_scrubbed`` checks exactly that without knowing the code.
+The wrapper keeps the task with the macro models too
+(``make case C=<case> RAM=macro``), and ``unit_ram`` checks it there.
+After ``reset`` the
 next command starts in the first cycle after reset, but the lite master
 can delay its request by up to two cycles. ``reset_then_write`` and
 ``soft_reset_then_write`` turn the delay off for their accesses, so the
@@ -621,6 +624,12 @@ listed below.
    * - unit_ntt
      -
      - forward and inverse NTT against the reference model at every N
+     - existing
+   * - unit_ram
+     -
+     - both RAM wrappers on the macro models against a reference array,
+       for the scratchpad bank, wide, shallow, odd-depth and register
+       shapes, with ``flip_bit``
      - existing
    * - unit_bconv
      -

@@ -94,8 +94,9 @@ The per-landing run time is given below, read from the stage lines of
 ## Measured results
 
 The figures below come from the simulation of the RTL with the AXI4
-memory model at 200 cycles of read latency. No synthesis or layout has
-been run, so nothing here says that the design closes at 400 MHz.
+memory model at 200 cycles of read latency. Synthesis results follow in
+the next section. No layout has been run, so nothing here says that the
+design closes at 400 MHz after placement and routing.
 
 | Figure | Large build | Small build | Target | Measured by |
 |---|---|---|---|---|
@@ -134,6 +135,59 @@ build's parameters.
 | bxm_ksw | staged rows `stage_a_reg`, `stage_top_reg` | 2 x 2,304 | all lanes read both rows in the cycle the joined row arrives |
 | bxm_spad | request registers of `bxm_spad_arb` | 8 x 2,304 | all eight requesters are registered in every cycle |
 | bxm_ntt | twiddle base table (`base_reg` of each `bxm_ntt_table`) | 2,304 per held micro-op | all 64 entries feed the twiddle lanes every cycle |
+
+## Synthesis
+
+`make synth BUILD=large|small` synthesizes every unit of one build at
+full size with the OpenROAD flow for ASAP7 (syn/config.mk, syn/bxm.sdc)
+and times it at the slow corner (SS, 0.63 V, 100 C) against the
+2,500 ps clock. `make synth-all` runs the small build and then the large
+one. The units run one after another, each with its own ports timed
+against 500 ps of input and output delay, because bxm_top holds only
+wiring between them. Before timing, high-fanout nets are buffered as
+placement would buffer them (syn/sta.tcl), and wires are not estimated.
+The table printed by syn/report.py gives the cells, area, worst setup
+slack and run time of each unit and the start and end of its failing
+path groups. An array over 4,096 bits outside the RAM wrappers stops
+the run, as does a missing or unreadable report.
+
+The figures of the units that finished are listed below. They were
+measured with the flow commands of `make synth BUILD=small`, with up
+to three units running side by side to fit the session. Every run set
+`SYNTH_MEMORY_MAX_BITS=200000` on the command line, which changes only
+bxm_auto, whose output FIFO is a register array over 4,096 bits. The run
+time is wall-clock on a machine shared with other jobs, so the CPU time
+is the better guide.
+
+| Unit | Cells | Area (um2) | Worst slack (ps) | Worst path | Time (s) | CPU (s) | Peak (MB) |
+|---|---|---|---|---|---|---|---|
+| bxm_spad | 55,019 | 1,306,979 | +1,009 | `req_valid` to `req_ready` | 492 | 86 | 438 |
+| bxm_check | 15,099 | 2,221 | +1,469 | `chk_start_valid` to `g_job.u_job.bytes_reg` | 141 | 51 | 325 |
+| bxm_regs | 34,055 | 93,365 | -4,371 | `u_load.crc_reg` to `u_load.crc_reg` | 434 | 112 | 377 |
+| bxm_dma | 194,473 | 46,899 | -4,542 | `u_wr.crc_first_reg` to `u_wr.crc_run_reg` | 3,022 | 586 | 755 |
+| bxm_auto | 184,686 | 24,215 | +1,248 | `p_reg` to `g_level.level_in` | 1,321 | 296 | 718 |
+
+The small build's bxm_cmd could not be synthesized on this machine. Yosys
+was stopped by the out-of-memory killer at 8.3 GB resident after 54
+minutes, and the large build's bxm_cmd at 7.6 GB after 60 minutes, on a
+machine whose 24 GiB were shared with other jobs. The small build's
+bxm_mmul was still in technology mapping after 120 minutes at about a
+fifth of one core, and bxm_ntt, bxm_bconv, bxm_sksc and bxm_ksw did not
+finish within the session. No other large unit was started, so the
+full large build has not been synthesized. The largest size that ran is
+the small build (16 lanes) for the five units in the table. The measured
+cost of `make synth BUILD=small` is therefore the sum of the CPU times
+above plus the units that did not finish.
+
+Each scratchpad bank of 24,576 words of 43 bits is built from 24
+fakeram7_2048x39 macros, 12 deep and 2 wide, because the one-port
+macros have no write mask. That makes 1,536 macros (5.15 mm2) in the
+large build and 384 (1.29 mm2) in the small one. The composition is
+described in doc/units.rst (section 3.1), and the RAM wrappers and the
+macro shapes they support in section 9 of that document.
+
+Only synthesis and static timing were run. Placement, clock tree
+synthesis, routing and hold timing were not run.
 
 ## Documents
 
