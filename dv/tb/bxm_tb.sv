@@ -225,6 +225,21 @@ module bxm_tb #(
     end
   end
 
+  // Double-bit flips over a run of words of one bank, all in one step
+  int   span_bank = -1;
+  int   span_first;
+  int   span_count;
+  int   span_bit;
+  event span_event;
+
+  for (genvar bank = 0; bank < LANES; bank++) begin : g_flip_span
+    always @(span_event) begin
+      if (span_bank == bank)
+        for (int w = span_first; w < span_first + span_count; w++)
+          dut.u_spad.g_bank[bank].u_ram.flip_bit(w, span_bit);
+    end
+  end
+
   // ==========================================================================
   // Run state
   // ==========================================================================
@@ -891,7 +906,85 @@ module bxm_tb #(
                ));
       end
 
+      "load", "ecc_flip_span", "cpl_near", "cpl_order", "max_cycles": run_stream_command(words);
+
       default: fail($sformatf("unknown command %s", op));
+    endcase
+  endtask
+
+  // ==========================================================================
+  // Stream commands: memory loads between jobs, bank flips, completion gaps
+  // ==========================================================================
+  task automatic run_stream_command(ref string words[$]);
+    longint unsigned addr;
+    longint          limit;
+    longint          done_cycle;
+    longint          other_cycle;
+    longint          gap;
+    longint          best = -1;
+
+    case (words[0])
+      "load": begin
+        need(words, 1);
+        u_mem.load_hex(case_file(words[1]));
+      end
+
+      "ecc_flip_span": begin
+        need(words, 4);
+        span_bank  = int'(dec(words[1]));
+        span_first = int'(dec(words[2]));
+        span_count = int'(dec(words[3]));
+        span_bit   = int'(dec(words[4]));
+        if (span_bank < 0 || span_bank >= LANES)
+          fail($sformatf("no scratchpad bank %0d", span_bank));
+        if (span_first < 0 || span_count < 1 || span_first + span_count > `BXM_SPAD_DEPTH)
+          fail($sformatf("words %0d to %0d outside the bank", span_first,
+                         span_first + span_count - 1));
+        ->span_event;
+        @(posedge clk);
+        span_bank = -1;
+      end
+
+      // The W beat of completion CPL lies within CYCLES of one of the others
+      "cpl_near": begin
+        if (words.size() < 4) fail("cpl_near takes CPL CYCLES CPL1 [CPL2 ...]");
+        addr = hex(words[1]);
+        limit = dec(words[2]);
+        done_cycle = u_mem.write_seen(addr);
+        if (done_cycle < 0) fail($sformatf("completion %010h never written", addr));
+        for (int k = 3; k < words.size(); k++) begin
+          other_cycle = u_mem.write_seen(hex(words[k]));
+          if (other_cycle < 0) fail($sformatf("completion %s never written", words[k]));
+          gap = other_cycle > done_cycle ? other_cycle - done_cycle : done_cycle - other_cycle;
+          if (best < 0 || gap < best) best = gap;
+        end
+        $display("completion %010h: nearest other completion %0d cycles away, limit %0d", addr,
+                 best, limit);
+        if (best > limit)
+          fail($sformatf("no completion within %0d cycles of %010h, nearest %0d", limit, addr,
+                         best));
+      end
+
+      // Completion W beats strictly in the order listed
+      "cpl_order": begin
+        if (words.size() < 3) fail("cpl_order takes CPL1 CPL2 [CPL3 ...]");
+        other_cycle = -1;
+        for (int k = 1; k < words.size(); k++) begin
+          done_cycle = u_mem.write_seen(hex(words[k]));
+          if (done_cycle < 0) fail($sformatf("completion %s never written", words[k]));
+          if (done_cycle <= other_cycle)
+            fail($sformatf("completion %s written at cycle %0d, not after %s at cycle %0d",
+                           words[k], done_cycle, words[k-1], other_cycle));
+          other_cycle = done_cycle;
+        end
+      end
+
+      "max_cycles": begin
+        need(words, 1);
+        max_cycles = dec(words[1]);
+      end
+
+      default: fail($sformatf("unknown command %s", words[0]));
     endcase
   endtask
 
