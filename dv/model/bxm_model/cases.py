@@ -556,7 +556,8 @@ MALFORMED = ("range", "range_last", "range_pt", "param_psid", "param_logn",
              "limbs_moddrop", "galois_even", "galois_range", "galois_key",
              "noise", "noise_edge", "ecc", "cmd_opcode", "cmd_reserved",
              "cmd_word5", "cmd_align", "cmd_high", "cmd_unused_key",
-             "cmd_galois", "cmd_key_overlap", "crc_key", "range_key")
+             "cmd_galois", "cmd_key_overlap", "cmd_key_overlap_hdr", "crc_key",
+             "range_key")
 
 
 def corrupt_ct_word(ct, poly, limb, position, value):
@@ -586,6 +587,8 @@ def malformed_job(case, ps, sk, kind, ring=0, tag=0x77, limbs=None,
     n = ps.n
     L = ps.L
     limbs = limbs or L
+    if kind == "cmd_key_overlap_hdr":
+        limbs = max(limbs, 2)
     a_ct = fresh_ct(case, ps, sk, limbs)
     b_ct = fresh_ct(case, ps, sk, limbs)
     op = "add"
@@ -690,7 +693,7 @@ def malformed_job(case, ps, sk, kind, ring=0, tag=0x77, limbs=None,
             # P residue of the last digit, component 1, last word
             glk.rows[0, limbs - 1, 1, n - 1] = ps.P
         key_addr, key_len = case.put_key(ps, glk, **key_kw)
-    elif kind == "cmd_key_overlap":
+    elif kind.startswith("cmd_key_overlap"):
         op = "rotate"
         b_obj = None
         glk = fhe.galois_key(ps, sk, 3, limbs, case.rng)
@@ -707,6 +710,9 @@ def malformed_job(case, ps, sk, kind, ring=0, tag=0x77, limbs=None,
     r_limbs = max(limbs, 1)
     if kind == "cmd_key_overlap":
         r_addr = key_addr + 4096
+    elif kind == "cmd_key_overlap_hdr":
+        # Clear of the key range for l = 1, inside it for the real l
+        r_addr = key_addr + 64 + 32 * n
     else:
         r_addr = case.put_result(r_limbs, n)
 
@@ -728,7 +734,7 @@ def malformed_job(case, ps, sk, kind, ring=0, tag=0x77, limbs=None,
                    timeout=case.timeout_for(words_moved, extra),
                    reserved=reserved,
                    opcode=opcode)
-    if kind != "cmd_key_overlap":
+    if not kind.startswith("cmd_key_overlap"):
         case.expect_zero_header(job)
 
     # Detection events
@@ -737,7 +743,7 @@ def malformed_job(case, ps, sk, kind, ring=0, tag=0x77, limbs=None,
     headers = [a_addr + 56]
     if b_obj is not None:
         headers.append(b_addr + 56)
-    if key_addr and (kind == "cmd_key_overlap" or not kind.startswith("cmd")):
+    if key_addr and (kind == "cmd_key_overlap_hdr" or not kind.startswith("cmd")):
         headers.append(key_addr + 56)
     if kind == "range":
         events = [("watch", a_addr + 64 + 8 * 3)]
@@ -764,7 +770,8 @@ def malformed_job(case, ps, sk, kind, ring=0, tag=0x77, limbs=None,
         # The flip is not on the bus. Both operand bodies are in before the
         # add reads the row back, so their last beats give an upper bound.
         events = [("watch", a_addr + a_len - 8), ("watch", b_addr + b_len - 8)]
-    elif kind == "slot" or (status == "malformed" and kind != "cmd_key_overlap"):
+    elif kind in ("slot", "galois_even", "galois_range") or (
+            status == "malformed" and kind != "cmd_key_overlap_hdr"):
         events = [("watch", command_end)]
     else:
         # Header read order is not fixed, so every header gets a bound and
@@ -1266,9 +1273,10 @@ def names(build):
            "slot_load_bad_field_l", "slot_load_bad_barrett",
            "four_rings_irq", "two_in_flight", "dependent_other_ring",
            "barrier", "reset_mid_traffic", "soft_reset_mid_traffic",
-           "malformed_behind_long_job", "stream", "stream2000", "stream_all"]
+           "malformed_behind_long_job", "stream", "stream_all"]
     out += ["mal_" + k for k in MALFORMED]
     out += list(REVIEW_CASES)
+    out += stream.names(build)
     for op in ("add", "sub", "ptadd", "ptmul", "ctmul", "rotate", "moddrop"):
         for logn in range(12, cfg["logn_max"] + 1):
             for limbs in range(1 if op != "moddrop" else 2, cfg["lmax"] + 1):
@@ -1277,6 +1285,8 @@ def names(build):
 
 
 def generate(name, build, seed):
+    if name in stream.CASES:
+        return stream.generate(name, build, seed)
     case = Case(name, build, seed)
     cfg = case.cfg
     match = re.match(r"^(add|sub|ptadd|ptmul|ctmul|rotate|moddrop)_n(\d+)_l(\d+)(?:_g(\d+))?(_rb)?$", name)
@@ -1309,8 +1319,6 @@ def generate(name, build, seed):
         REVIEW_CASES[name](case)
     elif name == "stream":
         case_stream(case, 200)
-    elif name == "stream2000":
-        case_stream(case, 2000)
     elif name == "stream_all":
         case_stream(case, 200, ops=("add", "sub", "ptadd", "ptmul", "rotate",
                                     "moddrop"))
@@ -1338,6 +1346,8 @@ def main(argv=None):
                                            len(case.script)))
     return 0
 
+
+from . import stream  # noqa: E402  (stream builds on the helpers above)
 
 if __name__ == "__main__":
     sys.exit(main())

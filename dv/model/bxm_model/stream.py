@@ -1,0 +1,804 @@
+# ============================================================================
+# stream.py : ring wrap, long streams and rejected-command cases
+# ============================================================================
+import os
+
+import numpy as np
+
+from . import defs, fhe, images, params
+from .cases import (BUILDS, Case, D, LOAD, OPCODE, REG_STATUS, SLOT_BUSY,
+                    SLOT_RESULT_LOW, ST, bound_events, corrupt_ct_word,
+                    fresh_ct, malformed_job, message, ring_reg, run_linear,
+                    watch_events)
+from .images import Memory
+
+# ----------------------------------------------------------------------------
+# Layout and settings
+# ----------------------------------------------------------------------------
+WRAP_RING_MEM = 0x4000_0000
+WRAP_RING_STRIDE = 0x20_0000              # room for 32,768 commands
+WRAP_CQ_MEM = 0x4100_0000
+WRAP_CQ_STRIDE = 0x8_0000                 # room for 32,768 completions
+WINDOW_MEM = 0x1000_0000
+WINDOW_BYTES = 0x100_0000
+WINDOWS = 4
+PERM_LIMIT = WINDOW_MEM
+
+STREAM_T = 257
+STREAM_N = 4096
+STREAM_L = 2
+STREAM_RING_LOG2 = 6
+STEP_JOBS = 16
+STREAM_WAIT = 4_000_000
+ECC_BANK = 5
+ECC_BITS = (3, 17)
+ECC_DELAY = 2500
+BOUND = 20000
+
+SIZE_LOG2_MAX = 15
+FILLER_CHUNK = 256
+
+
+# ----------------------------------------------------------------------------
+# Case with wrapping rings and memory loads between jobs
+# ----------------------------------------------------------------------------
+class WrapCase(Case):
+    """Rings may wrap, and memory written after the start goes to load files."""
+
+    def __init__(self, name, build, seed):
+        super().__init__(name, build, seed)
+        self.initial = self.mem
+        self.loads = {}
+
+    def wrap_rings(self, rings, size_log2, irq=False):
+        for ring in rings:
+            base = WRAP_RING_MEM + WRAP_RING_STRIDE * ring
+            cq = WRAP_CQ_MEM + WRAP_CQ_STRIDE * ring
+            size = 1 << size_log2
+            self.mem.put(cq, np.zeros(2 * size, dtype=np.uint64))
+            self.write(ring_reg(ring, "BASE_LO"), base & 0xFFFFFFFF)
+            self.write(ring_reg(ring, "BASE_HI"), base >> 32)
+            self.write(ring_reg(ring, "SIZE_LOG2"), size_log2)
+            self.write(ring_reg(ring, "CQ_LO"), cq & 0xFFFFFFFF)
+            self.write(ring_reg(ring, "CQ_HI"), cq >> 32)
+            self.write(ring_reg(ring, "INT_ENABLE"), 1 if irq else 0)
+            self.rings[ring] = {"base": base, "cq": cq, "size": size,
+                                "count": 0, "posted": 0, "commands": []}
+
+    # The host reads completion k before it writes command k + size
+    def submit(self, ring, words):
+        state = self.rings[ring]
+        index = state["count"]
+        entry = index % state["size"]
+        if words is not None:
+            self.mem.put(state["base"] + 64 * entry, words)
+        state["count"] += 1
+        return index, state["cq"] + 16 * entry
+
+    def job(self, ring, *args, **kw):
+        job = super().job(ring, *args, **kw)
+        job.phase = 1 - (job.index // self.rings[ring]["size"]) % 2
+        return job
+
+    def open_load(self):
+        self.mem = Memory()
+
+    def close_load(self, label):
+        name = "load_%s.hex" % label
+        self.loads[name] = self.mem
+        self.mem = self.initial
+        self.line("load", name)
+
+    def write_folder(self, out):
+        assert self.mem is self.initial
+        super().write_folder(out)
+        comment = "%s build=%s seed=%d" % (self.name, self.build, self.seed)
+        for name, memory in self.loads.items():
+            memory.write(os.path.join(out, name), comment)
+
+
+def expect_cpl_line(case, job):
+    case.line("wait_cpl", "%x" % job.cpl, job.phase, "%d" % job.timeout)
+    case.line("expect_cpl", "%x" % job.cpl, "%x" % job.tag,
+              "%x" % ST[job.status], "%x" % job.noise)
+
+
+def finish_all(case, jobs):
+    for job in jobs:
+        case.finish(job)
+        bound_events(case, job)
+
+
+def command_event(case, job, label):
+    state = case.rings[job.ring]
+    end = state["base"] + 64 * (job.index % state["size"]) + 56
+    job.events = [("%s_%d_%d" % (label, job.ring, job.index), "watch", end)]
+
+
+def rejected(case, ring, kind, tag):
+    """A command rejected at dispatch, with its fetch beat as the event."""
+    if kind == "slot":
+        job = case.job(ring, "add", 7, tag, status="slot")
+    elif kind == "opcode":
+        job = case.job(ring, "add", 0, tag, opcode=0x0F, status="malformed")
+    elif kind == "reserved":
+        job = case.job(ring, "add", 0, tag, reserved={6: 1},
+                       status="malformed")
+    else:
+        raise ValueError(kind)
+    command_event(case, job, kind)
+    return job
+
+
+# ----------------------------------------------------------------------------
+# Ring wrap
+# ----------------------------------------------------------------------------
+WRAP_KINDS = ("cmd_opcode", "slot", "range", "crc", "galois_even", "noise",
+              "cmd_reserved", "param_psid", "limbs_high", "bus_read_slverr",
+              "cmd_align", "range_last")
+
+
+def sized_one_ring_idle(case, ring):
+    """SIZE_LOG2 = 0 keeps a ring idle whatever TAIL is written."""
+    base = WRAP_RING_MEM + WRAP_RING_STRIDE * ring
+    cq = WRAP_CQ_MEM + WRAP_CQ_STRIDE * ring
+    case.mem.put(base, images.command(OPCODE["add"], 7, 0x99))
+    case.mem.put(cq, np.zeros(2, dtype=np.uint64))
+    case.write(ring_reg(ring, "BASE_LO"), base & 0xFFFFFFFF)
+    case.write(ring_reg(ring, "BASE_HI"), base >> 32)
+    case.write(ring_reg(ring, "CQ_LO"), cq & 0xFFFFFFFF)
+    case.write(ring_reg(ring, "CQ_HI"), cq >> 32)
+    case.write(ring_reg(ring, "TAIL"), 1)
+    case.cycles(2000)
+    case.read(ring_reg(ring, "TAIL"), 0, 0xFFFF)
+    case.read(ring_reg(ring, "HEAD"), 0, 0xFFFF)
+    memory = Memory()
+    memory.put(cq, np.zeros(2, dtype=np.uint64))
+    name = "expect_%s_idle_%d.hex" % (case.name, ring)
+    case.expects[name] = memory
+    case.line("expect_mem", name)
+
+
+def case_ring_wrap_min(case):
+    n = 4096
+    ps = wrap_params(case, n)
+    case.line("latency", 200, 200)
+    case.line("reorder", 1)
+    case.load_slot(0, ps)
+    case.enable()
+    sized_one_ring_idle(case, 3)
+    case.wrap_rings(range(4), 1)
+    sk = fhe.SecretKey(ps, case.rng)
+
+    # Four passes over two entries, malformed on entry 0 after the first.
+    # Each step ends with its completions read, so the next may rewrite.
+    limbs = min(2, case.cfg["lmax"])
+    kinds = iter(WRAP_KINDS)
+    for k in range(8):
+        if k >= 2:
+            case.open_load()
+        step = []
+        windows = []
+        for ring in range(4):
+            tag = (ring << 8) | k
+            if k % 2 == 0 and k > 0:
+                job, win = malformed_job(case, ps, sk, next(kinds), ring=ring,
+                                         tag=tag, limbs=limbs)
+                windows += win
+            else:
+                op = ("add", "sub", "ptadd", "add")[(ring + k) % 4]
+                job, _ = run_linear(case, ps, sk, op, 1 + (ring + k) % limbs,
+                                    ring=ring, tag=tag)
+            step.append(job)
+        if k >= 2:
+            case.close_load("pass%d_entry%d" % (k // 2, k % 2))
+        for lo, hi, kind_name, direction in windows:
+            case.line("error_window", "%x" % lo, "%x" % hi, kind_name,
+                      direction)
+        for job in step:
+            watch_events(case, job)
+        for ring in range(4):
+            case.write(ring_reg(ring, "TAIL"), (k + 1) % 2)
+        finish_all(case, step)
+
+
+def wrap_params(case, n):
+    return params.ParamSet(n, min(2, case.cfg["lmax"]), 65537,
+                           psid=1 + case.seed % 200, seed=case.seed)
+
+
+def case_ring_wrap_max(case):
+    """Every ring at 32,768 entries, wrapped twice, mostly rejected commands."""
+    n = 4096
+    ps = wrap_params(case, n)
+    size = 1 << SIZE_LOG2_MAX
+    total = 2 * size + FILLER_CHUNK
+    case.line("max_cycles", 200_000_000)
+    case.line("latency", 4, 16)
+    case.line("reorder", 1)
+    case.wrap_rings(range(4), SIZE_LOG2_MAX)
+    case.load_slot(0, ps)
+    case.enable()
+    sk = fhe.SecretKey(ps, case.rng)
+
+    # Valid jobs around each wrap, a malformed job on each wrap entry
+    valid_at = {size - 2, size - 1, size + 1, 2 * size - 1, 2 * size + 1}
+    malformed_at = {size: "range", 2 * size: "cmd_opcode"}
+    chunks = total // FILLER_CHUNK
+    pending = []
+    for chunk in range(chunks):
+        first = chunk * FILLER_CHUNK
+        reused = first >= size
+        if reused:
+            case.open_load()
+        jobs = []
+        for ring in range(4):
+            for k in range(first, first + FILLER_CHUNK):
+                tag = k & 0xFFFF
+                if k in valid_at:
+                    job, _ = run_linear(case, ps, sk, ("add", "sub")[k % 2], 1,
+                                        ring=ring, tag=tag)
+                elif k in malformed_at:
+                    job, _ = malformed_job(case, ps, sk, malformed_at[k],
+                                           ring=ring, tag=tag, limbs=1)
+                else:
+                    kind = ("slot", "opcode")[(k + ring) % 2]
+                    job = rejected(case, ring, kind, tag)
+                    job.events = []
+                job.timeout = 2_000_000
+                jobs.append(job)
+        if reused:
+            case.close_load("chunk%d" % chunk)
+        for job in jobs:
+            watch_events(case, job)
+        for ring in range(4):
+            case.write(ring_reg(ring, "TAIL"),
+                       case.rings[ring]["count"] % size)
+        finish_fast(case, pending)
+        pending = jobs
+    finish_fast(case, pending)
+
+
+def finish_fast(case, jobs):
+    for job in jobs:
+        if job.expect or getattr(job, "events", None):
+            case.finish(job)
+            bound_events(case, job)
+        else:
+            expect_cpl_line(case, job)
+
+
+# ----------------------------------------------------------------------------
+# Long stream: every operation and every class, memory reused by windows
+# ----------------------------------------------------------------------------
+VALID_SHARE = {"add": 360, "sub": 310, "ptadd": 290, "ptmul": 150,
+               "moddrop": 150, "rotate": 75, "ctmul": 65}
+CLASS_KINDS = {
+    "range": ("range", "range_last", "range_pt", "range_key"),
+    "param": ("param_psid", "param_logn", "param_level", "param_limbs_mix",
+              "param_type"),
+    "slot": ("slot",),
+    "crc": ("crc", "crc_key"),
+    "bus": ("bus_read_slverr", "bus_read_decerr_last", "bus_write_slverr",
+            "bus_write_decerr_last"),
+    "limbs": ("limbs_zero", "limbs_high", "limbs_pt", "limbs_moddrop"),
+    "galois": ("galois_even", "galois_range", "galois_key"),
+    "noise": ("noise", "noise_edge"),
+    "malformed": ("cmd_opcode", "cmd_reserved", "cmd_word5", "cmd_align",
+                  "cmd_high", "cmd_unused_key", "cmd_galois",
+                  "cmd_key_overlap", "cmd_key_overlap_hdr"),
+}
+
+
+def stream_plan(case, total):
+    """Job kinds in posting order: 30% malformed, the rest by fixed shares."""
+    malformed = total * 3 // 10
+    valid = total - malformed
+    scale = valid / sum(VALID_SHARE.values())
+    plan = []
+    for op, share in VALID_SHARE.items():
+        plan += [("valid", op)] * max(1, round(share * scale))
+    while len(plan) > valid:
+        plan.remove(("valid", "add"))
+    while len(plan) < valid:
+        plan.append(("valid", "add"))
+    ecc = max(2, malformed // 50)
+    plan += [("ecc", "ecc")] * ecc
+    classes = list(CLASS_KINDS)
+    for k in range(malformed - ecc):
+        kinds = CLASS_KINDS[classes[k % len(classes)]]
+        plan.append(("malformed", kinds[(k // len(classes)) % len(kinds)]))
+    order = case.rng.permutation(len(plan))
+    return [plan[k] for k in order]
+
+
+class Pool:
+    """Operands shared by the valid jobs, loaded once at the start."""
+
+    def __init__(self, case, ps, sk):
+        self.cts = {}
+        for limbs in (1, 2):
+            self.cts[limbs] = []
+            for _ in range(6):
+                ct = fresh_ct(case, ps, sk, limbs)
+                address, _ = case.put_ct(ps, ct)
+                self.cts[limbs].append((ct, address))
+        self.pts = []
+        for _ in range(4):
+            pt = fhe.Plaintext(message(case, ps))
+            address, _ = case.put_pt(ps, pt)
+            self.pts.append((pt, address))
+        rlk = fhe.relin_key(ps, sk, 2, case.rng)
+        self.rlk = (rlk, case.put_key(ps, rlk)[0])
+
+    def pick(self, case, items, count=1):
+        chosen = case.rng.choice(len(items), count, replace=False)
+        return [items[k] for k in chosen]
+
+
+def valid_job(case, ps, sk, pool, op, ring, tag):
+    limbs = 2 if op in ("ptmul", "moddrop", "ctmul") else int(
+        case.rng.integers(1, 3))
+    (a_ct, a_addr), = pool.pick(case, pool.cts[limbs])
+    b_addr = key_addr = galois = 0
+    if op in ("add", "sub", "ctmul"):
+        others = [item for item in pool.cts[limbs] if item[1] != a_addr]
+        (b_ct, b_addr), = pool.pick(case, others)
+        if op == "ctmul":
+            rlk, key_addr = pool.rlk
+            res = fhe.op_ctmul(ps, a_ct, b_ct, rlk)
+        else:
+            res = (fhe.op_add if op == "add" else fhe.op_sub)(ps, a_ct, b_ct)
+        est, ok = fhe.estimate(ps, op, limbs, a_ct.est, b_ct.est)
+    elif op in ("ptadd", "ptmul"):
+        (pt, b_addr), = pool.pick(case, pool.pts)
+        res = (fhe.op_ptadd if op == "ptadd" else fhe.op_ptmul)(ps, a_ct, pt)
+        est, ok = fhe.estimate(ps, op, limbs, a_ct.est)
+    elif op == "moddrop":
+        res = fhe.op_moddrop(ps, a_ct)
+        est, ok = fhe.estimate(ps, op, limbs, a_ct.est)
+    elif op == "rotate":
+        galois = int(case.rng.integers(0, ps.n)) * 2 + 1
+        glk = fhe.galois_key(ps, sk, galois, limbs, case.rng)
+        key_addr, _ = case.put_key(ps, glk)
+        res = fhe.op_rotate(ps, a_ct, galois, glk)
+        est, ok = fhe.estimate(ps, op, limbs, a_ct.est)
+    else:
+        raise ValueError(op)
+    res.est = est
+    r_addr = case.put_result(res.limbs, ps.n)
+    job = case.job(ring, op, 0, tag, a=a_addr, b=b_addr, key=key_addr,
+                   result=r_addr, galois=galois,
+                   status="ok" if ok else "noise", est=est,
+                   timeout=STREAM_WAIT)
+    if ok:
+        case.expect_result(job, ps, res)
+    return job
+
+
+def case_long_stream(case, total):
+    ps = params.ParamSet(STREAM_N, STREAM_L, STREAM_T,
+                         psid=1 + case.seed % 200, seed=case.seed)
+    case.line("max_cycles", 400_000 * total)
+    case.line("latency", 200, 300)
+    case.line("reorder", 1)
+    case.line("backpressure", 10)
+    case.wrap_rings(range(4), STREAM_RING_LOG2)
+    case.load_slot(0, ps)
+    case.enable()
+    sk = fhe.SecretKey(ps, case.rng)
+    pool = Pool(case, ps, sk)
+    perm_next = case.next_obj
+
+    # Steps of up to STEP_JOBS jobs, an ECC job alone in its own step
+    plan = stream_plan(case, total)
+    steps = []
+    current = []
+    for k, item in enumerate(plan):
+        if item[0] == "ecc":
+            if current:
+                steps.append(current)
+            steps.append([(k, item)])
+            current = []
+            continue
+        current.append((k, item))
+        if len(current) == STEP_JOBS:
+            steps.append(current)
+            current = []
+    if current:
+        steps.append(current)
+
+    posted = []
+    for number, step in enumerate(steps):
+        solo = step[0][1][0] == "ecc"
+        if solo:
+            while posted:
+                finish_all(case, posted.pop(0))
+        elif len(posted) == WINDOWS:
+            finish_all(case, posted.pop(0))
+
+        # Objects of this step in its window, bus-error objects kept apart
+        window = WINDOW_MEM + WINDOW_BYTES * (number % WINDOWS)
+        window_next = window
+        case.open_load()
+        jobs = []
+        windows = []
+        for k, (kind, name) in step:
+            ring = k % 4
+            tag = k & 0xFFFF
+            keep = name.startswith("bus_")
+            case.next_obj = perm_next if keep else window_next
+            if kind == "valid":
+                job = valid_job(case, ps, sk, pool, name, ring, tag)
+            else:
+                limbs = 2 if kind == "ecc" else int(case.rng.integers(1, 3))
+                job, win = malformed_job(case, ps, sk, name, ring=ring,
+                                         tag=tag, limbs=limbs)
+                job.timeout = STREAM_WAIT
+                windows += win
+            if keep:
+                perm_next = case.next_obj
+                assert perm_next < PERM_LIMIT
+            else:
+                window_next = case.next_obj
+                assert window_next <= window + WINDOW_BYTES
+            jobs.append(job)
+        case.close_load("step%d" % number)
+        for lo, hi, kind_name, direction in windows:
+            case.line("error_window", "%x" % lo, "%x" % hi, kind_name,
+                      direction)
+        for job in jobs:
+            watch_events(case, job)
+        for ring in sorted({job.ring for job in jobs}):
+            state = case.rings[ring]
+            case.write(ring_reg(ring, "TAIL"), state["count"] % state["size"])
+        if solo:
+            # Every word of one bank, so the job's rows are hit wherever its
+            # region lies. Rows it writes later get fresh check bits.
+            case.cycles(ECC_DELAY)
+            for bit in ECC_BITS:
+                case.line("ecc_flip_span", ECC_BANK, 0, D["BXM_SPAD_DEPTH"],
+                          bit)
+            finish_all(case, jobs)
+        else:
+            posted.append(jobs)
+    while posted:
+        finish_all(case, posted.pop(0))
+
+
+# ----------------------------------------------------------------------------
+# Rejected commands next to other work
+# ----------------------------------------------------------------------------
+def long_pair(case, ps, sk, ring):
+    """Two jobs at the build's largest N and L, so both in-flight indices fill."""
+    first, _ = run_linear(case, ps, sk, "add", ps.L, ring=ring, tag=0xA1)
+    second, _ = run_linear(case, ps, sk, "sub", ps.L, ring=ring, tag=0xA2)
+    return [first, second]
+
+
+def both_busy(case):
+    both = (1 << D["BXM_STATUS_JOB0"]) | (1 << D["BXM_STATUS_JOB1"])
+    case.poll(REG_STATUS, both, both, 50_000)
+
+
+def case_reject_behind_wait(case):
+    n = 1 << case.cfg["logn_max"]
+    ps = params.ParamSet(n, case.cfg["lmax"], 65537,
+                         psid=1 + case.seed % 200, seed=case.seed)
+    case.line("latency", 200, 200)
+    case.wrap_rings((0, 1), 6)
+    case.load_slot(0, ps)
+    case.enable()
+    sk = fhe.SecretKey(ps, case.rng)
+    busy = long_pair(case, ps, sk, 1)
+
+    # A valid job that must wait for an index, then rejected ones behind it
+    waiting, _ = run_linear(case, ps, sk, "add", 1, ring=0, tag=0xB1)
+    behind = [rejected(case, 0, kind, 0xB2 + k)
+              for k, kind in enumerate(("opcode", "slot", "reserved"))]
+    after, _ = run_linear(case, ps, sk, "ptadd", 1, ring=0, tag=0xB5)
+
+    # Fetched only once the first waiting command has an index
+    last = rejected(case, 0, "opcode", 0xB6)
+    for job in behind + [last]:
+        watch_events(case, job)
+    case.doorbell(1)
+    both_busy(case)
+    case.doorbell(0)
+    finish_all(case, behind)
+    finish_all(case, [waiting, after, last] + busy)
+    case.line("cpl_order", *["%x" % job.cpl for job in behind])
+
+
+def case_reject_two_rings(case):
+    n = 1 << case.cfg["logn_max"]
+    ps = params.ParamSet(n, case.cfg["lmax"], 65537,
+                         psid=1 + case.seed % 200, seed=case.seed)
+    case.line("latency", 200, 200)
+    case.wrap_rings(range(4), 2)
+    case.load_slot(0, ps)
+    case.enable()
+    sk = fhe.SecretKey(ps, case.rng)
+
+    # Round one with both indices held by jobs of ring 3, round two idle
+    busy = long_pair(case, ps, sk, 3)
+    case.doorbell(3)
+    both_busy(case)
+    for round_number, kinds in enumerate((("slot", "opcode", "reserved"),
+                                          ("opcode", "reserved", "slot"))):
+        pair = [rejected(case, ring, kinds[ring], 0xC0 + 4 * round_number + ring)
+                for ring in range(3)]
+        for job in pair:
+            watch_events(case, job)
+        for ring in range(3):
+            case.doorbell(ring)
+        finish_all(case, pair)
+        case.line("cpl_order", *["%x" % job.cpl for job in pair])
+        if round_number == 0:
+            finish_all(case, busy)
+
+    # Each ring goes on with a valid job at its next index
+    tail = [run_linear(case, ps, sk, "add", 1, ring=ring, tag=0xD0 + ring)[0]
+            for ring in range(3)]
+    for ring in range(3):
+        case.doorbell(ring)
+    finish_all(case, tail)
+
+
+def case_reject_near_completion(case):
+    n = 4096
+    ps = params.ParamSet(n, min(2, case.cfg["lmax"]), 65537,
+                         psid=1 + case.seed % 200, seed=case.seed)
+    case.line("latency", 200, 200)
+    case.wrap_rings((0, 1), 10)
+    case.load_slot(0, ps)
+    case.enable()
+    sk = fhe.SecretKey(ps, case.rng)
+
+    # One job on ring 0 and a train of rejected commands on ring 1 that
+    # spans its completion, one doorbell per command
+    limbs = min(2, case.cfg["lmax"])
+    job, _ = run_linear(case, ps, sk, "add", limbs, ring=0, tag=0xE0)
+    train = [rejected(case, 1, ("slot", "opcode")[k % 2], 0x1000 + k)
+             for k in range(700)]
+    case.doorbell(0)
+    for posted, other in enumerate(train):
+        case.write(ring_reg(1, "TAIL"), posted + 1)
+        case.cycles(24)
+    case.finish(job)
+    for other in train:
+        expect_cpl_line(case, other)
+    case.line("cpl_near", "%x" % job.cpl, 64,
+              *["%x" % other.cpl for other in train])
+
+    # Rejected commands of one ring complete in fetch order
+    for first in range(0, len(train), 50):
+        chain = train[max(first - 1, 0):first + 50]
+        case.line("cpl_order", *["%x" % other.cpl for other in chain])
+
+
+# ----------------------------------------------------------------------------
+# Review cases on the slot and Galois checks
+# ----------------------------------------------------------------------------
+def case_slot_and_galois(case):
+    n = 4096
+    ps = wrap_params(case, n)
+    case.line("latency", 200, 200)
+    case.wrap_rings((0,), 6)
+    case.load_slot(0, ps)
+    case.enable()
+    sk = fhe.SecretKey(ps, case.rng)
+    limbs = 1
+
+    # Unloaded slot 6 with an even g, with g past 2N, and with a g that
+    # is not the key's
+    a_addr, _ = case.put_ct(ps, fresh_ct(case, ps, sk, limbs))
+    glk = fhe.galois_key(ps, sk, 5, limbs, case.rng)
+    key_addr, _ = case.put_key(ps, glk)
+    jobs = []
+    for k, g in enumerate((4, 2 * n + 1, 7)):
+        job = case.job(0, "rotate", 6, 0x60 + k, a=a_addr, key=key_addr,
+                       result=case.put_result(limbs, n), galois=g,
+                       status="slot")
+        case.expect_zero_header(job)
+        command_event(case, job, "slot_galois")
+        jobs.append(job)
+
+    # The same rotation on a loaded slot reports GALOIS
+    control, _ = malformed_job(case, ps, sk, "galois_even", ring=0, tag=0x6F,
+                               limbs=limbs)
+    jobs.append(control)
+    for job in jobs:
+        watch_events(case, job)
+    case.doorbell(0)
+    finish_all(case, jobs)
+
+
+def case_galois_after_reload(case):
+    slot = 2
+    n_old = 1 << case.cfg["logn_max"]
+    g = 9001
+    old_ps = params.ParamSet(n_old, 1, 65537, psid=1 + case.seed % 200,
+                             seed=case.seed)
+    new_ps = params.ParamSet(4096, 1, 65537, psid=(old_ps.psid + 100) % 256,
+                             seed=case.seed + 1)
+    case.line("latency", 200, 200)
+    case.wrap_rings((0, 1), 6)
+    case.load_slot(slot, old_ps)
+    case.enable()
+    old_sk = fhe.SecretKey(old_ps, case.rng)
+    new_sk = fhe.SecretKey(new_ps, case.rng)
+
+    # Rotation by g on the old contents passes the slot check, then runs OK
+    a_ct = fresh_ct(case, old_ps, old_sk, 1)
+    a_addr, _ = case.put_ct(old_ps, a_ct)
+    glk = fhe.galois_key(old_ps, old_sk, g, 1, case.rng)
+    key_addr, _ = case.put_key(old_ps, glk)
+    res = fhe.op_rotate(old_ps, a_ct, g, glk)
+    res.est, ok = fhe.estimate(old_ps, "rotate", 1, a_ct.est)
+    assert ok
+    old_job = case.job(0, "rotate", slot, 0x71, a=a_addr, key=key_addr,
+                       result=case.put_result(1, n_old), galois=g,
+                       est=res.est, timeout=3_000_000)
+    case.expect_result(old_job, old_ps, res)
+
+    param_addr = case.alloc(64 + 8 * new_ps.image.size)
+    case.mem.put(param_addr, images.header(D["BXM_OBJ_PARAM"], new_ps.psid,
+                                           new_ps.logn, new_ps.L, 0,
+                                           new_ps.image))
+    case.mem.put(param_addr + 64, new_ps.image)
+    load_end = param_addr + 64 + 8 * (new_ps.image.size - 1)
+
+    # The same g is out of range once the slot holds N = 4,096. The first
+    # command waits in its check for the load, so its bound runs from the
+    # end of the load, and the next one is fetched after it.
+    new_jobs = []
+    for k, (gk, status) in enumerate(((g, "galois"), (2 * 4096 + 1, "galois"),
+                                      (2 * 4096 - 1, "ok"))):
+        b_ct = fresh_ct(case, new_ps, new_sk, 1)
+        b_addr, _ = case.put_ct(new_ps, b_ct)
+        key = fhe.galois_key(new_ps, new_sk, gk, 1, case.rng)
+        k_addr, _ = case.put_key(new_ps, key)
+        r_addr = case.put_result(1, 4096)
+        est, ok = fhe.estimate(new_ps, "rotate", 1, b_ct.est)
+        job = case.job(1, "rotate", slot, 0x72 + k, a=b_addr, key=k_addr,
+                       result=r_addr, galois=gk, status=status,
+                       est=est if status == "ok" else 0, timeout=3_000_000)
+        if status == "ok":
+            out = fhe.op_rotate(new_ps, b_ct, gk, key)
+            out.est = est
+            case.expect_result(job, new_ps, out)
+        elif k == 0:
+            case.expect_zero_header(job)
+            job.events = [("reload_load_end", "watch", load_end)]
+        else:
+            case.expect_zero_header(job)
+            command_event(case, job, "reload")
+        new_jobs.append(job)
+    case.doorbell(0)
+    case.cycles(2000)
+    case.write(D["BXM_REG_SLOT_INDEX"], slot)
+    case.write(D["BXM_REG_SLOT_ADDR_LO"], param_addr & 0xFFFFFFFF)
+    case.write(D["BXM_REG_SLOT_ADDR_HI"], param_addr >> 32)
+    case.write(D["BXM_REG_SLOT_CTRL"], 1)
+    case.read(D["BXM_REG_SLOT_STATUS"], SLOT_BUSY, SLOT_BUSY)
+    for job in new_jobs:
+        watch_events(case, job)
+    case.doorbell(1)
+    case.finish(old_job)
+    case.poll(D["BXM_REG_SLOT_STATUS"],
+              (LOAD["ok"] << SLOT_RESULT_LOW) | (1 << slot),
+              (0xF << SLOT_RESULT_LOW) | SLOT_BUSY | (1 << slot), 3_000_000)
+    finish_all(case, new_jobs)
+
+
+def case_reject_limbs_l1(case):
+    """MODDROP and a zero g on a one-limb slot, rejected at the check."""
+    n = 4096
+    ps = params.ParamSet(n, 1, 65537, psid=1 + case.seed % 200,
+                         seed=case.seed)
+    case.line("latency", 200, 200)
+    case.wrap_rings((0,), 6)
+    case.load_slot(1, ps)
+    case.enable()
+    sk = fhe.SecretKey(ps, case.rng)
+    a_addr, _ = case.put_ct(ps, fresh_ct(case, ps, sk, 1))
+    glk = fhe.galois_key(ps, sk, 3, 1, case.rng)
+    key_addr, _ = case.put_key(ps, glk)
+    jobs = []
+    drop = case.job(0, "moddrop", 1, 0x81, a=a_addr,
+                    result=case.put_result(1, n), status="limbs")
+    zero_g = case.job(0, "rotate", 1, 0x82, a=a_addr, key=key_addr,
+                      result=case.put_result(1, n), galois=0, status="galois")
+    for job in (drop, zero_g):
+        case.expect_zero_header(job)
+        command_event(case, job, "check")
+        jobs.append(job)
+    good, _ = run_linear(case, ps, sk, "add", 1, ring=0, slot=1, tag=0x83)
+    jobs.append(good)
+    for job in jobs:
+        watch_events(case, job)
+    case.doorbell(0)
+    finish_all(case, jobs)
+
+
+def case_reject_cpl_bus(case):
+    """A bus error on a rejected command's completion is its own."""
+    n = 1 << case.cfg["logn_max"]
+    ps = params.ParamSet(n, case.cfg["lmax"], 65537,
+                         psid=1 + case.seed % 200, seed=case.seed)
+    case.line("latency", 200, 200)
+    case.wrap_rings((0, 1), 3)
+    case.load_slot(0, ps)
+    case.enable()
+    sk = fhe.SecretKey(ps, case.rng)
+    err = [D["BXM_REG_ERR_BASE"] + 4 * ST[name]
+           for name in ("slot", "malformed", "bus")]
+    for address in err:
+        case.write(address, 0)
+
+    # Three rejected commands complete normally first
+    early = [rejected(case, 1, "opcode", 0x90 + k) for k in range(3)]
+    for job in early:
+        watch_events(case, job)
+    case.doorbell(1)
+    finish_all(case, early)
+    case.write(ring_reg(1, "INT_STATUS"), 1)
+
+    # A long job runs while the next completion of ring 1 meets SLVERR.
+    # Entry 3 ends a 64-byte line, so entry 4 is clear of the window.
+    long_job, _ = run_linear(case, ps, sk, "add", ps.L, ring=0, tag=0x9A)
+    lost = rejected(case, 1, "slot", 0x93)
+    after = rejected(case, 1, "slot", 0x94)
+    case.line("error_window", "%x" % lost.cpl, "%x" % (lost.cpl + 16),
+              "slverr", "write")
+    case.doorbell(0)
+    case.cycles(2000)
+    case.write(ring_reg(1, "TAIL"), 4)
+    case.poll(err[2], 1, 0xFFFFFFFF, 50_000)
+    case.read(ring_reg(1, "INT_STATUS"), 1)
+    watch_events(case, after)
+    case.write(ring_reg(1, "TAIL"), 5)
+    finish_all(case, [after])
+    case.read(err[0], 1)
+    case.read(err[1], 3)
+    case.read(err[2], 1)
+    case.line("expect_mem", expect_pending_write(case, long_job))
+    case.finish(long_job)
+    case.read(err[2], 1)
+
+
+def expect_pending_write(case, job):
+    memory = Memory()
+    memory.put(job.cpl, np.zeros(2, dtype=np.uint64))
+    name = "expect_%s_%d_%d_pending.hex" % (case.name, job.ring, job.index)
+    case.expects[name] = memory
+    return name
+
+
+# ----------------------------------------------------------------------------
+# Registry
+# ----------------------------------------------------------------------------
+CASES = {
+    "ring_wrap_min": case_ring_wrap_min,
+    "ring_wrap_max": case_ring_wrap_max,
+    "stream2000": lambda case: case_long_stream(case, 2000),
+    "stream_mix": lambda case: case_long_stream(case, 200),
+    "reject_behind_wait": case_reject_behind_wait,
+    "reject_two_rings": case_reject_two_rings,
+    "reject_near_completion": case_reject_near_completion,
+    "slot_and_galois": case_slot_and_galois,
+    "galois_after_reload": case_galois_after_reload,
+    "reject_limbs_l1": case_reject_limbs_l1,
+    "reject_cpl_bus": case_reject_cpl_bus,
+}
+
+
+def names(build):
+    return list(CASES)
+
+
+def generate(name, build, seed):
+    case = WrapCase(name, build, seed)
+    CASES[name](case)
+    return case
