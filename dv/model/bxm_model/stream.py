@@ -5,10 +5,10 @@ import os
 
 import numpy as np
 
-from . import defs, fhe, images, params
-from .cases import (BUILDS, Case, D, LOAD, OPCODE, REG_STATUS, SLOT_BUSY,
-                    SLOT_RESULT_LOW, ST, bound_events, corrupt_ct_word,
-                    fresh_ct, malformed_job, message, ring_reg, run_linear,
+from . import fhe, images, params
+from .cases import (Case, D, LOAD, OPCODE, REG_STATUS, SLOT_BUSY,
+                    SLOT_RESULT_LOW, ST, bound_events, fresh_ct,
+                    malformed_job, message, ring_reg, run_linear,
                     watch_events)
 from .images import Memory
 
@@ -33,7 +33,6 @@ STREAM_WAIT = 4_000_000
 ECC_BANK = 5
 ECC_BITS = (3, 17)
 ECC_DELAY = 2500
-BOUND = 20000
 
 SIZE_LOG2_MAX = 15
 FILLER_CHUNK = 256
@@ -436,6 +435,13 @@ def case_long_stream(case, total):
                                          tag=tag, limbs=limbs)
                 job.timeout = STREAM_WAIT
                 windows += win
+                if kind == "ecc":
+                    # The add reads rows while the bodies still arrive, so
+                    # the abort can cut the last body beats off. The first
+                    # beat of A comes before the flip and bounds it instead.
+                    label, command, a_end = job.events[0]
+                    first = a_end + 8 - 8 * 2 * limbs * ps.n
+                    job.events = [(label, command, first)]
             if keep:
                 perm_next = case.next_obj
                 assert perm_next < PERM_LIMIT
