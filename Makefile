@@ -25,7 +25,8 @@ UNITS    := $(sort $(patsubst dv/unit/%/files.f,%,$(wildcard dv/unit/*/files.f))
 CASES    := $(shell sed "s/#.*//" dv/tb/cases_$(BUILD).txt 2>/dev/null)
 RESULTS  := $(OUT)/results.txt
 
-.PHONY: all lint test elab unit case model results ci mutants sksc_full print-params clean FORCE
+.PHONY: all lint test elab unit case model results ci mutants sksc_full stream2000 print-params \
+        clean FORCE
 
 all: test
 
@@ -87,6 +88,12 @@ case: $(OUT)/tb/sim
 	  $(TARGET_$(BUILD)_$(C)) $(LANE_FLOOR) \
 	  +verilator+rand+reset+2 > $(OUT)/cases/$(C)/sim.log 2>&1; rc=$$?; \
 	  tail -3 $(OUT)/cases/$(C)/sim.log; grep -q "TEST PASSED" $(OUT)/cases/$(C)/sim.log && test $$rc -eq 0
+
+# The 2,000-job stream of the build whose case list leaves it out
+STREAM_BUILD := large
+
+stream2000:
+	$(MAKE) --no-print-directory case C=stream2000 BUILD=$(STREAM_BUILD)
 
 # ----------------------------------------------------------------------------
 # Test: model self-test, every unit bench and every listed case
