@@ -212,15 +212,24 @@ CRC mismatch                          last R beat of the body
 read bus error                        R beat of the first word inside the error window
 write bus error                       B response of the burst holding the first word
                                       inside the error window (``watch_b``)
-header classes, key overlap           last beat of each header the operation reads
-slot, malformed command               last beat of the command fetch
+header classes, key overlap found    last beat of each header the operation reads
+at the header stage
+classes of the command check          last beat of the command fetch
+command check after a slot load       last R beat of the parameter body of that load
 scratchpad ECC                        last R beat of each operand body
 ===================================== ==================================================
+
+The classes of the command check are SLOT, MALFORMED except a key
+overlap that only the header lengths show, GALOIS for an even g or a g
+of at least 2N, and LIMBS for MODDROP on a slot with L = 1.
 
 The order of the header reads is not fixed, so a header class gets one
 bound per header and the latest header is the event. The flip of an ECC
 case is not on the bus. The bodies are in before the add reads the
-flipped row, so the measured time is an upper bound of the true one.
+flipped row, so the measured time is an upper bound of the true one. In
+the stream cases an ECC job can be aborted before its bodies are in,
+so its event is the first body beat of operand A, which comes before
+the flip and again gives an upper bound.
 
 On each doorbell the bench also reads the posted command and, when
 operand A has a valid header, guards the result body, whose length follows
@@ -265,6 +274,7 @@ File               Contents
 ================== =============================================================
 mem.hex            initial card memory
 expect_*.hex       words that memory must hold after the case
+load_*.hex         memory written by ``load`` while the case runs
 script.txt         host actions, one per line
 ================== =============================================================
 
@@ -306,8 +316,20 @@ Command                                        Action
                                                up to END and its completion at CPL (0 for none)
 ``wb_expect NAME COUNT``                       COUNT write-backs seen by NAME, decimal, 0 for none
 ``order NAME1 NAME2``                          watched read NAME2 seen after watched read NAME1
+``load FILE``                                  stores an image file of the case folder in card memory
+``ecc_flip_span BANK FIRST COUNT BIT``         flips one bit in COUNT words of a bank from FIRST, decimal
+``cpl_near CPL CYCLES CPL1 [CPL2 ...]``        a listed completion W beat within CYCLES (decimal) of CPL's
+``cpl_order CPL1 CPL2 [CPL3 ...]``             completion W beats in the order listed
+``max_cycles N``                               moves the run watchdog of ``+max_cycles`` to N, decimal
 ``end``                                        ends the case
 ============================================== ==============================================================
+
+``load`` writes card memory through the backdoor, so a case loads the
+commands and objects of its next jobs only after the completions that
+share their ring entries or memory have been read. This is how a case
+posts more commands than a ring holds and reuses object memory in a
+long stream. ``cpl_near`` and ``cpl_order`` compare the cycles of the
+last W beat written to each completion entry.
 
 ``ecc_flip`` calls ``flip_bit(word, bit)`` of the RAM model of bank b,
 which is reached as ``dut.u_spad.g_bank[b].u_ram``. After ``reset`` the
@@ -432,26 +454,80 @@ listed below.
        not the key's report GALOIS
      - existing
    * - top_galois_after_reload
-     -
-     - slot reloaded from N = 16,384 to 4,096 under a pending rotation
-     - planned
+     - galois_after_reload
+     - a rotation by g = 9,001 runs OK on the build's largest N, the slot
+       is then reloaded to N = 4,096 under it, and the same g (waiting in
+       its check for the load, bound from the load's last beat),
+       g = 2N + 1 and g = 2N - 1 on the new contents report GALOIS,
+       GALOIS and OK
+     - existing
    * - top_slot_and_galois
-     -
-     - unloaded slot and bad g together report SLOT
-     - planned
+     - slot_and_galois
+     - rotations on an unloaded slot with an even g, with g = 2N + 1 and
+       with a g that is not the key's report SLOT, the even g on a loaded
+       slot reports GALOIS
+     - existing
+   * - top_reject_limbs_l1
+     - reject_limbs_l1
+     - MODDROP and a rotation with g = 0 on a one-limb slot report LIMBS
+       and GALOIS from the command check, and an add behind them runs
+     - existing
    * - top_stream
      - stream, stream_all
      - 200 jobs on four rings, linear operations and then all but multiply
      - existing
    * - top_stream2000
      - stream2000
-     - 2,000 jobs on fixed seeds, 30% malformed, every valid result exact,
-       every malformed job reports its class
+     - 2,000 jobs on fixed seeds (section 4.6), 30% malformed, every
+       valid result exact, every malformed job reports its class within
+       the bound
      - existing
    * - top_stream_mixed
-     -
-     - stream with multiplies in flight next to ingest of other jobs
-     - planned
+     - stream_mix
+     - the same stream with 200 jobs, multiplies and rotations in flight
+       next to the ingest of other jobs
+     - existing
+   * - top_ring_wrap_min
+     - ring_wrap_min
+     - four rings of two entries, eight commands each, so every ring
+       wraps three times and both phase values are seen. Entry 0 holds a
+       malformed job on every pass after the first. A ring of one entry
+       stays idle after a TAIL write.
+     - existing
+   * - top_ring_wrap_max
+     - ring_wrap_max
+     - four rings of 32,768 entries, 65,792 commands each, so every ring
+       wraps twice. Commands rejected at the check fill the rings, valid
+       jobs sit on both sides of each wrap and a malformed job on each
+       wrap entry.
+     - existing
+   * - top_reject_behind_wait
+     - reject_behind_wait
+     - both in-flight indices held by ring 1, a valid command waiting on
+       ring 0 with three rejected commands behind it, then a second valid
+       command and a rejected one. Each rejected command completes within
+       20,000 cycles of its fetch, the first three in fetch order, and
+       the valid ones complete OK.
+     - existing
+   * - top_reject_two_rings
+     - reject_two_rings
+     - rejected commands on rings 0, 1 and 2 posted together, once with
+       both indices busy and once idle, complete within the bound and in
+       fetch order, and each ring then runs a valid job
+     - existing
+   * - top_reject_near_completion
+     - reject_near_completion
+     - a train of 700 rejected commands on ring 1 across the completion
+       of a job on ring 0. One rejected completion lands within 48 cycles
+       of the job's, all complete in fetch order and the job's result is
+       exact.
+     - existing
+   * - top_reject_cpl_bus
+     - reject_cpl_bus
+     - SLVERR on a rejected command's completion write while a long job
+       runs. ERR[0x03] counts it instead of SLOT, INT_STATUS.CPL is set,
+       the next command of the ring completes and the job ends OK.
+     - existing
    * - top_ctmul_back_to_back
      -
      - two maximum-size multiplies in flight, scratchpad peaks
@@ -674,7 +750,7 @@ The tests that cover the findings of the design review are listed below.
      - top_galois_after_reload, top_slot_and_galois
      - rotation on a slot reloaded to another N, priority of SLOT over
        GALOIS
-     - planned
+     - existing
    * - R9
      - top_r9_dependent_ring (dependent_other_ring)
      - a job on another ring reading a result waits for its header
@@ -776,12 +852,65 @@ c_reset_with_reads           AXI4 checker      reset with reads outstanding
 c_reset_with_writes          AXI4 checker      reset with writes outstanding
 every status code            completions       each of the 13 status codes written
 both in-flight indices       STATUS register   JOB0 and JOB1 set together
-phase wrap                   completions       second pass over a ring, phase 0
+phase wrap                   completions       second pass over a ring, phase 0 (ring_wrap_min)
 every opcode, N and l        case list         each operation at each size of the build
 kill with reads outstanding  bxm_dma checker   kill_valid while 32 reads are outstanding
 ============================ ================= ===============================================
 
-The last five rows are planned. The first eight are existing.
+The first eight rows are existing. The phase wrap is checked by
+ring_wrap_min and ring_wrap_max, whose waits expect phase 0 on the
+second pass, and the other four of the last five rows are planned.
+
+4.6 Long streams
+----------------
+
+The cases stream2000 and stream_mix post 2,000 and 200 jobs over four
+rings of 64 entries, so every ring wraps. They run on the fixed seed of
+``make`` (``SEED``, default 1), which fixes the job order, the operands
+and the memory model. Slot 0 holds N = 4,096, L = 2 and t = 257, where
+a multiply of two-limb operands still has budget. Reads and write
+responses take 200 to 300 cycles, with reordering and 10% backpressure.
+The jobs of each kind are listed below.
+
+============================= ============ ===========
+Kind                          stream2000   stream_mix
+============================= ============ ===========
+ADD                           360          36
+SUB                           310          31
+PTADD                         290          29
+PTMUL, two limbs              150          15
+MODDROP, two limbs            150          15
+ROTATE, random odd g          75           8
+CTMUL, two limbs              65           6
+Malformed, classes in turn    588          58
+Double-bit scratchpad error   12           2
+============================= ============ ===========
+
+The malformed jobs take the nine classes of the requirements and the
+malformed command in turn, and each class its kinds of section 4.2 in
+turn, with write-response errors among the bus errors. Operand limb
+counts are 1 or 2.
+
+Jobs are posted in steps of 16. The commands, operands, keys and zeroed
+result headers of a step come from a load file into one of four memory
+windows, and a step is loaded only after the jobs that used its window
+four steps earlier have completed and been checked. At most 64 jobs are
+posted at a time, and the entries of a ring are rewritten only after
+their previous completions have been read. Valid jobs read a pool of
+six ciphertexts of each limb count, four plaintexts and one
+relinearization key, loaded once. Each rotation has its own g and key.
+Objects under an error window lie in memory that is never reused.
+
+A job with a double-bit error runs alone. The jobs posted before it
+complete, the job is posted, and 2,500 cycles later bits 3 and 17 are
+flipped in every word of bank 5. Rows that the job wrote before the
+flip are read back with an uncorrectable error wherever its region
+lies, and the rows it writes later get fresh check bits.
+
+Every valid result and header is compared bit-exactly, so a job after
+a malformed one is checked like any other, and every malformed job is
+checked for its status and for the bound from its events of section
+1.5.
 
 5 Runs
 ======

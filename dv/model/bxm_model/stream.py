@@ -555,27 +555,35 @@ def case_reject_near_completion(case):
     n = 4096
     ps = params.ParamSet(n, min(2, case.cfg["lmax"]), 65537,
                          psid=1 + case.seed % 200, seed=case.seed)
-    case.line("latency", 200, 200)
-    case.wrap_rings((0, 1), 10)
+
+    # Fetches are one at a time, so a short latency keeps the rejected
+    # completions as dense as the doorbells
+    case.line("latency", 4, 16)
+    case.line("reorder", 1)
+    case.wrap_rings(range(4), 10)
     case.load_slot(0, ps)
     case.enable()
     sk = fhe.SecretKey(ps, case.rng)
 
-    # One job on ring 0 and a train of rejected commands on ring 1 that
-    # spans its completion, one doorbell per command
+    # Jobs on rings 0, 2 and 3 and a train of rejected commands on ring 1
+    # that spans their completions, one doorbell per command
     limbs = min(2, case.cfg["lmax"])
-    job, _ = run_linear(case, ps, sk, "add", limbs, ring=0, tag=0xE0)
+    jobs = [run_linear(case, ps, sk, op, limbs, ring=ring, tag=0xE0 + ring)[0]
+            for ring, op in ((0, "add"), (2, "sub"), (3, "ptadd"))]
     train = [rejected(case, 1, ("slot", "opcode")[k % 2], 0x1000 + k)
              for k in range(700)]
-    case.doorbell(0)
+    for job in jobs:
+        case.doorbell(job.ring)
     for posted, other in enumerate(train):
         case.write(ring_reg(1, "TAIL"), posted + 1)
         case.cycles(24)
-    case.finish(job)
+    for job in jobs:
+        case.finish(job)
     for other in train:
         expect_cpl_line(case, other)
-    case.line("cpl_near", "%x" % job.cpl, 64,
-              *["%x" % other.cpl for other in train])
+    for job in jobs:
+        case.line("cpl_near", "%x" % job.cpl, 48,
+                  *["%x" % other.cpl for other in train])
 
     # Rejected commands of one ring complete in fetch order
     for first in range(0, len(train), 50):
@@ -766,7 +774,10 @@ def case_reject_cpl_bus(case):
     watch_events(case, after)
     case.write(ring_reg(1, "TAIL"), 5)
     finish_all(case, [after])
-    case.read(err[0], 1)
+
+    # A counter counts two cycles after the write response, so it may lag
+    # the entry that the bench sees in memory
+    case.poll(err[0], 1, 0xFFFFFFFF, 1000)
     case.read(err[1], 3)
     case.read(err[2], 1)
     case.line("expect_mem", expect_pending_write(case, long_job))
