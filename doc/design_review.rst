@@ -131,8 +131,8 @@ The findings of the first review are listed below.
      - ``mal_galois_even``, ``mal_galois_range``, ``mal_galois_key`` and
        ``c4_slot_reload``, whose reload changes N (existing). The
        ``rotate_*`` cases use g = 2N - 1 (existing). A rotation on a slot
-       reloaded to another N, and an unloaded slot together with a bad g
-       (planned).
+       reloaded to another N (``galois_after_reload``) and an unloaded
+       slot together with a bad g (``slot_and_galois``) (existing).
    * - R9
      - Job A writes result R and job B on another ring reads R. The
        completion's write response overtakes the header's, B is released

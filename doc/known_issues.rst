@@ -59,10 +59,25 @@ Figures name the make target that measured them.
        bxm_ksw write queue and the bxm_auto group pipeline hold large
        register arrays. They must move behind ``bxm_ram_sp`` or shrink
        before layout.
-   * - Ring wrap not exercised at the top level
-     - The case scripts cannot rewrite memory, so no case posts more
-       commands than a ring holds and the completion phase bit is only
-       seen at 1 at the top level. The cmd unit bench covers the wrap.
+   * - ``top_reject_near_completion`` and ``top_ring_wrap_max`` fail on
+       the small build (result header CRC)
+     - With jobs running and a rejected command posted about every 30
+       cycles at 4 to 16 cycles of memory latency, a job writes its
+       result body exactly but a wrong CRC-32C into the result header
+       (``make case C=reject_near_completion BUILD=small``: the ADD of
+       ring 0 writes 0xE7A0BD69 in header word 3, the model gives
+       0x77B73B14). ring_wrap_max stops on the same fault at command
+       32,767 of ring 0, a SUB between rejected commands, before its
+       second wrap is reached.
+   * - ``top_stream2000`` not run to its end
+     - The stream costs about 1.5 CPU-seconds of simulation per job on
+       the small build, so a run takes about 50 CPU-minutes per build.
+       stream_mix, the same stream with 200 jobs, ran to its end on the
+       small build in 309 CPU-seconds with every result exact and every
+       status as expected. Seven of its malformed jobs, all of them
+       classes of the command check, completed more than 20,000 cycles
+       after their fetch, because bxm_cmd holds a fetched command until a
+       job slot frees (see ``top_stream`` above).
    * - Oversized programs only reachable in the unit bench
      - The slot load limits the size of B to L + 2, so no loaded slot yields a
        program larger than the scratchpad, and the limb-count rule for
