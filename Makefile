@@ -90,7 +90,7 @@ case: $(OUT)/tb/sim
 	  tail -3 $(OUT)/cases/$(C)/sim.log; grep -q "TEST PASSED" $(OUT)/cases/$(C)/sim.log && test $$rc -eq 0
 
 # The 2,000-job stream of the build whose case list leaves it out
-STREAM_BUILD := large
+STREAM_BUILD := small
 
 stream2000:
 	$(MAKE) --no-print-directory case C=stream2000 BUILD=$(STREAM_BUILD)

@@ -70,14 +70,14 @@ Figures name the make target that measured them.
        32,767 of ring 0, a SUB between rejected commands, before its
        second wrap is reached.
    * - ``top_stream2000`` not run to its end
-     - The stream costs about 1.5 CPU-seconds of simulation per job on
-       the small build, so a run takes about 50 CPU-minutes per build.
-       stream_mix, the same stream with 200 jobs, ran to its end on the
-       small build in 309 CPU-seconds with every result exact and every
-       status as expected. Seven of its malformed jobs, all of them
-       classes of the command check, completed more than 20,000 cycles
-       after their fetch, because bxm_cmd holds a fetched command until a
-       job slot frees (see ``top_stream`` above).
+     - A run takes about 40 CPU-minutes of simulation on the large build
+       and 50 on the small one, judged from stream_mix, the same stream
+       with 200 jobs. stream_mix ran to its end on both builds (252 and
+       309 CPU-seconds) with every result exact and every status as
+       expected. On the small build seven of its malformed jobs, all of
+       them classes of the command check, completed more than 20,000
+       cycles after their fetch, because bxm_cmd holds a fetched command
+       until a job slot frees (see ``top_stream`` above).
    * - Oversized programs only reachable in the unit bench
      - The slot load limits the size of B to L + 2, so no loaded slot yields a
        program larger than the scratchpad, and the limb-count rule for

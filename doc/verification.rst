@@ -920,6 +920,7 @@ case folder, and simulation is the Verilator run.
 Case         Build  Generation   Simulation    Cycles         Run
 ============ ====== ============ ============= ============== =====================
 stream_mix   small  3.2 s        309 s         2,637,262      to its end
+stream_mix   large  3.2 s        252 s         1,188,694      to its end
 stream2000   small  26 s         78 s          not reached    first 46 jobs only
 ============ ====== ============ ============= ============== =====================
 
@@ -939,10 +940,11 @@ elaboration, the reference model's self-test, the unit benches in
 reported as known and does not fail the run. The fault runs of
 ``dv/unit/axi_bfm/faults.sh`` are not part of ``make test``.
 
-stream2000 is listed for the small build only, because one run takes
-about 50 CPU-minutes (section 4.6). ``make stream2000`` runs it on the
-large build, and ``STREAM_BUILD=small`` selects the small one instead.
-ring_wrap_max and stream2000 are the slowest cases of the lists.
+stream2000 is listed for the large build only, because one run takes
+about 40 CPU-minutes there and about 50 on the small build (section
+4.6). ``make stream2000`` runs it on the small build, and
+``STREAM_BUILD=large`` selects the large one instead. ring_wrap_max and
+stream2000 are the slowest cases of the lists.
 
 ``make mutants`` runs the mutant table ``dv/mutants/table.tsv`` on the
 small build. Each row is a deliberate one-line RTL fault, given as old
