@@ -59,16 +59,17 @@ Figures name the make target that measured them.
        bxm_ksw write queue and the bxm_auto group pipeline hold large
        register arrays. They must move behind ``bxm_ram_sp`` or shrink
        before layout.
-   * - ``top_reject_near_completion`` and ``top_ring_wrap_max`` fail on
-       the small build (result header CRC)
+   * - ``top_reject_near_completion`` fails on the small build and
+       ``top_ring_wrap_max`` on both (result header CRC)
      - With jobs running and a rejected command posted about every 30
        cycles at 4 to 16 cycles of memory latency, a job writes its
        result body exactly but a wrong CRC-32C into the result header
        (``make case C=reject_near_completion BUILD=small``: the ADD of
        ring 0 writes 0xE7A0BD69 in header word 3, the model gives
        0x77B73B14). ring_wrap_max stops on the same fault at command
-       32,767 of ring 0, a SUB between rejected commands, before its
-       second wrap is reached.
+       32,767, a SUB between rejected commands, of ring 0 in the small
+       build and of ring 1 in the large build, before its second wrap is
+       reached.
    * - ``top_stream2000`` not run to its end
      - A run takes about 40 CPU-minutes of simulation on the large build
        and 50 on the small one, judged from stream_mix, the same stream
