@@ -59,14 +59,18 @@ Figures name the make target that measured them.
        bxm_ksw write queue and the bxm_auto group pipeline hold large
        register arrays. They must move behind ``bxm_ram_sp`` or shrink
        before layout.
-   * - ``top_reject_near_completion`` fails on the small build and
-       ``top_ring_wrap_max`` on both (result header CRC)
-     - With jobs running and a rejected command posted about every 30
-       cycles at 4 to 16 cycles of memory latency, a job writes its
-       result body exactly but a wrong CRC-32C into the result header
-       (``make case C=reject_near_completion BUILD=small``: the ADD of
-       ring 0 writes 0xE7A0BD69 in header word 3, the model gives
-       0x77B73B14). ring_wrap_max stops on the same fault at command
+   * - ``top_reject_beside_job`` and ``top_ring_wrap_max`` fail on both
+       builds and ``top_reject_near_completion`` on the small build
+       (result header CRC)
+     - With the memory at a random latency of 4 to 16 cycles, an ADD of
+       N = 4,096 and l = 2 on ring 0 with one command of opcode 0x0F
+       posted on ring 1 about 30 cycles later writes its result body
+       exactly but a wrong CRC-32C into the result header
+       (``make case C=reject_beside_job``: 0x9F56F47D in header word 3
+       on both builds, the model gives 0xBF6F6A94). The same ADD alone,
+       or with the rejected command at a fixed latency of 16 or 200
+       cycles, is exact. reject_near_completion meets the fault on the
+       small build, and ring_wrap_max stops on the same fault at command
        32,767, a SUB between rejected commands, of ring 0 in the small
        build and of ring 1 in the large build, before its second wrap is
        reached.

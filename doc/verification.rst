@@ -522,6 +522,12 @@ listed below.
        of the job's, all complete in fetch order and the job's result is
        exact.
      - existing
+   * - top_reject_beside_job
+     - reject_beside_job
+     - one rejected command posted next to an ADD at a random memory
+       latency of 4 to 16 cycles, both completions and the ADD's result
+       and header exact
+     - existing
    * - top_reject_cpl_bus
      - reject_cpl_bus
      - SLVERR on a rejected command's completion write while a long job

@@ -591,6 +591,26 @@ def case_reject_near_completion(case):
         case.line("cpl_order", *["%x" % other.cpl for other in chain])
 
 
+def case_reject_beside_job(case):
+    """One rejected command next to one job, at short random latency."""
+    n = 4096
+    ps = params.ParamSet(n, min(2, case.cfg["lmax"]), 65537,
+                         psid=1 + case.seed % 200, seed=case.seed)
+    case.line("latency", 4, 16)
+    case.wrap_rings((0, 1), 6)
+    case.load_slot(0, ps)
+    case.enable()
+    sk = fhe.SecretKey(ps, case.rng)
+    job, _ = run_linear(case, ps, sk, "add", min(2, case.cfg["lmax"]),
+                        ring=0, tag=0xF0)
+    other = rejected(case, 1, "opcode", 0xF1)
+    watch_events(case, other)
+    case.doorbell(0)
+    case.cycles(24)
+    case.doorbell(1)
+    finish_all(case, [other, job])
+
+
 # ----------------------------------------------------------------------------
 # Review cases on the slot and Galois checks
 # ----------------------------------------------------------------------------
@@ -804,6 +824,7 @@ CASES = {
     "reject_behind_wait": case_reject_behind_wait,
     "reject_two_rings": case_reject_two_rings,
     "reject_near_completion": case_reject_near_completion,
+    "reject_beside_job": case_reject_beside_job,
     "slot_and_galois": case_slot_and_galois,
     "galois_after_reload": case_galois_after_reload,
     "reject_limbs_l1": case_reject_limbs_l1,
