@@ -82,7 +82,10 @@ Figures name the make target that measured them.
        expected. On the small build seven of its malformed jobs, all of
        them classes of the command check, completed more than 20,000
        cycles after their fetch, because bxm_cmd holds a fetched command
-       until a job slot frees (see ``top_stream`` above).
+       until a job slot frees (see ``top_stream`` above). The large
+       build's stream2000 stops on the same fault at its first SLOT job,
+       completed 49,499 cycles after its fetch
+       (``make case C=stream2000 BUILD=large``).
    * - Oversized programs only reachable in the unit bench
      - The slot load limits the size of B to L + 2, so no loaded slot yields a
        program larger than the scratchpad, and the limb-count rule for
