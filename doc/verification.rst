@@ -212,8 +212,7 @@ CRC mismatch                          last R beat of the body
 read bus error                        R beat of the first word inside the error window
 write bus error                       B response of the burst holding the first word
                                       inside the error window (``watch_b``)
-header classes, key overlap found    last beat of each header the operation reads
-at the header stage
+header classes, header key overlap    last beat of each header the operation reads
 classes of the command check          last beat of the command fetch
 command check after a slot load       last R beat of the parameter body of that load
 scratchpad ECC                        last R beat of each operand body
@@ -517,10 +516,11 @@ listed below.
      - existing
    * - top_reject_near_completion
      - reject_near_completion
-     - a train of 700 rejected commands on ring 1 across the completion
-       of a job on ring 0. One rejected completion lands within 48 cycles
-       of the job's, all complete in fetch order and the job's result is
-       exact.
+     - a train of 700 rejected commands on ring 1, one every 30 cycles at
+       a memory latency of 4 to 16 cycles, across the completions of jobs
+       on rings 0, 2 and 3. A rejected completion lands within 48 cycles
+       of each job's, the rejected ones complete in fetch order and the
+       results are exact.
      - existing
    * - top_reject_beside_job
      - reject_beside_job
