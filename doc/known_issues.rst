@@ -75,9 +75,9 @@ Figures name the make target that measured them.
        build and of ring 1 in the large build, before its second wrap is
        reached.
    * - ``top_stream2000`` not run to its end
-     - A run takes about 40 CPU-minutes of simulation on the large build
-       and 50 on the small one, judged from stream_mix, the same stream
-       with 200 jobs. stream_mix ran to its end on both builds (252 and
+     - A run takes about 35 CPU-minutes of simulation on the large build
+       and 50 on the small one, judged from partial runs and from
+       stream_mix, the same stream with 200 jobs. stream_mix ran to its end on both builds (252 and
        309 CPU-seconds) with every result exact and every status as
        expected. On the small build seven of its malformed jobs, all of
        them classes of the command check, completed more than 20,000

@@ -928,13 +928,16 @@ Case         Build  Generation   Simulation    Cycles         Run
 stream_mix   small  3.2 s        309 s         2,637,262      to its end
 stream_mix   large  3.2 s        252 s         1,188,694      to its end
 stream2000   small  26 s         78 s          not reached    first 46 jobs only
+stream2000   large  24 s         1,352 s       not reached    first 1,359 jobs only
 ============ ====== ============ ============= ============== =====================
 
-stream2000 writes about 600 MB of image files. Both stream runs above
+stream2000 writes about 600 MB of image files. The stream runs above
 had the 20,000-cycle limit of their ``bound`` lines raised so that they
 ran past the bound misses of the current bxm_cmd (Brixham-FHE Known
-Issues). A run of stream2000 to its end on either build has not been
-made yet.
+Issues). In the first 1,359 jobs of the large build's stream2000 every
+valid result was exact and every status as expected, and 7 of 558
+bounds were missed, all by classes of the command check. A run of
+stream2000 to its end on either build has not been made yet.
 
 5 Runs
 ======
@@ -947,7 +950,7 @@ reported as known and does not fail the run. The fault runs of
 ``dv/unit/axi_bfm/faults.sh`` are not part of ``make test``.
 
 stream2000 is listed for the large build only, because one run takes
-about 40 CPU-minutes there and about 50 on the small build (section
+about 35 CPU-minutes there and about 50 on the small build (section
 4.6). ``make stream2000`` runs it on the small build, and
 ``STREAM_BUILD=large`` selects the large one instead. ring_wrap_max and
 stream2000 are the slowest cases of the lists.
