@@ -74,10 +74,13 @@ Figures name the make target that measured them.
        32,767, a SUB between rejected commands, of ring 0 in the small
        build and of ring 1 in the large build, before its second wrap is
        reached.
-   * - ``top_stream2000`` not run to its end
-     - A run takes about 35 CPU-minutes of simulation on the large build
-       and 50 on the small one, judged from partial runs and from
-       stream_mix, the same stream with 200 jobs. stream_mix ran to its end on both builds (252 and
+   * - ``top_stream2000`` misses the bound, small build not run to its end
+     - A run takes 34 CPU-minutes of simulation on the large build and
+       about 50 on the small one, judged from a partial run and from
+       stream_mix, the same stream with 200 jobs. With its bounds
+       raised, the large build's stream2000 ran to its end with all
+       1,400 valid results exact and all 600 malformed jobs reporting
+       their class, and 16 of its 808 bounds over 20,000 cycles. stream_mix ran to its end on both builds (252 and
        309 CPU-seconds) with every result exact and every status as
        expected. On the small build seven of its malformed jobs, all of
        them classes of the command check, completed more than 20,000
