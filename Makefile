@@ -42,7 +42,8 @@ CASES    := $(shell awk -F'[\#]' '{ split($$1, name, " "); split($$2, note, " ")
               $(CASE_LISTS) | sort -g -r -s -k1,1 | cut -d" " -f2)
 RESULTS  := $(OUT)/results.txt
 
-.PHONY: all lint test test_full elab unit case model results ci mutants sksc_full synth synth-all print-params clean FORCE
+.PHONY: all lint test test_full elab unit case model results ci mutants sksc_full synth synth-all \
+        stream2000 print-params clean FORCE
 
 all: test
 
@@ -111,6 +112,12 @@ case: $(OUT)/tb/sim
 	  $(TARGET_$(BUILD)_$(C)) $(LANE_FLOOR) \
 	  +verilator+rand+reset+2 > $(OUT)/cases/$(C)/sim.log 2>&1; rc=$$?; \
 	  tail -3 $(OUT)/cases/$(C)/sim.log; grep -q "TEST PASSED" $(OUT)/cases/$(C)/sim.log && test $$rc -eq 0
+
+# The 2,000-job stream of the build whose case list leaves it out
+STREAM_BUILD := small
+
+stream2000:
+	$(MAKE) --no-print-directory case C=stream2000 BUILD=$(STREAM_BUILD)
 
 # ----------------------------------------------------------------------------
 # Test: model self-test, every unit bench and every listed case

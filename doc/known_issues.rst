@@ -101,10 +101,36 @@ Figures name the make target that measured them.
        bit-serial XOR fold stayed about 80 gates deep. bxm_crc32c_step
        and bxm_crc32c_shift now form each bit as the parity of a
        constant mask, but neither unit has been synthesized again.
-   * - Ring wrap not exercised at the top level
-     - The case scripts cannot rewrite memory, so no case posts more
-       commands than a ring holds and the completion phase bit is only
-       seen at 1 at the top level. The cmd unit bench covers the wrap.
+   * - ``top_reject_beside_job`` and ``top_ring_wrap_max`` fail on both
+       builds and ``top_reject_near_completion`` on the small build
+       (result header CRC)
+     - With the memory at a random latency of 4 to 16 cycles, an ADD of
+       N = 4,096 and l = 2 on ring 0 with one command of opcode 0x0F
+       posted on ring 1 about 30 cycles later writes its result body
+       exactly but a wrong CRC-32C into the result header
+       (``make case C=reject_beside_job``: 0x9F56F47D in header word 3
+       on both builds, the model gives 0xBF6F6A94). The same ADD alone,
+       or with the rejected command at a fixed latency of 16 or 200
+       cycles, is exact. reject_near_completion meets the fault on the
+       small build, and ring_wrap_max stops on the same fault at command
+       32,767, a SUB between rejected commands, of ring 0 in the small
+       build and of ring 1 in the large build, before its second wrap is
+       reached.
+   * - ``top_stream2000`` misses the bound, small build not run to its end
+     - A run takes 34 CPU-minutes of simulation on the large build and
+       about 50 on the small one, judged from a partial run and from
+       stream_mix, the same stream with 200 jobs. With its bounds
+       raised, the large build's stream2000 ran to its end with all
+       1,400 valid results exact and all 600 malformed jobs reporting
+       their class, and 16 of its 808 bounds over 20,000 cycles. stream_mix ran to its end on both builds (252 and
+       309 CPU-seconds) with every result exact and every status as
+       expected. On the small build seven of its malformed jobs, all of
+       them classes of the command check, completed more than 20,000
+       cycles after their fetch, because bxm_cmd holds a fetched command
+       until a job slot frees (see ``top_stream`` above). The large
+       build's stream2000 stops on the same fault at its first SLOT job,
+       completed 49,499 cycles after its fetch
+       (``make case C=stream2000 BUILD=large``).
    * - Oversized programs only reachable in the unit bench
      - The slot load limits the size of B to L + 2, so no loaded slot yields a
        program larger than the scratchpad, and the limb-count rule for
