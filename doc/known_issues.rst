@@ -20,38 +20,35 @@ Figures name the make target that measured them.
 
    * - Item
      - Reason
-   * - ``top_ctmul_n16384_l8`` stays listed on the large build (cycle target)
-     - The multiply with relinearization at N = 16,384 and eight limbs
-       now takes 686,302 cycles from doorbell to completion on seeds 1
-       to 3 (``make case C=ctmul_n16384_l8 BUILD=large SEED=1``), within
-       the target of 750,000, and ``top_ctmul_n16384_l8`` passes. With
-       the memory model reordering and holding back 20% of the cycles on
-       every channel it takes up to 789,910 cycles
-       (``make case C=ctmul_n16384_l8_rb BUILD=large SEED=2``), so the
-       target is still missed and the case stays on the list. The read
-       channel then delivers at most 0.8 beats per cycle, so the 294,912
-       key beats alone need 368,640 cycles, and the compute that does not
-       overlap the key stream has to shrink by about 40,000 cycles. The
-       result is exact and lane use is 96.6% in every run.
    * - ``top_ctmul_n16384_l8_rb`` fails on the large build (cycle target)
      - With responses reordered and interleaved and 20% backpressure on
-       every channel, the multiply at N = 16,384 and eight limbs takes
-       856,608 cycles from doorbell to completion against the target of
-       750,000 (``make case C=ctmul_n16384_l8_rb BUILD=large``). The result
-       is exact and lane use is 96.6%. The target is stated for the memory
-       model without backpressure, and the same job in order already misses
-       it (see above).
+       every channel, the multiply at N = 16,384 and eight limbs takes up
+       to 789,910 cycles from doorbell to completion against the target
+       of 750,000 (``make case C=ctmul_n16384_l8_rb BUILD=large SEED=2``,
+       seeds 1 to 3, measured before the scratchpad arbiter gained its
+       register stage). The result is exact and lane use is 96.6%. The
+       read channel then delivers at most 0.8 beats per cycle, so the
+       294,912 key beats alone need 368,640 cycles, and the compute that
+       does not overlap the key stream has to shrink by about 40,000
+       cycles. Without backpressure the same job takes 680,591 cycles
+       (``make case C=ctmul_n16384_l8 BUILD=large``) and meets the target.
    * - ``top_abort_key_slverr`` and ``top_abort_key_range`` fail on the
-       large build (reads outstanding at an abort)
+       large build (write after detection)
      - A rotation at N = 4,096 with eight limbs is aborted during key
        streaming by a SLVERR in the first third of the key or by a key
-       word equal to P. Only 13 read bursts are outstanding at detection
-       against the 16 the test plan asks for, because the key stream runs
-       on its own share of 14 read IDs (``make case C=abort_key_slverr
-       BUILD=large``). Every other check of both cases passes: all reads
-       drain, nothing but the completion is written after detection, the
-       completion follows within 234 cycles and the next rotation is
-       exact.
+       word equal to P. 21 read bursts are now outstanding at detection
+       (at least 16 asked), but ``abort_expect`` reports a one-beat write
+       at 0x1A8E000 after detection in both cases
+       (``make case C=abort_key_slverr BUILD=large``). The same cases pass
+       on the small build. Whether the write belongs to the following job,
+       whose result header invalidation is one beat on the 512-bit bus,
+       or to the aborted one has not been analysed.
+   * - ``top_reject_behind_wait`` fails on the large build
+     - The completion at 0x41000000 is not seen within the case's wait of
+       133,728 cycles (``make case C=reject_behind_wait BUILD=large``).
+       The case passes on the small build. Whether the wait is too short
+       for the large build's jobs or a command is held has not been
+       analysed.
    * - The double-bit error of ``top_ecc_double_relin`` is not one word
      - The placement of LPs in the scratchpad is not part of the
        specification, so the case cannot name the word that the key
@@ -101,9 +98,8 @@ Figures name the make target that measured them.
        bit-serial XOR fold stayed about 80 gates deep. bxm_crc32c_step
        and bxm_crc32c_shift now form each bit as the parity of a
        constant mask, but neither unit has been synthesized again.
-   * - ``top_reject_beside_job`` and ``top_ring_wrap_max`` fail on both
-       builds and ``top_reject_near_completion`` on the small build
-       (result header CRC)
+   * - ``top_reject_beside_job``, ``top_reject_near_completion`` and
+       ``top_ring_wrap_max`` fail on both builds (result header CRC)
      - With the memory at a random latency of 4 to 16 cycles, an ADD of
        N = 4,096 and l = 2 on ring 0 with one command of opcode 0x0F
        posted on ring 1 about 30 cycles later writes its result body
@@ -111,26 +107,17 @@ Figures name the make target that measured them.
        (``make case C=reject_beside_job``: 0x9F56F47D in header word 3
        on both builds, the model gives 0xBF6F6A94). The same ADD alone,
        or with the rejected command at a fixed latency of 16 or 200
-       cycles, is exact. reject_near_completion meets the fault on the
-       small build, and ring_wrap_max stops on the same fault at command
-       32,767, a SUB between rejected commands, of ring 0 in the small
-       build and of ring 1 in the large build, before its second wrap is
-       reached.
-   * - ``top_stream2000`` misses the bound, small build not run to its end
-     - A run takes 34 CPU-minutes of simulation on the large build and
-       about 50 on the small one, judged from a partial run and from
-       stream_mix, the same stream with 200 jobs. With its bounds
-       raised, the large build's stream2000 ran to its end with all
-       1,400 valid results exact and all 600 malformed jobs reporting
-       their class, and 16 of its 808 bounds over 20,000 cycles. stream_mix ran to its end on both builds (252 and
-       309 CPU-seconds) with every result exact and every status as
-       expected. On the small build seven of its malformed jobs, all of
-       them classes of the command check, completed more than 20,000
-       cycles after their fetch, because bxm_cmd holds a fetched command
-       until a job slot frees (see ``top_stream`` above). The large
-       build's stream2000 stops on the same fault at its first SLOT job,
-       completed 49,499 cycles after its fetch
-       (``make case C=stream2000 BUILD=large``).
+       cycles, is exact. The fault remains with commands rejected at
+       fetch, so it does not come from the job slot that rejected
+       commands used to take. reject_near_completion meets it on both
+       builds, and ring_wrap_max stopped on it at command 32,767 before
+       its second wrap (run before the command check moved to fetch).
+   * - ``top_stream2000`` on the small build not run to its end
+     - One run takes about 34 CPU-minutes of simulation on the large
+       build and about 50 on the small one, so the large build runs it
+       in ``make test`` and ``make stream2000`` runs the small build.
+       The small build's run has not been completed. stream_mix, the
+       same stream with 200 jobs, passes on both builds.
    * - Oversized programs only reachable in the unit bench
      - The slot load limits the size of B to L + 2, so no loaded slot yields a
        program larger than the scratchpad, and the limb-count rule for

@@ -167,6 +167,11 @@ is the better guide.
 | bxm_dma | 194,473 | 46,899 | -4,542 | `u_wr.crc_first_reg` to `u_wr.crc_run_reg` | 3,022 | 586 | 755 |
 | bxm_auto | 184,686 | 24,215 | +1,248 | `p_reg` to `g_level.level_in` | 1,321 | 296 | 718 |
 
+The failing paths of bxm_regs and bxm_dma are the bit-serial CRC-32C
+folds. Both CRC modules were rewritten afterwards to form each bit as
+the parity of a constant mask, and neither unit has been synthesized
+again, so their figures above predate the fix.
+
 The small build's bxm_cmd could not be synthesized on this machine. Yosys
 was stopped by the out-of-memory killer at 8.3 GB resident after 54
 minutes, and the large build's bxm_cmd at 7.6 GB after 60 minutes, on a
