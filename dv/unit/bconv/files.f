@@ -11,5 +11,6 @@ rtl/bconv/bxm_bconv_io.v
 rtl/bconv/bxm_bconv_const.v
 rtl/bconv/bxm_bconv.v
 dv/sva/bxm_bconv_sva.sv
+dv/sva/bxm_fifo_ram_sva.sv
 dv/unit/common/bxm_unit_resp.sv
 dv/unit/bconv/tb_bconv.sv

@@ -12,5 +12,6 @@ rtl/bconv/bxm_bconv_io.v
 rtl/sksc/bxm_sksc_const.v
 rtl/sksc/bxm_sksc.v
 dv/sva/bxm_sksc_sva.sv
+dv/sva/bxm_fifo_ram_sva.sv
 dv/unit/common/bxm_unit_resp.sv
 dv/unit/sksc/tb_sksc.sv
