@@ -101,21 +101,18 @@ Figures name the make target that measured them.
        bit-serial XOR fold stayed about 80 gates deep. bxm_crc32c_step
        and bxm_crc32c_shift now form each bit as the parity of a
        constant mask, but neither unit has been synthesized again.
-   * - ``top_reject_beside_job`` and ``top_ring_wrap_max`` fail on both
-       builds and ``top_reject_near_completion`` on the small build
-       (result header CRC)
-     - With the memory at a random latency of 4 to 16 cycles, an ADD of
-       N = 4,096 and l = 2 on ring 0 with one command of opcode 0x0F
-       posted on ring 1 about 30 cycles later writes its result body
-       exactly but a wrong CRC-32C into the result header
-       (``make case C=reject_beside_job``: 0x9F56F47D in header word 3
-       on both builds, the model gives 0xBF6F6A94). The same ADD alone,
-       or with the rejected command at a fixed latency of 16 or 200
-       cycles, is exact. reject_near_completion meets the fault on the
-       small build, and ring_wrap_max stops on the same fault at command
-       32,767, a SUB between rejected commands, of ring 0 in the small
-       build and of ring 1 in the large build, before its second wrap is
-       reached.
+   * - ``top_ring_wrap_max`` not re-run after the result CRC fix
+     - ring_wrap_max stopped at command 32,767, a SUB between rejected
+       commands, of ring 0 in the small build and of ring 1 in the large
+       build, with an exact result body and a wrong CRC-32C in the result
+       header. The same fault failed reject_beside_job and
+       reject_near_completion. The header was released by the write
+       response of the last body burst, which can arrive before the CRC
+       of that burst has left the 17-stage x^(8n) shifter, so the header
+       missed the CRC of the last LP. bxm_dma now holds the response of
+       the last burst of a body transfer until every CRC report of its
+       job is out. Both cases pass, but ring_wrap_max has not been run
+       again.
    * - ``top_stream2000`` misses the bound, small build not run to its end
      - A run takes 34 CPU-minutes of simulation on the large build and
        about 50 on the small one, judged from a partial run and from

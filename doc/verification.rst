@@ -585,11 +585,11 @@ listed below.
      - existing
    * - top_reject_near_completion
      - reject_near_completion
-     - a train of 700 rejected commands on ring 1, one every 30 cycles at
-       a memory latency of 4 to 16 cycles, across the completions of jobs
-       on rings 0, 2 and 3. A rejected completion lands within 48 cycles
-       of each job's, the rejected ones complete in fetch order and the
-       results are exact.
+     - a train of 700 rejected commands (800 on the small build) on
+       ring 1, one every 30 cycles at a memory latency of 4 to 16 cycles,
+       across the completions of jobs on rings 0, 2 and 3. A rejected
+       completion lands within 48 cycles of each job's, the rejected ones
+       complete in fetch order and the results are exact.
      - existing
    * - top_reject_beside_job
      - reject_beside_job

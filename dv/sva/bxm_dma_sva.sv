@@ -30,6 +30,9 @@ module bxm_dma_sva #(
     input logic [31:0] wr_id_job,
     input logic [ 1:0] crc_push,
     input logic [ 1:0] crc_ready,
+    input logic [ 1:0] crc_busy,
+    input logic        body_done,
+    input logic        body_done_job,
     input logic        ks_valid,
     input logic        ks_ready,
     input logic        ks_last,
@@ -159,6 +162,11 @@ module bxm_dma_sva #(
   a_crc_room :
   assert property ((crc_push & ~crc_ready) == 2'b00);
 
+  // A body done lets the result header go, so the CRC reports of its job
+  // must all be in the check unit by then
+  a_done_after_crc :
+  assert property (body_done |-> !crc_busy[body_done_job]);
+
   // Handshakes held until taken; a key beat may only be dropped by a kill
   a_ks_stable :
   assert property (ks_valid && !ks_ready && !kill_valid && kill_pending == 2'b00 |=>
@@ -267,6 +275,9 @@ bind bxm_dma bxm_dma_sva #(
     .wr_id_job       (u_wr.id_job_reg),
     .crc_push        ({write_crc_push, ingest_crc_push}),
     .crc_ready       ({u_crc_write.in_ready, u_crc_ingest.in_ready}),
+    .crc_busy        (crc_busy),
+    .body_done       (dout_done),
+    .body_done_job   (u_wr.retire_job),
     .ks_valid        (ks_valid),
     .ks_ready        (ks_ready),
     .ks_last         (ks_last),

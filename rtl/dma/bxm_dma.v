@@ -598,6 +598,7 @@ module bxm_dma #(
   wire [31:0] write_crc_value;
   wire [31:0] write_crc_after;
   wire [ 2:0] write_crc_count;
+  wire [ 1:0] crc_busy;
   wire        write_err_valid;
   wire        write_err_job;
   wire [ 1:0] write_busy;
@@ -651,6 +652,7 @@ module bxm_dma #(
       .m_bresp       (m_bresp),
       .crc_push      (write_crc_push),
       .crc_count     (write_crc_count),
+      .crc_busy      (crc_busy),
       .crc_push_job  (write_crc_job),
       .crc_push_value(write_crc_value),
       .crc_push_after(write_crc_after),
@@ -747,6 +749,7 @@ module bxm_dma #(
 
   // CRC items per job, from push to report
   reg [5:0] crc_jobs_reg[0:1];
+  assign crc_busy = {crc_jobs_reg[1] != 6'd0, crc_jobs_reg[0] != 6'd0};
   integer job;
   always @(posedge clk) begin
     if (rst) begin

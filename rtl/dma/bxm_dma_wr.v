@@ -56,6 +56,7 @@ module bxm_dma_wr #(
     // Result CRC and write errors
     output wire                   crc_push,
     input  wire [            2:0] crc_count,
+    input  wire [            1:0] crc_busy,
     output wire                   crc_push_job,
     output wire [           31:0] crc_push_value,
     output wire [           31:0] crc_push_after,
@@ -579,8 +580,12 @@ module bxm_dma_wr #(
   // ==========================================================================
   // Write responses, retired in issue order
   // ==========================================================================
-  wire retire = id_busy_reg[id_retire_reg] && id_done_reg[id_retire_reg];
+  // The last burst of a body transfer retires only once every CRC report of
+  // its job is out of the shifter. Its done lets the header go, and the header
+  // takes the result CRC as the check unit holds it at that point.
   wire retire_job = id_job_reg[id_retire_reg];
+  wire crc_wait = id_last_reg[id_retire_reg] && !id_ctl_reg[id_retire_reg] && crc_busy[retire_job];
+  wire retire = id_busy_reg[id_retire_reg] && id_done_reg[id_retire_reg] && !crc_wait;
   wire retire_err = id_err_reg[id_retire_reg];
   wire retire_ctl = id_ctl_reg[id_retire_reg];
   wire retire_free = id_free_reg[id_retire_reg];

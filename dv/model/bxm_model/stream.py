@@ -570,8 +570,10 @@ def case_reject_near_completion(case):
     limbs = min(2, case.cfg["lmax"])
     jobs = [run_linear(case, ps, sk, op, limbs, ring=ring, tag=0xE0 + ring)[0]
             for ring, op in ((0, "add"), (2, "sub"), (3, "ptadd"))]
+    # The jobs take longer on 16 lanes, so the train is longer there
+    length = 700 if case.cfg["lanes"] == 64 else 800
     train = [rejected(case, 1, ("slot", "opcode")[k % 2], 0x1000 + k)
-             for k in range(700)]
+             for k in range(length)]
     for job in jobs:
         case.doorbell(job.ring)
     for posted, other in enumerate(train):
