@@ -112,7 +112,12 @@ design closes at 400 MHz after placement and routing.
 
 Without reordering and backpressure the multiply takes 686,302 cycles on
 the large build and 445,413 on the small build for every seed, because
-the memory model then has a fixed latency. Every listed top-level case
+the memory model then has a fixed latency. With the scratchpad arbiter's
+added register stage, the large multiply takes 680,591 cycles with lane
+use 96.7% (`make case C=ctmul_n16384_l8 BUILD=large`, seed 1), measured
+before bxm_dma began to hold the last body response for its CRC. The
+other seeds and the runs with reordering and backpressure were not
+repeated after those two changes. Every listed top-level case
 is bit-exact with the reference model, and every malformed class
 reports its own status. With reordering and 20% backpressure the
 large build misses its multiply target, which stands with the other
