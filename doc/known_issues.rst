@@ -118,6 +118,12 @@ Figures name the make target that measured them.
        in ``make test`` and ``make stream2000`` runs the small build.
        The small build's run has not been completed. stream_mix, the
        same stream with 200 jobs, passes on both builds.
+   * - Per-landing CI time above its aim, not measured in full
+     - ``.ci/run`` is meant to stay within about 60 CPU-minutes. The
+       large build's stream2000 alone takes about 34 CPU-minutes of
+       simulation, and the other stages were estimated at 50 to 86
+       CPU-minutes from separate runs on a loaded machine. A full
+       ``.ci/run`` of the merged tree has not been timed to its end.
    * - Oversized programs only reachable in the unit bench
      - The slot load limits the size of B to L + 2, so no loaded slot yields a
        program larger than the scratchpad, and the limb-count rule for

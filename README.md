@@ -89,7 +89,7 @@ The per-landing run time is given below, read from the stage lines of
 
 | Run | Cores | Wall-clock | CPU time | Aim | Measured by |
 |---|---|---|---|---|---|
-| Per-landing CI, all stages | 8 | __ min | __ CPU-min | 30 min with coverage, formal and mutants | `.ci/run` |
+| Per-landing CI, all stages | 8 | not yet measured | not yet measured | 30 min with coverage, formal and mutants, 60 CPU-min | `.ci/run` |
 
 ## Measured results
 
@@ -117,8 +117,8 @@ added register stage, the large multiply takes 680,591 cycles with lane
 use 96.7% (`make case C=ctmul_n16384_l8 BUILD=large`, seed 1), measured
 before bxm_dma began to hold the last body response for its CRC. The
 other seeds and the runs with reordering and backpressure were not
-repeated after those two changes. Every listed top-level case
-is bit-exact with the reference model, and every malformed class
+repeated after those two changes. Every listed top-level case that is
+not on the known-failure list is bit-exact with the reference model, and every malformed class
 reports its own status. With reordering and 20% backpressure the
 large build misses its multiply target, which stands with the other
 open items in the known-issues list (doc/known_issues.rst). The
