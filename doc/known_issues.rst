@@ -116,14 +116,16 @@ Figures name the make target that measured them.
      - One run takes about 34 CPU-minutes of simulation on the large
        build and about 50 on the small one, so the large build runs it
        in ``make test`` and ``make stream2000`` runs the small build.
-       The small build's run has not been completed. stream_mix, the
+       The large build's run passes (``.ci/run``, 2,046 CPU-seconds of
+       simulation). The small build's run has not been completed. stream_mix, the
        same stream with 200 jobs, passes on both builds.
    * - Per-landing CI time above its aim, not measured in full
      - ``.ci/run`` is meant to stay within about 60 CPU-minutes. The
        large build's stream2000 alone takes about 34 CPU-minutes of
-       simulation, and the other stages were estimated at 50 to 86
-       CPU-minutes from separate runs on a loaded machine. A full
-       ``.ci/run`` of the merged tree has not been timed to its end.
+       simulation. The large-build stage of ``.ci/run`` on a clean
+       clone of the merged tree took 45.6 minutes and 92.4 CPU-minutes on
+       8 cores shared with other runs, and the run was stopped there, so
+       the small-build and mutant stages were not timed.
    * - Oversized programs only reachable in the unit bench
      - The slot load limits the size of B to L + 2, so no loaded slot yields a
        program larger than the scratchpad, and the limb-count rule for

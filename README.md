@@ -89,7 +89,13 @@ The per-landing run time is given below, read from the stage lines of
 
 | Run | Cores | Wall-clock | CPU time | Aim | Measured by |
 |---|---|---|---|---|---|
-| Per-landing CI, all stages | 8 | not yet measured | not yet measured | 30 min with coverage, formal and mutants, 60 CPU-min | `.ci/run` |
+| Per-landing CI, large-build stage only | 8, shared with other runs | 45.6 min | 92.4 CPU-min | 30 min with coverage, formal and mutants, 60 CPU-min for the whole run | `.ci/run` (stage line) |
+
+That run was made on a clean clone of the merged tree before its last
+two fixes (the result-CRC wait of bxm_dma and the FIFO checker), and was
+stopped after its large-build stage, so the small-build and mutant
+stages and the whole-run figures are not measured. Of the large stage,
+stream2000 took 34.1 CPU-minutes and passed.
 
 ## Measured results
 
