@@ -644,10 +644,47 @@ listed below.
      - r7_reset_first_access, r7_soft_reset_first_access
      - register access in the first cycle after each reset
      - existing
+   * - top_reset_idle
+     - reset_idle
+     - pin reset and then software reset of an idle engine, each with a
+       ring base write and a SLOT_STATUS read in the first cycle after
+       it, reset values read back, then an add on the ring set up by
+       that write is exact
+     - existing
+   * - top_reset_key_stream
+     - reset_key_stream, soft_reset_key_stream
+     - each reset while a rotation at N = 4,096 with L limbs streams its
+       key, with responses reordered at 200 to 300 cycles. A ring base
+       write and an ID read in the first cycle after the reset, reset
+       values read back, then a rotation with another operand and key is
+       exact, and the killed job has no completion and no result header.
+     - existing
+   * - top_reset_in_soft_reset
+     - reset_in_soft_reset
+     - pin reset while a software reset waits for six jobs' reads to
+       drain (STATUS.SRST read as 1), CTRL read as 0 in the first cycle
+       after it, then the same jobs again are exact
+     - existing
+   * - top_galois_after_grow
+     - galois_after_grow
+     - g = 8,193 reports GALOIS on a slot at N = 4,096, and after a reload
+       of that slot to the build's largest N the same g runs OK and exact,
+       while g = 2N + 1 (waiting in its check for the load, bound from the
+       load's last beat) and an even g report GALOIS
+     - existing
+   * - top_galois_bad_reload
+     - galois_bad_reload
+     - a rotation runs OK on slot 2, a reload of slot 2 fails its CRC, and
+       rotations on it with an even g (waiting in its check for the load),
+       g = 2N + 1 and g = 2N - 1 all report SLOT. A good reload then
+       brings the slot back for a rotation by 2N - 1.
+     - existing
    * - top_ecc_single
-     -
-     - single-bit scratchpad error corrected, counted, result exact
-     - planned
+     - ecc_single
+     - one bit flipped in a row that an add at the build's largest N and
+       limb count reads back, at the word and time of mal_ecc. The
+       result is exact, ECC_CORR reads 1 and ECC_UNCORR reads 0.
+     - existing
    * - unit_axi_bfm
      - faults.sh
      - memory model, lite master and both checkers, nine injected
@@ -751,7 +788,9 @@ cycles from detection to completion with the events of section 1.5.
 Class                         Cases                                                     Status
 ============================= ========================================================= ==========
 coefficient at or above q_i   mal_range, mal_range_last (last beat of the last limb),   RANGE
-                              mal_range_pt
+                              mal_range_pt, mal_range_last_nmax and
+                              mal_range_last_a_nmax (the same word in operand B or A
+                              at the build's largest N and limb count)
 parameter or level mismatch   mal_param_psid, mal_param_logn, mal_param_level,          PARAM
                               mal_param_limbs_mix, mal_param_type
 unloaded slot                 mal_slot                                                  SLOT
@@ -854,6 +893,12 @@ The tests that cover the findings of the design review are listed below.
        base and a read of ID in the first cycle after it. The write
        holds, and a job posted on ring 2 completes OK.
      - existing
+   * - R7
+     - top_reset_key_stream, top_reset_in_soft_reset
+     - each reset during key streaming with reordered responses, and a
+       pin reset inside a software reset, then jobs reading other data
+       are exact
+     - existing
    * - R8
      - top_mal_galois_even, top_mal_galois_range, top_mal_galois_key,
        top_c4_slot_reload, the top_rotate cases (g = 2N - 1)
@@ -861,9 +906,10 @@ The tests that cover the findings of the design review are listed below.
        reload that changes N
      - existing
    * - R8
-     - top_galois_after_reload, top_slot_and_galois
-     - rotation on a slot reloaded to another N, priority of SLOT over
-       GALOIS
+     - top_galois_after_reload, top_slot_and_galois,
+       top_galois_after_grow, top_galois_bad_reload
+     - rotation on a slot reloaded to a smaller and to a larger N,
+       priority of SLOT over GALOIS, also after a failed reload
      - existing
    * - R9
      - top_r9_dependent_ring (dependent_other_ring)
@@ -1097,11 +1143,21 @@ from them, and a case without a time runs first.
 
 The per-landing list keeps every operation at the smallest and the
 largest N and limb count of the build, so each operation runs on both
-builds in every landing. It also holds every case that is not part of
+builds in every landing. It also holds most cases that are not part of
 the size cross, which includes the malformed cases, the slot loads, the
 ring, ordering and reset cases, the cases of the review tables of
 sections 4.3 and 4.4, the multiply cycle targets, the lane-use floors
-and the 200-job stream. The full list holds the rest of the size cross.
+and the 200-job stream. The full list holds the rest of the size cross
+and the cases below, which run with ``make test_full`` only:
+
+* on the large build, the malformed and slot-load cases and
+  c1_reused_result that its per-landing list leaves out, so that every
+  malformed class runs on both builds,
+* on both builds, mal_range_last_nmax, mal_range_last_a_nmax,
+  reset_idle, reset_key_stream, soft_reset_key_stream,
+  reset_in_soft_reset, galois_after_grow, galois_bad_reload and
+  ecc_single.
+
 The split is given below.
 
 ============================== ============================================= =====================================
@@ -1116,7 +1172,7 @@ ptmul                          N = 4,096 with one limb, the build's largest  the
 moddrop                        N = 4,096 with two limbs, the build's         the rest of the cross
                                largest N and limb count
 rotate, ctmul                  every listed size                             none
-malformed, slot, ring, reset,  all                                           none
+malformed, slot, ring, reset,  all but the cases listed above                the cases listed above
 review, stream
 ============================== ============================================= =====================================
 

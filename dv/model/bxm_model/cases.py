@@ -611,6 +611,8 @@ def malformed_job(case, ps, sk, kind, ring=0, tag=0x77, limbs=None,
         a_obj = corrupt_ct_word(a_ct, 0, 0, 3, ps.q[0] + 5)
     elif kind == "range_last":
         b_obj = corrupt_ct_word(b_ct, 1, limbs - 1, n - 1, ps.q[limbs - 1])
+    elif kind == "range_last_a":
+        a_obj = corrupt_ct_word(a_ct, 1, limbs - 1, n - 1, ps.q[limbs - 1])
     elif kind == "range_pt":
         op = "ptadd"
         m = message(case, ps)
@@ -750,6 +752,8 @@ def malformed_job(case, ps, sk, kind, ring=0, tag=0x77, limbs=None,
         events = [("watch", a_addr + 64 + 8 * 3)]
     elif kind == "range_last":
         events = [("watch", b_addr + b_len - 8)]
+    elif kind == "range_last_a":
+        events = [("watch", a_addr + a_len - 8)]
     elif kind == "range_pt":
         events = [("watch", b_addr + 64 + 8 * (n // 2))]
     elif kind == "range_key":
@@ -794,8 +798,8 @@ def bound_events(case, job):
         case.line("bound", name, "%x" % job.cpl, 20000)
 
 
-def case_malformed(case, kind):
-    if kind == "ecc":
+def case_malformed(case, kind, largest=False):
+    if kind == "ecc" or largest:
         n = 1 << case.cfg["logn_max"]
         limbs = case.cfg["lmax"]
     else:

@@ -4,13 +4,15 @@
 import numpy as np
 
 from . import cases as base
-from . import fhe, noise
+from . import fhe, images, noise, params
+from .images import Memory
 
 D = base.D
 
 EQUALITY_T = 40961
 SCRUB_WAIT = 2 * D["BXM_SPAD_DEPTH"] + 10_000
 ABORT_READS = {"large": 16, "small": 1}
+RESET_READS = 16
 KEY_EXTRA = 2_000_000
 
 
@@ -40,7 +42,7 @@ def relin_job(case, ps, a_ct, b_ct, rlk, key_addr, tag, a_addr=None,
 
 
 def rotate_job(case, ps, a_ct, g, glk, key_addr, tag, ring=0, a_addr=None,
-               extra=1_500_000):
+               extra=1_500_000, slot=0):
     limbs = a_ct.limbs
     if a_addr is None:
         a_addr, _ = case.put_ct(ps, a_ct)
@@ -48,7 +50,7 @@ def rotate_job(case, ps, a_ct, g, glk, key_addr, tag, ring=0, a_addr=None,
     res.est, ok = fhe.estimate(ps, "rotate", limbs, a_ct.est)
     assert ok, "rotation out of budget"
     r_addr = case.put_result(limbs, ps.n)
-    job = case.job(ring, "rotate", 0, tag, a=a_addr, key=key_addr,
+    job = case.job(ring, "rotate", slot, tag, a=a_addr, key=key_addr,
                    result=r_addr, galois=g, est=res.est,
                    timeout=case.timeout_for(6 * limbs * ps.n, extra))
     case.expect_result(job, ps, res)
@@ -349,6 +351,326 @@ def case_chain_sum(case, n):
 
 
 # ----------------------------------------------------------------------------
+# Resets with reads outstanding, alone and nested
+# ----------------------------------------------------------------------------
+def first_access(case, ring, check_address, check_value, check_mask):
+    """Ring base write and a register read for the first cycle after reset."""
+    base_address = base.RING_MEM + base.RING_STRIDE * ring
+    return ("%x" % base.ring_reg(ring, "BASE_LO"),
+            "%x" % (base_address & 0xFFFFFFFF), "%x" % check_address,
+            "%x" % check_value, "%x" % check_mask)
+
+
+def ring_after_access(case, ring, cq_set):
+    """Sizes a ring whose BASE_LO came only from the first access."""
+    base_address = base.RING_MEM + base.RING_STRIDE * ring
+    size_log2 = 6
+    cq = base.CQ_MEM + base.CQ_SET_STRIDE * cq_set + base.CQ_STRIDE * ring
+    case.mem.put(cq, np.zeros(2 << size_log2, dtype=np.uint64))
+    case.read(base.ring_reg(ring, "BASE_LO"), base_address & 0xFFFFFFFF)
+    case.write(base.ring_reg(ring, "BASE_HI"), base_address >> 32)
+    case.write(base.ring_reg(ring, "SIZE_LOG2"), size_log2)
+    case.write(base.ring_reg(ring, "CQ_LO"), cq & 0xFFFFFFFF)
+    case.write(base.ring_reg(ring, "CQ_HI"), cq >> 32)
+    case.rings[ring] = {"base": base_address, "cq": cq,
+                        "size": 1 << size_log2, "count": 0, "posted": 0,
+                        "commands": []}
+
+
+def expect_cleared_reset_state(case):
+    case.read(base.REG_CTRL, 0)
+    case.read(base.REG_STATUS, 0)
+    case.read(D["BXM_REG_SLOT_STATUS"], 0, 0xFF)
+    case.read(base.ring_reg(0, "HEAD"), 0)
+
+
+def expect_untouched(case, job, label):
+    """A job killed by a reset leaves no completion and no result header."""
+    memory = Memory()
+    memory.put(job.cpl, np.zeros(2, dtype=np.uint64))
+    memory.put(job.result, np.zeros(8, dtype=np.uint64))
+    name = "expect_%s_%s.hex" % (case.name, label)
+    case.expects[name] = memory
+    case.line("expect_mem", name)
+
+
+def case_reset_key_stream(case, soft):
+    """Reset of either kind while a rotation streams its key, reordered.
+
+    The rotation after the reset reads another operand and key, so read
+    data left over from the killed job would show in its result.
+    """
+    n = 4096
+    limbs = case.cfg["lmax"]
+    ps = base.new_params(case, n)
+    sk = base.start(case, ps, latency=(200, 300))
+    case.line("reorder", 1)
+    g = 2 * n - 1
+    glk = fhe.galois_key(ps, sk, g, limbs, case.rng)
+    key_addr, _ = case.put_key(ps, glk)
+    killed, _ = rotate_job(case, ps, base.fresh_ct(case, ps, sk, limbs), g,
+                           glk, key_addr, 0xA1)
+    mid_key = key_word_address(key_addr, limbs, n, 1, limbs // 2, 0, n // 2)
+    case.line("watch", "key_mid", "%x" % mid_key)
+    case.doorbell(0)
+    case.line("wait_watch", "key_mid", killed.timeout)
+    case.line("expect_reads", RESET_READS)
+
+    # Ring 2 base written and ID read in the first cycle after the reset
+    access = first_access(case, 2, base.REG_ID, D["BXM_ID_VALUE"], 0xFFFFFFFF)
+    if soft:
+        case.line("soft_reset_then_write", 200_000, *access)
+        case.poll(base.REG_CTRL, 0, base.CTRL_SOFT_RESET, 1000)
+    else:
+        case.line("reset_then_write", 10, *access)
+    expect_cleared_reset_state(case)
+
+    ring_after_access(case, 2, cq_set=1)
+    case.load_slot(0, ps)
+    case.enable()
+    other_key = fhe.galois_key(ps, sk, g, limbs, case.rng)
+    other_addr, _ = case.put_key(ps, other_key)
+    again, _ = rotate_job(case, ps, base.fresh_ct(case, ps, sk, limbs), g,
+                          other_key, other_addr, 0xA2, ring=2)
+    case.doorbell(2)
+    case.finish(again)
+    expect_untouched(case, killed, "killed")
+
+
+def case_reset_in_soft_reset(case):
+    """Pin reset while a software reset waits for the bus to drain."""
+    ps = base.new_params(case, 8192, limbs=min(2, case.cfg["lmax"]))
+    sk = base.start(case, ps, rings=(0, 1), latency=(300, 400))
+    jobs = []
+    for k in range(6):
+        jobs.append(base.run_linear(case, ps, sk, ("add", "sub", "ptadd")[k % 3],
+                                    1 + k % ps.L, ring=k % 2,
+                                    tag=0x30 + k)[0])
+    case.doorbell(0)
+    case.doorbell(1)
+    case.cycles(3000)
+    case.line("expect_reads", RESET_READS)
+    srst = 1 << D["BXM_STATUS_SRST"]
+    case.write(base.REG_CTRL, base.CTRL_SOFT_RESET)
+    case.read(base.REG_STATUS, srst, srst)
+    access = first_access(case, 2, base.REG_CTRL, 0, 0xFFFFFFFF)
+    case.line("reset_then_write", 10, *access)
+    expect_cleared_reset_state(case)
+    case.read(base.ring_reg(2, "BASE_LO"),
+              (base.RING_MEM + base.RING_STRIDE * 2) & 0xFFFFFFFF)
+
+    # Same commands again, completions to a fresh queue
+    case.cq_set = 1
+    for ring in (0, 1):
+        case.rings[ring]["count"] = 0
+    case.setup_rings((0, 1))
+    case.load_slot(0, ps)
+    case.enable()
+    for job in jobs:
+        index, cpl = case.submit(job.ring, None)
+        assert index == job.index
+        job.cpl = cpl
+    case.doorbell(0)
+    case.doorbell(1)
+    for job in jobs:
+        case.finish(job)
+
+
+def case_reset_idle(case):
+    """Each reset on an idle engine, with an access in its first cycle."""
+    ps = base.new_params(case, 4096, limbs=1)
+    sk = base.start(case, ps)
+    case.cycles(100)
+    slot_status = D["BXM_REG_SLOT_STATUS"]
+    case.line("reset_then_write", 10,
+              *first_access(case, 2, slot_status, 0, 0xFF))
+    expect_cleared_reset_state(case)
+    ring_after_access(case, 2, cq_set=1)
+
+    case.load_slot(0, ps)
+    case.enable()
+    case.cycles(100)
+    case.line("soft_reset_then_write", 200_000,
+              *first_access(case, 3, slot_status, 0, 0xFF))
+    case.poll(base.REG_CTRL, 0, base.CTRL_SOFT_RESET, 1000)
+    expect_cleared_reset_state(case)
+    ring_after_access(case, 3, cq_set=2)
+
+    case.load_slot(0, ps)
+    case.enable()
+    job, _ = base.run_linear(case, ps, sk, "add", 1, ring=3, tag=0x3F)
+    case.doorbell(3)
+    case.finish(job)
+
+
+# ----------------------------------------------------------------------------
+# Galois checks against a reloaded or failed slot
+# ----------------------------------------------------------------------------
+def start_load(case, slot, ps, header_crc=None):
+    """Starts a slot load and returns the address of its last body word."""
+    address = case.alloc(64 + 8 * ps.image.size)
+    case.mem.put(address, images.header(D["BXM_OBJ_PARAM"], ps.psid, ps.logn,
+                                        ps.L, 0, ps.image,
+                                        crc_value=header_crc))
+    case.mem.put(address + 64, ps.image)
+    case.write(D["BXM_REG_SLOT_INDEX"], slot)
+    case.write(D["BXM_REG_SLOT_ADDR_LO"], address & 0xFFFFFFFF)
+    case.write(D["BXM_REG_SLOT_ADDR_HI"], address >> 32)
+    case.write(D["BXM_REG_SLOT_CTRL"], 1)
+    case.read(D["BXM_REG_SLOT_STATUS"], base.SLOT_BUSY, base.SLOT_BUSY)
+    return address + 64 + 8 * (ps.image.size - 1)
+
+
+def poll_load(case, slot, result, loaded):
+    case.poll(D["BXM_REG_SLOT_STATUS"],
+              (base.LOAD[result] << base.SLOT_RESULT_LOW)
+              | ((1 << slot) if loaded else 0),
+              (0xF << base.SLOT_RESULT_LOW) | base.SLOT_BUSY | (1 << slot),
+              3_000_000)
+
+
+def command_end(case, job):
+    state = case.rings[job.ring]
+    return state["base"] + 64 * (job.index % state["size"]) + 56
+
+
+def rejected_rotation(case, ps, sk, ring, slot, tag, g, status, key_g,
+                      event):
+    """Rotation that ends at the command check, with its bound event."""
+    a_addr, _ = case.put_ct(ps, base.fresh_ct(case, ps, sk, 1))
+    glk = fhe.galois_key(ps, sk, key_g, 1, case.rng)
+    key_addr, _ = case.put_key(ps, glk)
+    job = case.job(ring, "rotate", slot, tag, a=a_addr, key=key_addr,
+                   result=case.put_result(1, ps.n), galois=g, status=status,
+                   timeout=3_000_000)
+    case.expect_zero_header(job)
+    label = "%s_%d_%d" % (status, ring, job.index)
+    job.events = [(label, "watch",
+                   command_end(case, job) if event is None else event)]
+    return job
+
+
+def case_galois_after_grow(case):
+    """A slot reloaded from N = 4,096 to the build's largest N.
+
+    g = 8,193 is out of range on the old contents and valid on the new
+    ones. The first command on the new contents waits in its check for
+    the load, so its bound runs from the last beat of the load.
+    """
+    slot = 2
+    n_old = 4096
+    n_new = max_n(case)
+    g = 2 * n_old + 1
+    old_ps = params.ParamSet(n_old, 1, 65537, psid=1 + case.seed % 200,
+                             seed=case.seed)
+    new_ps = params.ParamSet(n_new, 1, 65537, psid=(old_ps.psid + 100) % 256,
+                             seed=case.seed + 1)
+    case.line("latency", 200, 200)
+    case.setup_rings((0, 1))
+    case.load_slot(slot, old_ps)
+    case.enable()
+    old_sk = fhe.SecretKey(old_ps, case.rng)
+    new_sk = fhe.SecretKey(new_ps, case.rng)
+
+    old_job = rejected_rotation(case, old_ps, old_sk, 0, slot, 0x91, g,
+                                "galois", 5, None)
+    base.watch_events(case, old_job)
+    case.doorbell(0)
+    case.finish(old_job)
+    base.bound_events(case, old_job)
+
+    load_end = start_load(case, slot, new_ps)
+    new_jobs = [rejected_rotation(case, new_ps, new_sk, 1, slot, 0x92,
+                                  2 * n_new + 1, "galois", 5, load_end),
+                rejected_rotation(case, new_ps, new_sk, 1, slot, 0x93, 4,
+                                  "galois", 5, None)]
+    a_ct = base.fresh_ct(case, new_ps, new_sk, 1)
+    glk = fhe.galois_key(new_ps, new_sk, g, 1, case.rng)
+    key_addr, _ = case.put_key(new_ps, glk)
+    good, _ = rotate_job(case, new_ps, a_ct, g, glk, key_addr, 0x94, ring=1,
+                         slot=slot)
+    new_jobs.append(good)
+    for job in new_jobs:
+        base.watch_events(case, job)
+    case.doorbell(1)
+    poll_load(case, slot, "ok", True)
+    for job in new_jobs:
+        case.finish(job)
+        base.bound_events(case, job)
+
+
+def case_galois_bad_reload(case):
+    """Rotations on a slot whose reload failed its CRC report SLOT.
+
+    The first waits in its check for the failing load, and the others
+    carry an even g, a g past 2N and a valid g. A good reload then
+    brings the slot back.
+    """
+    slot = 2
+    n = 4096
+    ps = params.ParamSet(n, 1, 65537, psid=1 + case.seed % 200,
+                         seed=case.seed)
+    case.line("latency", 200, 200)
+    case.setup_rings((0, 1))
+    case.load_slot(slot, ps)
+    case.enable()
+    sk = fhe.SecretKey(ps, case.rng)
+
+    def good_rotation(ring, tag, g):
+        glk = fhe.galois_key(ps, sk, g, 1, case.rng)
+        key_addr, _ = case.put_key(ps, glk)
+        return rotate_job(case, ps, base.fresh_ct(case, ps, sk, 1), g, glk,
+                          key_addr, tag, ring=ring, slot=slot)[0]
+
+    first = good_rotation(0, 0xC1, 3)
+    case.doorbell(0)
+    case.finish(first)
+
+    load_end = start_load(case, slot, ps, header_crc=ps.crc() ^ 0x1)
+    bad_jobs = [rejected_rotation(case, ps, sk, 1, slot, 0xC2, 4, "slot", 5,
+                                  load_end)]
+    for tag, g in ((0xC3, 2 * n + 1), (0xC4, 2 * n - 1)):
+        bad_jobs.append(rejected_rotation(case, ps, sk, 1, slot, tag, g,
+                                          "slot", 2 * n - 1, None))
+    for job in bad_jobs:
+        base.watch_events(case, job)
+    case.doorbell(1)
+    poll_load(case, slot, "crc", False)
+    for job in bad_jobs:
+        case.finish(job)
+        base.bound_events(case, job)
+
+    case.load_slot(slot, ps)
+    last = good_rotation(0, 0xC5, 2 * n - 1)
+    case.doorbell(0)
+    case.finish(last)
+
+
+# ----------------------------------------------------------------------------
+# Single-bit scratchpad error
+# ----------------------------------------------------------------------------
+def case_ecc_single(case):
+    """One flipped bit in a row that the add reads back, as in mal_ecc.
+
+    The row is read once, so ECC_CORR counts exactly one read and the
+    result is exact.
+    """
+    n = max_n(case)
+    limbs = case.cfg["lmax"]
+    ps = base.new_params(case, n)
+    sk = base.start(case, ps)
+    case.write(D["BXM_REG_ECC_CORR"], 0)
+    case.write(D["BXM_REG_ECC_UNCORR"], 0)
+    job, _ = base.run_linear(case, ps, sk, "add", limbs, tag=0xE5)
+    case.doorbell(0)
+    case.cycles(12_000)
+    case.line("ecc_flip", 5, 10, 3)
+    case.finish(job)
+    case.read(D["BXM_REG_ECC_CORR"], 1)
+    case.read(D["BXM_REG_ECC_UNCORR"], 0)
+
+
+# ----------------------------------------------------------------------------
 # Registry
 # ----------------------------------------------------------------------------
 def rotation_elements(n):
@@ -365,7 +687,10 @@ def names(build):
            "ctmul_max_residue_nmax", "ecc_double_relin",
            "ecc_double_relin_nmax", "abort_key_slverr", "abort_key_range",
            "ctmul_back_to_back", "chain_equality", "chain_equality_nmax",
-           "chain_sum", "chain_sum_nmax"]
+           "chain_sum", "chain_sum_nmax", "mal_range_last_nmax",
+           "mal_range_last_a_nmax", "reset_key_stream",
+           "soft_reset_key_stream", "reset_in_soft_reset", "reset_idle",
+           "galois_after_grow", "galois_bad_reload", "ecc_single"]
     for logn in range(12, cfg["logn_max"] + 1):
         for g in rotation_elements(1 << logn):
             out.append("rotate_n%d_l2_g%d" % (1 << logn, g))
@@ -390,4 +715,15 @@ GENERATORS = {
                                                             4),
     "chain_sum": lambda case: case_chain_sum(case, 4096),
     "chain_sum_nmax": lambda case: case_chain_sum(case, max_n(case)),
+    "mal_range_last_nmax": lambda case: base.case_malformed(
+        case, "range_last", largest=True),
+    "mal_range_last_a_nmax": lambda case: base.case_malformed(
+        case, "range_last_a", largest=True),
+    "reset_key_stream": lambda case: case_reset_key_stream(case, False),
+    "soft_reset_key_stream": lambda case: case_reset_key_stream(case, True),
+    "reset_in_soft_reset": case_reset_in_soft_reset,
+    "reset_idle": case_reset_idle,
+    "galois_after_grow": case_galois_after_grow,
+    "galois_bad_reload": case_galois_bad_reload,
+    "ecc_single": case_ecc_single,
 }
