@@ -684,7 +684,7 @@ def malformed_job(case, ps, sk, kind, ring=0, tag=0x77, limbs=None,
         key_addr = 0x40
     elif kind == "cmd_galois":
         galois = 3
-    elif kind in ("crc_key", "range_key"):
+    elif kind in ("crc_key", "range_key", "range_key_last"):
         op = "rotate"
         b_obj = None
         galois = 2 * n - 1
@@ -692,6 +692,9 @@ def malformed_job(case, ps, sk, kind, ring=0, tag=0x77, limbs=None,
         key_kw = {}
         if kind == "crc_key":
             key_kw["crc_value"] = images.crc.crc32c_words(glk.body()) ^ 0x4
+        elif kind == "range_key_last":
+            # Last word of the key, target q_(l-1), set to that modulus
+            glk.rows[limbs, limbs - 1, 1, n - 1] = ps.q[limbs - 1]
         else:
             # P residue of the last digit, component 1, last word
             glk.rows[0, limbs - 1, 1, n - 1] = ps.P
@@ -759,6 +762,8 @@ def malformed_job(case, ps, sk, kind, ring=0, tag=0x77, limbs=None,
     elif kind == "range_key":
         word = np.ravel_multi_index((0, limbs - 1, 1, n - 1), glk.rows.shape)
         events = [("watch", key_addr + 64 + 8 * int(word))]
+    elif kind == "range_key_last":
+        events = [("watch", key_addr + key_len - 8)]
     elif kind == "crc":
         events = [("watch", a_addr + a_len - 8)]
     elif kind == "crc_key":

@@ -690,7 +690,8 @@ def names(build):
            "chain_sum", "chain_sum_nmax", "mal_range_last_nmax",
            "mal_range_last_a_nmax", "reset_key_stream",
            "soft_reset_key_stream", "reset_in_soft_reset", "reset_idle",
-           "galois_after_grow", "galois_bad_reload", "ecc_single"]
+           "galois_after_grow", "galois_bad_reload", "ecc_single",
+           "mal_range_key_last", "mal_range_key_last_nmax"]
     for logn in range(12, cfg["logn_max"] + 1):
         for g in rotation_elements(1 << logn):
             out.append("rotate_n%d_l2_g%d" % (1 << logn, g))
@@ -726,4 +727,8 @@ GENERATORS = {
     "galois_after_grow": case_galois_after_grow,
     "galois_bad_reload": case_galois_bad_reload,
     "ecc_single": case_ecc_single,
+    "mal_range_key_last": lambda case: base.case_malformed(
+        case, "range_key_last"),
+    "mal_range_key_last_nmax": lambda case: base.case_malformed(
+        case, "range_key_last", largest=True),
 }
