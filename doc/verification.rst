@@ -1157,9 +1157,9 @@ and the cases below, which run with ``make test_full`` only:
   c1_reused_result that its per-landing list leaves out, so that every
   malformed class runs on both builds,
 * on both builds, mal_range_last_nmax, mal_range_last_a_nmax,
-  mal_range_key_last, mal_range_key_last_nmax, reset_idle, reset_key_stream, soft_reset_key_stream,
-  reset_in_soft_reset, galois_after_grow, galois_bad_reload and
-  ecc_single.
+  mal_range_key_last, mal_range_key_last_nmax, reset_idle,
+  reset_key_stream, soft_reset_key_stream, reset_in_soft_reset,
+  galois_after_grow, galois_bad_reload, ecc_single and stream_all.
 
 The split is given below.
 
@@ -1168,20 +1168,22 @@ Cases                          Per-landing list                              Ful
 ============================== ============================================= =====================================
 add, sub, ptadd, large         once at every N and once at 1, 4 and 8 limbs  the rest of N 4,096 to 16,384 by
                                (nine cases)                                  1 to 8 limbs
-add, sub, ptadd, small         N = 4,096 with one limb, N = 8,192 with four  N = 4,096 with 2 and 4 limbs,
-                               limbs                                         N = 8,192 with 1 and 2 limbs
+add, sub, ptadd, small         N = 4,096 with one limb, N = 8,192 with four  N = 4,096 with 2 to 4 limbs,
+                               limbs                                         N = 8,192 with 1 to 3 limbs
 ptmul                          N = 4,096 with one limb, the build's largest  the rest of the cross
                                N and limb count
 moddrop                        N = 4,096 with two limbs, the build's         the rest of the cross
                                largest N and limb count
-rotate, ctmul                  every listed size                             none
+rotate, ctmul                  every listed size                             the rest of the cross
 malformed, slot, ring, reset,  all but the cases listed above                the cases listed above
 review, stream
 ============================== ============================================= =====================================
 
-Rotation and multiply run at the two sizes of each build that the
+Rotation and multiply run in every landing at the sizes that the
 per-landing list names (N = 4,096 and the build's largest N), and the
-rest of their size cross is in neither list.
+rest of their size cross runs from the full list. With t = 65,537 a
+multiply of one or two limbs leaves no budget, so those cases check the
+NOISE status rather than a product.
 
 5.3 Mutants
 -----------
