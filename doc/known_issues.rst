@@ -22,15 +22,16 @@ Figures name the make target that measured them.
      - Reason
    * - ``top_ctmul_n16384_l8_rb`` fails on the large build (cycle target)
      - With responses reordered and interleaved and 20% backpressure on
-       every channel, the multiply at N = 16,384 and eight limbs takes up
-       to 789,910 cycles from doorbell to completion against the target
-       of 750,000 (``make case C=ctmul_n16384_l8_rb BUILD=large SEED=2``,
-       seeds 1 to 3, measured before the scratchpad arbiter gained its
-       register stage). The result is exact and lane use is 96.6%. The
-       read channel then delivers at most 0.8 beats per cycle, so the
-       294,912 key beats alone need 368,640 cycles, and the compute that
-       does not overlap the key stream has to shrink by about 40,000
-       cycles. Without backpressure the same job takes 680,591 cycles
+       every channel, the multiply at N = 16,384 and eight limbs takes
+       784,290, 784,266 and 783,875 cycles from doorbell to completion
+       for seeds 1, 2 and 3 against the target of 750,000
+       (``make case C=ctmul_n16384_l8_rb BUILD=large SEED=1``, and
+       ``SEED=2`` and ``SEED=3``). The result is exact and lane use is
+       96.7%. The read channel then delivers at most 0.8 beats per cycle,
+       so the 294,912 key beats alone need 368,640 cycles, and the
+       compute that does not overlap the key stream has to shrink by
+       about 34,000 cycles. Without backpressure the same job takes
+       680,591 cycles for every seed
        (``make case C=ctmul_n16384_l8 BUILD=large``) and meets the target.
    * - ``top_abort_key_slverr`` and ``top_abort_key_range`` fail on the
        large build (write after detection)
@@ -56,6 +57,12 @@ Figures name the make target that measured them.
        the job has written by the first key beat of target limb 1, and the
        first read of a live row reports ECC. That read may come from the
        scale-and-round of e1 or e0 rather than from the key switch.
+   * - Resets during key streaming reach about 20 reads, not 32
+     - ``reset_key_stream`` and ``soft_reset_key_stream`` reset the block
+       at a key beat of the second target limb and require 16 read bursts
+       outstanding. They find 18 on the large build and 20 on the small
+       build, and ``reset_in_soft_reset`` finds 22 on both, so no case
+       resets the block with all 32 read IDs in use.
    * - Scrub checked by equality only
      - ``spad_expect_scrubbed`` checks that every word a job changed ends
        with one common code. It reads 0 in both builds, but the check does
@@ -64,7 +71,7 @@ Figures name the make target that measured them.
    * - Read rate of a lone LP with interleaved responses
      - Inside a stream of transfers, ingest and the key stream take one
        beat per cycle with interleaved returns (``make unit T=dma``). A
-       single LP with nothing queued behind it runs at 0.86 to 0.88
+       single LP with nothing queued behind it runs at 0.86 to 0.89
        beats per cycle from request to last beat, because the memory
        model spreads its last bursts over every due ID and bxm_dma hands
        them out in address order, so they drain after the final beat

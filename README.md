@@ -100,37 +100,51 @@ stream2000 took 34.1 CPU-minutes and passed.
 ## Measured results
 
 The figures below come from the simulation of the RTL with the AXI4
-memory model at 200 cycles of read latency. Synthesis results follow in
-the next section. No layout has been run, so nothing here says that the
-design closes at 400 MHz after placement and routing.
+memory model at 200 cycles of read latency and up to 32 reads
+outstanding. Synthesis results follow in the next section. No layout has
+been run, so nothing here says that the design closes at 400 MHz after
+placement and routing.
+
+Each operation was run at the largest size of each build, N = 16,384
+with eight limbs on the large build and N = 8,192 with four limbs on the
+small one, on the merged design with the key-stream changes, the
+scratchpad arbiter's register stage and the result-CRC wait of bxm_dma.
+The doorbell-to-completion times and the butterfly lane use (NTT_BUSY
+over NTT_CYCLES, for operations with NTT phases) are listed below with
+the make target of each, where SEED defaults to 1. Every run ended with
+a result that is bit-exact with the reference model.
+
+| Operation | Large build, cycles | Lane use | Small build, cycles | Lane use | Target | Measured by |
+|---|---|---|---|---|---|---|
+| Add | 100,590 | | 52,164 | | | `make case C=add_n16384_l8 BUILD=large`, `make case C=add_n8192_l4 BUILD=small` |
+| Subtract | 100,590 | | 52,164 | | | `make case C=sub_n16384_l8 BUILD=large`, `make case C=sub_n8192_l4 BUILD=small` |
+| Plaintext add | 69,099 | | 36,289 | | | `make case C=ptadd_n16384_l8 BUILD=large`, `make case C=ptadd_n8192_l4 BUILD=small` |
+| Plaintext multiply | 131,170 | 92.9% | 106,240 | 95.7% | lane use 75% | `make case C=ptmul_n16384_l8 BUILD=large`, `make case C=ptmul_n8192_l4 BUILD=small` |
+| Multiply with relinearization, seeds 1, 2 and 3 | 680,591 for each seed | 96.7% | 438,009 for each seed | 97.7% | 750,000 and 500,000 cycles, lane use 75% | `make case C=ctmul_n16384_l8 BUILD=large SEED=1` (and SEED=2, 3), `make case C=ctmul_n8192_l4 BUILD=small SEED=1` (and SEED=2, 3) |
+| The same multiply with reordered and interleaved responses and 20% backpressure, seeds 1, 2 and 3 | 784,290, 784,266 and 783,875, misses | 96.7% | 457,569, 457,646 and 457,495 | 97.6% to 97.7% | 750,000 and 500,000 cycles, lane use 75% | `make case C=ctmul_n16384_l8_rb BUILD=large SEED=1` (and SEED=2, 3), `make case C=ctmul_n8192_l4_rb BUILD=small SEED=1` (and SEED=2, 3) |
+| Rotation by g = 2N - 1 | 401,825 | 97.9% | 163,944 | 98.5% | lane use 75% | `make case C=rotate_n16384_l8 BUILD=large`, `make case C=rotate_n8192_l4 BUILD=small` |
+| Modulus drop | 68,492 | | 34,810 | | | `make case C=moddrop_n16384_l8 BUILD=large`, `make case C=moddrop_n8192_l4 BUILD=small` |
+
+Without reordering and backpressure the memory model has a fixed
+latency, so the multiply takes the same number of cycles for every
+seed. With reordering and 20% backpressure the large build misses its
+multiply target by about 34,000 cycles, which stands with the other open
+items in the known-issues list (doc/known_issues.rst).
+
+The other figures are listed below. They were measured on the same
+design.
 
 | Figure | Large build | Small build | Target | Measured by |
 |---|---|---|---|---|
-| Multiply with relinearization, doorbell to completion, worst of seeds 1 to 3 with and without reordering and backpressure | 789,910 cycles (N = 16,384, l = 8), misses | 464,002 cycles (N = 8,192, l = 4) | 750,000 and 500,000 | `make case C=ctmul_n16384_l8_rb BUILD=large SEED=2`, `make case C=ctmul_n8192_l4_rb BUILD=small SEED=2` |
-| Butterfly lane use in those multiplies, worst run | 96.6% | 97.6% | 75% | same runs (NTT_BUSY over NTT_CYCLES) |
-| Rotation, doorbell to completion | 469,341 cycles (N = 16,384, l = 8) | | | `make case C=rotate_n16384_l8 BUILD=large`, before the key-stream changes |
-| Plaintext multiply, doorbell to completion | 131,175 cycles (N = 16,384, l = 8) | | | `make case C=ptmul_n16384_l8 BUILD=large` |
-| Lane use, back-to-back NTTs, full grant | 91.2% to 97.7% | 97.4% to 98.3% | 75% | `make unit T=ntt` |
-| Rejected command (malformed, unloaded slot, Galois element), last fetch beat to completion, 20-cycle write latency | 48 cycles at most | 32 cycles at most | 20,000 | `make case C=stream BUILD=large`, `make case C=stream BUILD=small` |
-| Any malformed job of the stream, detection to completion | 388 cycles at most | 673 cycles at most | 20,000 | same runs |
-| AXI4 read rate inside a stream of 4 LPs with interleaved responses (ingest, key stream and both at once) | 1.00 beats per cycle | 1.00 | 1 | `make unit T=dma` |
-| AXI4 read rate of one lone LP | 0.87 interleaved, 0.99 to 1.00 in order | 0.86 to 0.88, 0.99 to 1.00 | | `make unit T=dma` |
+| Lane use, back-to-back NTTs, full grant | 91.1% to 97.7% | 97.4% to 98.3% | 75% | `make unit T=ntt BUILD=large`, `make unit T=ntt BUILD=small` |
+| Command rejected at its check (malformed command, unloaded slot, Galois element) in the 200-job stream, last fetch beat to completion, latency 20 to 400 cycles with reordering and 10% backpressure | 42 cycles at most (32 commands) | 35 cycles at most (32 commands) | 20,000 | `make case C=stream BUILD=large`, `make case C=stream BUILD=small` |
+| Any malformed job of that stream, detection to completion | 914 cycles at most (86 bounds) | 883 cycles at most (86 bounds) | 20,000 | same runs |
+| AXI4 read rate inside a stream of 4 LPs with interleaved responses (ingest, key stream and both at once) | 1.00 beats per cycle | 1.00 | 1 | `make unit T=dma BUILD=large`, `make unit T=dma BUILD=small` |
+| AXI4 read rate of one lone LP | 0.86 interleaved, 1.00 in order | 0.87 to 0.89 interleaved, 0.99 to 1.00 in order | | same runs |
 
-Without reordering and backpressure the multiply takes 686,302 cycles on
-the large build and 445,413 on the small build for every seed, because
-the memory model then has a fixed latency. With the scratchpad arbiter's
-added register stage, the large multiply takes 680,591 cycles with lane
-use 96.7% (`make case C=ctmul_n16384_l8 BUILD=large`, seed 1), measured
-before bxm_dma began to hold the last body response for its CRC. The
-other seeds and the runs with reordering and backpressure were not
-repeated after those two changes. Every listed top-level case that is
-not on the known-failure list is bit-exact with the reference model, and every malformed class
-reports its own status. With reordering and 20% backpressure the
-large build misses its multiply target, which stands with the other
-open items in the known-issues list (doc/known_issues.rst). The
-large-build multiply runs used a testbench built before the write-path
-row register of bxm_dma and the CRC logic as parity trees, neither of
-which moves a cycle of the schedule.
+Every listed top-level case that is not on the known-failure list is
+bit-exact with the reference model, and every malformed class reports
+its own status.
 
 ## Arrays kept in flops
 
