@@ -131,7 +131,11 @@ The findings of the first review are listed below.
        jobs and waits for all outstanding transactions before it clears
        any state.
      - ``r7_reset_first_access``, ``r7_soft_reset_first_access``,
-       ``reset_mid_traffic``, ``soft_reset_mid_traffic`` (existing)
+       ``reset_mid_traffic``, ``soft_reset_mid_traffic`` (existing).
+       ``reset_key_stream`` and ``soft_reset_key_stream`` reset the block
+       during key streaming with reordered responses and 18 to 20 reads
+       outstanding, and ``reset_in_soft_reset`` applies the pin reset
+       inside a software reset (existing, full lists).
    * - R8
      - Slot 2 is reloaded from N = 16,384 to 4,096 while a rotation with
        g = 9,001 naming it is decoded. The job runs with g mod 8,192 and
@@ -144,7 +148,9 @@ The findings of the first review are listed below.
        ``c4_slot_reload``, whose reload changes N (existing). The
        ``rotate_*`` cases use g = 2N - 1 (existing). A rotation on a slot
        reloaded to another N (``galois_after_reload``) and an unloaded
-       slot together with a bad g (``slot_and_galois``) (existing).
+       slot together with a bad g (``slot_and_galois``) (existing). A
+       reload to a larger N (``galois_after_grow``) and a failed reload
+       with a bad g (``galois_bad_reload``) (existing, full lists).
    * - R9
      - Job A writes result R and job B on another ring reads R. The
        completion's write response overtakes the header's, B is released
