@@ -665,6 +665,15 @@ listed below.
        drain (STATUS.SRST read as 1), CTRL read as 0 in the first cycle
        after it, then the same jobs again are exact
      - existing
+   * - top_reset_slot_load
+     - reset_slot_load
+     - a pin reset while a slot load reads its object, with a SLOT_INDEX
+       write and a SLOT_STATUS read in the first cycle after it, then a
+       software reset while a load reads, during which a second load is
+       started. SLOT_STATUS reads 0 after each reset, the registers
+       written during the software reset read 0, and the slot then loads
+       and runs an add that is exact.
+     - existing
    * - top_galois_after_grow
      - galois_after_grow
      - g = 8,193 reports GALOIS on a slot at N = 4,096, and after a reload
@@ -1159,7 +1168,7 @@ and the cases below, which run with ``make test_full`` only:
 * on both builds, mal_range_last_nmax, mal_range_last_a_nmax,
   mal_range_key_last, mal_range_key_last_nmax, reset_idle,
   reset_key_stream, soft_reset_key_stream, reset_in_soft_reset,
-  galois_after_grow, galois_bad_reload, ecc_single and stream_all.
+  reset_slot_load, galois_after_grow, galois_bad_reload, ecc_single and stream_all.
 
 The split is given below.
 

@@ -503,6 +503,60 @@ def case_reset_idle(case):
     case.finish(job)
 
 
+def case_reset_slot_load(case):
+    """Each reset while a slot load is reading its object.
+
+    A load started during the software reset is ignored, and the
+    registers written then are cleared at its end.
+    """
+    slot = 1
+    ps = base.new_params(case, max_n(case))
+    sk = fhe.SecretKey(ps, case.rng)
+    case.line("latency", 200, 200)
+    case.setup_rings((0,))
+    case.enable()
+    slot_status = D["BXM_REG_SLOT_STATUS"]
+    status_mask = (0xF << base.SLOT_RESULT_LOW) | base.SLOT_BUSY | 0xFF
+
+    # Pin reset, then a SLOT_INDEX write and SLOT_STATUS read in its first cycle
+    start_load(case, slot, ps)
+    case.line("reset_then_write", 10, "%x" % D["BXM_REG_SLOT_INDEX"], "3",
+              "%x" % slot_status, "0", "%x" % status_mask)
+    case.read(D["BXM_REG_SLOT_INDEX"], 3, 0x7)
+    expect_cleared_reset_state(case)
+
+    # Software reset, with a load started while it waits for the bus
+    case.enable()
+    start_load(case, slot, ps)
+    srst = 1 << D["BXM_STATUS_SRST"]
+    case.write(base.REG_CTRL, base.CTRL_SOFT_RESET)
+    case.read(base.REG_STATUS, srst, srst)
+    ignored = case.alloc(64 + 8 * ps.image.size)
+    case.mem.put(ignored, images.header(D["BXM_OBJ_PARAM"], ps.psid, ps.logn,
+                                        ps.L, 0, ps.image))
+    case.mem.put(ignored + 64, ps.image)
+    case.write(D["BXM_REG_SLOT_INDEX"], 2)
+    case.write(D["BXM_REG_SLOT_ADDR_LO"], ignored & 0xFFFFFFFF)
+    case.write(D["BXM_REG_SLOT_ADDR_HI"], ignored >> 32)
+    case.write(D["BXM_REG_SLOT_CTRL"], 1)
+    case.poll(base.REG_CTRL, 0, base.CTRL_SOFT_RESET, 200_000)
+    case.read(slot_status, 0, status_mask)
+    case.read(D["BXM_REG_SLOT_INDEX"], 0, 0x7)
+    case.read(D["BXM_REG_SLOT_ADDR_LO"], 0)
+    case.cycles(2000)
+    case.read(slot_status, 0, status_mask)
+    expect_cleared_reset_state(case)
+
+    # The slot loads and runs a job afterwards
+    case.cq_set = 1
+    case.setup_rings((0,))
+    case.load_slot(slot, ps)
+    case.enable()
+    job, _ = base.run_linear(case, ps, sk, "add", 1, slot=slot, tag=0x5A)
+    case.doorbell(0)
+    case.finish(job)
+
+
 # ----------------------------------------------------------------------------
 # Galois checks against a reloaded or failed slot
 # ----------------------------------------------------------------------------
@@ -691,7 +745,8 @@ def names(build):
            "mal_range_last_a_nmax", "reset_key_stream",
            "soft_reset_key_stream", "reset_in_soft_reset", "reset_idle",
            "galois_after_grow", "galois_bad_reload", "ecc_single",
-           "mal_range_key_last", "mal_range_key_last_nmax"]
+           "mal_range_key_last", "mal_range_key_last_nmax",
+           "reset_slot_load"]
     for logn in range(12, cfg["logn_max"] + 1):
         for g in rotation_elements(1 << logn):
             out.append("rotate_n%d_l2_g%d" % (1 << logn, g))
@@ -731,4 +786,5 @@ GENERATORS = {
         case, "range_key_last"),
     "mal_range_key_last_nmax": lambda case: base.case_malformed(
         case, "range_key_last", largest=True),
+    "reset_slot_load": case_reset_slot_load,
 }
