@@ -802,7 +802,9 @@ coefficient at or above q_i   mal_range, mal_range_last (last beat of the last l
                               at the build's largest N and limb count),
                               mal_range_key_last and mal_range_key_last_nmax (the
                               last word of a Galois key equal to q_(l-1), at
-                              N = 4,096 and at the largest size)
+                              N = 4,096 and at the largest size),
+                              mal_range_pt_last_nmax (the last plaintext word of a
+                              PTMUL equal to t at the largest size)
 parameter or level mismatch   mal_param_psid, mal_param_logn, mal_param_level,          PARAM
                               mal_param_limbs_mix, mal_param_type
 unloaded slot                 mal_slot                                                  SLOT
@@ -1166,7 +1168,8 @@ and the cases below, which run with ``make test_full`` only:
   c1_reused_result that its per-landing list leaves out, so that every
   malformed class runs on both builds,
 * on both builds, mal_range_last_nmax, mal_range_last_a_nmax,
-  mal_range_key_last, mal_range_key_last_nmax, reset_idle,
+  mal_range_key_last, mal_range_key_last_nmax, mal_range_pt_last_nmax,
+  reset_idle,
   reset_key_stream, soft_reset_key_stream, reset_in_soft_reset,
   reset_slot_load, galois_after_grow, galois_bad_reload, ecc_single and stream_all.
 

@@ -618,6 +618,11 @@ def malformed_job(case, ps, sk, kind, ring=0, tag=0x77, limbs=None,
         m = message(case, ps)
         m[n // 2] = ps.t
         b_obj = fhe.Plaintext(m)
+    elif kind == "range_pt_last":
+        op = "ptmul"
+        m = message(case, ps)
+        m[n - 1] = ps.t
+        b_obj = fhe.Plaintext(m)
     elif kind == "param_psid":
         b_kw["psid"] = (ps.psid % 255) + 1
     elif kind == "param_logn":
@@ -759,6 +764,8 @@ def malformed_job(case, ps, sk, kind, ring=0, tag=0x77, limbs=None,
         events = [("watch", a_addr + a_len - 8)]
     elif kind == "range_pt":
         events = [("watch", b_addr + 64 + 8 * (n // 2))]
+    elif kind == "range_pt_last":
+        events = [("watch", b_addr + b_len - 8)]
     elif kind == "range_key":
         word = np.ravel_multi_index((0, limbs - 1, 1, n - 1), glk.rows.shape)
         events = [("watch", key_addr + 64 + 8 * int(word))]

@@ -746,7 +746,7 @@ def names(build):
            "soft_reset_key_stream", "reset_in_soft_reset", "reset_idle",
            "galois_after_grow", "galois_bad_reload", "ecc_single",
            "mal_range_key_last", "mal_range_key_last_nmax",
-           "reset_slot_load"]
+           "reset_slot_load", "mal_range_pt_last_nmax"]
     for logn in range(12, cfg["logn_max"] + 1):
         for g in rotation_elements(1 << logn):
             out.append("rotate_n%d_l2_g%d" % (1 << logn, g))
@@ -787,4 +787,6 @@ GENERATORS = {
     "mal_range_key_last_nmax": lambda case: base.case_malformed(
         case, "range_key_last", largest=True),
     "reset_slot_load": case_reset_slot_load,
+    "mal_range_pt_last_nmax": lambda case: base.case_malformed(
+        case, "range_pt_last", largest=True),
 }
