@@ -32,17 +32,6 @@ Figures name the make target that measured them.
        does not overlap the key stream has to shrink by about 40,000
        cycles. Without backpressure the same job takes 680,591 cycles
        (``make case C=ctmul_n16384_l8 BUILD=large``) and meets the target.
-   * - ``top_abort_key_slverr`` and ``top_abort_key_range`` fail on the
-       large build (write after detection)
-     - A rotation at N = 4,096 with eight limbs is aborted during key
-       streaming by a SLVERR in the first third of the key or by a key
-       word equal to P. 21 read bursts are now outstanding at detection
-       (at least 16 asked), but ``abort_expect`` reports a one-beat write
-       at 0x1A8E000 after detection in both cases
-       (``make case C=abort_key_slverr BUILD=large``). The same cases pass
-       on the small build. Whether the write belongs to the following job,
-       whose result header invalidation is one beat on the 512-bit bus,
-       or to the aborted one has not been analysed.
    * - ``top_reject_behind_wait`` fails on the large build
      - The completion at 0x41000000 is not seen within the case's wait of
        133,728 cycles (``make case C=reject_behind_wait BUILD=large``).

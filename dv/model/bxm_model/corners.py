@@ -200,8 +200,12 @@ def case_abort_key(case, kind):
     case.doorbell(0)
     case.finish(bad)
     case.line("bound", "key_fault", "%x" % bad.cpl, 20000)
-    case.line("abort_expect", "key_fault", "%x" % bad.cpl, 1)
     case.line("wb_expect", "aborted", 0)
+
+    # The abort watch logs every write after the event, so it is checked
+    # before the next job starts its write-back
+    case.line("abort_expect", "key_fault", "%x" % bad.cpl,
+              ABORT_READS[case.build])
     case.line("error_clear")
 
     # A rotation with a good key afterwards must be exact
@@ -211,12 +215,6 @@ def case_abort_key(case, kind):
                          good_key, good_addr, 0xAC)
     case.doorbell(0)
     case.finish(good)
-
-    # The count at detection is checked first, so a shortfall is reported
-    # after every other check of the case has run
-    if ABORT_READS[case.build] > 1:
-        case.line("abort_expect", "key_fault", "%x" % bad.cpl,
-                  ABORT_READS[case.build])
 
 
 # ----------------------------------------------------------------------------
