@@ -87,20 +87,6 @@ Figures name the make target that measured them.
        bit-serial XOR fold stayed about 80 gates deep. bxm_crc32c_step
        and bxm_crc32c_shift now form each bit as the parity of a
        constant mask, but neither unit has been synthesized again.
-   * - ``top_ring_wrap_max`` not run to its end after the result CRC fix
-     - ring_wrap_max stopped at command 32,767, a SUB between rejected
-       commands, of ring 0 in the small build and of ring 1 in the large
-       build, with an exact result body and a wrong CRC-32C in the result
-       header. The same fault failed reject_beside_job and
-       reject_near_completion. The header was released by the write
-       response of the last body burst, which can arrive before the CRC
-       of that burst has left the 17-stage x^(8n) shifter, so the header
-       missed the CRC of the last LP. bxm_dma now holds the response of
-       the last burst of a body transfer until every CRC report of its
-       job is out. Both cases pass. A run of ring_wrap_max on the small
-       build went past command 32,767 of every ring with exact results,
-       but it was stopped after 10 minutes, before the end of the case,
-       and the large build has not been run.
    * - ``top_stream2000`` on the small build not run to its end
      - One run takes about 34 CPU-minutes of simulation on the large
        build and about 50 on the small one, so the large build runs it
