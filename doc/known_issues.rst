@@ -87,13 +87,6 @@ Figures name the make target that measured them.
        bit-serial XOR fold stayed about 80 gates deep. bxm_crc32c_step
        and bxm_crc32c_shift now form each bit as the parity of a
        constant mask, but neither unit has been synthesized again.
-   * - ``top_stream2000`` on the small build not run to its end
-     - One run takes about 34 CPU-minutes of simulation on the large
-       build and about 50 on the small one, so the large build runs it
-       in ``make test`` and ``make stream2000`` runs the small build.
-       The large build's run passes (``.ci/run``, 2,046 CPU-seconds of
-       simulation). The small build's run has not been completed. stream_mix, the
-       same stream with 200 jobs, passes on both builds.
    * - Per-landing CI time above its aim, not measured in full
      - ``.ci/run`` is meant to stay within about 60 CPU-minutes. The
        large build's stream2000 alone takes about 34 CPU-minutes of

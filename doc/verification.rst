@@ -1035,17 +1035,19 @@ Case         Build  Generation   Simulation    Cycles         Run
 ============ ====== ============ ============= ============== =====================
 stream_mix   small  3.2 s        309 s         2,637,262      to its end
 stream_mix   large  3.2 s        252 s         1,188,694      to its end
-stream2000   small  26 s         78 s          not reached    first 46 jobs only
+stream2000   small  46 s         3,038 s       24,743,237     to its end
 stream2000   large  24 s         2,017 s       12,210,683     to its end
 ============ ====== ============ ============= ============== =====================
 
-stream2000 writes about 600 MB of image files. The stream runs above
-had the 20,000-cycle limit of their ``bound`` lines raised so that they
-ran past the bound misses of the current bxm_cmd (Brixham-FHE Known
-Issues). In the large build's stream2000 all 1,400 valid results were
-exact, all 600 malformed jobs reported their own class, and 16 of 808
-bounds were missed, all by classes of the command check. stream2000
-has not been run to its end on the small build.
+stream2000 writes about 600 MB of image files. The other stream runs
+above had the 20,000-cycle limit of their ``bound`` lines raised so that
+they ran past the bound misses of an earlier bxm_cmd. In the large
+build's stream2000 all 1,400 valid results were exact, all 600 malformed
+jobs reported their own class, and 16 of 808 bounds were missed, all by
+classes of the command check. The small build's run
+(``make stream2000``) kept the limit of 20,000 cycles. All 1,400 valid
+results were exact, all 600 malformed jobs reported their own class,
+and all 808 bounds were met, the longest at 3,107 cycles.
 
 5 Runs
 ======
