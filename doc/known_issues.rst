@@ -33,17 +33,6 @@ Figures name the make target that measured them.
        about 34,000 cycles. Without backpressure the same job takes
        680,591 cycles for every seed
        (``make case C=ctmul_n16384_l8 BUILD=large``) and meets the target.
-   * - ``top_abort_key_slverr`` and ``top_abort_key_range`` fail on the
-       large build (write after detection)
-     - A rotation at N = 4,096 with eight limbs is aborted during key
-       streaming by a SLVERR in the first third of the key or by a key
-       word equal to P. 21 read bursts are now outstanding at detection
-       (at least 16 asked), but ``abort_expect`` reports a one-beat write
-       at 0x1A8E000 after detection in both cases
-       (``make case C=abort_key_slverr BUILD=large``). The same cases pass
-       on the small build. Whether the write belongs to the following job,
-       whose result header invalidation is one beat on the 512-bit bus,
-       or to the aborted one has not been analysed.
    * - ``top_reject_behind_wait`` fails on the large build
      - The completion at 0x41000000 is not seen within the case's wait of
        133,728 cycles (``make case C=reject_behind_wait BUILD=large``).
@@ -105,27 +94,6 @@ Figures name the make target that measured them.
        bit-serial XOR fold stayed about 80 gates deep. bxm_crc32c_step
        and bxm_crc32c_shift now form each bit as the parity of a
        constant mask, but neither unit has been synthesized again.
-   * - ``top_ring_wrap_max`` not run to its end after the result CRC fix
-     - ring_wrap_max stopped at command 32,767, a SUB between rejected
-       commands, of ring 0 in the small build and of ring 1 in the large
-       build, with an exact result body and a wrong CRC-32C in the result
-       header. The same fault failed reject_beside_job and
-       reject_near_completion. The header was released by the write
-       response of the last body burst, which can arrive before the CRC
-       of that burst has left the 17-stage x^(8n) shifter, so the header
-       missed the CRC of the last LP. bxm_dma now holds the response of
-       the last burst of a body transfer until every CRC report of its
-       job is out. Both cases pass. A run of ring_wrap_max on the small
-       build went past command 32,767 of every ring with exact results,
-       but it was stopped after 10 minutes, before the end of the case,
-       and the large build has not been run.
-   * - ``top_stream2000`` on the small build not run to its end
-     - One run takes about 34 CPU-minutes of simulation on the large
-       build and about 50 on the small one, so the large build runs it
-       in ``make test`` and ``make stream2000`` runs the small build.
-       The large build's run passes (``.ci/run``, 2,046 CPU-seconds of
-       simulation). The small build's run has not been completed. stream_mix, the
-       same stream with 200 jobs, passes on both builds.
    * - Per-landing CI time above its aim, not measured in full
      - ``.ci/run`` is meant to stay within about 60 CPU-minutes. The
        large build's stream2000 alone takes about 34 CPU-minutes of
