@@ -614,6 +614,30 @@ bxm_cmd_wb        write-back of one job
 The control queue takes a rejected completion ahead of a job's control
 write offered in the same cycle.
 
+7.2 Scoreboard
+--------------
+
+The scoreboard holds a write count and a read count for each of the 128
+job-local LP slots of each in-flight index, six bits wide and compared
+modulo 64. A micro-op carries up to four LP sets (S0, S1, S2 and D),
+each given as first LP, member count and stride, with the version that
+its members must reach.
+
+Each queue keeps a completed micro-op in its tracker until the scoreboard
+takes its tag. The scoreboard takes one completed micro-op per cycle,
+the lowest queue index first, decodes its four sets into member masks and
+adds the increments to the counts two cycles later. Completions that
+meet in one cycle therefore wait their turn, and a tracker that fills
+holds the issue of its queue.
+
+The head of each queue is checked one member per cycle, in the order S0,
+S1, S2, D. The walk moves on when the member's write count, and for D
+also its read count, has reached the micro-op's version, and the head is
+released after its last member. A member once reached is not checked
+again, because every later version of that LP depends on the waiting
+micro-op. A head with no sets is released in the cycle after it reaches
+the head, and each member adds one cycle to that.
+
 8 Top level
 ===========
 

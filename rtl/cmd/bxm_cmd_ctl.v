@@ -70,7 +70,10 @@ module bxm_cmd_ctl (
   wire          unused_sb_job;
   wire [SW-1:0] unused_sb_tag;
   wire          unused_issued_job;
-  wire [SW-1:0] unused_done_sbt;
+  wire          unused_sb_hold;
+  wire          unused_bump_valid;
+  wire          unused_bump_job;
+  wire [SW-1:0] unused_bump_sbt;
   wire          issued;
   wire          any_done;
   wire          done_free;
@@ -78,7 +81,8 @@ module bxm_cmd_ctl (
   bxm_cmd_queue #(
       .PW    (DW),
       .DEPTH (2),
-      .TDEPTH(4)
+      .TDEPTH(4),
+      .BUMP  (0)
   ) u_q_dctl (
       .clk         (clk),
       .rst         (rst),
@@ -92,6 +96,7 @@ module bxm_cmd_ctl (
       .kill_valid  (kill_valid),
       .kill_job    (kill_job),
       .issue_enable(~job_killing),
+      .sb_hold     (unused_sb_hold),
       .sb_job      (unused_sb_job),
       .sb_tag      (unused_sb_tag),
       .sb_ok       (1'b1),
@@ -107,8 +112,11 @@ module bxm_cmd_ctl (
       .done_valid  (any_done),
       .done_job    (done_job),
       .done_free   (done_free),
-      .done_sbt    (unused_done_sbt),
-      .done_cls    (done_cls)
+      .done_cls    (done_cls),
+      .bump_valid  (unused_bump_valid),
+      .bump_job    (unused_bump_job),
+      .bump_sbt    (unused_bump_sbt),
+      .bump_ack    (1'b0)
   );
 
   assign reject_push_ready = push_ready;

@@ -58,12 +58,16 @@ module bxm_cmd_issue (
   // ==========================================================================
   // Queues and scoreboard
   // ==========================================================================
+  wire [NQ-1:0] q_sb_hold;
   wire [NQ-1:0] q_sb_job;
   wire [NQ*SW-1:0] q_sb_tag;
   wire [NQ-1:0] q_sb_ok;
   wire [NQ-1:0] q_done_valid;
   wire [NQ-1:0] q_done_job;
-  wire [NQ*SW-1:0] q_done_sbt;
+  wire [NQ-1:0] q_bump_valid;
+  wire [NQ-1:0] q_bump_job;
+  wire [NQ*SW-1:0] q_bump_sbt;
+  wire [NQ-1:0] q_bump_ack;
   wire [NQ-1:0] q_issued;
   wire [NQ-1:0] q_issued_job;
 
@@ -102,6 +106,7 @@ module bxm_cmd_issue (
       .kill_valid  (kill_valid_w),
       .kill_job    (kill_job_w),
       .issue_enable(2'b11),
+      .sb_hold     (q_sb_hold[Q_DIN]),
       .sb_job      (q_sb_job[Q_DIN]),
       .sb_tag      (q_sb_tag[Q_DIN*SW+:SW]),
       .sb_ok       (q_sb_ok[Q_DIN]),
@@ -117,7 +122,10 @@ module bxm_cmd_issue (
       .done_valid  (q_done_valid[Q_DIN]),
       .done_job    (q_done_job[Q_DIN]),
       .done_free   (unused_din_done_free),
-      .done_sbt    (q_done_sbt[Q_DIN*SW+:SW]),
+      .bump_valid  (q_bump_valid[Q_DIN]),
+      .bump_job    (q_bump_job[Q_DIN]),
+      .bump_sbt    (q_bump_sbt[Q_DIN*SW+:SW]),
+      .bump_ack    (q_bump_ack[Q_DIN]),
       .done_cls    (unused_din_cls)
   );
 
@@ -149,6 +157,7 @@ module bxm_cmd_issue (
       .kill_valid  (kill_valid_w),
       .kill_job    (kill_job_w),
       .issue_enable(~job_killing),
+      .sb_hold     (q_sb_hold[Q_DOUT]),
       .sb_job      (q_sb_job[Q_DOUT]),
       .sb_tag      (q_sb_tag[Q_DOUT*SW+:SW]),
       .sb_ok       (q_sb_ok[Q_DOUT]),
@@ -164,7 +173,10 @@ module bxm_cmd_issue (
       .done_valid  (q_done_valid[Q_DOUT]),
       .done_job    (q_done_job[Q_DOUT]),
       .done_free   (unused_dout_done_free),
-      .done_sbt    (q_done_sbt[Q_DOUT*SW+:SW]),
+      .bump_valid  (q_bump_valid[Q_DOUT]),
+      .bump_job    (q_bump_job[Q_DOUT]),
+      .bump_sbt    (q_bump_sbt[Q_DOUT*SW+:SW]),
+      .bump_ack    (q_bump_ack[Q_DOUT]),
       .done_cls    (unused_dout_cls)
   );
 
@@ -198,6 +210,7 @@ module bxm_cmd_issue (
           .kill_valid  (kill_valid_w),
           .kill_job    (kill_job_w),
           .issue_enable(comp_enable),
+          .sb_hold     (q_sb_hold[Q_MMUL+u]),
           .sb_job      (q_sb_job[Q_MMUL+u]),
           .sb_tag      (q_sb_tag[(Q_MMUL+u)*SW+:SW]),
           .sb_ok       (q_sb_ok[Q_MMUL+u]),
@@ -213,7 +226,10 @@ module bxm_cmd_issue (
           .done_valid  (q_done_valid[Q_MMUL+u]),
           .done_job    (q_done_job[Q_MMUL+u]),
           .done_free   (unused_done_free),
-          .done_sbt    (q_done_sbt[(Q_MMUL+u)*SW+:SW]),
+          .bump_valid  (q_bump_valid[Q_MMUL+u]),
+          .bump_job    (q_bump_job[Q_MMUL+u]),
+          .bump_sbt    (q_bump_sbt[(Q_MMUL+u)*SW+:SW]),
+          .bump_ack    (q_bump_ack[Q_MMUL+u]),
           .done_cls    (unused_cls)
       );
     end
@@ -243,9 +259,11 @@ module bxm_cmd_issue (
       .rst        (rst),
       .clear_valid(claim_gnt != 2'b00),
       .clear_job  (claim_gnt[1]),
-      .bump_valid (q_done_valid),
-      .bump_job   (q_done_job),
-      .bump_sbt   (q_done_sbt),
+      .bump_valid (q_bump_valid),
+      .bump_job   (q_bump_job),
+      .bump_sbt   (q_bump_sbt),
+      .bump_ack   (q_bump_ack),
+      .chk_hold   (q_sb_hold),
       .chk_job    (q_sb_job),
       .chk_sbt    (q_sb_tag),
       .chk_ok     (q_sb_ok)

@@ -7,7 +7,8 @@
 module bxm_cmd_queue #(
     parameter PW     = 96,
     parameter DEPTH  = 4,
-    parameter TDEPTH = 8
+    parameter TDEPTH = 8,
+    parameter BUMP   = 1
 ) (
     input  wire                  clk,
     input  wire                  rst,
@@ -24,6 +25,7 @@ module bxm_cmd_queue #(
     input  wire                  kill_job,
     // Issue gate and scoreboard check of the head
     input  wire [           1:0] issue_enable,
+    output wire                  sb_hold,
     output wire                  sb_job,
     output wire [`BXM_SBT_W-1:0] sb_tag,
     input  wire                  sb_ok,
@@ -41,8 +43,12 @@ module bxm_cmd_queue #(
     output wire                  done_valid,
     output wire                  done_job,
     output wire                  done_free,
-    output wire [`BXM_SBT_W-1:0] done_sbt,
-    output wire [           1:0] done_cls
+    output wire [           1:0] done_cls,
+    // Completed entries held for the scoreboard
+    output wire                  bump_valid,
+    output wire                  bump_job,
+    output wire [`BXM_SBT_W-1:0] bump_sbt,
+    input  wire                  bump_ack
 );
 
   localparam AW = (DEPTH <= 2) ? 1 : $clog2(DEPTH);
@@ -71,11 +77,14 @@ module bxm_cmd_queue #(
   // ==========================================================================
   // Tracker of issued entries, oldest at index 0
   // ==========================================================================
+  // With BUMP set, a completed entry stays until the scoreboard has taken its
+  // tag, so the tracker depth also bounds the completions waiting there.
   reg [`BXM_SBT_W-1:0] t_sbt_reg[0:TDEPTH-1];
   reg [1:0] t_cls_reg[0:TDEPTH-1];
   reg [TDEPTH-1:0] t_job_reg;
   reg [TDEPTH-1:0] t_free_reg;
   reg [TDEPTH-1:0] t_dead_reg;
+  reg [TDEPTH-1:0] t_done_reg;
   reg [TW-1:0] t_count_reg;
 
   reg [`BXM_SBT_W-1:0] t_sbt_next[0:TDEPTH-1];
@@ -83,6 +92,7 @@ module bxm_cmd_queue #(
   reg [TDEPTH-1:0] t_job_next;
   reg [TDEPTH-1:0] t_free_next;
   reg [TDEPTH-1:0] t_dead_next;
+  reg [TDEPTH-1:0] t_done_next;
   reg [TW-1:0] t_count_next;
 
   wire head_valid = (count_reg != {(AW + 1) {1'b0}});
@@ -102,6 +112,7 @@ module bxm_cmd_queue #(
   assign head_job = head_job_w;
   assign head_free = head_free_w;
   assign head_cls = cls_reg[rd_ptr_reg];
+  assign sb_hold = seen_reg;
   assign sb_job = head_job_w;
   assign sb_tag = sbt_reg[rd_ptr_reg];
   assign push_ready = (count_reg != DEPTH_V);
@@ -126,7 +137,7 @@ module bxm_cmd_queue #(
     live_index = {IW{1'b0}};
     live_found = 1'b0;
     for (li = TDEPTH - 1; li >= 0; li = li - 1) begin
-      if ((li < t_count_reg) && !t_dead_reg[li]) begin
+      if ((li < t_count_reg) && !t_dead_reg[li] && !t_done_reg[li]) begin
         live_index = li[IW-1:0];
         live_found = 1'b1;
       end
@@ -134,10 +145,13 @@ module bxm_cmd_queue #(
   end
 
   assign done_valid = unit_done && live_found;
-  assign done_job   = t_job_reg[live_index];
-  assign done_free  = t_free_reg[live_index];
-  assign done_sbt   = t_sbt_reg[live_index];
-  assign done_cls   = t_cls_reg[live_index];
+  assign done_job = t_job_reg[live_index];
+  assign done_free = t_free_reg[live_index];
+  assign done_cls = t_cls_reg[live_index];
+
+  assign bump_valid = (BUMP != 0) && (t_count_reg != {TW{1'b0}}) && t_done_reg[0] && !t_dead_reg[0];
+  assign bump_job = t_job_reg[0];
+  assign bump_sbt = t_sbt_reg[0];
 
   // Pending pointers and kill marks
   always @(posedge clk) begin
@@ -184,15 +198,17 @@ module bxm_cmd_queue #(
   // ==========================================================================
   reg          remove;
   reg [IW-1:0] remove_index;
+  reg [IW-1:0] mark_index;
   reg [TW-1:0] kept;
 
   always @(*) begin
     remove       = 1'b0;
     remove_index = {IW{1'b0}};
-    if (done_valid) begin
+    if ((BUMP == 0) && done_valid) begin
       remove       = 1'b1;
       remove_index = live_index;
-    end else if ((t_count_reg != {TW{1'b0}}) && t_dead_reg[0]) begin
+    end else if ((t_count_reg != {TW{1'b0}}) &&
+                 (t_dead_reg[0] || ((BUMP != 0) && t_done_reg[0] && bump_ack))) begin
       remove = 1'b1;
     end
 
@@ -204,15 +220,26 @@ module bxm_cmd_queue #(
         t_job_next[ti]  = t_job_reg[ti+1];
         t_free_next[ti] = t_free_reg[ti+1];
         t_dead_next[ti] = t_dead_reg[ti+1];
+        t_done_next[ti] = t_done_reg[ti+1];
       end else begin
         t_sbt_next[ti]  = t_sbt_reg[ti];
         t_cls_next[ti]  = t_cls_reg[ti];
         t_job_next[ti]  = t_job_reg[ti];
         t_free_next[ti] = t_free_reg[ti];
         t_dead_next[ti] = t_dead_reg[ti];
+        t_done_next[ti] = t_done_reg[ti];
       end
     end
     kept = t_count_reg - {{(TW - 1) {1'b0}}, remove};
+
+    // Completion mark. The live entry is never the removed one, so it moves
+    // down by one when entry 0 leaves.
+    mark_index = live_index - {{(IW - 1) {1'b0}}, remove};
+    for (ti = 0; ti < TDEPTH; ti = ti + 1) begin
+      if ((BUMP != 0) && done_valid && (mark_index == ti[IW-1:0])) begin
+        t_done_next[ti] = 1'b1;
+      end
+    end
 
     // Append the issued entry
     for (ti = 0; ti < TDEPTH; ti = ti + 1) begin
@@ -222,6 +249,7 @@ module bxm_cmd_queue #(
         t_job_next[ti]  = head_job_w;
         t_free_next[ti] = head_free_w;
         t_dead_next[ti] = 1'b0;
+        t_done_next[ti] = 1'b0;
       end
     end
     t_count_next = kept + {{(TW - 1) {1'b0}}, issue};
@@ -238,9 +266,11 @@ module bxm_cmd_queue #(
     if (rst) begin
       t_count_reg <= {TW{1'b0}};
       t_dead_reg  <= {TDEPTH{1'b0}};
+      t_done_reg  <= {TDEPTH{1'b0}};
     end else begin
       t_count_reg <= t_count_next;
       t_dead_reg  <= t_dead_next;
+      t_done_reg  <= t_done_next;
     end
   end
 

@@ -12,162 +12,162 @@ module bxm_cmd_sb #(
     // Fresh region for a job
     input  wire                     clear_valid,
     input  wire                     clear_job,
-    // Completions
+    // Completed micro-ops, oldest of each queue
     input  wire [           NQ-1:0] bump_valid,
     input  wire [           NQ-1:0] bump_job,
     input  wire [NQ*`BXM_SBT_W-1:0] bump_sbt,
+    output wire [           NQ-1:0] bump_ack,
     // Head checks, one per queue
+    input  wire [           NQ-1:0] chk_hold,
     input  wire [           NQ-1:0] chk_job,
     input  wire [NQ*`BXM_SBT_W-1:0] chk_sbt,
     output wire [           NQ-1:0] chk_ok
 );
 
+  localparam SW = `BXM_SBT_W;
   localparam LLPS = `BXM_CMD_LLPS;
   localparam ENTRIES = 2 * LLPS;
   localparam LW = `BXM_CMD_LLP_W;
   localparam EW = LW + 1;
   localparam CW = `BXM_CMD_CNT_W;
-  localparam BW = $clog2(4 * NQ + 1);
+  localparam NW = `BXM_CMD_SETN_W;
+  localparam STW = `BXM_CMD_SETS_W;
 
-  reg [CW-1:0] wcnt_reg[0:ENTRIES-1];
-  reg [CW-1:0] rcnt_reg[0:ENTRIES-1];
-  reg [NQ-1:0] ok_reg;
-
-  integer e, q, c, k, h;
+  // Counts of every entry, job 1 above job 0
+  reg [ENTRIES*CW-1:0] wcnt_reg;
+  reg [ENTRIES*CW-1:0] rcnt_reg;
 
   // ==========================================================================
-  // Member masks of the completed and the head micro-ops
+  // Completion pick, one micro-op per cycle
   // ==========================================================================
-  // Completions are registered once before they reach the counters. A count
-  // that lags by a cycle only delays an issue.
-  reg  [           NQ-1:0] bump_valid_reg;
-  reg  [           NQ-1:0] bump_job_reg;
-  reg  [NQ*`BXM_SBT_W-1:0] bump_sbt_reg;
+  // A queue keeps a completed micro-op in its tracker until it is taken here,
+  // so completions that meet in one cycle wait instead of being summed.
+  reg [NQ-1:0] grant;
+  reg [SW-1:0] grant_sbt;
+  reg grant_job;
+  integer q;
 
-  wire [         LLPS-1:0] b_s0           [0:NQ-1];
-  wire [         LLPS-1:0] b_s1           [0:NQ-1];
-  wire [         LLPS-1:0] b_s2           [0:NQ-1];
-  wire [         LLPS-1:0] b_d            [0:NQ-1];
-  wire [         LLPS-1:0] c_s0           [0:NQ-1];
-  wire [         LLPS-1:0] c_s1           [0:NQ-1];
-  wire [         LLPS-1:0] c_s2           [0:NQ-1];
-  wire [         LLPS-1:0] c_d            [0:NQ-1];
+  always @(*) begin
+    grant     = {NQ{1'b0}};
+    grant_sbt = {SW{1'b0}};
+    grant_job = 1'b0;
+    for (q = NQ - 1; q >= 0; q = q - 1) begin
+      if (bump_valid[q]) begin
+        grant     = {{(NQ - 1) {1'b0}}, 1'b1} << q;
+        grant_sbt = bump_sbt[q*SW+:SW];
+        grant_job = bump_job[q];
+      end
+    end
+  end
+
+  assign bump_ack = grant;
+
+  // The count update reads the set fields of a tag and leaves the versions
+  reg          pick_valid_reg;
+  reg          pick_job_reg;
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [SW-1:0] pick_sbt_reg;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   always @(posedge clk) begin
     if (rst) begin
-      bump_valid_reg <= {NQ{1'b0}};
+      pick_valid_reg <= 1'b0;
     end else begin
-      bump_valid_reg <= bump_valid;
+      pick_valid_reg <= (bump_valid != {NQ{1'b0}});
     end
-    bump_job_reg <= bump_job;
-    bump_sbt_reg <= bump_sbt;
+    pick_job_reg <= grant_job;
+    pick_sbt_reg <= grant_sbt;
   end
 
-  // Each side reads the set fields of a tag and leaves the other fields
-  /* verilator lint_off UNUSEDSIGNAL */
-  genvar g;
-  generate
-    for (g = 0; g < NQ; g = g + 1) begin : g_mask
-      wire [`BXM_SBT_W-1:0] btag = bump_sbt_reg[g*`BXM_SBT_W+:`BXM_SBT_W];
-      wire [`BXM_SBT_W-1:0] ctag = chk_sbt[g*`BXM_SBT_W+:`BXM_SBT_W];
+  // ==========================================================================
+  // Member masks of the picked micro-op
+  // ==========================================================================
+  wire [LLPS-1:0] s0_mask;
+  wire [LLPS-1:0] s1_mask;
+  wire [LLPS-1:0] s2_mask;
+  wire [LLPS-1:0] d_mask;
 
-      bxm_cmd_set u_b_s0 (
-          .valid (bump_valid_reg[g] && btag[`BXM_SBT_S0V]),
-          .first (btag[`BXM_SBT_S0LP]),
-          .count (btag[`BXM_SBT_S0N]),
-          .stride(btag[`BXM_SBT_S0ST]),
-          .mask  (b_s0[g])
-      );
-      bxm_cmd_set u_b_s1 (
-          .valid (bump_valid_reg[g] && btag[`BXM_SBT_S1V]),
-          .first (btag[`BXM_SBT_S1LP]),
-          .count (btag[`BXM_SBT_S1N]),
-          .stride(btag[`BXM_SBT_S1ST]),
-          .mask  (b_s1[g])
-      );
-      bxm_cmd_set u_b_s2 (
-          .valid (bump_valid_reg[g] && btag[`BXM_SBT_S2V]),
-          .first (btag[`BXM_SBT_S2LP]),
-          .count (4'd1),
-          .stride(5'd1),
-          .mask  (b_s2[g])
-      );
-      bxm_cmd_set u_b_d (
-          .valid (bump_valid_reg[g] && btag[`BXM_SBT_DV]),
-          .first (btag[`BXM_SBT_DLP]),
-          .count (btag[`BXM_SBT_DN]),
-          .stride(btag[`BXM_SBT_DST]),
-          .mask  (b_d[g])
-      );
-      bxm_cmd_set u_c_s0 (
-          .valid (ctag[`BXM_SBT_S0V]),
-          .first (ctag[`BXM_SBT_S0LP]),
-          .count (ctag[`BXM_SBT_S0N]),
-          .stride(ctag[`BXM_SBT_S0ST]),
-          .mask  (c_s0[g])
-      );
-      bxm_cmd_set u_c_s1 (
-          .valid (ctag[`BXM_SBT_S1V]),
-          .first (ctag[`BXM_SBT_S1LP]),
-          .count (ctag[`BXM_SBT_S1N]),
-          .stride(ctag[`BXM_SBT_S1ST]),
-          .mask  (c_s1[g])
-      );
-      bxm_cmd_set u_c_s2 (
-          .valid (ctag[`BXM_SBT_S2V]),
-          .first (ctag[`BXM_SBT_S2LP]),
-          .count (4'd1),
-          .stride(5'd1),
-          .mask  (c_s2[g])
-      );
-      bxm_cmd_set u_c_d (
-          .valid (ctag[`BXM_SBT_DV]),
-          .first (ctag[`BXM_SBT_DLP]),
-          .count (ctag[`BXM_SBT_DN]),
-          .stride(ctag[`BXM_SBT_DST]),
-          .mask  (c_d[g])
-      );
+  bxm_cmd_set u_s0 (
+      .valid (pick_sbt_reg[`BXM_SBT_S0V]),
+      .first (pick_sbt_reg[`BXM_SBT_S0LP]),
+      .count (pick_sbt_reg[`BXM_SBT_S0N]),
+      .stride(pick_sbt_reg[`BXM_SBT_S0ST]),
+      .mask  (s0_mask)
+  );
+  bxm_cmd_set u_s1 (
+      .valid (pick_sbt_reg[`BXM_SBT_S1V]),
+      .first (pick_sbt_reg[`BXM_SBT_S1LP]),
+      .count (pick_sbt_reg[`BXM_SBT_S1N]),
+      .stride(pick_sbt_reg[`BXM_SBT_S1ST]),
+      .mask  (s1_mask)
+  );
+  bxm_cmd_set u_s2 (
+      .valid (pick_sbt_reg[`BXM_SBT_S2V]),
+      .first (pick_sbt_reg[`BXM_SBT_S2LP]),
+      .count (4'd1),
+      .stride(5'd1),
+      .mask  (s2_mask)
+  );
+  bxm_cmd_set u_d (
+      .valid (pick_sbt_reg[`BXM_SBT_DV]),
+      .first (pick_sbt_reg[`BXM_SBT_DLP]),
+      .count (pick_sbt_reg[`BXM_SBT_DN]),
+      .stride(pick_sbt_reg[`BXM_SBT_DST]),
+      .mask  (d_mask)
+  );
+
+  // Increments per entry, registered
+  reg     [LLPS-1:0] rd_lo_reg;
+  reg     [LLPS-1:0] rd_hi_reg;
+  reg     [LLPS-1:0] wr_reg;
+  reg                inc_valid_reg;
+  reg                inc_job_reg;
+  integer            m;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      inc_valid_reg <= 1'b0;
+    end else begin
+      inc_valid_reg <= pick_valid_reg;
     end
-  endgenerate
-  /* verilator lint_on UNUSEDSIGNAL */
+    inc_job_reg <= pick_job_reg;
+    for (m = 0; m < LLPS; m = m + 1) begin
+      {rd_hi_reg[m], rd_lo_reg[m]} <= {1'b0, s0_mask[m]} + {1'b0, s1_mask[m]} + {1'b0, s2_mask[m]};
+      wr_reg[m] <= d_mask[m];
+    end
+  end
 
   // ==========================================================================
   // Count update
   // ==========================================================================
-  reg [BW-1:0] reads [0:ENTRIES-1];
-  reg [BW-1:0] writes[0:ENTRIES-1];
+  genvar c;
+  generate
+    for (c = 0; c < ENTRIES; c = c + 1) begin : g_count
+      localparam integer LOCAL = c % LLPS;
+      localparam [0:0] JOB = (c >= LLPS) ? 1'b1 : 1'b0;
+      wire bump = inc_valid_reg && (inc_job_reg == JOB);
+      wire [CW-1:0] rd_step = {{(CW - 2) {1'b0}}, rd_hi_reg[LOCAL], rd_lo_reg[LOCAL]};
+      wire [CW-1:0] wr_step = {{(CW - 1) {1'b0}}, wr_reg[LOCAL]};
 
-  always @(*) begin
-    for (e = 0; e < ENTRIES; e = e + 1) begin
-      reads[e]  = {BW{1'b0}};
-      writes[e] = {BW{1'b0}};
-      for (q = 0; q < NQ; q = q + 1) begin
-        if (bump_job_reg[q] == e[EW-1]) begin
-          reads[e] = reads[e] + {{(BW - 1) {1'b0}}, b_s0[q][e%LLPS]} +
-              {{(BW - 1) {1'b0}}, b_s1[q][e%LLPS]} + {{(BW - 1) {1'b0}}, b_s2[q][e%LLPS]};
-          writes[e] = writes[e] + {{(BW - 1) {1'b0}}, b_d[q][e%LLPS]};
+      always @(posedge clk) begin
+        if (rst || (clear_valid && (clear_job == JOB))) begin
+          wcnt_reg[c*CW+:CW] <= {CW{1'b0}};
+          rcnt_reg[c*CW+:CW] <= {CW{1'b0}};
+        end else if (bump) begin
+          wcnt_reg[c*CW+:CW] <= wcnt_reg[c*CW+:CW] + wr_step;
+          rcnt_reg[c*CW+:CW] <= rcnt_reg[c*CW+:CW] + rd_step;
         end
       end
     end
-  end
-
-  always @(posedge clk) begin
-    for (c = 0; c < ENTRIES; c = c + 1) begin
-      if (rst || (clear_valid && (clear_job == c[EW-1]))) begin
-        wcnt_reg[c] <= {CW{1'b0}};
-        rcnt_reg[c] <= {CW{1'b0}};
-      end else begin
-        wcnt_reg[c] <= wcnt_reg[c] + {{(CW - BW) {1'b0}}, writes[c]};
-        rcnt_reg[c] <= rcnt_reg[c] + {{(CW - BW) {1'b0}}, reads[c]};
-      end
-    end
-  end
+  endgenerate
 
   // ==========================================================================
-  // Head checks, registered
+  // Head checks, one member per cycle
   // ==========================================================================
-  // A count has reached its target when the modular difference is below half
-  // the count range, so counts may wrap inside one program.
+  // Each queue walks the members of its head's sets in the order S0, S1, S2,
+  // D and moves on once a member's count is reached. A reached count stays
+  // reached while the micro-op waits, because the later versions of that LP
+  // depend on this micro-op, so a member is never checked twice.
   function automatic reached;
     input [CW-1:0] count;
     input [CW-1:0] target;
@@ -178,45 +178,124 @@ module bxm_cmd_sb #(
     end
   endfunction
 
-  /* verilator lint_off UNUSEDSIGNAL */
-  reg [`BXM_SBT_W-1:0] tag;
-  /* verilator lint_on UNUSEDSIGNAL */
-  reg [CW-1:0] wcnt;
-  reg [CW-1:0] rcnt;
-  reg [NQ-1:0] ok;
+  localparam [1:0] SET_S0 = 2'd0, SET_S1 = 2'd1, SET_S2 = 2'd2, SET_D = 2'd3;
 
-  always @(*) begin
-    for (h = 0; h < NQ; h = h + 1) begin
-      tag   = chk_sbt[h*`BXM_SBT_W+:`BXM_SBT_W];
-      ok[h] = 1'b1;
-      for (k = 0; k < LLPS; k = k + 1) begin
-        wcnt = wcnt_reg[{chk_job[h], k[LW-1:0]}];
-        rcnt = rcnt_reg[{chk_job[h], k[LW-1:0]}];
-        if ((c_s0[h][k] && !reached(
-                wcnt, tag[`BXM_SBT_S0W]
-            )) || (c_s1[h][k] && !reached(
-                wcnt, tag[`BXM_SBT_S1W]
-            )) || (c_s2[h][k] && !reached(
-                wcnt, tag[`BXM_SBT_S2W]
-            )) || (c_d[h][k] && !(reached(
-                wcnt, tag[`BXM_SBT_DW]
-            ) && reached(
-                rcnt, tag[`BXM_SBT_DR]
-            )))) begin
-          ok[h] = 1'b0;
+  genvar h;
+  generate
+    for (h = 0; h < NQ; h = h + 1) begin : g_scan
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [SW-1:0] tag = chk_sbt[h*SW+:SW];
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      // Sets with members, in walk order
+      wire [3:0] live = {
+        tag[`BXM_SBT_DV] && (tag[`BXM_SBT_DN] != {NW{1'b0}}),
+        tag[`BXM_SBT_S2V],
+        tag[`BXM_SBT_S1V] && (tag[`BXM_SBT_S1N] != {NW{1'b0}}),
+        tag[`BXM_SBT_S0V] && (tag[`BXM_SBT_S0N] != {NW{1'b0}})
+      };
+
+      reg ok_reg;
+      reg walk_reg;
+      reg [1:0] set_reg;
+      reg [NW-1:0] left_reg;
+      reg [LW-1:0] lp_reg;
+      reg [STW-1:0] stride_reg;
+      reg [CW-1:0] wtarget_reg;
+      reg [CW-1:0] rtarget_reg;
+
+      // First live set of a new head, or the next one after the walked set
+      reg next_found;
+      reg [1:0] next_set;
+      integer t;
+
+      always @(*) begin
+        next_found = 1'b0;
+        next_set   = SET_S0;
+        for (t = 3; t >= 0; t = t - 1) begin
+          if (live[t] && (!chk_hold[h] || (t > set_reg))) begin
+            next_found = 1'b1;
+            next_set   = t[1:0];
+          end
         end
       end
-    end
-  end
 
-  always @(posedge clk) begin
-    if (rst) begin
-      ok_reg <= {NQ{1'b0}};
-    end else begin
-      ok_reg <= ok;
-    end
-  end
+      reg [ NW-1:0] next_left;
+      reg [ LW-1:0] next_lp;
+      reg [STW-1:0] next_stride;
+      reg [ CW-1:0] next_wtarget;
+      reg [ CW-1:0] next_rtarget;
 
-  assign chk_ok = ok_reg;
+      always @(*) begin
+        next_rtarget = tag[`BXM_SBT_DR];
+        case (next_set)
+          SET_S0: begin
+            next_left    = tag[`BXM_SBT_S0N];
+            next_lp      = tag[`BXM_SBT_S0LP];
+            next_stride  = tag[`BXM_SBT_S0ST];
+            next_wtarget = tag[`BXM_SBT_S0W];
+          end
+          SET_S1: begin
+            next_left    = tag[`BXM_SBT_S1N];
+            next_lp      = tag[`BXM_SBT_S1LP];
+            next_stride  = tag[`BXM_SBT_S1ST];
+            next_wtarget = tag[`BXM_SBT_S1W];
+          end
+          SET_S2: begin
+            next_left    = {{(NW - 1) {1'b0}}, 1'b1};
+            next_lp      = tag[`BXM_SBT_S2LP];
+            next_stride  = {{(STW - 1) {1'b0}}, 1'b1};
+            next_wtarget = tag[`BXM_SBT_S2W];
+          end
+          default: begin
+            next_left    = tag[`BXM_SBT_DN];
+            next_lp      = tag[`BXM_SBT_DLP];
+            next_stride  = tag[`BXM_SBT_DST];
+            next_wtarget = tag[`BXM_SBT_DW];
+          end
+        endcase
+      end
+
+      // Counts of the member being walked
+      wire [EW-1:0] entry = {chk_job[h], lp_reg};
+      wire [CW-1:0] wcnt = wcnt_reg[entry*CW+:CW];
+      wire [CW-1:0] rcnt = rcnt_reg[entry*CW+:CW];
+      wire member_ok = reached(
+          wcnt, wtarget_reg
+      ) && ((set_reg != SET_D) || reached(
+          rcnt, rtarget_reg
+      ));
+      wire set_end = (left_reg == {{(NW - 1) {1'b0}}, 1'b1});
+
+      // A new head loads its first set in the cycle before it is held
+      wire load = !chk_hold[h] || (walk_reg && member_ok && set_end);
+
+      always @(posedge clk) begin
+        if (rst) begin
+          ok_reg   <= 1'b0;
+          walk_reg <= 1'b0;
+        end else if (load) begin
+          ok_reg   <= !next_found;
+          walk_reg <= next_found;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (load) begin
+          set_reg     <= next_set;
+          left_reg    <= next_left;
+          lp_reg      <= next_lp;
+          stride_reg  <= next_stride;
+          wtarget_reg <= next_wtarget;
+          rtarget_reg <= next_rtarget;
+        end else if (walk_reg && member_ok) begin
+          left_reg <= left_reg - 1'b1;
+          lp_reg   <= lp_reg + {{(LW - STW) {1'b0}}, stride_reg};
+        end
+      end
+
+      assign chk_ok[h] = ok_reg;
+    end
+  endgenerate
 
 endmodule

@@ -8,34 +8,54 @@ module bxm_cmd_set (
     input  wire [ `BXM_CMD_LLP_W-1:0] first,
     input  wire [`BXM_CMD_SETN_W-1:0] count,
     input  wire [`BXM_CMD_SETS_W-1:0] stride,
-    output reg  [  `BXM_CMD_LLPS-1:0] mask
+    output wire [  `BXM_CMD_LLPS-1:0] mask
 );
 
   localparam LW = `BXM_CMD_LLP_W;
-  localparam NW = `BXM_CMD_SETN_W;
+  localparam LLPS = `BXM_CMD_LLPS;
   localparam STW = `BXM_CMD_SETS_W;
 
-  wire    [LW-1:0] step1 = {{(LW - STW) {1'b0}}, stride};
-  wire    [LW-1:0] step2 = {step1[LW-2:0], 1'b0};
-  wire    [LW-1:0] step3 = step1 + step2;
-  wire             unit = (stride == {{(STW - 1) {1'b0}}, 1'b1});
+  wire [LW-1:0] step1 = {{(LW - STW) {1'b0}}, stride};
+  wire [LW-1:0] step2 = {step1[LW-2:0], 1'b0};
+  wire [LW-1:0] step3 = step1 + step2;
+  wire unit = (stride == {{(STW - 1) {1'b0}}, 1'b1});
 
-  reg     [LW-1:0] offset;
-  integer          e;
+  // ==========================================================================
+  // Members relative to the first LP
+  // ==========================================================================
+  // Three strided members reach at most offset 93, so the offsets never wrap.
+  reg [LLPS-1:0] pattern;
+  integer k;
 
   always @(*) begin
-    for (e = 0; e < `BXM_CMD_LLPS; e = e + 1) begin
-      offset = e[LW-1:0] - first;
+    for (k = 0; k < LLPS; k = k + 1) begin
       if (!valid) begin
-        mask[e] = 1'b0;
+        pattern[k] = 1'b0;
       end else if (unit) begin
-        mask[e] = (offset < {{(LW - NW) {1'b0}}, count});
+        pattern[k] = (k < 16) && (k[3:0] < count);
       end else begin
-        mask[e] = ((count > 4'd0) && (offset == {LW{1'b0}})) ||
-            ((count > 4'd1) && (offset == step1)) || ((count > 4'd2) && (offset == step2)) ||
-            ((count > 4'd3) && (offset == step3));
+        pattern[k] = ((count > 4'd0) && (k == 0)) || ((count > 4'd1) && (k[LW-1:0] == step1)) ||
+            ((count > 4'd2) && (k[LW-1:0] == step2)) || ((count > 4'd3) && (k[LW-1:0] == step3));
       end
     end
   end
+
+  // ==========================================================================
+  // Rotation to the first LP
+  // ==========================================================================
+  wire [LLPS-1:0] rotated[0:LW];
+
+  assign rotated[0] = pattern;
+
+  genvar s;
+  generate
+    for (s = 0; s < LW; s = s + 1) begin : g_rotate
+      localparam integer SHIFT = 1 << s;
+      assign rotated[s+1] = first[s] ?
+          {rotated[s][LLPS-SHIFT-1:0], rotated[s][LLPS-1:LLPS-SHIFT]} : rotated[s];
+    end
+  endgenerate
+
+  assign mask = rotated[LW];
 
 endmodule

@@ -555,6 +555,8 @@ module tb_cmd #(
   dq_t din_q[$];
   dq_t dout_q[$];
   dq_t dctl_q[$];
+  // Completion addresses in write-response order, for the completion monitor
+  logic [AW-1:0] cpl_done_q[$];
   // Cycles per body LP write when nonzero, served one after another
   int body_cycles;
   int rejected_writes;
@@ -817,6 +819,7 @@ module tb_cmd #(
       din_q.delete();
       dout_q.delete();
       dctl_q.delete();
+      cpl_done_q.delete();
       body_last_due = 0;
       ctl_waiting = 0;
       werr_due = 0;
@@ -1157,6 +1160,7 @@ module tb_cmd #(
         end else begin
           mem[a]   = e.data[63:0];
           mem[a+8] = e.data[127:64];
+          cpl_done_q.push_back(a);
           if (si >= 0 && scripts[si].err_kind == ERR_CPL_BUS && scripts[si].cpl_at == 0)
             late_write_error(e.job, si);
           // A rejected completion gets its error with the response
@@ -1227,11 +1231,15 @@ module tb_cmd #(
       logic [63:0] w0;
       logic [63:0] w1;
       logic [7:0] counted;
+      logic [AW-1:0] a;
+      // Two entries of one ring can reach memory before the first event, so
+      // the event is matched to the oldest completion response.
       si = -1;
+      if (cpl_done_q.size() == 0) $fatal(1, "completion event on ring %0d without a write", cpl_ring);
+      a = cpl_done_q.pop_front();
       foreach (scripts[i]) begin
-        if (scripts[i].ring == cpl_ring && scripts[i].cpl_count == 0 && rd64(
-                cq_addr(cpl_ring) + 16 * scripts[i].index
-            ) != CPL_MARK) begin
+        if (scripts[i].ring == cpl_ring && scripts[i].cpl_count == 0 &&
+            cq_addr(cpl_ring) + 16 * scripts[i].index == a && rd64(a) != CPL_MARK) begin
           si = i;
         end
       end
