@@ -86,11 +86,12 @@ Figures name the make target that measured them.
      - ``make synth BUILD=small`` finished five units (spad, check, auto,
        regs, dma) on a machine whose cores and 24 GiB were shared with
        other jobs. bxm_mmul, bxm_ntt, bxm_bconv, bxm_sksc and bxm_ksw
-       did not finish within the session, bxm_cmd was stopped by the
-       out-of-memory killer at 8.3 GB (small) and 7.6 GB (large), and no
-       unit of the large build finished. The Barrett stages, the 72-bit
-       final add of bxm_mul, the scoreboard head check and the decode
-       path are therefore untimed.
+       did not finish within the session. bxm_cmd finished on both
+       builds (``make synth BUILD=small SYN_UNITS=cmd`` and
+       ``make synth BUILD=large SYN_UNITS=cmd``) with a worst slack of
+       +601 ps and +538 ps, and it is the only unit of the large build
+       that has been synthesized. The Barrett stages and the 72-bit final
+       add of bxm_mul are therefore untimed.
    * - CRC paths not re-timed after their rewrite
      - The run above found the slot-load CRC of bxm_regs (-4,371 ps) and
        the write, ingest and x^(8n) CRC paths of bxm_dma (-4,542 ps,

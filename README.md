@@ -177,21 +177,25 @@ is the better guide.
 | bxm_regs | 34,055 | 93,365 | -4,371 | `u_load.crc_reg` to `u_load.crc_reg` | 434 | 112 | 377 |
 | bxm_dma | 194,473 | 46,899 | -4,542 | `u_wr.crc_first_reg` to `u_wr.crc_run_reg` | 3,022 | 586 | 755 |
 | bxm_auto | 184,686 | 24,215 | +1,248 | `p_reg` to `g_level.level_in` | 1,321 | 296 | 718 |
+| bxm_cmd | 157,578 | 19,285 | +601 | `ring_size_log2` to `u_fetch.f_req_addr` | 1,480 | 481 | 742 |
 
 The failing paths of bxm_regs and bxm_dma are the bit-serial CRC-32C
 folds. Both CRC modules were rewritten afterwards to form each bit as
 the parity of a constant mask, and neither unit has been synthesized
 again, so their figures above predate the fix.
 
-The small build's bxm_cmd could not be synthesized on this machine. Yosys
-was stopped by the out-of-memory killer at 8.3 GB resident after 54
-minutes, and the large build's bxm_cmd at 7.6 GB after 60 minutes, on a
-machine whose 24 GiB were shared with other jobs. The small build's
-bxm_mmul was still in technology mapping after 120 minutes at about a
-fifth of one core, and bxm_ntt, bxm_bconv, bxm_sksc and bxm_ksw did not
-finish within the session. No other large unit was started, so the
-full large build has not been synthesized. The largest size that ran is
-the small build (16 lanes) for the five units in the table. The measured
+bxm_cmd was run alone with `make synth BUILD=small SYN_UNITS=cmd` and
+`make synth BUILD=large SYN_UNITS=cmd`, both with `SYN_CORES=2` and without
+the memory setting above. The large build's bxm_cmd has 157,539 cells,
+19,392 um2 and a worst slack of +538 ps on the same path as the small
+one, in 1,978 s (574 CPU-seconds) with a peak of 669 MB.
+
+The small build's bxm_mmul was still in technology mapping after 120
+minutes at about a fifth of one core, and bxm_ntt, bxm_bconv, bxm_sksc
+and bxm_ksw did not finish within the session. No other large unit than
+bxm_cmd was started, so the full large build has not been synthesized.
+The largest size that ran is the small build (16 lanes) for the other
+five units in the table. The measured
 cost of `make synth BUILD=small` is therefore the sum of the CPU times
 above plus the units that did not finish.
 
