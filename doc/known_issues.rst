@@ -30,7 +30,7 @@ Figures name the make target that measured them.
        read channel then delivers at most 0.8 beats per cycle, so the
        294,912 key beats alone need 368,640 cycles, and the compute that
        does not overlap the key stream has to shrink by about 40,000
-       cycles. Without backpressure the same job takes 680,591 cycles
+       cycles. Without backpressure the same job takes 680,614 cycles
        (``make case C=ctmul_n16384_l8 BUILD=large``) and meets the target.
    * - ``top_abort_key_slverr`` and ``top_abort_key_range`` fail on the
        large build (write after detection)
@@ -43,12 +43,6 @@ Figures name the make target that measured them.
        on the small build. Whether the write belongs to the following job,
        whose result header invalidation is one beat on the 512-bit bus,
        or to the aborted one has not been analysed.
-   * - ``top_reject_behind_wait`` fails on the large build
-     - The completion at 0x41000000 is not seen within the case's wait of
-       133,728 cycles (``make case C=reject_behind_wait BUILD=large``).
-       The case passes on the small build. Whether the wait is too short
-       for the large build's jobs or a command is held has not been
-       analysed.
    * - The double-bit error of ``top_ecc_double_relin`` is not one word
      - The placement of LPs in the scratchpad is not part of the
        specification, so the case cannot name the word that the key

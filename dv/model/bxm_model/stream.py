@@ -504,6 +504,11 @@ def case_reject_behind_wait(case):
               for k, kind in enumerate(("opcode", "slot", "reserved"))]
     after, _ = run_linear(case, ps, sk, "ptadd", 1, ring=0, tag=0xB5)
 
+    # The waiting add gets an in-flight index only when the first job of the
+    # long pair ends, so its wait also covers that job. The add's own figure
+    # alone is too short on the large build, where the pair runs longest.
+    waiting.timeout += busy[0].timeout
+
     # Fetched only once the first waiting command has an index
     last = rejected(case, 0, "opcode", 0xB6)
     for job in behind + [last]:

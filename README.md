@@ -123,7 +123,10 @@ added register stage, the large multiply takes 680,591 cycles with lane
 use 96.7% (`make case C=ctmul_n16384_l8 BUILD=large`, seed 1), measured
 before bxm_dma began to hold the last body response for its CRC. The
 other seeds and the runs with reordering and backpressure were not
-repeated after those two changes. Every listed top-level case that is
+repeated after those two changes. With the scoreboard that checks one
+LP per cycle, the same case takes 680,614 cycles with lane use 96.7%,
+and `make case C=ctmul_n8192_l4 BUILD=small` takes 438,023 cycles with
+lane use 97.7% (seed 1 each). Every listed top-level case that is
 not on the known-failure list is bit-exact with the reference model, and every malformed class
 reports its own status. With reordering and 20% backpressure the
 large build misses its multiply target, which stands with the other
