@@ -618,17 +618,19 @@ write offered in the same cycle.
 --------------
 
 The scoreboard holds a write count and a read count for each of the 128
-job-local LP slots of each in-flight index, six bits wide and compared
-modulo 64. A micro-op carries up to four LP sets (S0, S1, S2 and D),
-each given as first LP, member count and stride, with the version that
-its members must reach.
+job-local LP slots of each in-flight index. The counts are six bits
+wide, and a count has reached a version when their difference modulo 64
+is below 32, so counts may wrap inside one program. A micro-op carries
+up to four LP sets (S0, S1, S2 and D), each given as first LP, member
+count and stride, with the version that its members must reach.
 
-Each queue keeps a completed micro-op in its tracker until the scoreboard
-takes its tag. The scoreboard takes one completed micro-op per cycle,
-the lowest queue index first, decodes its four sets into member masks and
-adds the increments to the counts two cycles later. Completions that
-meet in one cycle therefore wait their turn, and a tracker that fills
-holds the issue of its queue.
+Each queue keeps a completed micro-op in its tracker until the
+scoreboard takes its tag. The scoreboard takes one completed micro-op
+per cycle, DMA-in first, then DMA-out and the compute queues in target
+order. It decodes the four sets into member masks and adds the
+increments to the counts two cycles later. Completions that meet in one
+cycle therefore wait their turn, and a tracker that fills holds the
+issue of its queue.
 
 The head of each queue is checked one member per cycle, in the order S0,
 S1, S2, D. The walk moves on when the member's write count, and for D
