@@ -183,9 +183,7 @@ module bxm_cmd_sb #(
   genvar h;
   generate
     for (h = 0; h < NQ; h = h + 1) begin : g_scan
-      /* verilator lint_off UNUSEDSIGNAL */
       wire [SW-1:0] tag = chk_sbt[h*SW+:SW];
-      /* verilator lint_on UNUSEDSIGNAL */
 
       // Sets with members, in walk order
       wire [3:0] live = {
