@@ -80,7 +80,7 @@ unit:
 	  -Mdir $(OUT)/unit/$(T) -o sim > $(OUT)/unit-$(T).build.log 2>&1 || \
 	  (tail -30 $(OUT)/unit-$(T).build.log; exit 1)
 	@cd $(OUT)/unit/$(T) && ./sim +verilator+seed+$(SEED) +verilator+rand+reset+2 +seed=$(SEED) $(UNIT_ARGS) \
-	  +outdir=$(CURDIR)/$(OUT)/unit/$(T) > ../../unit-$(T).log 2>&1; rc=$$?; \
+	  +outdir=$(CURDIR)/$(OUT)/unit/$(T) +python=$(PYTHON) > ../../unit-$(T).log 2>&1; rc=$$?; \
 	  tail -3 ../../unit-$(T).log; grep -q "TEST PASSED" ../../unit-$(T).log && test $$rc -eq 0
 
 # ----------------------------------------------------------------------------

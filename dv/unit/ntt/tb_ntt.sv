@@ -400,6 +400,7 @@ module tb_ntt;
     int use_forward;
     int use_inverse;
     string command;
+    string python;
 
     kill_valid = 1'b0;
     kill_job   = 1'b0;
@@ -407,9 +408,10 @@ module tb_ntt;
     // Vectors go to the run folder. The generator is found by walking up from
     // there, because the simulation runs inside the build tree.
     if (!$value$plusargs("outdir=%s", vec_dir)) vec_dir = ".";
+    if (!$value$plusargs("python=%s", python)) python = "python3";
     command = {
       "d=$PWD; while [ ! -f $d/dv/unit/ntt/gen_vectors.py ] && [ $d != / ]; do d=$(dirname $d); done; ",
-      $sformatf("python3 $d/dv/unit/ntt/gen_vectors.py --logn-max %0d --out %s", LOGN_MAX, vec_dir)
+      $sformatf("%s $d/dv/unit/ntt/gen_vectors.py --logn-max %0d --out %s", python, LOGN_MAX, vec_dir)
     };
     rc = $system(command);
     if (rc != 0) $fatal(1, "vector generator failed (%0d)", rc);
