@@ -42,6 +42,17 @@ export VERILOG_TOP_PARAMS = $(foreach k,$(KEYS_$(UNIT)),$(k) $(call param_value,
 # ----------------------------------------------------------------------------
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS         = -noabc
+
+# Lane datapaths
+# Every lane of a unit is the same module, but the slang front end elaborates
+# each instance on its own, which took Yosys past the machine's memory on the
+# unit. The lane modules are synthesized once each as leaves, kept as black
+# boxes in the units, and stitched back in for timing (syn/sta.tcl). The
+# Makefile passes the list of leaves in LEAVES.
+ifeq ($(filter $(UNIT),$(LEAVES)),)
+export SYNTH_BLACKBOXES = $(addprefix bxm_,$(LEAVES))
+export LEAF_NETLISTS    = $(foreach leaf,$(LEAVES),$(WORK_HOME)/results/$(PLATFORM)/bxm_$(BUILD)_$(leaf)/base/1_2_yosys.v)
+endif
 export ADDER_MAP_FILE     =
 export NUM_CORES         ?= 4
 

@@ -55,28 +55,33 @@ def read_unit(out, unit):
 
 def main():
     out = Path(sys.argv[1])
+    names = sys.argv[2:]
+    leaves = names[:names.index("--")] if "--" in names else []
+    names = [name for name in names if name != "--"]
     failed = []
-    print(f"{'unit':<6} {'cells':>9} {'area_um2':>11} {'slack_ps':>9} {'tns_ps':>12} {'time_s':>7} {'cpu_s':>6} {'peak_MB':>8}")
+    print(f"{'unit':<10} {'cells':>9} {'area_um2':>11} {'slack_ps':>9} {'tns_ps':>12} {'time_s':>7} {'cpu_s':>6} {'peak_MB':>8}")
     rows = {}
-    for unit in sys.argv[2:]:
+    for unit in names:
         try:
             rows[unit] = row = read_unit(out, unit)
         except (OSError, ValueError, AttributeError) as error:
-            print(f"{unit:<6} FAIL {error}")
+            print(f"{unit:<10} FAIL {error}")
             failed.append(unit)
             continue
-        print(f"{unit:<6} {row['cells']:>9.0f} {row['area']:>11.1f} {row['worst_slack']:>9.1f} "
+        print(f"{unit:<10} {row['cells']:>9.0f} {row['area']:>11.1f} {row['worst_slack']:>9.1f} "
               f"{row['tns']:>12.1f} {row['seconds']:>7d} {row['cpu_s']:>6d} {row['peak_mb']:>8d}")
-    if rows:
-        print(f"{'total':<6} {sum(r['cells'] for r in rows.values()):>9.0f} "
-              f"{sum(r['area'] for r in rows.values()):>11.1f}")
+    # Units hold their lanes, so the leaves stay out of the total
+    units = [row for unit, row in rows.items() if unit not in leaves]
+    if units:
+        print(f"{'total':<10} {sum(r['cells'] for r in units):>9.0f} "
+              f"{sum(r['area'] for r in units):>11.1f}")
 
     # Worst paths
     print()
     for unit, row in rows.items():
         for (start, end), slack in row["groups"][:GROUPS]:
             if slack < 0 or (start, end) == row["groups"][0][0]:
-                print(f"{unit:<6} {slack:>8.1f}  {start}  ->  {end}")
+                print(f"{unit:<10} {slack:>8.1f}  {start}  ->  {end}")
 
     if failed:
         print(f"FAIL synth: {' '.join(failed)}")

@@ -4,8 +4,30 @@
 foreach lib $::env(LIB_FILES) {
   read_liberty $lib
 }
-read_db $::env(RESULTS_DIR)/1_synth.odb
-read_sdc $::env(RESULTS_DIR)/1_synth.sdc
+read_lef $::env(TECH_LEF)
+read_lef $::env(SC_LEF)
+foreach lef $::env(ADDITIONAL_LEFS) {
+  read_lef $lef
+}
+
+# Unit netlist, then the lane leaves it holds as black boxes. Yosys keeps
+# the parameters on a black-box instance, which the STA reader rejects, so
+# they are stripped from a copy. Every lane leaf runs at its default widths.
+set netlist [open $::env(RESULTS_DIR)/1_2_yosys.v r]
+set text [read $netlist]
+close $netlist
+regsub -all {#\(\s*(\.\w+\([^()]*\)\s*,?\s*)+\)} $text {} text
+set netlist [open $::env(RESULTS_DIR)/1_2_yosys_sta.v w]
+puts -nonewline $netlist $text
+close $netlist
+read_verilog $::env(RESULTS_DIR)/1_2_yosys_sta.v
+if {[info exists ::env(LEAF_NETLISTS)]} {
+  foreach netlist $::env(LEAF_NETLISTS) {
+    read_verilog $netlist
+  }
+}
+link_design $::env(DESIGN_NAME)
+read_sdc $::env(RESULTS_DIR)/1_2_yosys.sdc
 
 set report $::env(REPORTS_DIR)/bxm_sta.rpt
 set out [open $report w]
