@@ -21,9 +21,13 @@ set netlist [open $::env(RESULTS_DIR)/1_2_yosys_sta.v w]
 puts -nonewline $netlist $text
 close $netlist
 read_verilog $::env(RESULTS_DIR)/1_2_yosys_sta.v
+# A leaf the unit does not hold may be missing. One it holds and is missing
+# stops the link below.
 if {[info exists ::env(LEAF_NETLISTS)]} {
   foreach netlist $::env(LEAF_NETLISTS) {
-    read_verilog $netlist
+    if {[file exists $netlist]} {
+      read_verilog $netlist
+    }
   }
 }
 link_design $::env(DESIGN_NAME)
