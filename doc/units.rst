@@ -692,9 +692,11 @@ of at most 4,096 bits stays a register array, because the flow refuses
 an inferred memory over 4,096 bits. A larger array is tiled from one
 kind of ASAP7 macro, as many rows deep and columns wide as its shape
 needs. The kind chosen has the least macro area plus 250 um2 per macro,
-a charge for the halo and pin access of each macro. The upper address
-bits pick the row, and unused data bits of the last column are tied to
-zero. The macros each wrapper can use are listed below.
+a charge for the halo and pin access of each macro. Both wrappers make
+this choice with the same constant functions, held in
+``rtl/include/bxm_ram_tiling.vh``, each over its own table of macros.
+The upper address bits pick the row, and unused data bits of the last
+column are tied to zero. The macros each wrapper can use are listed below.
 
 ============== ======================================================
 Wrapper        Macros

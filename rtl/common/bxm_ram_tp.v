@@ -29,9 +29,8 @@ module bxm_ram_tp #(
   // Macro tiling
   // --------------------------------------------------------------------------
   // Arrays over MAX_BITS are tiled from one kind of fakeregfile macro, chosen
-  // as in the single-port wrapper. The write mask is not used.
-  localparam integer MAX_BITS = 4096;
-  localparam integer MACRO_COST = 250;
+  // by the same selection as the single-port wrapper. The write mask is not
+  // used.
   localparam integer KINDS = 3;
 
   // Depth, width and area in square micrometres of each kind
@@ -63,38 +62,7 @@ module bxm_ram_tp #(
     endcase
   endfunction
 
-  function integer kind_cost;
-    input integer kind;
-    integer rows;
-    integer cols;
-    begin
-      rows      = (DEPTH + kind_depth(kind) - 1) / kind_depth(kind);
-      cols      = (WIDTH + kind_width(kind) - 1) / kind_width(kind);
-      kind_cost = rows * cols * (kind_area(kind) + MACRO_COST);
-    end
-  endfunction
-
-  function integer best_kind;
-    input integer first;
-    integer kind;
-    begin
-      best_kind = first;
-      for (kind = first + 1; kind < KINDS; kind = kind + 1) begin
-        if (kind_cost(kind) < kind_cost(best_kind)) begin
-          best_kind = kind;
-        end
-      end
-    end
-  endfunction
-
-  localparam integer KIND = best_kind(0);
-  localparam integer MD = kind_depth(KIND);
-  localparam integer MWD = kind_width(KIND);
-  localparam integer MA = $clog2(MD);
-  localparam integer ROWS = (DEPTH + MD - 1) / MD;
-  localparam integer COLS = (WIDTH + MWD - 1) / MWD;
-  localparam integer RW = (ROWS <= 2) ? 1 : $clog2(ROWS);
-  localparam integer LW = COLS * MWD;
+  `include "bxm_ram_tiling.vh"
 
   generate
     if (WIDTH * DEPTH > MAX_BITS) begin : g_macro
