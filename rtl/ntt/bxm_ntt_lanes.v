@@ -23,12 +23,11 @@ module bxm_ntt_lanes #(
     input  wire [              1:0] write_mode,
     input  wire [              2:0] write_loge,
     input  wire [              4:0] write_row_a,
-    output reg  [LANES*`BXM_MW-1:0] write_data_a,
-    output reg  [LANES*`BXM_MW-1:0] write_data_b
+    output wire [LANES*`BXM_MW-1:0] write_data_a,
+    output wire [LANES*`BXM_MW-1:0] write_data_b
 );
 
   localparam integer MW = `BXM_MW;
-  localparam integer ROW_W = LANES * MW;
   localparam integer LOG_LANES = $clog2(LANES);
   localparam integer LOG_BEAT = LOG_LANES + 1;
   localparam integer LOG_BUF = LOG_BEAT + 4;
@@ -46,6 +45,8 @@ module bxm_ntt_lanes #(
   wire [MW-1:0] lane_v[0:LANES-1];
 
   genvar lane;
+  genvar slot;
+  genvar bit_index;
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
       wire [LOG_BUF-1:0] x_position = element(
@@ -83,36 +84,66 @@ module bxm_ntt_lanes #(
   // --------------------------------------------------------------------------
   // Result rows
   // --------------------------------------------------------------------------
-  integer               write_lane;
-  reg     [LOG_BUF-1:0] u_position;
-  reg     [LOG_BUF-1:0] v_position;
+  // Every result of a beat lands in its own slot of row a or row b, so each
+  // slot is an AND-OR over the results aimed at it. A chain of indexed writes
+  // would be as deep as the 2 LANES results and cannot close at 400 MHz.
+  wire write_scale = (write_mode == MODE_SCALE);
 
-  always @(*) begin
-    write_data_a = {ROW_W{1'b0}};
-    write_data_b = {ROW_W{1'b0}};
-    u_position   = {LOG_BUF{1'b0}};
-    v_position   = {LOG_BUF{1'b0}};
-    for (write_lane = 0; write_lane < LANES; write_lane = write_lane + 1) begin
-      if (write_mode == MODE_SCALE) begin
-        write_data_a[write_lane*MW+:MW] = lane_u[write_lane];
-      end else begin
-        u_position =
-            element(write_index, write_loge, write_lane, (write_mode == MODE_GS) ? 2'd0 : 2'd2);
-        v_position =
-            element(write_index, write_loge, write_lane, (write_mode == MODE_GS) ? 2'd1 : 2'd3);
-        if (u_position[LOG_BUF-1:LOG_LANES] == write_row_a) begin
-          write_data_a[u_position[LOG_LANES-1:0]*MW+:MW] = lane_u[write_lane];
-        end else begin
-          write_data_b[u_position[LOG_LANES-1:0]*MW+:MW] = lane_u[write_lane];
-        end
-        if (v_position[LOG_BUF-1:LOG_LANES] == write_row_a) begin
-          write_data_a[v_position[LOG_LANES-1:0]*MW+:MW] = lane_v[write_lane];
-        end else begin
-          write_data_b[v_position[LOG_LANES-1:0]*MW+:MW] = lane_v[write_lane];
-        end
+  wire [LOG_LANES-1:0] u_slot[0:LANES-1];
+  wire [LOG_LANES-1:0] v_slot[0:LANES-1];
+  wire [LANES-1:0] u_in_a;
+  wire [LANES-1:0] v_in_a;
+
+  generate
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_target
+      localparam [LOG_LANES-1:0] LANE_SLOT = lane;
+
+      wire [LOG_BUF-1:0] u_position = element(
+          write_index, write_loge, lane, (write_mode == MODE_GS) ? 2'd0 : 2'd2
+      );
+      wire [LOG_BUF-1:0] v_position = element(
+          write_index, write_loge, lane, (write_mode == MODE_GS) ? 2'd1 : 2'd3
+      );
+
+      // Scale beats keep every result in its own lane of row a
+      assign u_slot[lane] = write_scale ? LANE_SLOT : u_position[LOG_LANES-1:0];
+      assign v_slot[lane] = v_position[LOG_LANES-1:0];
+      assign u_in_a[lane] = write_scale || (u_position[LOG_BUF-1:LOG_LANES] == write_row_a);
+      assign v_in_a[lane] = (v_position[LOG_BUF-1:LOG_LANES] == write_row_a);
+    end
+
+    // Result bits by position, u of every lane then v of every lane
+    for (bit_index = 0; bit_index < MW; bit_index = bit_index + 1) begin : g_column
+      wire [2*LANES-1:0] column;
+
+      for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane_bit
+        assign column[lane]       = lane_u[lane][bit_index];
+        assign column[LANES+lane] = lane_v[lane][bit_index];
       end
     end
-  end
 
+    // Slot selects
+    for (slot = 0; slot < LANES; slot = slot + 1) begin : g_slot
+      localparam [LOG_LANES-1:0] SLOT_INDEX = slot;
+
+      wire [2*LANES-1:0] hit_a;
+      wire [2*LANES-1:0] hit_b;
+
+      for (lane = 0; lane < LANES; lane = lane + 1) begin : g_hit
+        wire u_here = (u_slot[lane] == SLOT_INDEX);
+        wire v_here = !write_scale && (v_slot[lane] == SLOT_INDEX);
+
+        assign hit_a[lane]       = u_here && u_in_a[lane];
+        assign hit_b[lane]       = u_here && !u_in_a[lane];
+        assign hit_a[LANES+lane] = v_here && v_in_a[lane];
+        assign hit_b[LANES+lane] = v_here && !v_in_a[lane];
+      end
+
+      for (bit_index = 0; bit_index < MW; bit_index = bit_index + 1) begin : g_bit
+        assign write_data_a[slot*MW+bit_index] = |(hit_a & g_column[bit_index].column);
+        assign write_data_b[slot*MW+bit_index] = |(hit_b & g_column[bit_index].column);
+      end
+    end
+  endgenerate
 
 endmodule
