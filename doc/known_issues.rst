@@ -56,6 +56,16 @@ Figures name the make target that measured them.
        the job has written by the first key beat of target limb 1, and the
        first read of a live row reports ECC. That read may come from the
        scale-and-round of e1 or e0 rather than from the key switch.
+   * - Scratchpad commands read a copy under the macro models
+     - With ``RAM=macro`` the testbench's scratchpad commands
+       (``spad_snapshot``, ``spad_flip_written``, ``spad_expect_scrubbed``)
+       read each word through ``peek_word`` of the bank wrapper, which
+       returns a simulation copy of every word written through the wrapper,
+       because the macro tiles cannot be indexed by a variable. A fault
+       that changed a macro's contents without a write through the wrapper
+       would not be seen by those commands. ``unit_ram`` checks the copy
+       against its reference array, and the job's reads still come from
+       the macros.
    * - Scrub checked by equality only
      - ``spad_expect_scrubbed`` checks that every word a job changed ends
        with one common code. It reads 0 in both builds, but the check does

@@ -342,13 +342,15 @@ last W beat written to each completion entry.
 
 ``ecc_flip`` calls ``flip_bit(word, bit)`` of the RAM model of bank b,
 which is reached as ``dut.u_spad.g_bank[b].u_ram``, and the scratchpad
-commands read the words of that model's ``mem_reg`` array. A scrubbed
-word holds a zero residue with its check bits, so after a scrub every
-word that a job changed holds the same code, and
+commands read its words with that model's ``peek_word(word)`` function.
+A scrubbed word holds a zero residue with its check bits, so after a
+scrub every word that a job changed holds the same code, and
 ``spad_expect_scrubbed`` checks exactly that without knowing the code.
-The wrapper keeps the task with the macro models too
-(``make case C=<case> RAM=macro``), and ``unit_ram`` checks it there.
-After ``reset`` the
+The wrapper keeps both with the macro models too
+(``make case C=<case> RAM=macro``). There ``flip_bit`` reaches the macro
+that holds the word, and ``unit_ram`` checks it, while ``peek_word``
+reads a simulation copy of every word written, because the tiles cannot
+be indexed by a variable. After ``reset`` the
 next command starts in the first cycle after reset, but the lite master
 can delay its request by up to two cycles. ``reset_then_write`` and
 ``soft_reset_then_write`` turn the delay off for their accesses, so the

@@ -1172,7 +1172,7 @@ module bxm_tb #(
   for (genvar bank = 0; bank < LANES; bank++) begin : g_spad_scan
     always @(spad_snap_event) begin
       for (int w = 0; w < SPAD_DEPTH; w++) begin
-        spad_snap[bank][w] = dut.u_spad.g_bank[bank].u_ram.mem_reg[w];
+        spad_snap[bank][w] = dut.u_spad.g_bank[bank].u_ram.peek_word(w);
       end
     end
 
@@ -1180,7 +1180,7 @@ module bxm_tb #(
       spad_changed[bank] = 0;
       if (spad_flip_bank == bank) begin
         for (int w = 0; w < SPAD_DEPTH; w++) begin
-          if (dut.u_spad.g_bank[bank].u_ram.mem_reg[w] != spad_snap[bank][w]) begin
+          if (dut.u_spad.g_bank[bank].u_ram.peek_word(w) != spad_snap[bank][w]) begin
             dut.u_spad.g_bank[bank].u_ram.flip_bit(w, spad_flip_bits[0]);
             dut.u_spad.g_bank[bank].u_ram.flip_bit(w, spad_flip_bits[1]);
             spad_changed[bank]++;
@@ -1195,10 +1195,10 @@ module bxm_tb #(
       spad_unscrubbed[bank] = 0;
       spad_first[bank]      = '0;
       for (int w = 0; w < SPAD_DEPTH; w++) begin
-        if (dut.u_spad.g_bank[bank].u_ram.mem_reg[w] != spad_snap[bank][w]) begin
-          if (spad_changed[bank] == 0) spad_first[bank] = dut.u_spad.g_bank[bank].u_ram.mem_reg[w];
+        if (dut.u_spad.g_bank[bank].u_ram.peek_word(w) != spad_snap[bank][w]) begin
+          if (spad_changed[bank] == 0) spad_first[bank] = dut.u_spad.g_bank[bank].u_ram.peek_word(w);
           spad_changed[bank]++;
-          if (dut.u_spad.g_bank[bank].u_ram.mem_reg[w] != spad_scrub_word) spad_unscrubbed[bank]++;
+          if (dut.u_spad.g_bank[bank].u_ram.peek_word(w) != spad_scrub_word) spad_unscrubbed[bank]++;
         end
       end
     end

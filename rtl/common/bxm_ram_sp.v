@@ -83,23 +83,59 @@ module bxm_ram_sp #(
 
 `ifndef SYNTHESIS
   // Error injection
-  // The testbench names a word and a bit. The task posts them, and the
-  // storage that holds the word applies the flip.
-  /* verilator lint_off UNUSEDSIGNAL */
-  integer flip_word;
-  integer flip_index;
-  /* verilator lint_on UNUSEDSIGNAL */
-  event   flip_event;
+  // The task posts each flip in a log, and the tile that holds the word
+  // applies every flip posted since it last looked, because the tiles wake
+  // only once when the testbench posts many flips in one time step. The log
+  // holds 4 DEPTH flips of one time step.
+  localparam integer FLIP_LOG = 4 * DEPTH;
+
+  integer flip_posted = 0;
+  integer flip_log_word[0:FLIP_LOG-1];
+  integer flip_log_index[0:FLIP_LOG-1];
+  event flip_event;
+
+  // Stored words for the testbench
+  // The tiles cannot be indexed by a variable, so simulation keeps a copy of
+  // every word written, flips it with the tile, and peek_word reads the copy.
+  reg [WIDTH-1:0] shadow_reg[0:DEPTH-1];
+
+  always @(posedge clk) begin
+    if (en && we) begin
+      shadow_reg[addr] <= wdata;
+    end
+  end
 
   task flip_bit;
     input integer word;
     input integer bit_index;
     begin
-      flip_word  = word;
-      flip_index = bit_index;
+      flip_log_word[flip_posted%FLIP_LOG]  = word;
+      flip_log_index[flip_posted%FLIP_LOG] = bit_index;
+      flip_posted                          = flip_posted + 1;
+      shadow_reg[word][bit_index]          = ~shadow_reg[word][bit_index];
       ->flip_event;
     end
   endtask
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  function [WIDTH-1:0] peek_word;
+    input integer word;
+    begin
+      peek_word = shadow_reg[word];
+    end
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Whether log entry lands in the tile at row and column
+  function flip_tile;
+    input integer entry;
+    input integer row;
+    input integer col;
+    begin
+      flip_tile = (flip_log_word[entry%FLIP_LOG] / MD == row) &&
+                  (flip_log_index[entry%FLIP_LOG] / MWD == col);
+    end
+  endfunction
 `endif
 
   generate
@@ -152,9 +188,17 @@ module bxm_ram_sp #(
                 .rd_out (tile_rdata)
             );
 `ifndef SYNTHESIS
+            /* verilator lint_off PROCASSINIT */
+            integer flip_taken = 0;
+            /* verilator lint_on PROCASSINIT */
+
             always @(flip_event) begin
-              if (flip_word / MD == r && flip_index / MWD == c) begin
-                u_macro.u_array.flip_bit(flip_word % MD, flip_index % MWD);
+              while (flip_taken < flip_posted) begin
+                if (flip_tile(flip_taken, r, c)) begin
+                  u_macro.u_array.flip_bit(flip_log_word[flip_taken%FLIP_LOG] % MD,
+                                           flip_log_index[flip_taken%FLIP_LOG] % MWD);
+                end
+                flip_taken = flip_taken + 1;
               end
             end
 `endif
@@ -168,9 +212,17 @@ module bxm_ram_sp #(
                 .rd_out (tile_rdata)
             );
 `ifndef SYNTHESIS
+            /* verilator lint_off PROCASSINIT */
+            integer flip_taken = 0;
+            /* verilator lint_on PROCASSINIT */
+
             always @(flip_event) begin
-              if (flip_word / MD == r && flip_index / MWD == c) begin
-                u_macro.u_array.flip_bit(flip_word % MD, flip_index % MWD);
+              while (flip_taken < flip_posted) begin
+                if (flip_tile(flip_taken, r, c)) begin
+                  u_macro.u_array.flip_bit(flip_log_word[flip_taken%FLIP_LOG] % MD,
+                                           flip_log_index[flip_taken%FLIP_LOG] % MWD);
+                end
+                flip_taken = flip_taken + 1;
               end
             end
 `endif
@@ -184,9 +236,17 @@ module bxm_ram_sp #(
                 .rd_out (tile_rdata)
             );
 `ifndef SYNTHESIS
+            /* verilator lint_off PROCASSINIT */
+            integer flip_taken = 0;
+            /* verilator lint_on PROCASSINIT */
+
             always @(flip_event) begin
-              if (flip_word / MD == r && flip_index / MWD == c) begin
-                u_macro.u_array.flip_bit(flip_word % MD, flip_index % MWD);
+              while (flip_taken < flip_posted) begin
+                if (flip_tile(flip_taken, r, c)) begin
+                  u_macro.u_array.flip_bit(flip_log_word[flip_taken%FLIP_LOG] % MD,
+                                           flip_log_index[flip_taken%FLIP_LOG] % MWD);
+                end
+                flip_taken = flip_taken + 1;
               end
             end
 `endif
@@ -200,9 +260,17 @@ module bxm_ram_sp #(
                 .rd_out (tile_rdata)
             );
 `ifndef SYNTHESIS
+            /* verilator lint_off PROCASSINIT */
+            integer flip_taken = 0;
+            /* verilator lint_on PROCASSINIT */
+
             always @(flip_event) begin
-              if (flip_word / MD == r && flip_index / MWD == c) begin
-                u_macro.u_array.flip_bit(flip_word % MD, flip_index % MWD);
+              while (flip_taken < flip_posted) begin
+                if (flip_tile(flip_taken, r, c)) begin
+                  u_macro.u_array.flip_bit(flip_log_word[flip_taken%FLIP_LOG] % MD,
+                                           flip_log_index[flip_taken%FLIP_LOG] % MWD);
+                end
+                flip_taken = flip_taken + 1;
               end
             end
 `endif
@@ -216,9 +284,17 @@ module bxm_ram_sp #(
                 .rd_out (tile_rdata)
             );
 `ifndef SYNTHESIS
+            /* verilator lint_off PROCASSINIT */
+            integer flip_taken = 0;
+            /* verilator lint_on PROCASSINIT */
+
             always @(flip_event) begin
-              if (flip_word / MD == r && flip_index / MWD == c) begin
-                u_macro.u_array.flip_bit(flip_word % MD, flip_index % MWD);
+              while (flip_taken < flip_posted) begin
+                if (flip_tile(flip_taken, r, c)) begin
+                  u_macro.u_array.flip_bit(flip_log_word[flip_taken%FLIP_LOG] % MD,
+                                           flip_log_index[flip_taken%FLIP_LOG] % MWD);
+                end
+                flip_taken = flip_taken + 1;
               end
             end
 `endif
@@ -232,9 +308,17 @@ module bxm_ram_sp #(
                 .rd_out (tile_rdata)
             );
 `ifndef SYNTHESIS
+            /* verilator lint_off PROCASSINIT */
+            integer flip_taken = 0;
+            /* verilator lint_on PROCASSINIT */
+
             always @(flip_event) begin
-              if (flip_word / MD == r && flip_index / MWD == c) begin
-                u_macro.u_array.flip_bit(flip_word % MD, flip_index % MWD);
+              while (flip_taken < flip_posted) begin
+                if (flip_tile(flip_taken, r, c)) begin
+                  u_macro.u_array.flip_bit(flip_log_word[flip_taken%FLIP_LOG] % MD,
+                                           flip_log_index[flip_taken%FLIP_LOG] % MWD);
+                end
+                flip_taken = flip_taken + 1;
               end
             end
 `endif
@@ -248,9 +332,17 @@ module bxm_ram_sp #(
                 .rd_out (tile_rdata)
             );
 `ifndef SYNTHESIS
+            /* verilator lint_off PROCASSINIT */
+            integer flip_taken = 0;
+            /* verilator lint_on PROCASSINIT */
+
             always @(flip_event) begin
-              if (flip_word / MD == r && flip_index / MWD == c) begin
-                u_macro.u_array.flip_bit(flip_word % MD, flip_index % MWD);
+              while (flip_taken < flip_posted) begin
+                if (flip_tile(flip_taken, r, c)) begin
+                  u_macro.u_array.flip_bit(flip_log_word[flip_taken%FLIP_LOG] % MD,
+                                           flip_log_index[flip_taken%FLIP_LOG] % MWD);
+                end
+                flip_taken = flip_taken + 1;
               end
             end
 `endif
@@ -264,9 +356,17 @@ module bxm_ram_sp #(
                 .rd_out (tile_rdata)
             );
 `ifndef SYNTHESIS
+            /* verilator lint_off PROCASSINIT */
+            integer flip_taken = 0;
+            /* verilator lint_on PROCASSINIT */
+
             always @(flip_event) begin
-              if (flip_word / MD == r && flip_index / MWD == c) begin
-                u_macro.u_array.flip_bit(flip_word % MD, flip_index % MWD);
+              while (flip_taken < flip_posted) begin
+                if (flip_tile(flip_taken, r, c)) begin
+                  u_macro.u_array.flip_bit(flip_log_word[flip_taken%FLIP_LOG] % MD,
+                                           flip_log_index[flip_taken%FLIP_LOG] % MWD);
+                end
+                flip_taken = flip_taken + 1;
               end
             end
 `endif
@@ -280,9 +380,17 @@ module bxm_ram_sp #(
                 .rd_out (tile_rdata)
             );
 `ifndef SYNTHESIS
+            /* verilator lint_off PROCASSINIT */
+            integer flip_taken = 0;
+            /* verilator lint_on PROCASSINIT */
+
             always @(flip_event) begin
-              if (flip_word / MD == r && flip_index / MWD == c) begin
-                u_macro.u_array.flip_bit(flip_word % MD, flip_index % MWD);
+              while (flip_taken < flip_posted) begin
+                if (flip_tile(flip_taken, r, c)) begin
+                  u_macro.u_array.flip_bit(flip_log_word[flip_taken%FLIP_LOG] % MD,
+                                           flip_log_index[flip_taken%FLIP_LOG] % MWD);
+                end
+                flip_taken = flip_taken + 1;
               end
             end
 `endif
@@ -303,8 +411,16 @@ module bxm_ram_sp #(
       end
 
 `ifndef SYNTHESIS
+      /* verilator lint_off PROCASSINIT */
+      integer flip_taken = 0;
+      /* verilator lint_on PROCASSINIT */
+
       always @(flip_event) begin
-        mem_reg[flip_word][flip_index] = ~mem_reg[flip_word][flip_index];
+        while (flip_taken < flip_posted) begin
+          mem_reg[flip_log_word[flip_taken%FLIP_LOG]][flip_log_index[flip_taken%FLIP_LOG]] =
+              ~mem_reg[flip_log_word[flip_taken%FLIP_LOG]][flip_log_index[flip_taken%FLIP_LOG]];
+          flip_taken = flip_taken + 1;
+        end
       end
 `endif
     end
@@ -338,6 +454,13 @@ module bxm_ram_sp #(
       mem_reg[word][bit_index] = ~mem_reg[word][bit_index];
     end
   endtask
+
+  function [WIDTH-1:0] peek_word;
+    input integer word;
+    begin
+      peek_word = mem_reg[word];
+    end
+  endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 `endif
 

@@ -30,6 +30,7 @@ module tb_ram #(
   int   errors = 0;
   int   checks = 0;
   int   flips = 0;
+  int   peeks = 0;
 
   always #1 clk = ~clk;
 
@@ -72,6 +73,7 @@ module tb_ram #(
     always @(posedge clk) begin
       int flip_word;
       int flip_index;
+      int peek_index;
 
       // Read issued on the last edge
       if (check) begin
@@ -86,6 +88,16 @@ module tb_ram #(
       if (en && we) begin
         model[addr]   <= wdata;
         written[addr] <= 1'b1;
+      end
+
+      // Stored word through the testbench function
+      peek_index = $urandom % D;
+      if (written[peek_index]) begin
+        peeks++;
+        if (u_ram.peek_word(peek_index) !== model[peek_index]) begin
+          errors++;
+          if (errors < 10) $display("ERROR sp %0dx%0d: peek of word %0d", D, W, peek_index);
+        end
       end
 
       // Bit flip through the testbench task, on a word not written now
@@ -168,8 +180,8 @@ module tb_ram #(
   // --------------------------------------------------------------------------
   initial begin
     repeat (CYCLES) @(posedge clk);
-    $display("checks %0d flips %0d errors %0d", checks, flips, errors);
-    if (errors == 0 && checks > CYCLES && flips > 0) $display("TEST PASSED");
+    $display("checks %0d peeks %0d flips %0d errors %0d", checks, peeks, flips, errors);
+    if (errors == 0 && checks > CYCLES && peeks > 0 && flips > 0) $display("TEST PASSED");
     else $display("TEST FAILED");
     $finish;
   end
