@@ -98,9 +98,13 @@ Figures name the make target that measured them.
        other jobs. bxm_mmul, bxm_ntt, bxm_bconv, bxm_sksc and bxm_ksw
        did not finish within the session, bxm_cmd was stopped by the
        out-of-memory killer at 8.3 GB (small) and 7.6 GB (large), and no
-       unit of the large build finished. The Barrett stages, the 72-bit
-       final add of bxm_mul, the scoreboard head check and the decode
-       path are therefore untimed.
+       unit of the large build finished. The scoreboard head check and
+       the decode path are therefore untimed. The Barrett stages, the
+       final add of bxm_mul and the lazy accumulators were timed only in
+       the arithmetic lanes synthesized on their own (README, Synthesis),
+       where every lane meets the clock, so the select and routing logic
+       around the lanes of bxm_ntt, bxm_mmul, bxm_bconv, bxm_sksc and
+       bxm_ksw is untimed.
    * - CRC paths not re-timed after their rewrite
      - The run above found the slot-load CRC of bxm_regs (-4,371 ps) and
        the write, ingest and x^(8n) CRC paths of bxm_dma (-4,542 ps,

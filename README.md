@@ -110,7 +110,7 @@ design closes at 400 MHz after placement and routing.
 | Butterfly lane use in those multiplies, worst run | 96.6% | 97.6% | 75% | same runs (NTT_BUSY over NTT_CYCLES) |
 | Rotation, doorbell to completion | 469,341 cycles (N = 16,384, l = 8) | | | `make case C=rotate_n16384_l8 BUILD=large`, before the key-stream changes |
 | Plaintext multiply, doorbell to completion | 131,175 cycles (N = 16,384, l = 8) | | | `make case C=ptmul_n16384_l8 BUILD=large` |
-| Lane use, back-to-back NTTs, full grant | 91.2% to 97.7% | 97.4% to 98.3% | 75% | `make unit T=ntt` |
+| Lane use, back-to-back NTTs, full grant | 91.1% to 97.7% | 97.4% to 98.3% | 75% | `make unit T=ntt` |
 | Rejected command (malformed, unloaded slot, Galois element), last fetch beat to completion, 20-cycle write latency | 48 cycles at most | 32 cycles at most | 20,000 | `make case C=stream BUILD=large`, `make case C=stream BUILD=small` |
 | Any malformed job of the stream, detection to completion | 388 cycles at most | 673 cycles at most | 20,000 | same runs |
 | AXI4 read rate inside a stream of 4 LPs with interleaved responses (ingest, key stream and both at once) | 1.00 beats per cycle | 1.00 | 1 | `make unit T=dma` |
@@ -182,6 +182,23 @@ The failing paths of bxm_regs and bxm_dma are the bit-serial CRC-32C
 folds. Both CRC modules were rewritten afterwards to form each bit as
 the parity of a constant mask, and neither unit has been synthesized
 again, so their figures above predate the fix.
+
+The arithmetic lanes of the datapath units were also synthesized on
+their own, because the units that hold them did not finish. A leaf
+module is named in `SYN_UNITS` without its `bxm_` prefix and runs with
+its default parameters (MW = 36), so the five runs below come from
+`make synth BUILD=small SYN_UNITS="mulred mmul_lane ntt_bfly bconv_lane ksw_lane"`.
+In each one the worst path starts at the modulus input with its 500 ps
+input delay. Inside a unit the modulus comes from a register, so the
+slack there is larger than the figure below.
+
+| Module | Cells | Area (um2) | Worst slack (ps) | Worst path |
+|---|---|---|---|---|
+| bxm_mulred (bxm_mul and bxm_barrett) | 24,292 | 2,980 | +353 | `p` to `u_barrett.out_r` |
+| bxm_mmul_lane | 25,377 | 3,187 | +489 | `p` to `u_barrett.out_r` |
+| bxm_ntt_bfly | 27,383 | 3,497 | +432 | `p` to `u_post_add.out_r` |
+| bxm_bconv_lane | 25,221 | 3,152 | +450 | `red_p` to `u_barrett.out_r` |
+| bxm_ksw_lane | 26,035 | 3,251 | +512 | `q` to `u_centre.out_r` |
 
 The small build's bxm_cmd could not be synthesized on this machine. Yosys
 was stopped by the out-of-memory killer at 8.3 GB resident after 54
