@@ -121,7 +121,9 @@ the large build and 445,413 on the small build for every seed, because
 the memory model then has a fixed latency. With the scratchpad arbiter's
 added register stage, the large multiply takes 680,591 cycles with lane
 use 96.7% (`make case C=ctmul_n16384_l8 BUILD=large`, seed 1), measured
-before bxm_dma began to hold the last body response for its CRC. The
+before bxm_dma began to hold the last body response for its CRC. On the
+current tree the small multiply takes 438,009 cycles with lane use 97.7%
+(`make case C=ctmul_n8192_l4 BUILD=small`, seed 1). The
 other seeds and the runs with reordering and backpressure were not
 repeated after those two changes. Every listed top-level case that is
 not on the known-failure list is bit-exact with the reference model, and every malformed class
