@@ -6,14 +6,14 @@ depth 2
 smtbmc bitwuzla
 
 [script]
-read_slang -I include gold_fifo.v gold_ram.v gold.v --top bxm_auto -G LANES=16 -G LOGN_MAX=13
+read_slang -U SYNTHESIS -I include gold_fifo.v gold_ram.v gold.v --top bxm_auto -G LANES=16 -G LOGN_MAX=13
 hierarchy -top bxm_auto
 proc
 memory_map
 flatten
 rename bxm_auto auto_gold
 design -stash gold
-read_slang -I include gate_fifo.v gate_ram.v gate.v --top bxm_auto -G LANES=16 -G LOGN_MAX=13
+read_slang -U SYNTHESIS -I include gate_fifo.v gate_ram.v gate.v --top bxm_auto -G LANES=16 -G LOGN_MAX=13
 hierarchy -top bxm_auto
 proc
 memory_map
