@@ -99,8 +99,8 @@ LANE_CASES += $(addsuffix _rb,$(LANE_CASES))
 LANE_FLOOR := $(if $(filter $(LANE_CASES),$(C)),+min_lane_use=75)
 
 $(OUT)/tb/sim: $(wildcard rtl/*/*.v rtl/include/*.vh dv/tb/*.sv dv/sva/*.sv dv/macro/*.v) rtl/bxm.f dv/tb/files.f
-	@mkdir -p $(OUT)/tb
-	verilator $(VFLAGS) $(GPARAMS) $(RAMFLAGS) -f rtl/bxm.f -f dv/tb/files.f --top-module bxm_tb \
+	@mkdir -p $(OUT)/tb $(TIMES)
+	$(call TIMED_CHECK,tb_build) verilator $(VFLAGS) $(GPARAMS) $(RAMFLAGS) -f rtl/bxm.f -f dv/tb/files.f --top-module bxm_tb \
 	  -Mdir $(OUT)/tb -o sim > $(OUT)/tb.build.log 2>&1 || (tail -30 $(OUT)/tb.build.log; exit 1)
 
 case: $(OUT)/tb/sim
@@ -134,14 +134,19 @@ MUTANT_WORKERS ?= $(shell echo $$(( ($(PAR) + 1) / 2 )))
 RESDIR   := $(OUT)/results
 VERDICT   = then echo "PASS $(1) $(BUILD)"; else echo "FAIL $(1) $(BUILD)"; fi > $(RESDIR)/$(1)
 
+# Wall-clock and CPU seconds of one check, children included, kept in
+# $(OUT)/times and listed costliest first in $(OUT)/times.txt
+TIMES    := $(OUT)/times
+TIMED_CHECK = mkdir -p $(TIMES) && /usr/bin/time -f "%e %U %S" -o $(TIMES)/$(1)
+
 $(RESDIR)/lint: FORCE
-	@mkdir -p $(RESDIR); if $(MAKE) --no-print-directory lint > $(OUT)/lint.log 2>&1; $(call VERDICT,lint)
+	@mkdir -p $(RESDIR); if $(call TIMED_CHECK,lint) $(MAKE) --no-print-directory lint > $(OUT)/lint.log 2>&1; $(call VERDICT,lint)
 
 $(RESDIR)/elab: FORCE
-	@mkdir -p $(RESDIR); if $(MAKE) --no-print-directory elab > $(OUT)/elab.make.log 2>&1; $(call VERDICT,elab)
+	@mkdir -p $(RESDIR); if $(call TIMED_CHECK,elab) $(MAKE) --no-print-directory elab > $(OUT)/elab.make.log 2>&1; $(call VERDICT,elab)
 
 $(RESDIR)/model: FORCE
-	@mkdir -p $(RESDIR); if env PYTHONPATH=dv/model $(PYTHON) -m pytest -q dv/model > $(OUT)/model.log 2>&1; \
+	@mkdir -p $(RESDIR); if $(call TIMED_CHECK,model) env PYTHONPATH=dv/model $(PYTHON) -m pytest -q dv/model > $(OUT)/model.log 2>&1; \
 	  $(call VERDICT,model)
 
 # A bench that runs for a few seconds builds at -O0, which halves its compile
@@ -150,12 +155,12 @@ UNITS_O0 := $(filter-out sksc barrett,$(UNITS))
 O0_FLAGS := OPT_FAST=-O0 OPT_GLOBAL=-O0
 
 $(RESDIR)/unit_%: FORCE
-	@mkdir -p $(RESDIR); if $(MAKE) --no-print-directory unit T=$* JOBS=2 $(if $(filter $*,$(UNITS_O0)),$(O0_FLAGS)) \
+	@mkdir -p $(RESDIR); if $(call TIMED_CHECK,unit_$*) $(MAKE) --no-print-directory unit T=$* JOBS=2 $(if $(filter $*,$(UNITS_O0)),$(O0_FLAGS)) \
 	  > $(OUT)/unit-$*.make.log 2>&1; \
 	  $(call VERDICT,unit_$*)
 
 $(RESDIR)/top_%: $(OUT)/tb/sim FORCE
-	@mkdir -p $(RESDIR); if $(MAKE) --no-print-directory case C=$* > $(OUT)/case-$*.make.log 2>&1; \
+	@mkdir -p $(RESDIR); if $(call TIMED_CHECK,top_$*) $(MAKE) --no-print-directory case C=$* > $(OUT)/case-$*.make.log 2>&1; \
 	  $(call VERDICT,top_$*)
 
 FORCE:
@@ -163,12 +168,14 @@ FORCE:
 # Every check of one build, PAR at a time, gathered into one file. The
 # testbench build is started first because it is the longest single job.
 results:
-	@rm -rf $(RESDIR) && mkdir -p $(RESDIR)
+	@rm -rf $(RESDIR) $(TIMES) && mkdir -p $(RESDIR) $(TIMES)
 	@for list in $(CASE_LISTS); do test -f $$list || echo "FAIL $$list $(BUILD)" >> $(RESDIR)/case_lists; done
 	@$(MAKE) --no-print-directory -k -j $(PAR) $(OUT)/tb/sim $(RESDIR)/lint $(RESDIR)/elab $(RESDIR)/model \
 	  $(addprefix $(RESDIR)/unit_,$(UNITS)) $(addprefix $(RESDIR)/top_,$(CASES)) > /dev/null 2>&1 || true
 	@test -f $(RESDIR)/top_$(firstword $(CASES)) || echo "FAIL tb_build $(BUILD)" > $(RESDIR)/tb_build
 	@cat $(RESDIR)/* > $(RESULTS)
+	@for check in $(TIMES)/*; do tail -1 $$check | awk -v name=$${check##*/} \
+	  '{ printf "%-36s %8.1f s wall %8.1f s CPU\n", name, $$1, $$2 + $$3 }'; done | sort -k5 -g -r > $(OUT)/times.txt
 
 test: results
 	@$(PYTHON) dv/summary.py dv/known_fail.txt $(RESULTS)
