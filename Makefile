@@ -165,13 +165,19 @@ $(RESDIR)/top_%: $(OUT)/tb/sim FORCE
 
 FORCE:
 
+# Unit benches run with the small build's checks, and test_full adds those
+# of the large build. The model's self-test covers both builds and runs
+# once, with the small build.
+UNIT_CHECKS  := $(if $(FULL)$(filter small,$(BUILD)),$(addprefix $(RESDIR)/unit_,$(UNITS)))
+MODEL_CHECK  := $(if $(filter small,$(BUILD)),$(RESDIR)/model)
+
 # Every check of one build, PAR at a time, gathered into one file. The
 # testbench build is started first because it is the longest single job.
 results:
 	@rm -rf $(RESDIR) $(TIMES) && mkdir -p $(RESDIR) $(TIMES)
 	@for list in $(CASE_LISTS); do test -f $$list || echo "FAIL $$list $(BUILD)" >> $(RESDIR)/case_lists; done
-	@$(MAKE) --no-print-directory -k -j $(PAR) $(OUT)/tb/sim $(RESDIR)/lint $(RESDIR)/elab $(RESDIR)/model \
-	  $(addprefix $(RESDIR)/unit_,$(UNITS)) $(addprefix $(RESDIR)/top_,$(CASES)) > /dev/null 2>&1 || true
+	@$(MAKE) --no-print-directory -k -j $(PAR) $(OUT)/tb/sim $(RESDIR)/lint $(RESDIR)/elab $(MODEL_CHECK) \
+	  $(UNIT_CHECKS) $(addprefix $(RESDIR)/top_,$(CASES)) > /dev/null 2>&1 || true
 	@test -f $(RESDIR)/top_$(firstword $(CASES)) || echo "FAIL tb_build $(BUILD)" > $(RESDIR)/tb_build
 	@cat $(RESDIR)/* > $(RESULTS)
 	@for check in $(TIMES)/*; do tail -1 $$check | awk -v name=$${check##*/} \
@@ -198,6 +204,7 @@ ci:
 	@$(call TIMED,mutants,$(MAKE) --no-print-directory mutants > build/mutants.log 2>&1); \
 	  if [ $$rc -eq 0 ]; then echo "PASS mutants small"; else echo "FAIL mutants small"; fi > build/mutants.txt
 	@tail -1 build/mutants.log
+	@for build in large small; do echo "costliest checks, $$build build:"; head -5 build/$$build/times.txt; done
 	@$(PYTHON) dv/summary.py dv/known_fail.txt build/large/results.txt build/small/results.txt \
 	  build/mutants.txt
 

@@ -1053,14 +1053,15 @@ has not been run to its end on the small build.
 5.1 Checks of one build
 -----------------------
 
-``make test`` runs, for the build chosen by ``BUILD``, lint and
-elaboration, the reference model's self-test, the unit benches in
-``dv/unit`` and the per-landing top-level cases of
-``dv/tb/cases_<build>.txt``. ``make test_full`` runs the same checks
-with the cases of ``dv/tb/cases_<build>_full.txt`` added, and a release
-runs it on both builds. A failure listed in ``dv/known_fail.txt`` is
-reported as known and does not fail the run. The fault runs of
-``dv/unit/axi_bfm/faults.sh`` are not part of ``make test``.
+``make test`` runs, for the build chosen by ``BUILD``, lint, elaboration,
+the testbench build and the per-landing top-level cases of
+``dv/tb/cases_<build>.txt``. With ``BUILD=small`` it also runs the unit
+benches in ``dv/unit`` and the reference model's self-test, which covers
+both builds. ``make test_full`` adds the cases of
+``dv/tb/cases_<build>_full.txt`` and, on the large build, the unit
+benches, and a release runs it on both builds. A failure listed in
+``dv/known_fail.txt`` is reported as known and does not fail the run. The
+fault runs of ``dv/unit/axi_bfm/faults.sh`` are not part of ``make test``.
 
 ``PAR`` checks run at a time, by default one per core (``nproc``). The
 testbench is built first with one compile job per core, and the cases
@@ -1069,11 +1070,13 @@ A unit bench spends most of its time in the C++ compiler, so every bench
 except ``sksc`` and ``barrett``, whose runs are longer, is compiled at
 ``-O0`` (Verilator's ``OPT_FAST`` and ``OPT_GLOBAL``). Where ccache is
 installed, every Verilator build compiles through it, and the Verilator
-runtime is then compiled once per run rather than once per bench.
+runtime is then compiled once per run rather than once per bench. The
+wall-clock and CPU seconds of every check are written to
+``build/<build>/times.txt``, costliest first.
 
 stream2000 is listed for the large build only, because one run takes
-about 35 CPU-minutes there and about 50 on the small build (section
-4.6). ``make stream2000`` runs it on the small build, and
+about 35 CPU-minutes there and more on the small build (section 4.6).
+``make stream2000`` runs it on the small build, and
 ``STREAM_BUILD=large`` selects the large one instead. ring_wrap_max and
 stream2000 are the slowest cases of the lists.
 
@@ -1097,12 +1100,16 @@ from them, and a case without a time runs first.
 
 The per-landing list keeps every operation at the smallest and the
 largest N and limb count of the build, so each operation runs on both
-builds in every landing. It also holds every case that is not part of
-the size cross, which includes the malformed cases, the slot loads, the
-ring, ordering and reset cases, the cases of the review tables of
-sections 4.3 and 4.4, the multiply cycle targets, the lane-use floors
-and the 200-job stream. The full list holds the rest of the size cross.
-The split is given below.
+builds in every landing. It also holds every malformed class, the slot
+loads, the ring, ordering and reset cases, the multiply cycle targets
+and the lane-use floors. Every case of the review tables of sections 4.3
+and 4.4 runs in each landing on at least the small build, and the runs
+of the same cases at the large build's maximum size are in its full
+list. The 2,000-job stream runs in each landing on the large build. Its
+200-job forms (stream and stream_mix) and the query chains are in the
+full lists, except stream_mix on the small build, which stands for the
+2,000-job stream there. The full list holds the rest. The split is given
+below.
 
 ============================== ============================================= =====================================
 Cases                          Per-landing list                              Full list
@@ -1116,8 +1123,15 @@ ptmul                          N = 4,096 with one limb, the build's largest  the
 moddrop                        N = 4,096 with two limbs, the build's         the rest of the cross
                                largest N and limb count
 rotate, ctmul                  every listed size                             none
-malformed, slot, ring, reset,  all                                           none
-review, stream
+malformed, slot, ring, reset   all                                           none
+review cases, large            N = 4,096 forms                               ctmul_max_residue_key and _nmax,
+                                                                             ecc_double_relin_nmax, the _rb
+                                                                             cases, ctmul_back_to_back
+review cases, small            all                                           none
+stream2000                     large                                         small, through ``make stream2000``
+stream_mix                     small                                         large
+stream, chain_sum,             none                                          both builds
+chain_equality
 ============================== ============================================= =====================================
 
 Rotation and multiply run at the two sizes of each build that the
