@@ -1101,8 +1101,8 @@ from them, and a case without a time runs first.
 The per-landing list keeps every operation at the smallest and the
 largest N and limb count of the build, so each operation runs on both
 builds in every landing. It also holds every malformed class, the slot
-loads, the ring, ordering and reset cases, the multiply cycle targets
-and the lane-use floors. Every case of the review tables of sections 4.3
+loads, the reset cases, the multiply cycle targets and the lane-use
+floors. Every case of the review tables of sections 4.3
 and 4.4 runs in each landing on at least the small build, and the runs
 of the same cases at the large build's maximum size are in its full
 list. The 2,000-job stream runs in each landing on the large build. Its
@@ -1123,7 +1123,12 @@ ptmul                          N = 4,096 with one limb, the build's largest  the
 moddrop                        N = 4,096 with two limbs, the build's         the rest of the cross
                                largest N and limb count
 rotate, ctmul                  every listed size                             none
-malformed, slot, ring, reset   all                                           none
+malformed, slot, reset         all                                           none
+four_rings_irq, barrier,       none                                          both builds
+ring_wrap_min, rejected
+commands beside other jobs,
+rotations by g other than
+2N - 1 at N = 4,096
 review cases, large            N = 4,096 forms                               ctmul_max_residue_key and _nmax,
                                                                              ecc_double_relin_nmax, the _rb
                                                                              cases, ctmul_back_to_back
