@@ -119,13 +119,15 @@ Figures name the make target that measured them.
        The large build's run passes (``.ci/run``, 2,046 CPU-seconds of
        simulation). The small build's run has not been completed. stream_mix, the
        same stream with 200 jobs, passes on both builds.
-   * - Per-landing CI time above its aim, not measured in full
-     - ``.ci/run`` is meant to stay within about 60 CPU-minutes. The
-       large build's stream2000 alone takes about 34 CPU-minutes of
-       simulation. The large-build stage of ``.ci/run`` on a clean
-       clone of the merged tree took 45.6 minutes and 92.4 CPU-minutes on
-       8 cores shared with other runs, and the run was stopped there, so
-       the small-build and mutant stages were not timed.
+   * - Per-landing CI time above its aim
+     - ``.ci/run`` is meant to stay within about 60 CPU-minutes. With the
+       earlier case lists it took 151.5 CPU-minutes on 8 shared cores
+       (``.ci/run`` stage lines). The present lists are estimated at about
+       135 CPU-minutes from the per-check times of ``make results``
+       and have not been run by ``.ci/run``. stream2000 on the large
+       build (about 34.5), the mutant table (about 22) and the two
+       testbench builds (about 25) stay in every landing and take most
+       of it.
    * - Oversized programs only reachable in the unit bench
      - The slot load limits the size of B to L + 2, so no loaded slot yields a
        program larger than the scratchpad, and the limb-count rule for

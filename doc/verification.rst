@@ -1181,15 +1181,17 @@ Every copy compiles through the ccache folder of the repository, with
 the optimization that ``make test`` uses for the same bench. The C++ of
 each unit bench is then compiled once, by ``make test`` or by the first
 row of that bench, and a mutant build compiles only the files that its
-fault changes. One row of each bench runs ahead of the others to fill
-the cache. ``MUTANT_WORKERS`` rows run at a time, by default half
+fault changes. The large build's benches are not built in a landing,
+so the large sksc bench of row M20 starts from an empty cache. One row
+of each bench runs ahead of the others to fill the cache. ``MUTANT_WORKERS`` rows run at a time, by default half
 of ``PAR`` rounded up, each with two compile jobs.
 
 5.4 CI
 ------
 
-``make ci`` runs the checks of the large build, those of the small
-build and the mutants, in that order. It prints one line per stage with
-the stage's wall-clock and CPU seconds, children included, then each
+``make ci`` runs the per-landing checks of the large build, those of
+the small build and the mutants, in that order. It prints one line per
+stage with the stage's wall-clock and CPU seconds, children included,
+the five costliest checks of each build from ``times.txt``, then each
 failure and the totals. ``.ci/run`` prints the same line for its
 package installation. The measured results are kept in the README.

@@ -70,32 +70,59 @@ the latter into a virtual environment, and runs the test command:
 make ci
 ```
 
-`make ci` runs, for the large and the small build, Verilator and slang
-lint of the top, Yosys elaboration, the reference model's self-test,
-every unit bench and the per-landing top-level cases, then the mutant
-table on the small build. It prints the wall-clock and CPU seconds of
-each stage and one line with the totals. Tests listed in
+`make ci` runs the per-landing checks of the large build, then those of
+the small build, then the mutant table on the small build. It prints the
+wall-clock and CPU seconds of each stage, the five costliest checks of
+each build and one line with the totals. Tests listed in
 dv/known_fail.txt are reported but do not fail the run; each is
 explained in doc/known_issues.rst. A release also runs
-`make test_full BUILD=large` and `make test_full BUILD=small`, which
-add the full cross of operation sizes (doc/verification.rst, section
-5.2). Single steps are `make lint`, `make elab`, `make test`,
-`make unit T=<bench>` and `make case C=<case>`, each with `BUILD=large`
-or `BUILD=small`. Checks run one per core by default, and `PAR=<n>`
-sets another count.
+`make test_full BUILD=large`, `make test_full BUILD=small` and
+`make stream2000`. Single steps are `make lint`, `make elab`,
+`make test`, `make unit T=<bench>` and `make case C=<case>`, each with
+`BUILD=large` or `BUILD=small`. Checks run one per core by default, and
+`PAR=<n>` sets another count. Every run of `make test` writes the
+wall-clock and CPU seconds of each check to `build/<build>/times.txt`.
 
-The per-landing run time is given below, read from the stage lines of
-`.ci/run` on a clean clone of the merged tree.
+The checks held by each list are given below. The case lists are
+dv/tb/cases_large.txt and dv/tb/cases_small.txt for each landing, and
+dv/tb/cases_large_full.txt and dv/tb/cases_small_full.txt for the rest
+(doc/verification.rst, section 5.2).
 
-| Run | Cores | Wall-clock | CPU time | Aim | Measured by |
-|---|---|---|---|---|---|
-| Per-landing CI, large-build stage only | 8, shared with other runs | 45.6 min | 92.4 CPU-min | 30 min with coverage, formal and mutants, 60 CPU-min for the whole run | `.ci/run` (stage line) |
+| Check | Per landing (`make ci`) | Release only |
+|---|---|---|
+| Lint, elaboration, testbench build | both builds | |
+| Reference model self-test | once, with the small build | |
+| Unit benches | small build | large build (`make test_full BUILD=large`) |
+| Every operation at the smallest and largest N and limb count, every malformed class, slot loads, ordering and resets | both builds | rest of the size cross (`make test_full`) |
+| Interrupts, barrier, ring wrap, rejected commands beside other jobs, rotations by g other than 2N - 1 at N = 4,096 | | both builds (`make test_full`) |
+| Multiply cycle targets and lane-use floors | both builds | |
+| Review-table cases | both builds at N = 4,096, small build at its largest size and with reordering | large build at its largest size and with reordering (`make test_full BUILD=large`) |
+| 2,000-job stream (stream2000) | large build | small build (`make stream2000`) |
+| 200-job streams (stream, stream_mix) and query chains | stream_mix on the small build | the others (`make test_full`) |
+| Mutant table | small build | |
+| Exhaustive Shenoy-Kumaresan sweep | | `make sksc_full` |
 
-That run was made on a clean clone of the merged tree before its last
-two fixes (the result-CRC wait of bxm_dma and the FIFO checker), and was
-stopped after its large-build stage, so the small-build and mutant
-stages and the whole-run figures are not measured. Of the large stage,
-stream2000 took 34.1 CPU-minutes and passed.
+The per-landing run time is given below. The first row is read from the
+stage lines of `.ci/run` on a clean clone of the merged tree with the
+earlier lists. In that run the M24 equivalence proof failed at
+elaboration, so its mutant stage lacks the 4.5 CPU-minutes of that
+proof. The second row, for the present lists, has not been measured by
+`.ci/run`. It is the sum of the per-check CPU seconds that
+`make results` wrote to `build/<build>/times.txt` on the same machine
+while other jobs loaded it. The large build's cases were not timed
+there, so their case-list figures and the `.ci/run` figure for
+stream2000 are used. The mutant stage is the `.ci/run` figure plus the
+M24 proof, timed with `sby` on the same machine.
+
+| Run | Wall-clock | CPU time | Aim | Measured by |
+|---|---|---|---|---|
+| Per-landing CI, earlier lists, 8 cores shared with other runs | 51.1 min | 151.5 CPU-min (large 89.0, small 45.7, mutants 16.7) | 60 CPU-min | `.ci/run` (stage lines) |
+| Per-landing CI, present lists | not measured | about 135 CPU-min (large 71, small 42, mutants 22) | 60 CPU-min | sum of `make results` per-check times |
+
+The present lists still miss the aim, because three items stay in every
+landing. stream2000 on the large build takes about 34.5 CPU-minutes,
+the mutant table about 22, and the two testbench builds about 25,
+most of it in the C++ compiler.
 
 ## Measured results
 
