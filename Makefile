@@ -14,6 +14,11 @@ $(error RAM must be array or macro)
 endif
 JOBS     ?= $(shell nproc)
 PYTHON   ?= python3
+
+# Benches that write their own vectors call python3, so the folder of
+# PYTHON goes first on PATH
+PYTHON_DIR := $(patsubst %/,%,$(dir $(shell command -v $(PYTHON) 2>/dev/null)))
+export PATH := $(if $(PYTHON_DIR),$(PYTHON_DIR):)$(PATH)
 TOP      := bxm_top
 export TMPDIR ?= /tmp
 
