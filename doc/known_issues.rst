@@ -123,9 +123,9 @@ Figures name the make target that measured them.
      - ``.ci/run`` is meant to stay within about 60 CPU-minutes. With the
        earlier case lists it took 151.5 CPU-minutes on 8 shared cores
        (``.ci/run`` stage lines). The present lists are estimated at about
-       135 CPU-minutes from the per-check times of ``make results``
-       and have not been run by ``.ci/run``. stream2000 on the large
-       build (about 34.5), the mutant table (about 22) and the two
+       134 CPU-minutes from the per-check times of ``make results`` and
+       a run of ``make mutants``, and have not been run by ``.ci/run``. stream2000 on the large
+       build (about 34.5), the mutant table (about 21) and the two
        testbench builds (about 25) stay in every landing and take most
        of it.
    * - Oversized programs only reachable in the unit bench

@@ -111,17 +111,18 @@ proof. The second row, for the present lists, has not been measured by
 `make results` wrote to `build/<build>/times.txt` on the same machine
 while other jobs loaded it. The large build's cases were not timed
 there, so their case-list figures and the `.ci/run` figure for
-stream2000 are used. The mutant stage is the `.ci/run` figure plus the
-M24 proof, timed with `sby` on the same machine.
+stream2000 are used. The mutant stage was timed as a whole with
+`make mutants PAR=4` on the same machine, and all 30 rows were killed or
+accepted.
 
 | Run | Wall-clock | CPU time | Aim | Measured by |
 |---|---|---|---|---|
 | Per-landing CI, earlier lists, 8 cores shared with other runs | 51.1 min | 151.5 CPU-min (large 89.0, small 45.7, mutants 16.7) | 60 CPU-min | `.ci/run` (stage lines) |
-| Per-landing CI, present lists | not measured | about 135 CPU-min (large 71, small 42, mutants 22) | 60 CPU-min | sum of `make results` per-check times |
+| Per-landing CI, present lists | not measured | about 134 CPU-min (large 71, small 42, mutants 21) | 60 CPU-min | sum of `make results` per-check times, `make mutants` |
 
 The present lists still miss the aim, because three items stay in every
 landing. stream2000 on the large build takes about 34.5 CPU-minutes,
-the mutant table about 22, and the two testbench builds about 25,
+the mutant table about 21, and the two testbench builds about 25,
 most of it in the C++ compiler.
 
 ## Measured results
