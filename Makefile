@@ -209,7 +209,8 @@ ci:
 	@$(call TIMED,mutants,$(MAKE) --no-print-directory mutants > build/mutants.log 2>&1); \
 	  if [ $$rc -eq 0 ]; then echo "PASS mutants small"; else echo "FAIL mutants small"; fi > build/mutants.txt
 	@tail -1 build/mutants.log
-	@for build in large small; do echo "costliest checks, $$build build:"; head -5 build/$$build/times.txt; done
+	@for build in large small; do echo "costliest checks, $$build build:"; \
+	  head -5 build/$$build/times.txt 2> /dev/null || echo "no times.txt for the $$build build"; done
 	@$(PYTHON) dv/summary.py dv/known_fail.txt build/large/results.txt build/small/results.txt \
 	  build/mutants.txt
 

@@ -124,10 +124,10 @@ Figures name the make target that measured them.
        earlier case lists it took 151.5 CPU-minutes on 8 shared cores
        (``.ci/run`` stage lines). The present lists are estimated at about
        134 CPU-minutes from the per-check times of ``make results`` and
-       a run of ``make mutants``, and have not been run by ``.ci/run``. stream2000 on the large
-       build (about 34.5), the mutant table (about 21) and the two
-       testbench builds (about 25) stay in every landing and take most
-       of it.
+       a run of ``make mutants``, and have not been run by ``.ci/run``.
+       stream2000 on the large build (about 34.5), the mutant table
+       (about 21) and the two testbench builds (about 25) stay in every
+       landing and take most of it.
    * - Oversized programs only reachable in the unit bench
      - The slot load limits the size of B to L + 2, so no loaded slot yields a
        program larger than the scratchpad, and the limb-count rule for
