@@ -123,7 +123,7 @@ Figures name the make target that measured them.
      - ``.ci/run`` is meant to stay within about 60 CPU-minutes. With the
        earlier case lists it took 151.5 CPU-minutes on 8 shared cores
        (``.ci/run`` stage lines). The present lists are estimated at about
-       134 CPU-minutes from the per-check times of ``make results`` and
+       135 CPU-minutes from the per-check times of ``make results`` and
        a run of ``make mutants``, and have not been run by ``.ci/run``.
        stream2000 on the large build (about 34.5), the mutant table
        (about 21) and the two testbench builds (about 25) stay in every

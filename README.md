@@ -118,7 +118,7 @@ accepted.
 | Run | Wall-clock | CPU time | Aim | Measured by |
 |---|---|---|---|---|
 | Per-landing CI, earlier lists, 8 cores shared with other runs | 51.1 min | 151.5 CPU-min (large 89.0, small 45.7, mutants 16.7) | 60 CPU-min | `.ci/run` (stage lines) |
-| Per-landing CI, present lists | not measured | about 134 CPU-min (large 71, small 42, mutants 21) | 60 CPU-min | sum of `make results` per-check times, `make mutants` |
+| Per-landing CI, present lists | not measured | about 135 CPU-min (large 72, small 42, mutants 21) | 60 CPU-min | sum of `make results` per-check times, `make mutants` |
 
 The present lists still miss the aim, because three items stay in every
 landing. stream2000 on the large build takes about 34.5 CPU-minutes,
