@@ -14,6 +14,11 @@ $(error RAM must be array or macro)
 endif
 JOBS     ?= $(shell nproc)
 PYTHON   ?= python3
+
+# Benches that write their own vectors call python3, so the folder of
+# PYTHON goes first on PATH
+PYTHON_DIR := $(patsubst %/,%,$(dir $(shell command -v $(PYTHON) 2>/dev/null)))
+export PATH := $(if $(PYTHON_DIR),$(PYTHON_DIR):)$(PATH)
 TOP      := bxm_top
 export TMPDIR ?= /tmp
 
@@ -99,8 +104,8 @@ LANE_CASES += $(addsuffix _rb,$(LANE_CASES))
 LANE_FLOOR := $(if $(filter $(LANE_CASES),$(C)),+min_lane_use=75)
 
 $(OUT)/tb/sim: $(wildcard rtl/*/*.v rtl/include/*.vh dv/tb/*.sv dv/sva/*.sv dv/macro/*.v) rtl/bxm.f dv/tb/files.f
-	@mkdir -p $(OUT)/tb
-	verilator $(VFLAGS) $(GPARAMS) $(RAMFLAGS) -f rtl/bxm.f -f dv/tb/files.f --top-module bxm_tb \
+	@mkdir -p $(OUT)/tb $(TIMES)
+	$(call TIMED_CHECK,tb_build) verilator $(VFLAGS) $(GPARAMS) $(RAMFLAGS) -f rtl/bxm.f -f dv/tb/files.f --top-module bxm_tb \
 	  -Mdir $(OUT)/tb -o sim > $(OUT)/tb.build.log 2>&1 || (tail -30 $(OUT)/tb.build.log; exit 1)
 
 case: $(OUT)/tb/sim
@@ -134,14 +139,19 @@ MUTANT_WORKERS ?= $(shell echo $$(( ($(PAR) + 1) / 2 )))
 RESDIR   := $(OUT)/results
 VERDICT   = then echo "PASS $(1) $(BUILD)"; else echo "FAIL $(1) $(BUILD)"; fi > $(RESDIR)/$(1)
 
+# Wall-clock and CPU seconds of one check, children included, kept in
+# $(OUT)/times and listed costliest first in $(OUT)/times.txt
+TIMES    := $(OUT)/times
+TIMED_CHECK = mkdir -p $(TIMES) && /usr/bin/time -f "%e %U %S" -o $(TIMES)/$(1)
+
 $(RESDIR)/lint: FORCE
-	@mkdir -p $(RESDIR); if $(MAKE) --no-print-directory lint > $(OUT)/lint.log 2>&1; $(call VERDICT,lint)
+	@mkdir -p $(RESDIR); if $(call TIMED_CHECK,lint) $(MAKE) --no-print-directory lint > $(OUT)/lint.log 2>&1; $(call VERDICT,lint)
 
 $(RESDIR)/elab: FORCE
-	@mkdir -p $(RESDIR); if $(MAKE) --no-print-directory elab > $(OUT)/elab.make.log 2>&1; $(call VERDICT,elab)
+	@mkdir -p $(RESDIR); if $(call TIMED_CHECK,elab) $(MAKE) --no-print-directory elab > $(OUT)/elab.make.log 2>&1; $(call VERDICT,elab)
 
 $(RESDIR)/model: FORCE
-	@mkdir -p $(RESDIR); if env PYTHONPATH=dv/model $(PYTHON) -m pytest -q dv/model > $(OUT)/model.log 2>&1; \
+	@mkdir -p $(RESDIR); if $(call TIMED_CHECK,model) env PYTHONPATH=dv/model $(PYTHON) -m pytest -q dv/model > $(OUT)/model.log 2>&1; \
 	  $(call VERDICT,model)
 
 # A bench that runs for a few seconds builds at -O0, which halves its compile
@@ -150,25 +160,33 @@ UNITS_O0 := $(filter-out sksc barrett,$(UNITS))
 O0_FLAGS := OPT_FAST=-O0 OPT_GLOBAL=-O0
 
 $(RESDIR)/unit_%: FORCE
-	@mkdir -p $(RESDIR); if $(MAKE) --no-print-directory unit T=$* JOBS=2 $(if $(filter $*,$(UNITS_O0)),$(O0_FLAGS)) \
+	@mkdir -p $(RESDIR); if $(call TIMED_CHECK,unit_$*) $(MAKE) --no-print-directory unit T=$* JOBS=2 $(if $(filter $*,$(UNITS_O0)),$(O0_FLAGS)) \
 	  > $(OUT)/unit-$*.make.log 2>&1; \
 	  $(call VERDICT,unit_$*)
 
 $(RESDIR)/top_%: $(OUT)/tb/sim FORCE
-	@mkdir -p $(RESDIR); if $(MAKE) --no-print-directory case C=$* > $(OUT)/case-$*.make.log 2>&1; \
+	@mkdir -p $(RESDIR); if $(call TIMED_CHECK,top_$*) $(MAKE) --no-print-directory case C=$* > $(OUT)/case-$*.make.log 2>&1; \
 	  $(call VERDICT,top_$*)
 
 FORCE:
 
+# Unit benches run with the small build's checks, and test_full adds those
+# of the large build. The model's self-test covers both builds and runs
+# once, with the small build.
+UNIT_CHECKS  := $(if $(FULL)$(filter small,$(BUILD)),$(addprefix $(RESDIR)/unit_,$(UNITS)))
+MODEL_CHECK  := $(if $(filter small,$(BUILD)),$(RESDIR)/model)
+
 # Every check of one build, PAR at a time, gathered into one file. The
 # testbench build is started first because it is the longest single job.
 results:
-	@rm -rf $(RESDIR) && mkdir -p $(RESDIR)
+	@rm -rf $(RESDIR) $(TIMES) && mkdir -p $(RESDIR) $(TIMES)
 	@for list in $(CASE_LISTS); do test -f $$list || echo "FAIL $$list $(BUILD)" >> $(RESDIR)/case_lists; done
-	@$(MAKE) --no-print-directory -k -j $(PAR) $(OUT)/tb/sim $(RESDIR)/lint $(RESDIR)/elab $(RESDIR)/model \
-	  $(addprefix $(RESDIR)/unit_,$(UNITS)) $(addprefix $(RESDIR)/top_,$(CASES)) > /dev/null 2>&1 || true
+	@$(MAKE) --no-print-directory -k -j $(PAR) $(OUT)/tb/sim $(RESDIR)/lint $(RESDIR)/elab $(MODEL_CHECK) \
+	  $(UNIT_CHECKS) $(addprefix $(RESDIR)/top_,$(CASES)) > /dev/null 2>&1 || true
 	@test -f $(RESDIR)/top_$(firstword $(CASES)) || echo "FAIL tb_build $(BUILD)" > $(RESDIR)/tb_build
 	@cat $(RESDIR)/* > $(RESULTS)
+	@for check in $(TIMES)/*; do tail -1 $$check | awk -v name=$${check##*/} \
+	  '{ printf "%-36s %8.1f s wall %8.1f s CPU\n", name, $$1, $$2 + $$3 }'; done | sort -k5 -g -r > $(OUT)/times.txt
 
 test: results
 	@$(PYTHON) dv/summary.py dv/known_fail.txt $(RESULTS)
@@ -191,6 +209,8 @@ ci:
 	@$(call TIMED,mutants,$(MAKE) --no-print-directory mutants > build/mutants.log 2>&1); \
 	  if [ $$rc -eq 0 ]; then echo "PASS mutants small"; else echo "FAIL mutants small"; fi > build/mutants.txt
 	@tail -1 build/mutants.log
+	@for build in large small; do echo "costliest checks, $$build build:"; \
+	  head -5 build/$$build/times.txt 2> /dev/null || echo "no times.txt for the $$build build"; done
 	@$(PYTHON) dv/summary.py dv/known_fail.txt build/large/results.txt build/small/results.txt \
 	  build/mutants.txt
 

@@ -1117,14 +1117,15 @@ and all 808 bounds were met, the longest at 3,107 cycles.
 5.1 Checks of one build
 -----------------------
 
-``make test`` runs, for the build chosen by ``BUILD``, lint and
-elaboration, the reference model's self-test, the unit benches in
-``dv/unit`` and the per-landing top-level cases of
-``dv/tb/cases_<build>.txt``. ``make test_full`` runs the same checks
-with the cases of ``dv/tb/cases_<build>_full.txt`` added, and a release
-runs it on both builds. A failure listed in ``dv/known_fail.txt`` is
-reported as known and does not fail the run. The fault runs of
-``dv/unit/axi_bfm/faults.sh`` are not part of ``make test``.
+``make test`` runs, for the build chosen by ``BUILD``, lint, elaboration,
+the testbench build and the per-landing top-level cases of
+``dv/tb/cases_<build>.txt``. With ``BUILD=small`` it also runs the unit
+benches in ``dv/unit`` and the reference model's self-test, which covers
+both builds. ``make test_full`` adds the cases of
+``dv/tb/cases_<build>_full.txt`` and, on the large build, the unit
+benches, and a release runs it on both builds. A failure listed in
+``dv/known_fail.txt`` is reported as known and does not fail the run. The
+fault runs of ``dv/unit/axi_bfm/faults.sh`` are not part of ``make test``.
 
 ``PAR`` checks run at a time, by default one per core (``nproc``). The
 testbench is built first with one compile job per core, and the cases
@@ -1133,11 +1134,13 @@ A unit bench spends most of its time in the C++ compiler, so every bench
 except ``sksc`` and ``barrett``, whose runs are longer, is compiled at
 ``-O0`` (Verilator's ``OPT_FAST`` and ``OPT_GLOBAL``). Where ccache is
 installed, every Verilator build compiles through it, and the Verilator
-runtime is then compiled once per run rather than once per bench.
+runtime is then compiled once per run rather than once per bench. The
+wall-clock and CPU seconds of every check are written to
+``build/<build>/times.txt``, costliest first.
 
 stream2000 is listed for the large build only, because one run takes
-about 35 CPU-minutes there and about 50 on the small build (section
-4.6). ``make stream2000`` runs it on the small build, and
+about 35 CPU-minutes there and more on the small build (section 4.6).
+``make stream2000`` runs it on the small build, and
 ``STREAM_BUILD=large`` selects the large one instead. ring_wrap_max and
 stream2000 are the slowest cases of the lists.
 
@@ -1161,23 +1164,21 @@ from them, and a case without a time runs first.
 
 The per-landing list keeps every operation at the smallest and the
 largest N and limb count of the build, so each operation runs on both
-builds in every landing. It also holds most cases that are not part of
-the size cross, which includes the malformed cases, the slot loads, the
-ring, ordering and reset cases, the cases of the review tables of
-sections 4.3 and 4.4, the multiply cycle targets, the lane-use floors
-and the 200-job stream. The full list holds the rest of the size cross
-and the cases below, which run with ``make test_full`` only:
-
-* on the large build, the malformed and slot-load cases and
-  c1_reused_result that its per-landing list leaves out, so that every
-  malformed class runs on both builds,
-* on both builds, mal_range_last_nmax, mal_range_last_a_nmax,
-  mal_range_key_last, mal_range_key_last_nmax, mal_range_pt_last_nmax,
-  reset_idle,
-  reset_key_stream, soft_reset_key_stream, reset_in_soft_reset,
-  reset_slot_load, galois_after_grow, galois_bad_reload, ecc_single and stream_all.
-
-The split is given below.
+builds in every landing. It also holds the multiply cycle targets, the
+lane-use floors, every malformed class on the small build and the
+malformed cases of the large build that its list names, the slot loads
+and the reset cases. Every case of the review tables of sections 4.3
+and 4.4 runs in each landing on at least the small build, and the runs
+of the same cases at the large build's maximum size are in its full
+list. The 2,000-job stream runs in each landing on the large build. Its
+200-job forms (stream and stream_mix) and the query chains are in the
+full lists, except stream_mix on the small build. The full list holds
+the rest, including these cases on both builds: mal_range_last_nmax,
+mal_range_last_a_nmax, mal_range_key_last, mal_range_key_last_nmax,
+mal_range_pt_last_nmax, reset_idle, reset_key_stream,
+soft_reset_key_stream, reset_in_soft_reset, reset_slot_load,
+galois_after_grow, galois_bad_reload, ecc_single and stream_all. The
+split is given below.
 
 ============================== ============================================= =====================================
 Cases                          Per-landing list                              Full list
@@ -1191,8 +1192,23 @@ ptmul                          N = 4,096 with one limb, the build's largest  the
 moddrop                        N = 4,096 with two limbs, the build's         the rest of the cross
                                largest N and limb count
 rotate, ctmul                  every listed size                             the rest of the cross
-malformed, slot, ring, reset,  all but the cases listed above                the cases listed above
-review, stream
+malformed, slot, reset, small  all but the cases named above                 the cases named above
+malformed, slot, reset, large  the cases its list names                      the rest of the classes and
+                                                                             c1_reused_result, so that every
+                                                                             class runs on both builds
+four_rings_irq, barrier,       none                                          both builds
+ring_wrap_min, rejected
+commands beside other jobs,
+rotations by g other than
+2N - 1 at N = 4,096
+review cases, large            N = 4,096 forms                               ctmul_max_residue_key and _nmax,
+                                                                             ecc_double_relin_nmax, the _rb
+                                                                             cases, ctmul_back_to_back
+review cases, small            all                                           none
+stream2000                     large                                         small, through ``make stream2000``
+stream_mix                     small                                         large
+stream, chain_sum,             none                                          both builds
+chain_equality
 ============================== ============================================= =====================================
 
 Rotation and multiply run in every landing at the sizes that the
@@ -1239,15 +1255,17 @@ Every copy compiles through the ccache folder of the repository, with
 the optimization that ``make test`` uses for the same bench. The C++ of
 each unit bench is then compiled once, by ``make test`` or by the first
 row of that bench, and a mutant build compiles only the files that its
-fault changes. One row of each bench runs ahead of the others to fill
-the cache. ``MUTANT_WORKERS`` rows run at a time, by default half
+fault changes. The large build's benches are not built in a landing,
+so the large sksc bench of row M20 starts from an empty cache. One row
+of each bench runs ahead of the others to fill the cache. ``MUTANT_WORKERS`` rows run at a time, by default half
 of ``PAR`` rounded up, each with two compile jobs.
 
 5.4 CI
 ------
 
-``make ci`` runs the checks of the large build, those of the small
-build and the mutants, in that order. It prints one line per stage with
-the stage's wall-clock and CPU seconds, children included, then each
+``make ci`` runs the per-landing checks of the large build, those of
+the small build and the mutants, in that order. It prints one line per
+stage with the stage's wall-clock and CPU seconds, children included,
+the five costliest checks of each build from ``times.txt``, then each
 failure and the totals. ``.ci/run`` prints the same line for its
 package installation. The measured results are kept in the README.
