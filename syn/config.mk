@@ -40,6 +40,13 @@ export VERILOG_TOP_PARAMS = $(foreach k,$(KEYS_$(UNIT)),$(k) $(call param_value,
 # ----------------------------------------------------------------------------
 # Synthesis
 # ----------------------------------------------------------------------------
+# The base-conversion matrices of bxm_bconv and bxm_sksc (36 x 128 bits in
+# the large build) feed every MAC lane in the same cycle, so they stay in
+# flops and the limit is raised to their size for those two units only.
+ifneq ($(filter $(UNIT),bconv sksc),)
+export SYNTH_MEMORY_MAX_BITS = 4608
+endif
+
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS         = -noabc
 
