@@ -8,10 +8,10 @@ Brixham-FHE Verification
 The top-level testbench ``bxm_tb`` places ``bxm_top`` as ``dut`` between
 two bus-functional models. An AXI4 slave memory model stands for card
 memory on the master port, and an AXI4-Lite master stands for the host on
-the register port. Both protocol checkers are bound to ``bxm_top``. The
-reference model writes each test case as a folder of memory images and a
-host script, and the testbench loads the image, releases reset and runs
-the script line by line. A case passes when the script reaches its end
+the register port. Both protocol checkers are bound to ``bxm_top``, and
+the bxm_dma checker to ``bxm_dma``. The reference model writes each test
+case as a folder of memory images and a host script, and the testbench
+loads the image, releases reset and runs the script line by line. A case passes when the script reaches its end
 with no failed check, and the run then prints ``TEST PASSED``. Every
 failure stops the run through ``$fatal`` with the script line and a short
 reason.
@@ -32,6 +32,7 @@ dv/tb/bxm_axi_mem.sv       bxm_axi_mem        AXI4 slave memory model
 dv/tb/bxm_axil_master.sv   bxm_axil_master    AXI4-Lite master
 dv/sva/bxm_axi4_checker.sv bxm_axi4_checker   AXI4 protocol checker
 dv/sva/bxm_axil_checker.sv bxm_axil_checker   AXI4-Lite protocol checker
+dv/sva/bxm_dma_sva.sv      bxm_dma_sva        bxm_dma checker, bound in the same file
 dv/sva/bxm_top_sva.sv      (bind statements)  both checkers bound to ``bxm_top``
 dv/tb/bxm_tb.sv            bxm_tb             top level and case script runner
 ========================== ================== ==========================================
@@ -152,7 +153,10 @@ a little bookkeeping logic. ``dv/sva/bxm_top_sva.sv`` binds
 ``u_axi4_checker`` and ``bxm_axil_checker`` to the register port as
 ``u_axil_checker``. The AXI4 checker keeps, per ID, the lengths of the
 read bursts outstanding and, in AW order, the lengths of the writes, so
-W data may lead its address.
+W data may lead its address. The bxm_dma checker of ``unit_dma`` is
+bound to ``bxm_dma`` inside ``bxm_top`` as well, so every top-level case
+also runs its ID, share, kill and CRC-order properties
+(``a_done_after_crc`` among them).
 
 The AXI4 checker asserts the properties below. The AXI4-Lite checker
 asserts the same for its five channels, with responses checked against
