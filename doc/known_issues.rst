@@ -33,16 +33,21 @@ Figures name the make target that measured them.
        cycles. Without backpressure the same job takes 680,591 cycles
        (``make case C=ctmul_n16384_l8 BUILD=large``) and meets the target.
    * - ``top_abort_key_slverr`` and ``top_abort_key_range`` fail on the
-       large build (write after detection)
+       large build (write window of the case)
      - A rotation at N = 4,096 with eight limbs is aborted during key
        streaming by a SLVERR in the first third of the key or by a key
-       word equal to P. 21 read bursts are now outstanding at detection
-       (at least 16 asked), but ``abort_expect`` reports a one-beat write
-       at 0x1A8E000 after detection in both cases
-       (``make case C=abort_key_slverr BUILD=large``). The same cases pass
-       on the small build. Whether the write belongs to the following job,
-       whose result header invalidation is one beat on the 512-bit bus,
-       or to the aborted one has not been analysed.
+       word equal to P, with 21 read bursts outstanding at detection (at
+       least 16 asked). The write seen after detection is at 0x1A8E000,
+       which is the result header of the second rotation of the case and
+       not an address of the aborted job. The case checks the aborted job
+       once after its completion and again, for the count of 16
+       outstanding reads, after the second rotation has ended. The watch
+       is still open at that point, so it holds the second job's own
+       writes, the first of which is the one-beat invalid header that
+       section 3.4 of the interface specification prescribes. The small
+       build asks for one outstanding read and skips the second check.
+       The design is not at fault. The second check has to leave out the
+       writes that follow the aborted job's completion.
    * - ``top_reject_behind_wait`` fails on the large build
      - The completion at 0x41000000 is not seen within the case's wait of
        133,728 cycles (``make case C=reject_behind_wait BUILD=large``).
