@@ -425,10 +425,14 @@ ing_last        out 1         last beat of the micro-op
 bxm_cmd pushes DMA-out micro-ops for LP bodies (``dout_valid``,
 ``dout_ready``, ``dout_uop``). Each LP is read from the scratchpad through
 bxm_dma's second scratchpad port. ``dout_done`` pulses in micro-op order
-once every write response of a micro-op has arrived. bxm_dma would also
-take a header or completion here with its inline data on ``dout_data``,
-but bxm_cmd sends those on the control queue and drives ``dout_data``
-with zero.
+once every write response of a micro-op has arrived and every CRC report
+of its job has left the x^(8n) shifter (section 5.6), because bxm_cmd
+builds the result header from bxm_check's result CRC on the last
+``dout_done``. Write responses retire in issue order, so the wait of up
+to about 25 cycles also holds back the dones of the other job. bxm_dma
+would also take a header or completion here with its inline data on
+``dout_data``, but bxm_cmd sends those on the control queue and drives
+``dout_data`` with zero.
 
 5.4 Control write queue
 -----------------------
