@@ -304,11 +304,15 @@ area, which the floorplan cannot carry.
 4 Constant port
 ===============
 
-Units read slot words through bxm_regs. Each client has its own port,
-and bxm_regs serves one client per cycle, round-robin in index order. A
-cycle in which the slot load uses the slot RAM serves no client. The
-response comes exactly 3 cycles after the request is taken
-(``BXM_CP_LATENCY``), and a client may have several requests in flight.
+Units read slot words through bxm_regs. Each client has its own port
+with a two-entry request queue, so ``c_req_ready`` depends only on that
+queue and never on ``c_req_valid`` in the same cycle. bxm_regs serves
+one queued request per cycle, round-robin over the clients in index
+order. A cycle in which the slot load uses the slot RAM serves no
+client. The response comes at least 4 cycles after the request is taken
+(``BXM_CP_LATENCY``), exactly 4 when no other client is waiting and the
+slot load is idle, and always in request order. A client may have
+several requests in flight.
 A unit loads the constants it needs into its own registers when it
 takes a micro-op.
 

@@ -32,7 +32,7 @@
 `define BXM_CP_CMD 7
 `define BXM_CP_COUNT 8
 `define BXM_CP_ADDR_W 15
-`define BXM_CP_LATENCY 3       // request taken to response, cycles
+`define BXM_CP_LATENCY 4       // request taken to response, cycles
 
 // ----------------------------------------------------------------------------
 // Parameter object limits checked at slot load

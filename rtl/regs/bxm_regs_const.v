@@ -31,6 +31,41 @@ module bxm_regs_const #(
   localparam integer LAST_I = CLIENTS - 1;
   localparam [CLIENT_W-1:0] LAST_CLIENT = LAST_I[CLIENT_W-1:0];
 
+  // Request queues
+  // Requests wait in a two-entry queue per client, so c_req_ready follows
+  // the queue count alone and no path runs from c_req_valid to c_req_ready.
+  // Two entries let a lone client keep one request per cycle.
+  wire [       CLIENTS-1:0] queue_ready;
+  wire [       CLIENTS-1:0] queue_valid;
+  wire [       CLIENTS-1:0] queue_pop;
+  wire [`BXM_CP_ADDR_W-1:0] queue_addr  [0:CLIENTS-1];
+
+  genvar client;
+  generate
+    for (client = 0; client < CLIENTS; client = client + 1) begin : g_queue
+      /* verilator lint_off PINCONNECTEMPTY */
+      bxm_fifo #(
+          .WIDTH(`BXM_CP_ADDR_W),
+          .DEPTH(2)
+      ) u_queue (
+          .clk      (clk),
+          .rst      (rst),
+          .in_valid (c_req_valid[client]),
+          .in_ready (queue_ready[client]),
+          .in_data  (c_req_addr[client*`BXM_CP_ADDR_W+:`BXM_CP_ADDR_W]),
+          .out_valid(queue_valid[client]),
+          .out_ready(queue_pop[client]),
+          .out_data (queue_addr[client]),
+          .count    ()
+      );
+      /* verilator lint_on PINCONNECTEMPTY */
+    end
+  endgenerate
+
+  always @(*) begin
+    c_req_ready = queue_ready & {CLIENTS{!rst}};
+  end
+
   // Round-robin pick, skipped in any cycle the load side claims the RAM
   reg     [CLIENT_W-1:0] last_reg;
   reg     [CLIENT_W-1:0] pick;
@@ -44,7 +79,7 @@ module bxm_regs_const #(
     candidate  = last_reg;
     for (step = 0; step < CLIENTS; step = step + 1) begin
       candidate = (candidate == LAST_CLIENT) ? {CLIENT_W{1'b0}} : candidate + 1'b1;
-      if (!pick_found && c_req_valid[candidate]) begin
+      if (!pick_found && queue_valid[candidate]) begin
         pick       = candidate;
         pick_found = 1'b1;
       end
@@ -53,12 +88,9 @@ module bxm_regs_const #(
 
   wire take = pick_found && !ld_en;
 
-  always @(*) begin
-    c_req_ready = {CLIENTS{1'b0}};
-    c_req_ready[pick] = take;
-  end
+  assign queue_pop = {{(CLIENTS - 1) {1'b0}}, take} << pick;
 
-  wire [`BXM_CP_ADDR_W-1:0] pick_addr = c_req_addr[pick*`BXM_CP_ADDR_W+:`BXM_CP_ADDR_W];
+  wire [`BXM_CP_ADDR_W-1:0] pick_addr = queue_addr[pick];
 
   // Access stage
   // Load requests are registered like client requests, so a client granted
