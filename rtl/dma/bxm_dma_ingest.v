@@ -391,7 +391,7 @@ module bxm_dma_ingest #(
 
   // Three rows of room keep the bus moving while the scratchpad grant waits
   /* verilator lint_off PINCONNECTEMPTY */
-  bxm_fifo #(
+  bxm_fifo_ram #(
       .WIDTH(ROW_ITEM_W),
       .DEPTH(ROW_QUEUE)
   ) u_rows (

@@ -292,25 +292,32 @@ module bxm_dma_pool #(
   // ==========================================================================
   // Output queues, one per client
   // ==========================================================================
-  reg  [ENTRY_W-1:0] queue_reg                                                                  [0:CLIENTS*QUEUE-1];
-  reg  [  QUEUE-1:0] queue_job_reg                                                              [      0:CLIENTS-1];
-  reg  [        1:0] queue_rd_reg                                                               [      0:CLIENTS-1];
-  reg  [        1:0] queue_wr_reg                                                               [      0:CLIENTS-1];
-  reg  [        2:0] queue_count_reg                                                            [      0:CLIENTS-1];
+  reg  [  QUEUE-1:0] queue_job_reg                                                              [0:CLIENTS-1];
+  reg  [        1:0] queue_rd_reg                                                               [0:CLIENTS-1];
+  reg  [        1:0] queue_wr_reg                                                               [0:CLIENTS-1];
+  reg  [        2:0] queue_count_reg                                                            [0:CLIENTS-1];
   wire [        1:0] queue_push;
   wire [        1:0] queue_pop;
-  wire [ENTRY_W-1:0] queue_head                                                                 [      0:CLIENTS-1];
+  wire [ENTRY_W-1:0] queue_head                                                                 [0:CLIENTS-1];
 
   assign queue_push[0] = fetch_valid_reg && !fetch_client_reg;
   assign queue_push[1] = fetch_valid_reg && fetch_client_reg;
   assign queue_pop[0]  = ing_valid && ing_ready;
   assign queue_pop[1]  = key_valid && key_ready;
 
+  // Each client's queue is its own array, written by its own push
   generate
     for (client = 0; client < CLIENTS; client = client + 1) begin : g_queue
-      localparam [0:0] SIDE = client;
+      reg [ENTRY_W-1:0] entry_reg[0:QUEUE-1];
+
+      always @(posedge clk) begin
+        if (queue_push[client]) begin
+          entry_reg[queue_wr_reg[client]] <= fetch_entry;
+        end
+      end
+
       assign queue_room[client] = QUEUE[2:0] - queue_count_reg[client] - {2'd0, queue_push[client]};
-      assign queue_head[client] = queue_reg[{SIDE, queue_rd_reg[client]}];
+      assign queue_head[client] = entry_reg[queue_rd_reg[client]];
     end
   endgenerate
 
@@ -331,15 +338,6 @@ module bxm_dma_pool #(
         queue_wr_reg[queue_index] <= queue_wr_reg[queue_index] + {1'b0, queue_push[queue_index]};
         queue_rd_reg[queue_index] <= queue_rd_reg[queue_index] + {1'b0, queue_pop[queue_index]};
         queue_count_reg[queue_index] <= queue_count_reg[queue_index] + {2'd0, queue_push[queue_index]} - {2'd0, queue_pop[queue_index]};
-      end
-    end
-  end
-
-  integer store_index;
-  always @(posedge clk) begin
-    for (store_index = 0; store_index < CLIENTS; store_index = store_index + 1) begin
-      if (queue_push[store_index]) begin
-        queue_reg[{store_index[0], queue_wr_reg[store_index]}] <= fetch_entry;
       end
     end
   end
