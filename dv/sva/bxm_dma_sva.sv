@@ -28,6 +28,7 @@ module bxm_dma_sva #(
     input logic [ 1:0] kill_pending,
     input logic [31:0] wr_id_busy,
     input logic [31:0] wr_id_job,
+    input logic [31:0] wr_id_free,
     input logic [ 1:0] crc_push,
     input logic [ 1:0] crc_ready,
     input logic [ 1:0] crc_busy,
@@ -214,6 +215,8 @@ module bxm_dma_sva #(
   // --------------------------------------------------------------------------
   // Kill acknowledged only when nothing of the job is outstanding
   // --------------------------------------------------------------------------
+  // The completion of a rejected command (FREE) carries JOB 0 but belongs to
+  // no job, so it does not hold up the kill of job 0.
   logic [1:0] acked;
   logic [1:0] read_busy;
   logic [1:0] write_busy;
@@ -224,7 +227,7 @@ module bxm_dma_sva #(
     for (int id = 0; id < 32; id++) begin
       if (outstanding[id] && id < 28) read_busy[read_job[id]] = 1'b1;
       if (issued[id] && id < 28) read_busy[issued_job[id]] = 1'b1;
-      if (wr_id_busy[id]) write_busy[wr_id_job[id]] = 1'b1;
+      if (wr_id_busy[id] && !wr_id_free[id]) write_busy[wr_id_job[id]] = 1'b1;
     end
   end
 
@@ -273,6 +276,7 @@ bind bxm_dma bxm_dma_sva #(
     .kill_pending    (kill_pending_reg),
     .wr_id_busy      (u_wr.id_busy_reg),
     .wr_id_job       (u_wr.id_job_reg),
+    .wr_id_free      (u_wr.id_free_reg),
     .crc_push        ({write_crc_push, ingest_crc_push}),
     .crc_ready       ({u_crc_write.in_ready, u_crc_ingest.in_ready}),
     .crc_busy        (crc_busy),
