@@ -92,17 +92,11 @@ Figures name the make target that measured them.
        regs, dma) on a machine whose cores and 24 GiB were shared with
        other jobs. bxm_mmul, bxm_ntt, bxm_bconv, bxm_sksc and bxm_ksw
        did not finish within the session, bxm_cmd was stopped by the
-       out-of-memory killer at 8.3 GB (small) and 7.6 GB (large), and no
-       unit of the large build finished. The Barrett stages, the 72-bit
-       final add of bxm_mul, the scoreboard head check and the decode
-       path are therefore untimed.
-   * - CRC paths not re-timed after their rewrite
-     - The run above found the slot-load CRC of bxm_regs (-4,371 ps) and
-       the write, ingest and x^(8n) CRC paths of bxm_dma (-4,542 ps,
-       -4,507 ps and -728 ps) failing at the slow corner, because the
-       bit-serial XOR fold stayed about 80 gates deep. bxm_crc32c_step
-       and bxm_crc32c_shift now form each bit as the parity of a
-       constant mask, but neither unit has been synthesized again.
+       out-of-memory killer at 8.3 GB (small) and 7.6 GB (large). Of the
+       large build only regs and dma have been synthesized
+       (``make synth BUILD=large SYN_UNITS="regs dma"``), and both meet
+       timing. The Barrett stages, the 72-bit final add of bxm_mul, the
+       scoreboard head check and the decode path are therefore untimed.
    * - ``top_ring_wrap_max`` not run to its end after the result CRC fix
      - ring_wrap_max stopped at command 32,767, a SUB between rejected
        commands, of ring 0 in the small build and of ring 1 in the large

@@ -174,14 +174,22 @@ is the better guide.
 |---|---|---|---|---|---|---|---|
 | bxm_spad | 55,019 | 1,306,979 | +1,009 | `req_valid` to `req_ready` | 492 | 86 | 438 |
 | bxm_check | 15,099 | 2,221 | +1,469 | `chk_start_valid` to `g_job.u_job.bytes_reg` | 141 | 51 | 325 |
-| bxm_regs | 34,055 | 93,365 | -4,371 | `u_load.crc_reg` to `u_load.crc_reg` | 434 | 112 | 377 |
-| bxm_dma | 194,473 | 46,899 | -4,542 | `u_wr.crc_first_reg` to `u_wr.crc_run_reg` | 3,022 | 586 | 755 |
+| bxm_regs | 34,407 | 93,351 | +1,322 | `err_count_code` to `err_reg` | 494 | 98 | 377 |
+| bxm_dma | 189,267 | 37,432 | +1,044 | `kill_job` to `g_split.u_split.beats_reg` | 1,453 | 400 | 745 |
 | bxm_auto | 184,686 | 24,215 | +1,248 | `p_reg` to `g_level.level_in` | 1,321 | 296 | 718 |
 
-The failing paths of bxm_regs and bxm_dma are the bit-serial CRC-32C
-folds. Both CRC modules were rewritten afterwards to form each bit as
-the parity of a constant mask, and neither unit has been synthesized
-again, so their figures above predate the fix.
+The bxm_regs and bxm_dma rows were measured again with
+`make synth BUILD=small SYN_UNITS="regs dma"` after the CRC-32C logic
+became parity trees, without the raised memory limit, and both units
+meet timing. The same command with
+`BUILD=large` gives the figures below, the only large-build units run
+so far. The area of the large bxm_dma includes 120 RAM macros, among
+them the 51 register files of the ingest row queue.
+
+| Unit | Cells | Area (um2) | Worst slack (ps) | Worst path | Time (s) | CPU (s) | Peak (MB) |
+|---|---|---|---|---|---|---|---|
+| bxm_regs | 36,749 | 93,908 | +1,429 | `err_count_code` to `err_reg` | 1,761 | 201 | 355 |
+| bxm_dma | 152,178 | 87,617 | +1,036 | `kill_valid` to `g_split.u_split.burst_addr` | 1,834 | 447 | 1,714 |
 
 The small build's bxm_cmd could not be synthesized on this machine. Yosys
 was stopped by the out-of-memory killer at 8.3 GB resident after 54
@@ -189,9 +197,10 @@ minutes, and the large build's bxm_cmd at 7.6 GB after 60 minutes, on a
 machine whose 24 GiB were shared with other jobs. The small build's
 bxm_mmul was still in technology mapping after 120 minutes at about a
 fifth of one core, and bxm_ntt, bxm_bconv, bxm_sksc and bxm_ksw did not
-finish within the session. No other large unit was started, so the
-full large build has not been synthesized. The largest size that ran is
-the small build (16 lanes) for the five units in the table. The measured
+finish within the session. No large unit other than bxm_regs and
+bxm_dma was started, so the full large build has not been synthesized.
+The largest size that ran for the other three units in the first table
+is the small build (16 lanes). The measured
 cost of `make synth BUILD=small` is therefore the sum of the CPU times
 above plus the units that did not finish.
 
