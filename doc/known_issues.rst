@@ -92,13 +92,6 @@ Figures name the make target that measured them.
        +601 ps and +538 ps, and it is the only unit of the large build
        that has been synthesized. The Barrett stages and the 72-bit final
        add of bxm_mul are therefore untimed.
-   * - CRC paths not re-timed after their rewrite
-     - The run above found the slot-load CRC of bxm_regs (-4,371 ps) and
-       the write, ingest and x^(8n) CRC paths of bxm_dma (-4,542 ps,
-       -4,507 ps and -728 ps) failing at the slow corner, because the
-       bit-serial XOR fold stayed about 80 gates deep. bxm_crc32c_step
-       and bxm_crc32c_shift now form each bit as the parity of a
-       constant mask, but neither unit has been synthesized again.
    * - Per-landing CI time above its aim
      - ``.ci/run`` is meant to stay within about 60 CPU-minutes. With the
        earlier case lists it took 151.5 CPU-minutes on 8 shared cores

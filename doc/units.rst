@@ -304,11 +304,15 @@ area, which the floorplan cannot carry.
 4 Constant port
 ===============
 
-Units read slot words through bxm_regs. Each client has its own port,
-and bxm_regs serves one client per cycle, round-robin in index order. A
-cycle in which the slot load uses the slot RAM serves no client. The
-response comes exactly 3 cycles after the request is taken
-(``BXM_CP_LATENCY``), and a client may have several requests in flight.
+Units read slot words through bxm_regs. Each client has its own port
+with a two-entry request queue, so ``c_req_ready`` depends only on that
+queue and never on ``c_req_valid`` in the same cycle. bxm_regs serves
+one queued request per cycle, round-robin over the clients in index
+order. A cycle in which the slot load uses the slot RAM serves no
+client. The response comes at least 4 cycles after the request is taken
+(``BXM_CP_LATENCY``), exactly 4 when no other client is waiting and the
+slot load is idle, and always in request order. A client may have
+several requests in flight.
 A unit loads the constants it needs into its own registers when it
 takes a micro-op.
 
@@ -425,10 +429,14 @@ ing_last        out 1         last beat of the micro-op
 bxm_cmd pushes DMA-out micro-ops for LP bodies (``dout_valid``,
 ``dout_ready``, ``dout_uop``). Each LP is read from the scratchpad through
 bxm_dma's second scratchpad port. ``dout_done`` pulses in micro-op order
-once every write response of a micro-op has arrived. bxm_dma would also
-take a header or completion here with its inline data on ``dout_data``,
-but bxm_cmd sends those on the control queue and drives ``dout_data``
-with zero.
+once every write response of a micro-op has arrived and every CRC report
+of its job has left the x^(8n) shifter (section 5.6), because bxm_cmd
+builds the result header from bxm_check's result CRC on the last
+``dout_done``. Write responses retire in issue order, so the wait of up
+to about 25 cycles also holds back the dones of the other job. bxm_dma
+would also take a header or completion here with its inline data on
+``dout_data``, but bxm_cmd sends those on the control queue and drives
+``dout_data`` with zero.
 
 5.4 Control write queue
 -----------------------
