@@ -219,16 +219,33 @@ module bxm_sksc_const #(
   reg [1:0] fold_op_reg;
   reg fold_busy_reg;
   reg fold_done_reg;
+  reg fold_ready_reg;
+  reg [MW-1:0] fold_p_reg;
+  reg [MUW-1:0] fold_mu_reg;
+  reg [MW-1:0] fold_a_reg;
+  reg [MW-1:0] fold_b_reg;
 
+  // Operand select
+  // The operands are registered before the multiply, because the table
+  // selects and the subtract do not fit in front of the Barrett estimate.
+  // fold_ready_reg holds off the issue for the cycle after k or op moves
+  // and the cycle in which the last table word arrives.
   wire [4:0] fold_mi = LMAX_V + {1'b0, fold_k_reg};
   wire [MW-1:0] fold_p = mod_p_reg[fold_mi[MODW-1:0]];
   wire [MUW-1:0] fold_mu = mod_mu_reg[fold_mi[MODW-1:0]];
   wire [MW-1:0] fold_a = (fold_op_reg == 2'd0) ? tqinv_reg[fold_k_reg] :
                          (fold_op_reg == 2'd1) ? hqinv_reg[fold_k_reg] :
                          fold_p - qinv_reg[fold_k_reg];
-  wire fold_issue = loaded && !fold_done_reg && !fold_busy_reg && !aborted;
+  wire fold_issue = loaded && fold_ready_reg && !fold_done_reg && !fold_busy_reg && !aborted;
   wire fold_valid;
   wire [MW-1:0] fold_r;
+
+  always @(posedge clk) begin
+    fold_p_reg  <= fold_p;
+    fold_mu_reg <= fold_mu;
+    fold_a_reg  <= fold_a;
+    fold_b_reg  <= mbinv_reg[fold_k_reg];
+  end
 
   bxm_mulred #(
       .MW(MW)
@@ -236,11 +253,11 @@ module bxm_sksc_const #(
       .clk      (clk),
       .rst      (rst),
       .en       (1'b1),
-      .p        (fold_p),
-      .mu       (fold_mu),
+      .p        (fold_p_reg),
+      .mu       (fold_mu_reg),
       .in_valid (fold_issue),
-      .in_a     (fold_a),
-      .in_b     (mbinv_reg[fold_k_reg]),
+      .in_a     (fold_a_reg),
+      .in_b     (fold_b_reg),
       .out_valid(fold_valid),
       .out_r    (fold_r)
   );
@@ -289,15 +306,19 @@ module bxm_sksc_const #(
       fold_op_reg   <= 2'd0;
       fold_busy_reg <= 1'b0;
       fold_done_reg <= 1'b1;
+      fold_ready_reg <= 1'b0;
     end else if (start) begin
       fold_k_reg    <= 4'd0;
       fold_op_reg   <= 2'd0;
       fold_busy_reg <= 1'b0;
       fold_done_reg <= 1'b0;
+      fold_ready_reg <= 1'b0;
     end else begin
+      fold_ready_reg <= loaded;
       if (fold_issue) fold_busy_reg <= 1'b1;
       if (fold_valid) begin
-        fold_busy_reg <= 1'b0;
+        fold_busy_reg  <= 1'b0;
+        fold_ready_reg <= 1'b0;
         if (fold_op_reg != 2'd2) begin
           fold_op_reg <= fold_op_reg + 2'd1;
         end else begin
