@@ -82,25 +82,32 @@ Figures name the make target that measured them.
        ``make synth``, but no unit has been placed or routed, so wire
        delay, clock skew and hold timing are unverified. The SymbiYosys
        proofs of ring ordering and bank exclusivity are not written.
-   * - Synthesis of the whole design not finished
-     - ``make synth BUILD=small`` finished five units (spad, check, auto,
-       regs, dma) on a machine whose cores and 24 GiB were shared with
-       other jobs. bxm_mmul, bxm_ntt, bxm_bconv, bxm_sksc and bxm_ksw
-       did not finish within the session. bxm_cmd finished on both
-       builds (``make synth BUILD=small SYN_UNITS=cmd`` and
-       ``make synth BUILD=large SYN_UNITS=cmd``) with a worst slack of
-       +601 ps and +538 ps, and it is the only unit of the large build
-       that has been synthesized. The Barrett stages and the 72-bit final
-       add of bxm_mul are therefore untimed.
+   * - Large-build timing of the lane-heavy units not run
+     - ``make synth`` times every unit of the small build, and every unit
+       of the large build except bxm_ntt, bxm_bconv and bxm_sksc. Their
+       lanes are the same leaf modules in both builds, and those leaves
+       meet the clock. The
+       large bxm_bconv and bxm_sksc stopped in Yosys at 8.7 GB when the
+       out-of-memory killer ended the run on the shared machine, and the
+       large bxm_ntt run was stopped after 30 minutes at 4.6 GB to leave
+       memory for the test runs. Timing the stitched large bxm_ksw, with
+       1.7 million cells, took 8 GB in OpenROAD, and in the small build
+       bxm_ntt has 3.6 times the cells of bxm_ksw. The largest size that ran
+       for these units is the small build (16 lanes, 32 MAC lanes).
+   * - Modulus broadcast of bxm_sksc has no timing margin
+     - ``make synth BUILD=small SYN_UNITS=sksc`` meets the clock by
+       +29 ps on the path from the constant table ``u_const.mod_p_reg``
+       through the buffer tree that feeds every MAC lane to the lane's
+       final Barrett stage. Wire delay after placement will take more
+       than that. A register on the selected modulus inside each lane, or
+       at the broadcast, would give the margin back.
    * - Per-landing CI time above its aim
-     - ``.ci/run`` is meant to stay within about 60 CPU-minutes. With the
-       earlier case lists it took 151.5 CPU-minutes on 8 shared cores
-       (``.ci/run`` stage lines). The present lists are estimated at about
-       135 CPU-minutes from the per-check times of ``make results`` and
-       a run of ``make mutants``, and have not been run by ``.ci/run``.
-       stream2000 on the large build (about 34.5), the mutant table
-       (about 21) and the two testbench builds (about 25) stay in every
-       landing and take most of it.
+     - ``.ci/run`` is meant to stay within about 60 CPU-minutes. On a clean
+       clone of the merged tree it took 109.0 CPU-minutes and 52.6 minutes
+       of wall-clock time on 8 shared cores (``.ci/run`` stage lines),
+       against 151.5 CPU-minutes with the earlier lists. stream2000 on
+       the large build (33.7), the mutant table (21.4) and the two
+       testbench builds (17.9) stay in every landing and take most of it.
    * - Oversized programs only reachable in the unit bench
      - The slot load limits the size of B to L + 2, so no loaded slot yields a
        program larger than the scratchpad, and the limb-count rule for

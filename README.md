@@ -102,28 +102,21 @@ dv/tb/cases_large_full.txt and dv/tb/cases_small_full.txt for the rest
 | Mutant table | small build | |
 | Exhaustive Shenoy-Kumaresan sweep | | `make sksc_full` |
 
-The per-landing run time is given below. The first row is read from the
-stage lines of `.ci/run` on a clean clone of the merged tree with the
-earlier lists. In that run the M24 equivalence proof failed at
-elaboration, so its mutant stage lacks the 4.5 CPU-minutes of that
-proof. The second row, for the present lists, has not been measured by
-`.ci/run`. It is the sum of the per-check CPU seconds that
-`make results` wrote to `build/<build>/times.txt` on the same machine
-while other jobs loaded it. The large build's cases were not timed
-there, so their case-list figures and the `.ci/run` figure for
-stream2000 are used. The mutant stage was timed as a whole with
-`make mutants PAR=4` on the same machine, and all 30 rows were killed or
-accepted.
+The per-landing run time is given below, read from the stage lines of
+`.ci/run` on a clean clone of the merged tree, on 8 cores shared with
+synthesis runs. The present lists were run before the fold operands of
+bxm_sksc_const gained their register, which changes no check's cost.
 
 | Run | Wall-clock | CPU time | Aim | Measured by |
 |---|---|---|---|---|
-| Per-landing CI, earlier lists, 8 cores shared with other runs | 51.1 min | 151.5 CPU-min (large 89.0, small 45.7, mutants 16.7) | 60 CPU-min | `.ci/run` (stage lines) |
-| Per-landing CI, present lists | not measured | about 135 CPU-min (large 72, small 42, mutants 21) | 60 CPU-min | sum of `make results` per-check times, `make mutants` |
+| Per-landing CI, earlier lists | 51.1 min | 151.5 CPU-min (large 89.0, small 45.7, mutants 16.7) | 60 CPU-min | `.ci/run` (stage lines) |
+| Per-landing CI, present lists | 52.6 min | 109.0 CPU-min (large 60.2, small 27.1, mutants 21.4, setup 0.3) | 60 CPU-min | `.ci/run` (stage lines) |
 
 The present lists still miss the aim, because three items stay in every
-landing. stream2000 on the large build takes about 34.5 CPU-minutes,
-the mutant table about 21, and the two testbench builds about 25,
-most of it in the C++ compiler.
+landing. stream2000 on the large build takes 33.7 CPU-minutes, the
+mutant table 21.4 and the two testbench builds 17.9, most of it in the
+C++ compiler. The large build's wall-clock time is set by stream2000,
+a single simulation of 34.5 minutes.
 
 ## Measured results
 
@@ -172,12 +165,11 @@ design.
 
 Every listed top-level case that is not on the known-failure list is
 bit-exact with the reference model, and every malformed class reports
-its own status.
-After the scoreboard of bxm_cmd was changed to check one LP per cycle,
-the multiply took 680,614 cycles on the large build
-(`make case C=ctmul_n16384_l8 BUILD=large`) and 438,023 on the small
-one (`make case C=ctmul_n8192_l4 BUILD=small`), seed 1 each, with lane
-use 96.7% and 97.7%.
+its own status. After the scoreboard of bxm_cmd was changed to check
+one LP per cycle and the slot-load fold of bxm_sksc gained its operand
+register, the multiply took 680,643 cycles on the large build and
+438,030 on the small one, seed 1 each, with lane use 96.7% and 97.7%
+(same make targets as above).
 
 ## Arrays kept in flops
 
@@ -192,67 +184,72 @@ build's parameters.
 | bxm_mmul | staging rows `stage0_reg` to `stage3_reg` and `key_row_reg` | 5 x 2,304 | every lane's operand select reads all five rows in the same cycle |
 | bxm_ksw | staged rows `stage_a_reg`, `stage_top_reg` | 2 x 2,304 | all lanes read both rows in the cycle the joined row arrives |
 | bxm_spad | request registers of `bxm_spad_arb` | 8 x 2,304 | all eight requesters are registered in every cycle |
+| bxm_bconv, bxm_sksc | base-conversion matrix `mat_reg` of the constant loader | 4,608 each | every MAC lane reads its matrix entries in the same cycle |
 | bxm_ntt | twiddle base table (`base_reg` of each `bxm_ntt_table`) | 2,304 per held micro-op | all 64 entries feed the twiddle lanes every cycle |
 
 ## Synthesis
 
-`make synth BUILD=large|small` synthesizes every unit of one build at
+`make synth BUILD=large|small` synthesizes each unit of one build at
 full size with the OpenROAD flow for ASAP7 (syn/config.mk, syn/bxm.sdc)
 and times it at the slow corner (SS, 0.63 V, 100 C) against the
-2,500 ps clock. `make synth-all` runs the small build and then the large
-one. The units run one after another, each with its own ports timed
-against 500 ps of input and output delay, because bxm_top holds only
-wiring between them. Before timing, high-fanout nets are buffered as
-placement would buffer them (syn/sta.tcl), and wires are not estimated.
-The table printed by syn/report.py gives the cells, area, worst setup
-slack and run time of each unit and the start and end of its failing
-path groups. An array over 4,096 bits outside the RAM wrappers stops
-the run, as does a missing or unreadable report.
+2,500 ps clock, one unit after another. bxm_top holds only wiring
+between the units, so each unit is timed at its own ports with 500 ps
+of input and output delay. The lane modules (bxm_ntt_bfly,
+bxm_mmul_lane, bxm_bconv_lane, bxm_ksw_lane and bxm_mulred) are
+synthesized first as leaves, because the slang front end elaborates
+every lane instance on its own and the flat units did not fit the
+machine. Each unit keeps its lanes as black boxes, and syn/sta.tcl
+links the leaf netlists back in, so every path of the unit is timed
+through the lane gates. Before timing, high-fanout nets are buffered as
+placement would buffer them, and wires are not estimated. syn/report.py
+prints the cells, area, worst setup slack and run time of each unit
+with its failing path groups, and fails on a missing or unreadable
+report. `make synth-all` runs both builds, and
+`make synth BUILD=<b> SYN_UNITS=<unit>` reruns one unit with the leaves
+already built.
 
-The figures of the units that finished are listed below. They were
-measured with the flow commands of `make synth BUILD=small`, with up
-to three units running side by side to fit the session. Every run set
-`SYNTH_MEMORY_MAX_BITS=200000` on the command line, which changes only
-bxm_auto, whose output FIFO is a register array over 4,096 bits. The run
-time is wall-clock on a machine shared with other jobs, so the CPU time
-is the better guide.
+The results on the merged design are listed below. They were measured
+by `make synth BUILD=small` and `make synth BUILD=large`, run as several
+`SYN_UNITS` groups side by side to fit the session. A unit's row counts
+the cells of its stitched lanes. The leaves have no build parameter, so
+they are the same in both builds, and the worst path of each starts at
+its modulus input, which inside a unit comes from a register. A dash
+marks a unit whose large-build timing did not fit the machine.
 
-| Unit | Cells | Area (um2) | Worst slack (ps) | Worst path | Time (s) | CPU (s) | Peak (MB) |
+| Unit | Small cells | Small area (um2) | Small slack (ps) | Large cells | Large area (um2) | Large slack (ps) | Worst path (small build) |
 |---|---|---|---|---|---|---|---|
-| bxm_spad | 55,019 | 1,306,979 | +1,009 | `req_valid` to `req_ready` | 492 | 86 | 438 |
-| bxm_check | 15,099 | 2,221 | +1,469 | `chk_start_valid` to `g_job.u_job.bytes_reg` | 141 | 51 | 325 |
-| bxm_regs | 34,407 | 93,351 | +1,322 | `err_count_code` to `err_reg` | 494 | 98 | 377 |
-| bxm_dma | 189,267 | 37,432 | +1,044 | `kill_job` to `g_split.u_split.beats_reg` | 1,453 | 400 | 745 |
-| bxm_auto | 184,686 | 24,215 | +1,248 | `p_reg` to `g_level.level_in` | 1,321 | 296 | 718 |
-| bxm_cmd | 157,578 | 19,285 | +601 | `ring_size_log2` to `u_fetch.f_req_addr` | 1,480 | 481 | 742 |
+| bxm_ntt_bfly (leaf) | 27,383 | 3,497 | +432 | same | same | same | `p` to `u_post_add.out_r` |
+| bxm_mmul_lane (leaf) | 25,377 | 3,187 | +489 | same | same | same | `p` to `u_barrett.out_r` |
+| bxm_bconv_lane (leaf) | 25,221 | 3,152 | +450 | same | same | same | `red_p` to `u_barrett.out_r` |
+| bxm_ksw_lane (leaf) | 26,035 | 3,251 | +512 | same | same | same | `q` to `u_centre.out_r` |
+| bxm_mulred (leaf) | 24,292 | 2,980 | +353 | same | same | same | `p` to `u_barrett.out_r` |
+| bxm_regs | 34,407 | 93,351 | +1,322 | 36,749 | 93,908 | +1,429 | `err_count_code` to `err_reg` |
+| bxm_cmd | 157,578 | 19,285 | +601 | 157,539 | 19,392 | +538 | `ring_size_log2` to `u_fetch.f_req_addr` |
+| bxm_dma | 189,267 | 37,432 | +1,044 | 152,178 | 87,617 | +1,036 | `kill_job` to `g_split.u_split.beats_reg` |
+| bxm_check | 15,099 | 2,221 | +1,469 | 19,561 | 2,887 | +1,450 | `chk_start_valid` to `g_job.u_job.bytes_reg` |
+| bxm_spad | 56,716 | 1,308,490 | +1,122 | 251,794 | 5,237,260 | +1,162 | `req_valid` to `req_ready` |
+| bxm_ntt | 1,561,930 | 203,909 | +611 | - | - | - | `rd_data` to the NTT buffer |
+| bxm_mmul | 421,589 | 57,504 | +820 | 1,677,024 | 222,516 | +812 | `p_reg` to a lane's `u_barrett.out_r` |
+| bxm_bconv | 1,039,150 | 154,259 | +290 | - | - | - | `pipe_reg` to a lane's `u_barrett.out_r` |
+| bxm_sksc | 1,061,585 | 161,301 | +29 | - | - | - | `u_const.mod_p_reg` to a lane's `u_barrett.out_r` |
+| bxm_ksw | 429,962 | 61,355 | +710 | 1,700,472 | 232,754 | +735 | `join_reg` to a lane's `u_join.out_r` |
+| bxm_auto | 86,749 | 16,018 | +1,351 | 185,634 | 32,170 | +1,160 | `p_reg` to `g_level.level_in` |
 
-The bxm_regs and bxm_dma rows were measured again with
-`make synth BUILD=small SYN_UNITS="regs dma"` after the CRC-32C logic
-became parity trees, without the raised memory limit, and both units
-meet timing. The same command with
-`BUILD=large` gives the figures below, the only large-build units run
-so far. The area of the large bxm_dma includes 120 RAM macros, among
-them the 51 register files of the ingest row queue.
-
-| Unit | Cells | Area (um2) | Worst slack (ps) | Worst path | Time (s) | CPU (s) | Peak (MB) |
-|---|---|---|---|---|---|---|---|
-| bxm_regs | 36,749 | 93,908 | +1,429 | `err_count_code` to `err_reg` | 1,761 | 201 | 355 |
-| bxm_dma | 152,178 | 87,617 | +1,036 | `kill_valid` to `g_split.u_split.burst_addr` | 1,834 | 447 | 1,714 |
-
-bxm_cmd was run alone with `make synth BUILD=small SYN_UNITS=cmd` and
-`make synth BUILD=large SYN_UNITS=cmd`, both with `SYN_CORES=2` and without
-the memory setting above. The large build's bxm_cmd has 157,539 cells,
-19,392 um2 and a worst slack of +538 ps on the same path as the small
-one, in 1,978 s (574 CPU-seconds) with a peak of 669 MB.
-
-The small build's bxm_mmul was still in technology mapping after 120
-minutes at about a fifth of one core, and bxm_ntt, bxm_bconv, bxm_sksc
-and bxm_ksw did not finish within the session. No other large unit than
-bxm_cmd was started, so the full large build has not been synthesized.
-The largest size that ran is the small build (16 lanes) for the other
-five units in the table. The measured
-cost of `make synth BUILD=small` is therefore the sum of the CPU times
-above plus the units that did not finish.
+Every unit that was timed meets the clock. The bxm_regs, bxm_dma and
+bxm_cmd rows come from `make synth SYN_UNITS="regs dma"` and `SYN_UNITS=cmd` on
+their own, and the large bxm_check, bxm_spad and bxm_auto rows from the
+flat flow before the lane leaves and the shared RAM-wrapper include
+were added. None of these units holds a lane, and the include leaves
+every macro choice unchanged. The slow-corner failure found in bxm_sksc
+(-227 ps, from the table selects of the slot-load fold into its Barrett
+estimate) was fixed by registering the fold operands. Its new worst path
+of +29 ps, the modulus broadcast from the constant tables to every
+lane's final Barrett stage, has no margin for wire delay and is listed
+in doc/known_issues.rst. On the large build the stitched timing of
+bxm_ntt, bxm_bconv and bxm_sksc did not fit the machine's 24 GiB
+beside the test runs, so the largest size that ran for them is the small
+build. Their lanes are the
+same leaves as in the small build.
 
 Each scratchpad bank of 24,576 words of 43 bits is built from 24
 fakeram7_2048x39 macros, 12 deep and 2 wide, because the one-port
