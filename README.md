@@ -210,7 +210,7 @@ already built.
 
 The results on the merged design are listed below. They were measured
 by `make synth BUILD=small` and `make synth BUILD=large`, run as several
-`SYN_UNITS` groups side by side to fit the session. A unit's row counts
+`SYN_UNITS` groups side by side to save time. A unit's row counts
 the cells of its stitched lanes. The leaves have no build parameter, so
 they are the same in both builds, and the worst path of each starts at
 its modulus input, which inside a unit comes from a register. A dash
