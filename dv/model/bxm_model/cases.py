@@ -508,6 +508,24 @@ def case_barrier(case):
     case.finish(first)
 
 
+def rerun_after_reset(case, ps, jobs):
+    """Post the jobs of rings 0 and 1 again, completions to a fresh queue."""
+    case.cq_set = 1
+    for ring in (0, 1):
+        case.rings[ring]["count"] = 0
+    case.setup_rings((0, 1))
+    case.load_slot(0, ps)
+    case.enable()
+    for job in jobs:
+        index, cpl = case.submit(job.ring, None)
+        assert index == job.index
+        job.cpl = cpl
+    case.doorbell(0)
+    case.doorbell(1)
+    for job in jobs:
+        case.finish(job)
+
+
 def reset_case(case, soft):
     ps = new_params(case, 8192, limbs=2)
     sk = start(case, ps, rings=(0, 1))
@@ -530,21 +548,7 @@ def reset_case(case, soft):
     case.read(D["BXM_REG_SLOT_STATUS"], 0, 0xFF)
     case.read(ring_reg(0, "HEAD"), 0)
 
-    # Same commands again, completions to a fresh queue
-    case.cq_set = 1
-    for ring in (0, 1):
-        case.rings[ring]["count"] = 0
-    case.setup_rings((0, 1))
-    case.load_slot(0, ps)
-    case.enable()
-    for job in jobs:
-        index, cpl = case.submit(job.ring, None)
-        assert index == job.index
-        job.cpl = cpl
-    case.doorbell(0)
-    case.doorbell(1)
-    for job in jobs:
-        case.finish(job)
+    rerun_after_reset(case, ps, jobs)
 
 
 # ----------------------------------------------------------------------------

@@ -457,21 +457,7 @@ def case_reset_in_soft_reset(case):
     case.read(base.ring_reg(2, "BASE_LO"),
               (base.RING_MEM + base.RING_STRIDE * 2) & 0xFFFFFFFF)
 
-    # Same commands again, completions to a fresh queue
-    case.cq_set = 1
-    for ring in (0, 1):
-        case.rings[ring]["count"] = 0
-    case.setup_rings((0, 1))
-    case.load_slot(0, ps)
-    case.enable()
-    for job in jobs:
-        index, cpl = case.submit(job.ring, None)
-        assert index == job.index
-        job.cpl = cpl
-    case.doorbell(0)
-    case.doorbell(1)
-    for job in jobs:
-        case.finish(job)
+    base.rerun_after_reset(case, ps, jobs)
 
 
 def case_reset_idle(case):
