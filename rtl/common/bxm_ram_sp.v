@@ -178,7 +178,7 @@ module bxm_ram_sp #(
 
           assign row_rdata[r*LW+c*MWD+:MWD] = tile_rdata;
 
-          if (KIND == 0) begin : g_2048x39
+          if (KIND == 0) begin : g_tile
             fakeram7_2048x39 u_macro (
                 .clk    (clk),
                 .ce_in  (tile_ce),
@@ -187,22 +187,7 @@ module bxm_ram_sp #(
                 .wd_in  (tile_wdata),
                 .rd_out (tile_rdata)
             );
-`ifndef SYNTHESIS
-            /* verilator lint_off PROCASSINIT */
-            integer flip_taken = 0;
-            /* verilator lint_on PROCASSINIT */
-
-            always @(flip_event) begin
-              while (flip_taken < flip_posted) begin
-                if (flip_tile(flip_taken, r, c)) begin
-                  u_macro.u_array.flip_bit(flip_log_word[flip_taken%FLIP_LOG] % MD,
-                                           flip_log_index[flip_taken%FLIP_LOG] % MWD);
-                end
-                flip_taken = flip_taken + 1;
-              end
-            end
-`endif
-          end else if (KIND == 1) begin : g_256x256
+          end else if (KIND == 1) begin : g_tile
             fakeram7_256x256 u_macro (
                 .clk    (clk),
                 .ce_in  (tile_ce),
@@ -211,22 +196,7 @@ module bxm_ram_sp #(
                 .wd_in  (tile_wdata),
                 .rd_out (tile_rdata)
             );
-`ifndef SYNTHESIS
-            /* verilator lint_off PROCASSINIT */
-            integer flip_taken = 0;
-            /* verilator lint_on PROCASSINIT */
-
-            always @(flip_event) begin
-              while (flip_taken < flip_posted) begin
-                if (flip_tile(flip_taken, r, c)) begin
-                  u_macro.u_array.flip_bit(flip_log_word[flip_taken%FLIP_LOG] % MD,
-                                           flip_log_index[flip_taken%FLIP_LOG] % MWD);
-                end
-                flip_taken = flip_taken + 1;
-              end
-            end
-`endif
-          end else if (KIND == 2) begin : g_64x256
+          end else if (KIND == 2) begin : g_tile
             fakeram7_64x256 u_macro (
                 .clk    (clk),
                 .ce_in  (tile_ce),
@@ -235,22 +205,7 @@ module bxm_ram_sp #(
                 .wd_in  (tile_wdata),
                 .rd_out (tile_rdata)
             );
-`ifndef SYNTHESIS
-            /* verilator lint_off PROCASSINIT */
-            integer flip_taken = 0;
-            /* verilator lint_on PROCASSINIT */
-
-            always @(flip_event) begin
-              while (flip_taken < flip_posted) begin
-                if (flip_tile(flip_taken, r, c)) begin
-                  u_macro.u_array.flip_bit(flip_log_word[flip_taken%FLIP_LOG] % MD,
-                                           flip_log_index[flip_taken%FLIP_LOG] % MWD);
-                end
-                flip_taken = flip_taken + 1;
-              end
-            end
-`endif
-          end else if (KIND == 3) begin : g_256x34
+          end else if (KIND == 3) begin : g_tile
             fakeram7_256x34 u_macro (
                 .clk    (clk),
                 .ce_in  (tile_ce),
@@ -259,22 +214,7 @@ module bxm_ram_sp #(
                 .wd_in  (tile_wdata),
                 .rd_out (tile_rdata)
             );
-`ifndef SYNTHESIS
-            /* verilator lint_off PROCASSINIT */
-            integer flip_taken = 0;
-            /* verilator lint_on PROCASSINIT */
-
-            always @(flip_event) begin
-              while (flip_taken < flip_posted) begin
-                if (flip_tile(flip_taken, r, c)) begin
-                  u_macro.u_array.flip_bit(flip_log_word[flip_taken%FLIP_LOG] % MD,
-                                           flip_log_index[flip_taken%FLIP_LOG] % MWD);
-                end
-                flip_taken = flip_taken + 1;
-              end
-            end
-`endif
-          end else if (KIND == 4) begin : g_256x32
+          end else if (KIND == 4) begin : g_tile
             fakeram7_256x32 u_macro (
                 .clk    (clk),
                 .ce_in  (tile_ce),
@@ -283,22 +223,7 @@ module bxm_ram_sp #(
                 .wd_in  (tile_wdata),
                 .rd_out (tile_rdata)
             );
-`ifndef SYNTHESIS
-            /* verilator lint_off PROCASSINIT */
-            integer flip_taken = 0;
-            /* verilator lint_on PROCASSINIT */
-
-            always @(flip_event) begin
-              while (flip_taken < flip_posted) begin
-                if (flip_tile(flip_taken, r, c)) begin
-                  u_macro.u_array.flip_bit(flip_log_word[flip_taken%FLIP_LOG] % MD,
-                                           flip_log_index[flip_taken%FLIP_LOG] % MWD);
-                end
-                flip_taken = flip_taken + 1;
-              end
-            end
-`endif
-          end else if (KIND == 5) begin : g_128x64
+          end else if (KIND == 5) begin : g_tile
             fakeram7_128x64 u_macro (
                 .clk    (clk),
                 .ce_in  (tile_ce),
@@ -307,22 +232,7 @@ module bxm_ram_sp #(
                 .wd_in  (tile_wdata),
                 .rd_out (tile_rdata)
             );
-`ifndef SYNTHESIS
-            /* verilator lint_off PROCASSINIT */
-            integer flip_taken = 0;
-            /* verilator lint_on PROCASSINIT */
-
-            always @(flip_event) begin
-              while (flip_taken < flip_posted) begin
-                if (flip_tile(flip_taken, r, c)) begin
-                  u_macro.u_array.flip_bit(flip_log_word[flip_taken%FLIP_LOG] % MD,
-                                           flip_log_index[flip_taken%FLIP_LOG] % MWD);
-                end
-                flip_taken = flip_taken + 1;
-              end
-            end
-`endif
-          end else if (KIND == 6) begin : g_64x28
+          end else if (KIND == 6) begin : g_tile
             fakeram7_64x28 u_macro (
                 .clk    (clk),
                 .ce_in  (tile_ce),
@@ -331,22 +241,7 @@ module bxm_ram_sp #(
                 .wd_in  (tile_wdata),
                 .rd_out (tile_rdata)
             );
-`ifndef SYNTHESIS
-            /* verilator lint_off PROCASSINIT */
-            integer flip_taken = 0;
-            /* verilator lint_on PROCASSINIT */
-
-            always @(flip_event) begin
-              while (flip_taken < flip_posted) begin
-                if (flip_tile(flip_taken, r, c)) begin
-                  u_macro.u_array.flip_bit(flip_log_word[flip_taken%FLIP_LOG] % MD,
-                                           flip_log_index[flip_taken%FLIP_LOG] % MWD);
-                end
-                flip_taken = flip_taken + 1;
-              end
-            end
-`endif
-          end else if (KIND == 7) begin : g_64x25
+          end else if (KIND == 7) begin : g_tile
             fakeram7_64x25 u_macro (
                 .clk    (clk),
                 .ce_in  (tile_ce),
@@ -355,22 +250,7 @@ module bxm_ram_sp #(
                 .wd_in  (tile_wdata),
                 .rd_out (tile_rdata)
             );
-`ifndef SYNTHESIS
-            /* verilator lint_off PROCASSINIT */
-            integer flip_taken = 0;
-            /* verilator lint_on PROCASSINIT */
-
-            always @(flip_event) begin
-              while (flip_taken < flip_posted) begin
-                if (flip_tile(flip_taken, r, c)) begin
-                  u_macro.u_array.flip_bit(flip_log_word[flip_taken%FLIP_LOG] % MD,
-                                           flip_log_index[flip_taken%FLIP_LOG] % MWD);
-                end
-                flip_taken = flip_taken + 1;
-              end
-            end
-`endif
-          end else if (KIND == 8) begin : g_64x21
+          end else if (KIND == 8) begin : g_tile
             fakeram7_64x21 u_macro (
                 .clk    (clk),
                 .ce_in  (tile_ce),
@@ -379,22 +259,24 @@ module bxm_ram_sp #(
                 .wd_in  (tile_wdata),
                 .rd_out (tile_rdata)
             );
-`ifndef SYNTHESIS
-            /* verilator lint_off PROCASSINIT */
-            integer flip_taken = 0;
-            /* verilator lint_on PROCASSINIT */
-
-            always @(flip_event) begin
-              while (flip_taken < flip_posted) begin
-                if (flip_tile(flip_taken, r, c)) begin
-                  u_macro.u_array.flip_bit(flip_log_word[flip_taken%FLIP_LOG] % MD,
-                                           flip_log_index[flip_taken%FLIP_LOG] % MWD);
-                end
-                flip_taken = flip_taken + 1;
-              end
-            end
-`endif
           end
+
+`ifndef SYNTHESIS
+          // Error injection into the elaborated kind
+          /* verilator lint_off PROCASSINIT */
+          integer flip_taken = 0;
+          /* verilator lint_on PROCASSINIT */
+
+          always @(flip_event) begin
+            while (flip_taken < flip_posted) begin
+              if (flip_tile(flip_taken, r, c)) begin
+                g_tile.u_macro.u_array.flip_bit(flip_log_word[flip_taken%FLIP_LOG] % MD,
+                                                flip_log_index[flip_taken%FLIP_LOG] % MWD);
+              end
+              flip_taken = flip_taken + 1;
+            end
+          end
+`endif
         end
       end
     end else begin : g_array
