@@ -639,6 +639,8 @@ Offset  Name          Access Reset        Content
 0x0088  SLOT_ADDR_HI  RW     0x00000000   object address bits 39:32 in 7:0
 0x008C  SLOT_CTRL     W1P    0x00000000   load start
 0x0090  SLOT_STATUS   RO     0x00000000   loaded slots and load result
+0x00A0  ECC_ULOG      W1C    0x00000000   first uncorrectable read (6.7)
+0x00A4  ECC_CLOG      W1C    0x00000000   first corrected read (6.7)
 0x0100  RING[r]       n/a    n/a          ring r block at 0x0100 + 0x40 r,
                                           r = 0 to 3 (section 6.5)
 ======= ============= ====== ============ =====================================
@@ -781,6 +783,34 @@ scratchpad row reads with at least one corrected lane and with at least
 one uncorrectable lane. ERR[c] counts the completions written with
 status c, including those after a fetch error. Jobs killed by a software
 reset are not counted.
+
+6.7 Scratchpad error log
+------------------------
+
+ECC_ULOG holds the first scratchpad read with an uncorrectable lane
+since the register was last cleared, and ECC_CLOG the first read with a
+corrected lane and no uncorrectable one. Each is loaded only while its
+VALID bit is 0, in the cycle in which the matching ECC counter
+counts, and then holds until software writes 1 to VALID. A write of 1
+to VALID clears the whole register, and a read with an error in the
+same cycle is then logged. Both registers read 0 after a pin or
+software reset. The fields are listed below.
+
+=====  ======  =========================================================
+Bits   Field   Content
+=====  ======  =========================================================
+14:0   WORD    word address inside the bank
+21:16  BANK    bank of the lowest-numbered lane with the error
+26:24  REQ     requester index of the read (unit interfaces, section 3)
+27     JOB     in-flight index charged for the read
+31     VALID   W1C, the fields hold a logged read
+=====  ======  =========================================================
+
+Bits 23:22 and 30:28 read 0. When several lanes of one read have
+errors, BANK and WORD name the lowest-numbered bank among them, and
+bank b is lane b of the bank-order row, before the rotation to lane
+order. The word address is the physical word of that bank, which for
+coefficient i of an LP is the LP base word plus i / BANKS.
 
 7 Status and errors
 ===================

@@ -243,6 +243,12 @@ holds coefficients (a0 + j) G + b for lane j, with b = k / (A / LANES)
 and a0 = (k mod (A / LANES)) LANES. bxm_spad maps lanes to banks and
 back, so requesters never see the skew.
 
+The placement is needed only to read or corrupt a word from outside, as
+the testbench and the error log of the interface specification (section
+6.7) do. With BANKS equal to LANES, G as above, a = floor(i / G) and
+b = i mod G, coefficient i of physical LP lp is held in bank
+(a + b) mod BANKS at word lp N / BANKS + floor(i / BANKS).
+
 Read data arrives exactly ``BXM_SPAD_RD_LAT`` (9) cycles after the grant.
 The grant depends only on the ``req_valid`` bits. Every port's request
 fields are registered in the cycle of the grant and the granted one is
