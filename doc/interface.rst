@@ -806,7 +806,7 @@ Bits   Field   Content
 31     VALID   W1C, the fields hold a logged read
 =====  ======  =========================================================
 
-Bits 23:22 and 30:28 read 0. When several lanes of one read have
+Bits 15, 23:22 and 30:28 read 0. When several lanes of one read have
 errors, BANK and WORD name the lowest-numbered bank among them, and
 bank b is lane b of the bank-order row, before the rotation to lane
 order. The word address is the physical word of that bank, which for
