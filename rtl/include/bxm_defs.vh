@@ -29,6 +29,10 @@
 `define BXM_LOGN_CODE_W     2
 `define BXM_SPAD_DEPTH      24576
 `define BXM_SPAD_RD_LAT     9       // request to read data, cycles
+`define BXM_SPAD_LOG_LAT    2       // read data to the error log event, cycles
+`define BXM_SPAD_WORD_W     15      // word address inside a bank
+`define BXM_SPAD_BANK_W     6       // bank index, largest build
+`define BXM_SPAD_REQ_W      3       // scratchpad requester index
 
 // log2 N codes
 `define BXM_LOGN_4K         2'd0
@@ -149,6 +153,8 @@
 `define BXM_REG_SLOT_ADDR_HI 16'h0088
 `define BXM_REG_SLOT_CTRL   16'h008C
 `define BXM_REG_SLOT_STATUS 16'h0090
+`define BXM_REG_ECC_ULOG    16'h00A0
+`define BXM_REG_ECC_CLOG    16'h00A4
 `define BXM_REG_RING_BASE   16'h0100    // + 0x40 x ring
 `define BXM_REG_RING_STRIDE 16'h0040
 
@@ -182,6 +188,12 @@
 `define BXM_SLOTST_LOADED   7:0
 `define BXM_SLOTST_BUSY     8
 `define BXM_SLOTST_RESULT   15:12
+// ECC_ULOG and ECC_CLOG fields
+`define BXM_ECCLOG_WORD     14:0
+`define BXM_ECCLOG_BANK     21:16
+`define BXM_ECCLOG_REQ      26:24
+`define BXM_ECCLOG_JOB      27
+`define BXM_ECCLOG_VALID    31
 
 // slot load results
 `define BXM_LOAD_OK         4'd0

@@ -62,6 +62,10 @@ module bxm_regs #(
     input  wire                                   ntt_fire,
     input  wire                                   ecc_corr,
     input  wire                                   ecc_uncorr,
+    input  wire [           `BXM_SPAD_BANK_W-1:0] ecc_log_bank,
+    input  wire [           `BXM_SPAD_WORD_W-1:0] ecc_log_word,
+    input  wire [            `BXM_SPAD_REQ_W-1:0] ecc_log_req,
+    input  wire [                 `BXM_JOB_W-1:0] ecc_log_job,
     // Slot load read client of bxm_dma
     output wire                                   sl_req_valid,
     input  wire                                   sl_req_ready,
@@ -115,6 +119,8 @@ module bxm_regs #(
   localparam [15:0] A_SLOT_ADDR_HI = `BXM_REG_SLOT_ADDR_HI;
   localparam [15:0] A_SLOT_CTRL = `BXM_REG_SLOT_CTRL;
   localparam [15:0] A_SLOT_STATUS = `BXM_REG_SLOT_STATUS;
+  localparam [15:0] A_ECC_ULOG = `BXM_REG_ECC_ULOG;
+  localparam [15:0] A_ECC_CLOG = `BXM_REG_ECC_CLOG;
   localparam [15:0] A_RING_PAGE = `BXM_REG_RING_BASE;
   localparam [7:0] R_BASE_LO = `BXM_RING_BASE_LO;
   localparam [7:0] R_BASE_HI = `BXM_RING_BASE_HI;
@@ -264,6 +270,8 @@ module bxm_regs #(
   reg [39:4] ring_cq_reg[0:RINGS-1];
   reg [RINGS-1:0] int_status_reg;
   reg [RINGS-1:0] int_enable_reg;
+  reg [31:0] ecc_ulog_reg;
+  reg [31:0] ecc_clog_reg;
 
   wire load_busy;
   wire [3:0] load_result;
@@ -333,6 +341,40 @@ module bxm_regs #(
             ),
             err_count_valid && (err_count_code == code[7:0])
         );
+      end
+    end
+  end
+
+  // Scratchpad error log, a read logged in the cycle of a clearing write is kept
+  wire ulog_clear = hit(A_ECC_ULOG) && wbits[`BXM_ECCLOG_VALID];
+  wire clog_clear = hit(A_ECC_CLOG) && wbits[`BXM_ECCLOG_VALID];
+  wire ulog_load = ecc_uncorr && (!ecc_ulog_reg[`BXM_ECCLOG_VALID] || ulog_clear);
+  wire clog_load = ecc_corr && !ecc_uncorr && (!ecc_clog_reg[`BXM_ECCLOG_VALID] || clog_clear);
+  reg [31:0] ecc_entry;
+
+  always @(*) begin
+    ecc_entry                    = 32'd0;
+    ecc_entry[`BXM_ECCLOG_WORD]  = ecc_log_word;
+    ecc_entry[`BXM_ECCLOG_BANK]  = ecc_log_bank;
+    ecc_entry[`BXM_ECCLOG_REQ]   = ecc_log_req;
+    ecc_entry[`BXM_ECCLOG_JOB]   = ecc_log_job;
+    ecc_entry[`BXM_ECCLOG_VALID] = 1'b1;
+  end
+
+  always @(posedge clk) begin
+    if (clear) begin
+      ecc_ulog_reg <= 32'd0;
+      ecc_clog_reg <= 32'd0;
+    end else begin
+      if (ulog_load) begin
+        ecc_ulog_reg <= ecc_entry;
+      end else if (ulog_clear) begin
+        ecc_ulog_reg <= 32'd0;
+      end
+      if (clog_load) begin
+        ecc_clog_reg <= ecc_entry;
+      end else if (clog_clear) begin
+        ecc_clog_reg <= 32'd0;
       end
     end
   end
@@ -432,6 +474,8 @@ module bxm_regs #(
         A_SLOT_ADDR_LO: read_value = {slot_addr_reg[31:6], 6'd0};
         A_SLOT_ADDR_HI: read_value = {24'd0, slot_addr_reg[39:32]};
         A_SLOT_STATUS:  read_value = {16'd0, load_result, 3'd0, load_busy, slot_loaded};
+        A_ECC_ULOG:     read_value = ecc_ulog_reg;
+        A_ECC_CLOG:     read_value = ecc_clog_reg;
         default:        read_value = 32'd0;
       endcase
     end

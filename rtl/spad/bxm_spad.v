@@ -33,7 +33,11 @@ module bxm_spad #(
     output wire                             ecc_corr,
     output wire                             ecc_uncorr,
     output wire                             ecc_err_valid,
-    output wire [           `BXM_JOB_W-1:0] ecc_err_job
+    output wire [           `BXM_JOB_W-1:0] ecc_err_job,
+    output wire [     `BXM_SPAD_BANK_W-1:0] ecc_log_bank,
+    output wire [     `BXM_SPAD_WORD_W-1:0] ecc_log_word,
+    output wire [      `BXM_SPAD_REQ_W-1:0] ecc_log_req,
+    output wire [           `BXM_JOB_W-1:0] ecc_log_job
 );
 
   // --------------------------------------------------------------------------
@@ -52,6 +56,14 @@ module bxm_spad #(
   localparam integer CLW = $clog2(NREQ + 1);
   localparam integer DW = LANES * MW;
   localparam integer CDW = LANES * CW;
+  localparam integer BANK_W = `BXM_SPAD_BANK_W;
+  localparam integer REQ_W = `BXM_SPAD_REQ_W;
+  localparam integer GROUP = 8;
+  localparam integer GROUPS = BANKS / GROUP;
+  localparam integer GB = $clog2(GROUP);
+
+  // Word placement of a read, kept for the error log
+  localparam integer PLACE_W = 1 + 4 + LB + AW;
 
   // Pipeline, grant in cycle 0
   // The banks span several square millimetres, so stages 1, 2, 5 and 6 are
@@ -65,7 +77,11 @@ module bxm_spad #(
   //   5      return_*                  none
   //   6      lane_*                    bank to lane rotation
   //   7      check_*                   SECDED decode and correct
-  //   8      rd_valid, rd_data, ecc_*  flag reduction, client select
+  //   8      rd_valid, rd_data,        flag reduction, client select,
+  //          ecc_err_*, flag_*         failing lanes to bank order
+  //   9      first_*                   lowest failing bank
+  //   10     ecc_corr, ecc_uncorr,     word address of that bank
+  //          ecc_log_*
 
   // --------------------------------------------------------------------------
   // Arbitration and stages 0 and 1
@@ -252,6 +268,7 @@ module bxm_spad #(
   reg     [     CLW-1:0] bank_client_reg;
   reg     [      JW-1:0] bank_job_reg;
   reg     [      LB-1:0] bank_unrotate_reg;
+  reg     [ PLACE_W-1:0] bank_place_reg;
 
   reg     [BANKS*AW-1:0] bank_addr;
   reg     [      LB-1:0] bank_lane;
@@ -285,6 +302,7 @@ module bxm_spad #(
       bank_job_reg      <= enc_job_reg;
       bank_unrotate_reg <= {LB{1'b0}} - enc_rotate_reg;
       bank_addr_reg     <= bank_addr;
+      bank_place_reg    <= {enc_stride_reg, enc_lane_shift_reg, enc_rotate_reg, enc_addr_reg};
     end
   end
 
@@ -310,10 +328,11 @@ module bxm_spad #(
     end
   endgenerate
 
-  reg           ram_read_reg;
-  reg [CLW-1:0] ram_client_reg;
-  reg [ JW-1:0] ram_job_reg;
-  reg [ LB-1:0] ram_unrotate_reg;
+  reg               ram_read_reg;
+  reg [    CLW-1:0] ram_client_reg;
+  reg [     JW-1:0] ram_job_reg;
+  reg [     LB-1:0] ram_unrotate_reg;
+  reg [PLACE_W-1:0] ram_place_reg;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -328,17 +347,19 @@ module bxm_spad #(
       ram_client_reg   <= bank_client_reg;
       ram_job_reg      <= bank_job_reg;
       ram_unrotate_reg <= bank_unrotate_reg;
+      ram_place_reg    <= bank_place_reg;
     end
   end
 
   // --------------------------------------------------------------------------
   // Stage 5, read data toward the requesters
   // --------------------------------------------------------------------------
-  reg           return_read_reg;
-  reg [CLW-1:0] return_client_reg;
-  reg [ JW-1:0] return_job_reg;
-  reg [ LB-1:0] return_unrotate_reg;
-  reg [CDW-1:0] return_code_reg;
+  reg               return_read_reg;
+  reg [    CLW-1:0] return_client_reg;
+  reg [     JW-1:0] return_job_reg;
+  reg [     LB-1:0] return_unrotate_reg;
+  reg [    CDW-1:0] return_code_reg;
+  reg [PLACE_W-1:0] return_place_reg;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -354,6 +375,7 @@ module bxm_spad #(
       return_job_reg      <= ram_job_reg;
       return_unrotate_reg <= ram_unrotate_reg;
       return_code_reg     <= ram_rdata;
+      return_place_reg    <= ram_place_reg;
     end
   end
 
@@ -371,10 +393,11 @@ module bxm_spad #(
       .data_out(lane_code)
   );
 
-  reg           lane_read_reg;
-  reg [CLW-1:0] lane_client_reg;
-  reg [ JW-1:0] lane_job_reg;
-  reg [CDW-1:0] lane_code_reg;
+  reg               lane_read_reg;
+  reg [    CLW-1:0] lane_client_reg;
+  reg [     JW-1:0] lane_job_reg;
+  reg [    CDW-1:0] lane_code_reg;
+  reg [PLACE_W-1:0] lane_place_reg;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -389,6 +412,7 @@ module bxm_spad #(
       lane_client_reg <= return_client_reg;
       lane_job_reg    <= return_job_reg;
       lane_code_reg   <= lane_code;
+      lane_place_reg  <= return_place_reg;
     end
   end
 
@@ -410,12 +434,13 @@ module bxm_spad #(
     end
   endgenerate
 
-  reg             check_read_reg;
-  reg [  CLW-1:0] check_client_reg;
-  reg [   JW-1:0] check_job_reg;
-  reg [   DW-1:0] check_data_reg;
-  reg [LANES-1:0] check_corrected_reg;
-  reg [LANES-1:0] check_uncorrectable_reg;
+  reg               check_read_reg;
+  reg [    CLW-1:0] check_client_reg;
+  reg [     JW-1:0] check_job_reg;
+  reg [     DW-1:0] check_data_reg;
+  reg [  LANES-1:0] check_corrected_reg;
+  reg [  LANES-1:0] check_uncorrectable_reg;
+  reg [PLACE_W-1:0] check_place_reg;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -432,31 +457,56 @@ module bxm_spad #(
       check_data_reg          <= decoded;
       check_corrected_reg     <= lane_corrected;
       check_uncorrectable_reg <= lane_uncorrectable;
+      check_place_reg         <= lane_place_reg;
     end
   end
 
   // --------------------------------------------------------------------------
-  // Stage 8, outputs
+  // Stage 8, read data and failing lanes
   // --------------------------------------------------------------------------
-  reg     [NREQ-1:0] rd_valid_reg;
-  reg     [  DW-1:0] rd_data_reg;
-  reg                ecc_corr_reg;
-  reg                ecc_uncorr_reg;
-  reg     [  JW-1:0] ecc_err_job_reg;
+  // The log reports uncorrectable lanes when a read has any, else corrected
+  // ones, so one flag vector goes on to the bank search.
+  wire any_corrected = |check_corrected_reg;
+  wire any_uncorrectable = |check_uncorrectable_reg;
+  wire [LB-1:0] check_rotate = check_place_reg[AW+:LB];
+  wire [LANES-1:0] failing_lanes = any_uncorrectable ? check_uncorrectable_reg : check_corrected_reg;
+  wire [BANKS-1:0] failing_banks;
 
-  integer            r;
+  bxm_spad_rotate #(
+      .LANES(LANES),
+      .WIDTH(1)
+  ) u_rotate_flags (
+      .data_in (failing_lanes),
+      .amount  (check_rotate),
+      .data_out(failing_banks)
+  );
+
+  reg     [   NREQ-1:0] rd_valid_reg;
+  reg     [     DW-1:0] rd_data_reg;
+  reg                   ecc_err_valid_reg;
+  reg     [     JW-1:0] ecc_err_job_reg;
+  reg                   flag_corr_reg;
+  reg                   flag_uncorr_reg;
+  reg     [  BANKS-1:0] flag_bank_reg;
+  reg     [  REQ_W-1:0] flag_client_reg;
+  reg     [     JW-1:0] flag_job_reg;
+  reg     [PLACE_W-1:0] flag_place_reg;
+
+  integer               r;
 
   always @(posedge clk) begin
     if (rst) begin
-      rd_valid_reg   <= {NREQ{1'b0}};
-      ecc_corr_reg   <= 1'b0;
-      ecc_uncorr_reg <= 1'b0;
+      rd_valid_reg      <= {NREQ{1'b0}};
+      ecc_err_valid_reg <= 1'b0;
+      flag_corr_reg     <= 1'b0;
+      flag_uncorr_reg   <= 1'b0;
     end else begin
       for (r = 0; r < NREQ; r = r + 1) begin
         rd_valid_reg[r] <= check_read_reg && (check_client_reg == r[CLW-1:0]);
       end
-      ecc_corr_reg   <= check_read_reg && (|check_corrected_reg);
-      ecc_uncorr_reg <= check_read_reg && (|check_uncorrectable_reg);
+      ecc_err_valid_reg <= check_read_reg && any_uncorrectable;
+      flag_corr_reg     <= check_read_reg && any_corrected;
+      flag_uncorr_reg   <= check_read_reg && any_uncorrectable;
     end
   end
 
@@ -464,14 +514,121 @@ module bxm_spad #(
     if (check_read_reg) begin
       rd_data_reg     <= check_data_reg;
       ecc_err_job_reg <= check_job_reg;
+      flag_bank_reg   <= failing_banks;
+      flag_client_reg <= check_client_reg[REQ_W-1:0];
+      flag_job_reg    <= check_job_reg;
+      flag_place_reg  <= check_place_reg;
     end
   end
 
   assign rd_valid      = rd_valid_reg;
   assign rd_data       = rd_data_reg;
-  assign ecc_corr      = ecc_corr_reg;
-  assign ecc_uncorr    = ecc_uncorr_reg;
-  assign ecc_err_valid = ecc_uncorr_reg;
+  assign ecc_err_valid = ecc_err_valid_reg;
   assign ecc_err_job   = ecc_err_job_reg;
+
+  // --------------------------------------------------------------------------
+  // Stage 9, lowest failing bank
+  // --------------------------------------------------------------------------
+  // Groups of eight banks are searched side by side and then the groups, so
+  // the search is two short priority chains rather than one of BANKS.
+  wire                    flag_any = flag_corr_reg || flag_uncorr_reg;
+
+  reg     [   GROUPS-1:0] group_found;
+  reg     [GROUPS*GB-1:0] group_first;
+  reg     [   BANK_W-1:0] first_bank;
+
+  integer                 g;
+  integer                 k;
+
+  always @(*) begin
+    for (g = 0; g < GROUPS; g = g + 1) begin
+      group_found[g] = |flag_bank_reg[g*GROUP+:GROUP];
+      group_first[g*GB+:GB] = {GB{1'b0}};
+      for (k = GROUP - 1; k >= 0; k = k - 1) begin
+        if (flag_bank_reg[g*GROUP+k]) begin
+          group_first[g*GB+:GB] = k[GB-1:0];
+        end
+      end
+    end
+
+    first_bank = {BANK_W{1'b0}};
+    for (g = GROUPS - 1; g >= 0; g = g - 1) begin
+      if (group_found[g]) begin
+        first_bank = (g[BANK_W-1:0] << GB) | {{(BANK_W - GB) {1'b0}}, group_first[g*GB+:GB]};
+      end
+    end
+  end
+
+  reg               first_corr_reg;
+  reg               first_uncorr_reg;
+  reg [ BANK_W-1:0] first_bank_reg;
+  reg [  REQ_W-1:0] first_client_reg;
+  reg [     JW-1:0] first_job_reg;
+  reg [PLACE_W-1:0] first_place_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      first_corr_reg   <= 1'b0;
+      first_uncorr_reg <= 1'b0;
+    end else begin
+      first_corr_reg   <= flag_corr_reg;
+      first_uncorr_reg <= flag_uncorr_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (flag_any) begin
+      first_bank_reg   <= first_bank;
+      first_client_reg <= flag_client_reg;
+      first_job_reg    <= flag_job_reg;
+      first_place_reg  <= flag_place_reg;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Stage 10, error log event
+  // --------------------------------------------------------------------------
+  // A stride read gives each bank its own word, with the lane the bank served
+  // placed at the lane shift, as in stage 3.
+  wire              first_any = first_corr_reg || first_uncorr_reg;
+  wire              first_stride = first_place_reg[AW+LB+4];
+  wire [       3:0] first_shift = first_place_reg[AW+LB+:4];
+  wire [    LB-1:0] first_rotate = first_place_reg[AW+:LB];
+  wire [    AW-1:0] first_base = first_place_reg[AW-1:0];
+  wire [    LB-1:0] first_lane = first_bank_reg[LB-1:0] - first_rotate;
+  wire [    AW-1:0] first_lane_field = {{(AW - LB) {1'b0}}, first_lane} << first_shift;
+
+  reg               ecc_corr_reg;
+  reg               ecc_uncorr_reg;
+  reg  [BANK_W-1:0] ecc_bank_reg;
+  reg  [    AW-1:0] ecc_word_reg;
+  reg  [ REQ_W-1:0] ecc_req_reg;
+  reg  [    JW-1:0] ecc_job_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      ecc_corr_reg   <= 1'b0;
+      ecc_uncorr_reg <= 1'b0;
+    end else begin
+      ecc_corr_reg   <= first_corr_reg;
+      ecc_uncorr_reg <= first_uncorr_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (first_any) begin
+      ecc_bank_reg <= first_bank_reg;
+      ecc_word_reg <= first_stride ? (first_base | first_lane_field) : first_base;
+      ecc_req_reg  <= first_client_reg;
+      ecc_job_reg  <= first_job_reg;
+    end
+  end
+
+  assign ecc_corr     = ecc_corr_reg;
+  assign ecc_uncorr   = ecc_uncorr_reg;
+  assign ecc_log_bank = ecc_bank_reg;
+  assign ecc_log_word = ecc_word_reg;
+  assign ecc_log_req  = ecc_req_reg;
+  assign ecc_log_job  = ecc_job_reg;
 
 endmodule

@@ -223,6 +223,10 @@ module bxm_top #(
   wire                                  ecc_uncorr;
   wire                                  ecc_err_valid;
   wire                                  ecc_err_job;
+  wire [`BXM_SPAD_BANK_W-1:0]           ecc_log_bank;
+  wire [`BXM_SPAD_WORD_W-1:0]           ecc_log_word;
+  wire [`BXM_SPAD_REQ_W-1:0]            ecc_log_req;
+  wire [`BXM_JOB_W-1:0]                 ecc_log_job;
 
   // Kill bus and datapath units
   wire                                  kill_valid;
@@ -316,6 +320,10 @@ module bxm_top #(
       .ntt_fire       (ntt_fire),
       .ecc_corr       (ecc_corr),
       .ecc_uncorr     (ecc_uncorr),
+      .ecc_log_bank   (ecc_log_bank),
+      .ecc_log_word   (ecc_log_word),
+      .ecc_log_req    (ecc_log_req),
+      .ecc_log_job    (ecc_log_job),
       .sl_req_valid   (sl_req_valid),
       .sl_req_ready   (sl_req_ready),
       .sl_req_addr    (sl_req_addr),
@@ -655,7 +663,11 @@ module bxm_top #(
       .ecc_corr     (ecc_corr),
       .ecc_uncorr   (ecc_uncorr),
       .ecc_err_valid(ecc_err_valid),
-      .ecc_err_job  (ecc_err_job)
+      .ecc_err_job  (ecc_err_job),
+      .ecc_log_bank (ecc_log_bank),
+      .ecc_log_word (ecc_log_word),
+      .ecc_log_req  (ecc_log_req),
+      .ecc_log_job  (ecc_log_job)
   );
 
   // ==========================================================================
