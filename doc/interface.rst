@@ -789,28 +789,31 @@ reset are not counted.
 
 ECC_ULOG holds the first scratchpad read with an uncorrectable lane
 since the register was last cleared, and ECC_CLOG the first read with a
-corrected lane and no uncorrectable one. Each is loaded only while its
-VALID bit is 0, in the cycle in which the matching ECC counter
-counts, and then holds until software writes 1 to VALID. A write of 1
-to VALID clears the whole register, and a read with an error in the
-same cycle is then logged. Both registers read 0 after a pin or
+corrected lane and no uncorrectable one. A read reaches ECC_CORR,
+ECC_UNCORR and both log registers in the same cycle, so a read with
+both kinds of lane is counted by both counters but logged only in
+ECC_ULOG. Each log register is loaded only while its VALID bit is 0 and
+then holds until software writes 1 to VALID. A write of 1 to VALID
+clears the whole register, and a read that reaches the register in the
+cycle of that write is logged. Both registers read 0 after a pin or
 software reset. The fields are listed below.
 
 =====  ======  =========================================================
 Bits   Field   Content
 =====  ======  =========================================================
 14:0   WORD    word address inside the bank
-21:16  BANK    bank of the lowest-numbered lane with the error
+21:16  BANK    lowest bank with the logged kind of error
 26:24  REQ     requester index of the read (unit interfaces, section 3)
 27     JOB     in-flight index charged for the read
 31     VALID   W1C, the fields hold a logged read
 =====  ======  =========================================================
 
-Bits 15, 23:22 and 30:28 read 0. When several lanes of one read have
-errors, BANK and WORD name the lowest-numbered bank among them, and
-bank b is lane b of the bank-order row, before the rotation to lane
-order. The word address is the physical word of that bank, which for
-coefficient i of an LP is the LP base word plus i / BANKS.
+Bits 15, 23:22 and 30:28 read 0. In ECC_ULOG, BANK names the lowest
+bank with an uncorrectable word, and a corrected word in a lower bank
+of the same read is not reported. In ECC_CLOG it names the lowest bank
+with a corrected word. Banks and words are those of the coefficient
+placement in the unit interfaces (section 3), so the word that holds
+coefficient i of an LP is the LP base word plus floor(i / BANKS).
 
 7 Status and errors
 ===================

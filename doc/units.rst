@@ -274,9 +274,23 @@ scrub_logn      in  2         log2 N code of the rows
 scrub_done      out 1         pulse after the last row write is granted
 ecc_corr        out 1         pulse per read with a corrected lane
 ecc_uncorr      out 1         pulse per read with an uncorrectable lane
+ecc_log_bank    out 6         lowest failing bank of that read
+ecc_log_word    out 15        word address in that bank
+ecc_log_req     out 3         requester index of the read
+ecc_log_job     out 1         ``req_job`` of the read
 ecc_err_valid   out 1         uncorrectable error charged to a job
 ecc_err_job     out 1         that job
 =============== === ========= ==========================================
+
+``ecc_err_valid`` is high with the ``rd_valid`` of the read. ``ecc_corr``
+and ``ecc_uncorr`` follow ``BXM_SPAD_LOG_LAT`` (2) cycles later, and the
+``ecc_log_`` fields are valid while either is high. The failing bank is
+searched in those two cycles, which keeps the search and the word
+address off the read data path. If the read has an uncorrectable lane,
+the fields name the lowest bank with one, else the lowest bank with a
+corrected lane. Banks are numbered by the placement above, and the bank
+index is zero-extended in the small build. bxm_regs counts and logs the
+read in the cycle in which the pulses reach it.
 
 Scrub writes zero residues with valid check bits and takes the cycles
 that no other requester asks for.
