@@ -170,6 +170,8 @@
 #define BXM_REG_SLOT_ADDR_HI    0x0088u
 #define BXM_REG_SLOT_CTRL       0x008Cu
 #define BXM_REG_SLOT_STATUS     0x0090u
+#define BXM_REG_ECC_ULOG        0x00A0u
+#define BXM_REG_ECC_CLOG        0x00A4u
 #define BXM_REG_RING_BASE       0x0100u
 #define BXM_REG_RING_STRIDE     0x0040u
 
@@ -242,6 +244,18 @@
 #define BXM_LOAD_BARRETT        3u
 #define BXM_LOAD_BUS            4u
 #define BXM_LOAD_HEADER         5u
+
+/* ECC_ULOG and ECC_CLOG */
+#define BXM_ECCLOG_WORD_SHIFT   0
+#define BXM_ECCLOG_WORD_MASK    0x00007FFFu
+#define BXM_ECCLOG_BANK_SHIFT   16
+#define BXM_ECCLOG_BANK_MASK    0x003F0000u
+#define BXM_ECCLOG_REQ_SHIFT    24
+#define BXM_ECCLOG_REQ_MASK     0x07000000u
+#define BXM_ECCLOG_JOB          27
+#define BXM_ECCLOG_JOB_MASK     0x08000000u
+#define BXM_ECCLOG_VALID        31
+#define BXM_ECCLOG_VALID_MASK   0x80000000u
 
 /* ----------------------------------------------------------------------------
  * Parameter slot, word offsets in the parameter object body
