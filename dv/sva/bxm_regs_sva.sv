@@ -4,27 +4,37 @@
 `include "bxm_defs.vh"
 
 module bxm_regs_sva (
-    input logic                    clk,
-    input logic                    rst,
-    input logic                    s_awvalid,
-    input logic                    s_awready,
-    input logic                    s_wvalid,
-    input logic                    s_wready,
-    input logic                    s_bvalid,
-    input logic                    s_bready,
-    input logic                    s_arvalid,
-    input logic                    s_arready,
-    input logic                    s_rvalid,
-    input logic                    s_rready,
-    input logic [            31:0] s_rdata,
-    input logic                    soft_clear,
-    input logic                    srst_req,
-    input logic                    srst_quiet,
-    input logic [`BXM_NSLOTS-1:0]  slot_block,
-    input logic [`BXM_NSLOTS-1:0]  slot_busy,
-    input logic [`BXM_NSLOTS-1:0]  slot_loaded,
-    input logic                    sl_req_valid,
-    input logic                    sl_req_ready
+    input logic                        clk,
+    input logic                        rst,
+    input logic                        s_awvalid,
+    input logic                        s_awready,
+    input logic                        s_wvalid,
+    input logic                        s_wready,
+    input logic                        s_bvalid,
+    input logic                        s_bready,
+    input logic                        s_arvalid,
+    input logic                        s_arready,
+    input logic                        s_rvalid,
+    input logic                        s_rready,
+    input logic [                31:0] s_rdata,
+    input logic                        soft_clear,
+    input logic                        srst_req,
+    input logic                        srst_quiet,
+    input logic [     `BXM_NSLOTS-1:0] slot_block,
+    input logic [     `BXM_NSLOTS-1:0] slot_busy,
+    input logic [     `BXM_NSLOTS-1:0] slot_loaded,
+    input logic                        sl_req_valid,
+    input logic                        sl_req_ready,
+    input logic                        ecc_corr,
+    input logic                        ecc_uncorr,
+    input logic [`BXM_SPAD_BANK_W-1:0] ecc_log_bank,
+    input logic [`BXM_SPAD_WORD_W-1:0] ecc_log_word,
+    input logic [ `BXM_SPAD_REQ_W-1:0] ecc_log_req,
+    input logic [      `BXM_JOB_W-1:0] ecc_log_job,
+    input logic                        ulog_clear,
+    input logic                        clog_clear,
+    input logic [                31:0] ecc_ulog_reg,
+    input logic [                31:0] ecc_clog_reg
 );
 
   // Request and response counts
@@ -60,8 +70,9 @@ module bxm_regs_sva (
   a_b_hold :
   assert property (@(posedge clk) disable iff (rst) s_bvalid && !s_bready |=> s_bvalid);
   a_r_hold :
-  assert property (@(posedge clk) disable iff (rst)
-                   s_rvalid && !s_rready |=> s_rvalid && $stable(s_rdata));
+  assert property (@(posedge clk) disable iff (rst) s_rvalid && !s_rready |=> s_rvalid && $stable(
+      s_rdata
+  ));
 
   // One response per request
   a_b_needs_request :
@@ -83,16 +94,84 @@ module bxm_regs_sva (
 
   // Slot ownership
   a_load_waits_for_jobs :
-  assert property (@(posedge clk) disable iff (rst)
-                   $rose(sl_req_valid) |-> $past((slot_block & slot_busy) == '0));
+  assert property (@(posedge clk) disable iff (rst) $rose(
+      sl_req_valid
+  ) |-> $past(
+      (slot_block & slot_busy) == '0
+  ));
   a_block_one_slot :
   assert property (@(posedge clk) disable iff (rst) $onehot0(slot_block));
   a_loading_slot_not_loaded :
   assert property (@(posedge clk) disable iff (rst)
                    sl_req_valid |-> (slot_block & slot_loaded) == '0);
   a_req_hold :
+  assert property (@(posedge clk) disable iff (rst) sl_req_valid && !sl_req_ready |=> sl_req_valid);
+
+
+  // Scratchpad error log
+  logic [31:0] log_fields;
+  logic [31:0] log_entry;
+  logic        ulog_valid;
+  logic        clog_valid;
+  logic        corr_only;
+
+  always_comb begin
+    log_fields                    = '0;
+    log_fields[`BXM_ECCLOG_WORD]  = '1;
+    log_fields[`BXM_ECCLOG_BANK]  = '1;
+    log_fields[`BXM_ECCLOG_REQ]   = '1;
+    log_fields[`BXM_ECCLOG_JOB]   = '1;
+    log_fields[`BXM_ECCLOG_VALID] = 1'b1;
+    log_entry                     = '0;
+    log_entry[`BXM_ECCLOG_WORD]   = ecc_log_word;
+    log_entry[`BXM_ECCLOG_BANK]   = ecc_log_bank;
+    log_entry[`BXM_ECCLOG_REQ]    = ecc_log_req;
+    log_entry[`BXM_ECCLOG_JOB]    = ecc_log_job;
+    log_entry[`BXM_ECCLOG_VALID]  = 1'b1;
+    ulog_valid                    = ecc_ulog_reg[`BXM_ECCLOG_VALID];
+    clog_valid                    = ecc_clog_reg[`BXM_ECCLOG_VALID];
+    corr_only                     = ecc_corr && !ecc_uncorr;
+  end
+
+  a_log_reserved :
+  assert property (@(posedge clk) disable iff (rst) ((ecc_ulog_reg | ecc_clog_reg) & ~log_fields) == '0);
+  a_log_empty :
   assert property (@(posedge clk) disable iff (rst)
-                   sl_req_valid && !sl_req_ready |=> sl_req_valid);
+                   (ulog_valid || ecc_ulog_reg == '0) && (clog_valid || ecc_clog_reg == '0));
+
+  a_ulog_hold :
+  assert property (@(posedge clk) disable iff (rst)
+                   ulog_valid && !ulog_clear && !soft_clear |=> $stable(
+      ecc_ulog_reg
+  ));
+  a_ulog_load :
+  assert property (@(posedge clk) disable iff (rst)
+                   ecc_uncorr && (!ulog_valid || ulog_clear) && !soft_clear
+                   |=> ecc_ulog_reg == $past(
+      log_entry
+  ));
+  a_ulog_clear :
+  assert property (@(posedge clk) disable iff (rst)
+                   ulog_clear && !ecc_uncorr |=> ecc_ulog_reg == '0);
+  a_ulog_cause :
+  assert property (@(posedge clk) disable iff (rst) $rose(ulog_valid) |-> $past(ecc_uncorr));
+
+  a_clog_hold :
+  assert property (@(posedge clk) disable iff (rst)
+                   clog_valid && !clog_clear && !soft_clear |=> $stable(
+      ecc_clog_reg
+  ));
+  a_clog_load :
+  assert property (@(posedge clk) disable iff (rst)
+                   corr_only && (!clog_valid || clog_clear) && !soft_clear
+                   |=> ecc_clog_reg == $past(
+      log_entry
+  ));
+  a_clog_clear :
+  assert property (@(posedge clk) disable iff (rst)
+                   clog_clear && !corr_only |=> ecc_clog_reg == '0);
+  a_clog_cause :
+  assert property (@(posedge clk) disable iff (rst) $rose(clog_valid) |-> $past(corr_only));
 
 endmodule
 
@@ -117,5 +196,15 @@ bind bxm_regs bxm_regs_sva u_bxm_regs_sva (
     .slot_busy   (slot_busy),
     .slot_loaded (slot_loaded),
     .sl_req_valid(sl_req_valid),
-    .sl_req_ready(sl_req_ready)
+    .sl_req_ready(sl_req_ready),
+    .ecc_corr    (ecc_corr),
+    .ecc_uncorr  (ecc_uncorr),
+    .ecc_log_bank(ecc_log_bank),
+    .ecc_log_word(ecc_log_word),
+    .ecc_log_req (ecc_log_req),
+    .ecc_log_job (ecc_log_job),
+    .ulog_clear  (ulog_clear),
+    .clog_clear  (clog_clear),
+    .ecc_ulog_reg(ecc_ulog_reg),
+    .ecc_clog_reg(ecc_clog_reg)
 );

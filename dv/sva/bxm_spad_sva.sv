@@ -25,6 +25,11 @@ module bxm_spad_sva #(
     input logic                                     ecc_corr,
     input logic                                     ecc_uncorr,
     input logic                                     ecc_err_valid,
+    input logic [                   `BXM_JOB_W-1:0] ecc_err_job,
+    input logic [             `BXM_SPAD_BANK_W-1:0] ecc_log_bank,
+    input logic [             `BXM_SPAD_WORD_W-1:0] ecc_log_word,
+    input logic [              `BXM_SPAD_REQ_W-1:0] ecc_log_req,
+    input logic [                   `BXM_JOB_W-1:0] ecc_log_job,
     input logic                                     scrub_grant,
     input logic                                     scrub_row_valid,
     input logic [                    `BXM_LP_W-1:0] scrub_row_lp,
@@ -33,7 +38,9 @@ module bxm_spad_sva #(
     input logic [                        LANES-1:0] bank_en_reg,
     input logic [                        LANES-1:0] bank_we_reg,
     input logic [LANES*$clog2(`BXM_SPAD_DEPTH)-1:0] bank_addr_reg,
-    input logic [       LANES*`BXM_SPAD_CODE_W-1:0] bank_wdata_reg
+    input logic [       LANES*`BXM_SPAD_CODE_W-1:0] bank_wdata_reg,
+    input logic                                     ram_read_reg,
+    input logic [       LANES*`BXM_SPAD_CODE_W-1:0] ram_rdata
 );
 
   localparam int BANKS = LANES;
@@ -45,6 +52,11 @@ module bxm_spad_sva #(
   localparam int NW = `BXM_LOGN_CODE_W;
   localparam int LAT = `BXM_SPAD_RD_LAT;
   localparam int BANK_STAGE = 4;
+  localparam int EW = `BXM_ECC_W;
+  localparam int LOG_LAT = `BXM_SPAD_LOG_LAT;
+
+  // RAM output to the error log event
+  localparam int LOG_STAGES = LAT - BANK_STAGE - 1 + LOG_LAT;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -221,11 +233,105 @@ module bxm_spad_sva #(
   a_one_read :
   assert property ($onehot0(rd_valid));
 
-  a_ecc_with_read :
-  assert property ((ecc_corr || ecc_uncorr || ecc_err_valid) |-> (rd_valid != '0));
+  a_ecc_err_with_read :
+  assert property (ecc_err_valid |-> (rd_valid != '0));
 
-  a_ecc_charged :
-  assert property (ecc_err_valid == ecc_uncorr);
+  // --------------------------------------------------------------------------
+  // Error log events
+  // --------------------------------------------------------------------------
+  // Each bank word at the RAM output is classified here from the check
+  // matrix, and the lowest failing bank and its address are carried to the
+  // cycle of the event.
+  logic [MW-1:0] secded_row[EW];
+  assign secded_row = '{
+          `BXM_SECDED_ROW0,
+          `BXM_SECDED_ROW1,
+          `BXM_SECDED_ROW2,
+          `BXM_SECDED_ROW3,
+          `BXM_SECDED_ROW4,
+          `BXM_SECDED_ROW5,
+          `BXM_SECDED_ROW6
+      };
+
+  logic [BANKS-1:0] ram_corrected;
+  logic [BANKS-1:0] ram_uncorrectable;
+
+  always_comb begin
+    for (int k = 0; k < BANKS; k++) begin
+      logic [CW-1:0] word;
+      logic [EW-1:0] syndrome;
+      logic          single;
+      word = ram_rdata[k*CW+:CW];
+      for (int e = 0; e < EW; e++) syndrome[e] = word[MW+e] ^ (^(word[MW-1:0] & secded_row[e]));
+      single = $onehot(syndrome);
+      for (int d = 0; d < MW; d++) begin
+        logic [EW-1:0] column;
+        for (int e = 0; e < EW; e++) column[e] = secded_row[e][d];
+        if (syndrome == column) single = 1'b1;
+      end
+      ram_corrected[k]     = single;
+      ram_uncorrectable[k] = (syndrome != '0) && !single;
+    end
+  end
+
+  logic [   AW-1:0] read_addr_reg[     BANKS];
+  logic             log_valid    [LOG_STAGES];
+  logic [BANKS-1:0] log_corr     [LOG_STAGES];
+  logic [BANKS-1:0] log_uncorr   [LOG_STAGES];
+  logic [   AW-1:0] log_addr     [LOG_STAGES] [BANKS];
+
+  always_ff @(posedge clk) begin
+    for (int k = 0; k < BANKS; k++) read_addr_reg[k] <= bank_addr_reg[k*AW+:AW];
+    for (int s = LOG_STAGES - 1; s > 0; s--) begin
+      log_valid[s]  <= log_valid[s-1];
+      log_corr[s]   <= log_corr[s-1];
+      log_uncorr[s] <= log_uncorr[s-1];
+      log_addr[s]   <= log_addr[s-1];
+    end
+    log_valid[0]  <= !rst && ram_read_reg;
+    log_corr[0]   <= ram_corrected;
+    log_uncorr[0] <= ram_uncorrectable;
+    log_addr[0]   <= read_addr_reg;
+    if (rst) begin
+      for (int s = 0; s < LOG_STAGES; s++) log_valid[s] <= 1'b0;
+    end
+  end
+
+  logic             log_due;
+  logic             due_corr;
+  logic             due_uncorr;
+  logic [BANKS-1:0] due_failing;
+  int               due_bank;
+
+  always_comb begin
+    log_due     = log_valid[LOG_STAGES-1];
+    due_corr    = log_due && (log_corr[LOG_STAGES-1] != '0);
+    due_uncorr  = log_due && (log_uncorr[LOG_STAGES-1] != '0);
+    due_failing = due_uncorr ? log_uncorr[LOG_STAGES-1] : log_corr[LOG_STAGES-1];
+    due_bank    = 0;
+    for (int k = BANKS - 1; k >= 0; k--) if (due_failing[k]) due_bank = k;
+  end
+
+  a_ecc_log_kind :
+  assert property ((ecc_corr == due_corr) && (ecc_uncorr == due_uncorr));
+
+  a_ecc_log_bank :
+  assert property ((ecc_corr || ecc_uncorr) |->
+                   (int'(ecc_log_bank) == due_bank) &&
+                   (ecc_log_word == log_addr[LOG_STAGES-1][due_bank]));
+
+  a_ecc_log_after_read :
+  assert property ((ecc_corr || ecc_uncorr) |-> $past(
+      rd_valid, LOG_LAT
+  ) == (NREQ'(1) << ecc_log_req));
+
+  a_ecc_log_charged :
+  assert property (ecc_err_valid |-> ##LOG_LAT ecc_uncorr && (ecc_log_job == $past(
+      ecc_err_job, LOG_LAT
+  )));
+
+  a_ecc_log_after_err :
+  assert property (ecc_uncorr |-> $past(ecc_err_valid, LOG_LAT));
 
   genvar c;
   generate
@@ -290,6 +396,11 @@ bind bxm_spad bxm_spad_sva #(
     .ecc_corr       (ecc_corr),
     .ecc_uncorr     (ecc_uncorr),
     .ecc_err_valid  (ecc_err_valid),
+    .ecc_err_job    (ecc_err_job),
+    .ecc_log_bank   (ecc_log_bank),
+    .ecc_log_word   (ecc_log_word),
+    .ecc_log_req    (ecc_log_req),
+    .ecc_log_job    (ecc_log_job),
     .scrub_grant    (scrub_grant),
     .scrub_row_valid(scrub_row_valid),
     .scrub_row_lp   (scrub_row_lp),
@@ -298,5 +409,7 @@ bind bxm_spad bxm_spad_sva #(
     .bank_en_reg    (bank_en_reg),
     .bank_we_reg    (bank_we_reg),
     .bank_addr_reg  (bank_addr_reg),
-    .bank_wdata_reg (bank_wdata_reg)
+    .bank_wdata_reg (bank_wdata_reg),
+    .ram_read_reg   (ram_read_reg),
+    .ram_rdata      (ram_rdata)
 );
