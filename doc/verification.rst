@@ -717,6 +717,24 @@ listed below.
      -
      - SECDED encode and decode, every single and double error
      - existing
+   * - unit_spad_error_log
+     - unit_spad
+     - the scratchpad with bxm_regs behind it: ECC_ULOG and ECC_CLOG
+       fields for single and double flips at chosen banks and words in
+       row and stride reads, two failing lanes in one read (the lower
+       bank wins, also where it is served by the higher lane), a double
+       above a single, first read held, W1C with and without the VALID
+       byte, a clear in the cycle of a logged read, counters against the
+       logged reads, and the pin reset. Every read's event is checked
+       against the bank, word, requester and job computed from the
+       placement rule
+     - existing
+   * - unit_regs_error_log
+     - unit_regs
+     - ECC_ULOG and ECC_CLOG from driven events: reset values after pin
+       and software reset, field positions, a read with both kinds, hold,
+       W1C with strobes and a clear in the cycle of an event
+     - existing
    * - unit_dma
      -
      - ingest, key stream, writes, bus errors, kill with 32 reads

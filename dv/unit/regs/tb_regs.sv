@@ -86,8 +86,16 @@ module tb_regs #(
   logic                                  soft_clear;
   logic                                  ntt_active = 1'b0;
   logic                                  ntt_fire = 1'b0;
-  logic                                  ecc_corr = 1'b0;
-  logic                                  ecc_uncorr = 1'b0;
+  logic                                  ecc_corr_drive = 1'b0;
+  logic                                  ecc_uncorr_drive = 1'b0;
+  logic                                  ecc_corr;
+  logic                                  ecc_uncorr;
+  logic [                           5:0] ecc_log_bank = '0;
+  logic [                          14:0] ecc_log_word = '0;
+  logic [                           2:0] ecc_log_req = '0;
+  logic                                  ecc_log_job = 1'b0;
+  logic                                  ulog_race = 1'b0;
+  logic                                  clog_race = 1'b0;
   logic                                  sl_req_valid;
   logic                                  sl_req_ready = 1'b0;
   logic [                          39:0] sl_req_addr;
@@ -107,6 +115,10 @@ module tb_regs #(
       (w1c_race && dut.write_fire && (dut.waddr == ring_reg(1, `BXM_RING_INT_STATUS)));
   assign err_count_valid = err_drive ||
       (count_race && dut.write_fire && (dut.waddr == `BXM_REG_ERR_BASE + 16'h14));
+  assign ecc_uncorr = ecc_uncorr_drive ||
+      (ulog_race && dut.write_fire && (dut.waddr == `BXM_REG_ECC_ULOG));
+  assign ecc_corr = ecc_corr_drive ||
+      (clog_race && dut.write_fire && (dut.waddr == `BXM_REG_ECC_CLOG));
 
   bxm_regs #(
       .LANES    (LANES),
@@ -157,6 +169,10 @@ module tb_regs #(
       .ntt_fire       (ntt_fire),
       .ecc_corr       (ecc_corr),
       .ecc_uncorr     (ecc_uncorr),
+      .ecc_log_bank   (ecc_log_bank),
+      .ecc_log_word   (ecc_log_word),
+      .ecc_log_req    (ecc_log_req),
+      .ecc_log_job    (ecc_log_job),
       .sl_req_valid   (sl_req_valid),
       .sl_req_ready   (sl_req_ready),
       .sl_req_addr    (sl_req_addr),
@@ -482,6 +498,8 @@ module tb_regs #(
     read_expect(`BXM_REG_SLOT_ADDR_HI, 32'd0);
     read_expect(`BXM_REG_SLOT_CTRL, 32'd0);
     read_expect(`BXM_REG_SLOT_STATUS, 32'd0);
+    read_expect(`BXM_REG_ECC_ULOG, 32'd0);
+    read_expect(`BXM_REG_ECC_CLOG, 32'd0);
     for (int ring = 0; ring < 4; ring++) begin
       for (int offset = 0; offset < 8'h40; offset += 4) begin
         read_expect(ring_reg(ring, 8'(offset)), 32'd0);
@@ -561,14 +579,14 @@ module tb_regs #(
     ntt_active = 1'b1;
     repeat (40) @(negedge clk);
     ntt_fire = 1'b1;
-    ecc_corr = 1'b1;
+    ecc_corr_drive = 1'b1;
     repeat (30) @(negedge clk);
     ntt_active = 1'b0;
     ntt_fire = 1'b0;
-    ecc_corr = 1'b0;
-    ecc_uncorr = 1'b1;
+    ecc_corr_drive = 1'b0;
+    ecc_uncorr_drive = 1'b1;
     @(negedge clk);
-    ecc_uncorr = 1'b0;
+    ecc_uncorr_drive = 1'b0;
     read_expect(`BXM_REG_NTT_CYCLES, 32'd70);
     read_expect(`BXM_REG_NTT_BUSY, 32'd30);
     read_expect(`BXM_REG_ECC_CORR, 32'd30);
@@ -599,6 +617,88 @@ module tb_regs #(
     read_expect(`BXM_REG_ERR_BASE + 16'h14, 32'd1);
   endtask
 
+
+  // Error log value from the field positions of the register
+  function automatic logic [31:0] log_value(input int bank, input int word, input int req,
+                                            input bit job);
+    return 32'h8000_0000 | (32'(job) << 27) | (32'(req) << 24) | (32'(bank) << 16) | 32'(word);
+  endfunction
+
+  // One read event with its fields, for one cycle
+  task automatic ecc_event(input bit corr, input bit uncorr, input int bank, input int word,
+                           input int req, input bit job);
+    @(negedge clk);
+    ecc_corr_drive   = corr;
+    ecc_uncorr_drive = uncorr;
+    ecc_log_bank     = 6'(bank);
+    ecc_log_word     = 15'(word);
+    ecc_log_req      = 3'(req);
+    ecc_log_job      = job;
+    @(negedge clk);
+    ecc_corr_drive   = 1'b0;
+    ecc_uncorr_drive = 1'b0;
+    ecc_log_bank     = '1;
+    ecc_log_word     = '1;
+    ecc_log_req      = '1;
+    ecc_log_job      = 1'b1;
+  endtask
+
+  task automatic test_error_log();
+    logic [31:0] corr_count;
+    logic [31:0] uncorr_count;
+    axi_read(`BXM_REG_ECC_CORR, corr_count);
+    axi_read(`BXM_REG_ECC_UNCORR, uncorr_count);
+    axi_write(`BXM_REG_ECC_ULOG, 32'h8000_0000);
+    axi_write(`BXM_REG_ECC_CLOG, 32'h8000_0000);
+    read_expect(`BXM_REG_ECC_ULOG, 32'd0);
+    read_expect(`BXM_REG_ECC_CLOG, 32'd0);
+
+    // A read with both kinds loads only ECC_ULOG, and both counters count it
+    ecc_event(1'b1, 1'b1, 63, 24575, 7, 1'b1);
+    read_expect(`BXM_REG_ECC_ULOG, log_value(63, 24575, 7, 1'b1));
+    read_expect(`BXM_REG_ECC_CLOG, 32'd0);
+    ecc_event(1'b1, 1'b0, 5, 4660, 2, 1'b0);
+    read_expect(`BXM_REG_ECC_CLOG, log_value(5, 4660, 2, 1'b0));
+    read_expect(`BXM_REG_ECC_CORR, corr_count + 2);
+    read_expect(`BXM_REG_ECC_UNCORR, uncorr_count + 1);
+
+    // First reads held
+    ecc_event(1'b1, 1'b1, 1, 1, 1, 1'b0);
+    ecc_event(1'b1, 1'b0, 2, 2, 3, 1'b1);
+    read_expect(`BXM_REG_ECC_ULOG, log_value(63, 24575, 7, 1'b1));
+    read_expect(`BXM_REG_ECC_CLOG, log_value(5, 4660, 2, 1'b0));
+
+    // Writes without VALID, and a clear of one register only
+    axi_write(`BXM_REG_ECC_ULOG, 32'h7FFF_FFFF);
+    axi_write(`BXM_REG_ECC_ULOG, 32'hFFFF_FFFF, 4'b0111);
+    read_expect(`BXM_REG_ECC_ULOG, log_value(63, 24575, 7, 1'b1));
+    axi_write(`BXM_REG_ECC_ULOG, 32'h8000_0000, 4'b1000);
+    read_expect(`BXM_REG_ECC_ULOG, 32'd0);
+    read_expect(`BXM_REG_ECC_CLOG, log_value(5, 4660, 2, 1'b0));
+
+    // A read in the cycle of the clearing write is logged
+    ecc_log_bank = 6'd9;
+    ecc_log_word = 15'd300;
+    ecc_log_req  = 3'd6;
+    ecc_log_job  = 1'b1;
+    clog_race    = 1'b1;
+    axi_write(`BXM_REG_ECC_CLOG, 32'h8000_0000);
+    clog_race = 1'b0;
+    read_expect(`BXM_REG_ECC_CLOG, log_value(9, 300, 6, 1'b1));
+    ecc_event(1'b0, 1'b1, 40, 12345, 4, 1'b0);
+    ecc_log_bank = 6'd10;
+    ecc_log_word = 15'd301;
+    ecc_log_req  = 3'd3;
+    ecc_log_job  = 1'b0;
+    ulog_race    = 1'b1;
+    axi_write(`BXM_REG_ECC_ULOG, 32'h8000_0000);
+    ulog_race = 1'b0;
+    read_expect(`BXM_REG_ECC_ULOG, log_value(10, 301, 3, 1'b0));
+
+    // Both left set for the resets that follow
+    ecc_event(1'b1, 1'b0, 11, 302, 5, 1'b1);
+    read_expect(`BXM_REG_ECC_CLOG, log_value(9, 300, 6, 1'b1));
+  endtask
 
   task automatic test_interrupts();
     for (int ring = 0; ring < 4; ring++) begin
@@ -806,12 +906,17 @@ module tb_regs #(
     check_reset_values();
     test_read_write();
     test_counters();
+    test_error_log();
     test_interrupts();
     test_slot_loads();
     test_soft_reset();
     test_soft_reset_during_load();
 
     // Pin reset in mid-traffic, then a load on the cleared block
+    ecc_event(1'b1, 1'b0, 1, 2, 3, 1'b0);
+    ecc_event(1'b0, 1'b1, 4, 5, 6, 1'b1);
+    read_expect(`BXM_REG_ECC_CLOG, log_value(1, 2, 3, 1'b0));
+    read_expect(`BXM_REG_ECC_ULOG, log_value(4, 5, 6, 1'b1));
     fork
       axi_write(`BXM_REG_WATCHDOG, 32'h5555_5555);
       begin

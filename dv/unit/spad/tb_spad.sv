@@ -26,6 +26,7 @@ module tb_spad #(
   localparam int DEPTH = `BXM_SPAD_DEPTH;
   localparam int AW = $clog2(DEPTH);
   localparam int LAT = `BXM_SPAD_RD_LAT;
+  localparam int LOG_LAT = `BXM_SPAD_LOG_LAT;
   localparam int DW = LANES * MW;
   localparam int NMAX = 1 << LOGN_MAX;
   localparam int LOGN_CODES = LOGN_MAX - 11;
@@ -60,6 +61,10 @@ module tb_spad #(
   logic                         ecc_uncorr;
   logic                         ecc_err_valid;
   logic                         ecc_err_job;
+  logic [ `BXM_SPAD_BANK_W-1:0] ecc_log_bank;
+  logic [ `BXM_SPAD_WORD_W-1:0] ecc_log_word;
+  logic [  `BXM_SPAD_REQ_W-1:0] ecc_log_req;
+  logic                         ecc_log_job;
 
   initial begin
     clk = 1'b0;
@@ -91,8 +96,101 @@ module tb_spad #(
       .ecc_corr     (ecc_corr),
       .ecc_uncorr   (ecc_uncorr),
       .ecc_err_valid(ecc_err_valid),
-      .ecc_err_job  (ecc_err_job)
+      .ecc_err_job  (ecc_err_job),
+      .ecc_log_bank (ecc_log_bank),
+      .ecc_log_word (ecc_log_word),
+      .ecc_log_req  (ecc_log_req),
+      .ecc_log_job  (ecc_log_job)
   );
+
+  // --------------------------------------------------------------------------
+  // Register file, for the error log and the ECC counters
+  // --------------------------------------------------------------------------
+  logic        s_awvalid;
+  logic        s_awready;
+  logic [15:0] s_awaddr;
+  logic        s_wvalid;
+  logic        s_wready;
+  logic [31:0] s_wdata;
+  logic [ 3:0] s_wstrb;
+  logic        s_bvalid;
+  logic [ 1:0] s_bresp;
+  logic        s_arvalid;
+  logic        s_arready;
+  logic [15:0] s_araddr;
+  logic        s_rvalid;
+  logic [31:0] s_rdata;
+  logic [ 1:0] s_rresp;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  bxm_regs #(
+      .LANES    (LANES),
+      .AXI_DW   (AXI_DW),
+      .LOGN_MAX (LOGN_MAX),
+      .LMAX     (LMAX),
+      .MAC_LANES(MAC_LANES)
+  ) u_regs (
+      .clk            (clk),
+      .rst            (rst),
+      .s_awvalid      (s_awvalid),
+      .s_awready      (s_awready),
+      .s_awaddr       (s_awaddr),
+      .s_wvalid       (s_wvalid),
+      .s_wready       (s_wready),
+      .s_wdata        (s_wdata),
+      .s_wstrb        (s_wstrb),
+      .s_bvalid       (s_bvalid),
+      .s_bready       (1'b1),
+      .s_bresp        (s_bresp),
+      .s_arvalid      (s_arvalid),
+      .s_arready      (s_arready),
+      .s_araddr       (s_araddr),
+      .s_rvalid       (s_rvalid),
+      .s_rready       (1'b1),
+      .s_rdata        (s_rdata),
+      .s_rresp        (s_rresp),
+      .irq            (),
+      .ring_base      (),
+      .ring_size_log2 (),
+      .ring_tail      (),
+      .ring_cq_base   (),
+      .ring_head      ('0),
+      .enable         (),
+      .watchdog_limit (),
+      .slot_loaded    (),
+      .slot_block     (),
+      .slot_busy      ('0),
+      .job_busy       ('0),
+      .cpl_valid      (1'b0),
+      .cpl_ring       ('0),
+      .err_count_valid(1'b0),
+      .err_count_code ('0),
+      .srst_req       (),
+      .srst_quiet     (1'b0),
+      .soft_clear     (),
+      .ntt_active     (1'b0),
+      .ntt_fire       (1'b0),
+      .ecc_corr       (ecc_corr),
+      .ecc_uncorr     (ecc_uncorr),
+      .ecc_log_bank   (ecc_log_bank),
+      .ecc_log_word   (ecc_log_word),
+      .ecc_log_req    (ecc_log_req),
+      .ecc_log_job    (ecc_log_job),
+      .sl_req_valid   (),
+      .sl_req_ready   (1'b0),
+      .sl_req_addr    (),
+      .sl_req_bytes   (),
+      .sl_rsp_valid   (1'b0),
+      .sl_rsp_data    ('0),
+      .sl_rsp_last    (1'b0),
+      .sl_rsp_err     (1'b0),
+      .c_req_valid    ('0),
+      .c_req_ready    (),
+      .c_req_addr     ('0),
+      .c_rsp_valid    (),
+      .c_rsp_data     ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // --------------------------------------------------------------------------
   // Layout and code, from their definitions
@@ -254,7 +352,19 @@ module tb_spad #(
     request_t r;
   } history_t;
 
+  // Error log event of one read, from the failing banks of the reference
+  typedef struct {
+    longint due;
+    bit     corr;
+    bit     uncorr;
+    int     bank;
+    int     word;
+    int     client;
+    bit     job;
+  } event_t;
+
   expect_t  pending         [         $];
+  event_t   events          [         $];
   history_t recent          [         $];
   longint   cycle;
   bit       rst_seen;
@@ -291,8 +401,12 @@ module tb_spad #(
   task automatic apply_grant(int client);
     request_t r;
     expect_t  e;
+    event_t   ev;
     bit       close;
+    int       bank_weight[BANKS];
+    int       bank_word  [BANKS];
     r = current[client];
+    foreach (bank_weight[k]) bank_weight[k] = 0;
     grants[client]++;
     mode_hits[cur_logn][r.stride]++;
     e.due    = cycle + longint'(LAT);
@@ -302,10 +416,18 @@ module tb_spad #(
     e.uncorr = 1'b0;
     e.job    = r.job;
     close    = 1'b0;
+    ev.corr   = 1'b0;
+    ev.uncorr = 1'b0;
+    ev.bank   = BANKS;
+    ev.word   = 0;
     for (int j = 0; j < LANES; j++) begin
       int i, key;
       i   = coefficient(r.stride, cur_logn, r.row, j);
       key = flip_key(bank_of(cur_logn, i), word_of(cur_logn, pool_lp[r.slot], i));
+      if (!r.write && flips.exists(key)) begin
+        bank_weight[bank_of(cur_logn, i)] = flips[key];
+        bank_word[bank_of(cur_logn, i)]   = word_of(cur_logn, pool_lp[r.slot], i);
+      end
       if (r.write) begin
         ref_mem[r.slot][i]     = r.wdata[j*MW+:MW];
         ref_known[r.slot][i]   = 1'b1;
@@ -331,6 +453,24 @@ module tb_spad #(
       if (e.corr) corr_expected++;
       if (e.uncorr) uncorr_expected++;
       pending.push_back(e);
+
+      // Lowest bank with an uncorrectable word, else with a corrected one
+      for (int k = BANKS - 1; k >= 0; k--) begin
+        if (bank_weight[k] == 1) ev.corr = 1'b1;
+        if (bank_weight[k] >= 2) ev.uncorr = 1'b1;
+      end
+      for (int k = BANKS - 1; k >= 0; k--) begin
+        if ((ev.uncorr && bank_weight[k] >= 2) || (!ev.uncorr && bank_weight[k] == 1)) begin
+          ev.bank = k;
+          ev.word = bank_word[k];
+        end
+      end
+      if (ev.corr || ev.uncorr) begin
+        ev.due    = e.due + longint'(LOG_LAT);
+        ev.client = client;
+        ev.job    = r.job;
+        events.push_back(ev);
+      end
     end
     recent.push_back('{r.write, r});
     if (recent.size() > 3) void'(recent.pop_front());
@@ -356,12 +496,14 @@ module tb_spad #(
 
     if (rst) begin
       if (req_ready != '0 || scrub_ready) $fatal(1, "transfer offered in reset, cycle %0d", cycle);
-      if (rst_seen && (rd_valid != '0 || scrub_done || ecc_corr || ecc_uncorr)) begin
+      if (rst_seen && (rd_valid != '0 || scrub_done || ecc_corr || ecc_uncorr || ecc_err_valid)) begin
         $fatal(1, "output active in reset, cycle %0d", cycle);
       end
       if (!rst_seen) forget_recent();
       rst_seen = 1'b1;
       pending.delete();
+      events.delete();
+      log_reset();
       rr_last        = NREQ - 1;
       scrub_active   = 1'b0;
       scrub_done_due = -1;
@@ -417,21 +559,95 @@ module tb_spad #(
                    j, rd_data[j*MW+:MW], e.data[j*MW+:MW]);
           end
         end
-        if (ecc_corr !== e.corr || ecc_uncorr !== e.uncorr || ecc_err_valid !== e.uncorr) begin
-          $fatal(1, "cycle %0d: ecc_corr %b ecc_uncorr %b ecc_err_valid %b, expected %b %b", cycle,
-                 ecc_corr, ecc_uncorr, ecc_err_valid, e.corr, e.uncorr);
+        if (ecc_err_valid !== e.uncorr) begin
+          $fatal(1, "cycle %0d: ecc_err_valid %b, expected %b", cycle, ecc_err_valid, e.uncorr);
         end
         if (e.uncorr && ecc_err_job !== e.job) begin
           $fatal(1, "cycle %0d: error charged to job %b, expected %b", cycle, ecc_err_job, e.job);
         end
-      end else if (rd_valid != '0 || ecc_corr || ecc_uncorr || ecc_err_valid) begin
-        $fatal(1, "cycle %0d: unexpected rd_valid %b or ECC event", cycle, rd_valid);
+      end else if (rd_valid != '0 || ecc_err_valid) begin
+        $fatal(1, "cycle %0d: unexpected rd_valid %b or ECC error", cycle, rd_valid);
+      end
+
+      // Error log event, LOG_LAT cycles after the read data
+      if (events.size() != 0 && events[0].due < cycle) begin
+        $fatal(1, "cycle %0d: ECC event due at %0d missing", cycle, events[0].due);
+      end
+      if (events.size() != 0 && events[0].due == cycle) begin
+        event_t ev;
+        ev = events.pop_front();
+        if (ecc_corr !== ev.corr || ecc_uncorr !== ev.uncorr) begin
+          $fatal(1, "cycle %0d: ecc_corr %b ecc_uncorr %b, expected %b %b", cycle, ecc_corr,
+                 ecc_uncorr, ev.corr, ev.uncorr);
+        end
+        if (int'(ecc_log_bank) != ev.bank || int'(ecc_log_word) != ev.word ||
+            int'(ecc_log_req) != ev.client || ecc_log_job !== ev.job) begin
+          $fatal(1,
+                 "cycle %0d: logged bank %0d word %0d client %0d job %b, expected %0d %0d %0d %b",
+                 cycle, ecc_log_bank, ecc_log_word, ecc_log_req, ecc_log_job, ev.bank, ev.word,
+                 ev.client, ev.job);
+        end
+        log_update(1'b1, ev);
+      end else begin
+        event_t none;
+        if (ecc_corr || ecc_uncorr) $fatal(1, "cycle %0d: unexpected ECC event", cycle);
+        none = '{0, 1'b0, 1'b0, 0, 0, 0, 1'b0};
+        log_update(1'b0, none);
       end
       if (ecc_corr) corr_seen++;
       if (ecc_uncorr) uncorr_seen++;
       if (ecc_corr && ecc_uncorr) both_seen++;
     end
   end
+
+  // --------------------------------------------------------------------------
+  // Error log registers, from their definition
+  // --------------------------------------------------------------------------
+  // Each register loads while its VALID bit is 0, or in the cycle of a write
+  // of 1 to VALID, which otherwise clears it.
+  logic [31:0] model_ulog;
+  logic [31:0] model_clog;
+  int          model_corr_count;
+  int          model_uncorr_count;
+  logic [15:0] write_addr;
+  logic [31:0] write_bits;
+  int          ulog_races;
+  int          clog_races;
+
+  function automatic logic [31:0] log_entry(event_t ev);
+    logic [31:0] value;
+    value                    = '0;
+    value[`BXM_ECCLOG_WORD]  = 15'(ev.word);
+    value[`BXM_ECCLOG_BANK]  = 6'(ev.bank);
+    value[`BXM_ECCLOG_REQ]   = 3'(ev.client);
+    value[`BXM_ECCLOG_JOB]   = ev.job;
+    value[`BXM_ECCLOG_VALID] = 1'b1;
+    return value;
+  endfunction
+
+  task automatic log_reset();
+    model_ulog         = '0;
+    model_clog         = '0;
+    model_corr_count   = 0;
+    model_uncorr_count = 0;
+  endtask
+
+  task automatic log_update(bit due, event_t ev);
+    bit write, ulog_clear, clog_clear, ulog_load, clog_load;
+    write      = u_regs.write_fire;
+    ulog_clear = write && write_addr == `BXM_REG_ECC_ULOG && write_bits[`BXM_ECCLOG_VALID];
+    clog_clear = write && write_addr == `BXM_REG_ECC_CLOG && write_bits[`BXM_ECCLOG_VALID];
+    ulog_load  = due && ev.uncorr && (!model_ulog[`BXM_ECCLOG_VALID] || ulog_clear);
+    clog_load  = due && ev.corr && !ev.uncorr && (!model_clog[`BXM_ECCLOG_VALID] || clog_clear);
+    if (ulog_clear && due && ev.uncorr) ulog_races++;
+    if (clog_clear && due && ev.corr && !ev.uncorr) clog_races++;
+    if (ulog_load) model_ulog = log_entry(ev);
+    else if (ulog_clear) model_ulog = '0;
+    if (clog_load) model_clog = log_entry(ev);
+    else if (clog_clear) model_clog = '0;
+    if (due && ev.corr) model_corr_count++;
+    if (due && ev.uncorr) model_uncorr_count++;
+  endtask
 
   // --------------------------------------------------------------------------
   // Bank access for error injection and layout checks
@@ -710,6 +926,256 @@ module tb_spad #(
     flips[flip_key(bank, word)] = weight;
   endtask
 
+  // --------------------------------------------------------------------------
+  // AXI4-Lite access, driven on the falling edge
+  // --------------------------------------------------------------------------
+  task automatic lite_write(logic [15:0] addr, logic [31:0] data, logic [3:0] strb = 4'hF);
+    write_addr = addr;
+    write_bits = data & {{8{strb[3]}}, {8{strb[2]}}, {8{strb[1]}}, {8{strb[0]}}};
+    s_awvalid  = 1'b1;
+    s_awaddr   = addr;
+    s_wvalid   = 1'b1;
+    s_wdata    = data;
+    s_wstrb    = strb;
+    while (s_awvalid || s_wvalid) begin
+      bit aw_fire, w_fire;
+      aw_fire = s_awvalid && s_awready;
+      w_fire  = s_wvalid && s_wready;
+      wait_cycles(1);
+      if (aw_fire) s_awvalid = 1'b0;
+      if (w_fire) s_wvalid = 1'b0;
+    end
+    while (!s_bvalid) wait_cycles(1);
+    if (s_bresp !== 2'b00) $fatal(1, "write of 0x%04h answered %b", addr, s_bresp);
+    wait_cycles(1);
+  endtask
+
+  task automatic lite_read(logic [15:0] addr, output logic [31:0] data);
+    bit fire;
+    s_arvalid = 1'b1;
+    s_araddr  = addr;
+    do begin
+      fire = s_arready;
+      wait_cycles(1);
+    end while (!fire);
+    s_arvalid = 1'b0;
+    while (!s_rvalid) wait_cycles(1);
+    if (s_rresp !== 2'b00) $fatal(1, "read of 0x%04h answered %b", addr, s_rresp);
+    data = s_rdata;
+    wait_cycles(1);
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Error log helpers
+  // --------------------------------------------------------------------------
+  localparam logic [31:0] VALID_BIT = 32'h8000_0000;
+
+  function automatic int lane_on_bank(bit stride, int row, int bank);
+    for (int j = 0; j < LANES; j++) begin
+      if (bank_of(cur_logn, coefficient(stride, cur_logn, row, j)) == bank) return j;
+    end
+    $fatal(1, "no lane of row %0d on bank %0d", row, bank);
+    return 0;
+  endfunction
+
+  function automatic int word_on_bank(bit stride, int slot, int row, int bank);
+    return word_of(cur_logn, pool_lp[slot],
+                   coefficient(stride, cur_logn, row, lane_on_bank(stride, row, bank)));
+  endfunction
+
+  // One flipped bit is corrected, two are not
+  task automatic flip_on_bank(bit stride, int slot, int row, int bank, int weight);
+    int word;
+    word = word_on_bank(stride, slot, row, bank);
+    inject(bank, word, 4, 1);
+    if (weight == 2) inject(bank, word, 39, 2);
+  endtask
+
+  // Stride rows that share no word with the first six rows
+  function automatic bit stride_apart(int row);
+    for (int j = 0; j < LANES; j++) begin
+      if (coefficient(1'b1, cur_logn, row, j) < 6 * LANES) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic logic [31:0] entry_of(int bank, int word, int client, bit job);
+    event_t ev;
+    ev.bank   = bank;
+    ev.word   = word;
+    ev.client = client;
+    ev.job    = job;
+    return log_entry(ev);
+  endfunction
+
+  task automatic expect_logs(string what, logic [31:0] ulog, logic [31:0] clog);
+    logic [31:0] value;
+    lite_read(`BXM_REG_ECC_ULOG, value);
+    if (value !== ulog || value !== model_ulog) begin
+      $fatal(1, "%s: ECC_ULOG %08h, expected %08h, register model %08h", what, value, ulog,
+             model_ulog);
+    end
+    lite_read(`BXM_REG_ECC_CLOG, value);
+    if (value !== clog || value !== model_clog) begin
+      $fatal(1, "%s: ECC_CLOG %08h, expected %08h, register model %08h", what, value, clog,
+             model_clog);
+    end
+  endtask
+
+  task automatic read_row(int client, bit stride, bit job, int slot, int row);
+    issue(client, 1'b0, stride, job, slot, row);
+    drain();
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Error log tests
+  // --------------------------------------------------------------------------
+  task automatic test_error_log();
+    int          slot;
+    int          low;
+    int          high;
+    int          skew_row;
+    logic [31:0] ulog;
+    logic [31:0] clog;
+    logic [31:0] value;
+    $display("Error log at N = %0d", n_of(cur_logn));
+    slot = 3;
+    low  = 2;
+    high = BANKS - 3;
+
+    // Fresh rows and empty logs
+    for (int row = 0; row < 6; row++) issue(`BXM_SPAD_DMA_IN, 1'b1, 1'b0, 1'b0, slot, row);
+    for (int row = 3; row < 3 + rows_of(cur_logn) / 4; row++) begin
+      if (stride_apart(row)) issue(`BXM_SPAD_MMUL, 1'b1, 1'b1, 1'b0, slot, row);
+    end
+    if (!stride_apart(3)) $fatal(1, "stride row 3 meets the first rows");
+    drain();
+    lite_write(`BXM_REG_ECC_ULOG, VALID_BIT);
+    lite_write(`BXM_REG_ECC_CLOG, VALID_BIT);
+    expect_logs("cleared", '0, '0);
+
+    // One corrected word at a known bank and word
+    flip_on_bank(1'b0, slot, 1, high, 1);
+    read_row(`BXM_SPAD_MMUL, 1'b0, 1'b1, slot, 1);
+    clog = entry_of(high, word_on_bank(1'b0, slot, 1, high), `BXM_SPAD_MMUL, 1'b1);
+    expect_logs("single", '0, clog);
+
+    // One uncorrectable word, read in stride mode
+    flip_on_bank(1'b1, slot, 3, low + 1, 2);
+    read_row(`BXM_SPAD_AUTO, 1'b1, 1'b0, slot, 3);
+    ulog = entry_of(low + 1, word_on_bank(1'b1, slot, 3, low + 1), `BXM_SPAD_AUTO, 1'b0);
+    expect_logs("double", ulog, clog);
+
+    // First errors held
+    flip_on_bank(1'b0, slot, 2, low, 1);
+    read_row(`BXM_SPAD_BCONV, 1'b0, 1'b0, slot, 2);
+    flip_on_bank(1'b0, slot, 4, high, 2);
+    read_row(`BXM_SPAD_KSW, 1'b0, 1'b1, slot, 4);
+    expect_logs("held", ulog, clog);
+
+    // Two corrected lanes, the lower bank is logged
+    lite_write(`BXM_REG_ECC_CLOG, VALID_BIT);
+    flip_on_bank(1'b0, slot, 5, high, 1);
+    flip_on_bank(1'b0, slot, 5, low, 1);
+    read_row(`BXM_SPAD_SKSC, 1'b0, 1'b1, slot, 5);
+    clog = entry_of(low, word_on_bank(1'b0, slot, 5, low), `BXM_SPAD_SKSC, 1'b1);
+    expect_logs("two singles", ulog, clog);
+
+    // The same in a stride row whose lower bank is served by the higher lane
+    skew_row = -1;
+    for (int row = 4; row < 3 + rows_of(cur_logn) / 4; row++) begin
+      if (skew_row < 0 && stride_apart(
+              row
+          ) && lane_on_bank(
+              1'b1, row, low
+          ) > lane_on_bank(
+              1'b1, row, high
+          )) begin
+        skew_row = row;
+      end
+    end
+    if (skew_row < 0) $fatal(1, "no stride row with the banks in reverse lane order");
+    lite_write(`BXM_REG_ECC_CLOG, VALID_BIT);
+    flip_on_bank(1'b1, slot, skew_row, high, 1);
+    flip_on_bank(1'b1, slot, skew_row, low, 1);
+    read_row(`BXM_SPAD_NTT, 1'b1, 1'b0, slot, skew_row);
+    clog = entry_of(low, word_on_bank(1'b1, slot, skew_row, low), `BXM_SPAD_NTT, 1'b0);
+    expect_logs("two singles, stride", ulog, clog);
+
+    // A double above a single, ULOG names the double and CLOG stays empty
+    lite_write(`BXM_REG_ECC_ULOG, VALID_BIT);
+    lite_write(`BXM_REG_ECC_CLOG, VALID_BIT);
+    flip_on_bank(1'b0, slot, 0, low, 1);
+    flip_on_bank(1'b0, slot, 0, high, 2);
+    read_row(`BXM_SPAD_DMA_OUT, 1'b0, 1'b1, slot, 0);
+    ulog = entry_of(high, word_on_bank(1'b0, slot, 0, high), `BXM_SPAD_DMA_OUT, 1'b1);
+    expect_logs("double above single", ulog, '0);
+
+    // Writes that leave VALID at 0 change nothing
+    lite_write(`BXM_REG_ECC_ULOG, 32'h7FFF_FFFF);
+    lite_write(`BXM_REG_ECC_ULOG, 32'hFFFF_FFFF, 4'b0111);
+    expect_logs("writes without VALID", ulog, '0);
+    lite_write(`BXM_REG_ECC_ULOG, 32'hFFFF_FFFF);
+    expect_logs("W1C", '0, '0);
+
+    // A clear in the cycle of a logged read keeps the read, for both registers
+    ulog = entry_of(high, word_on_bank(1'b0, slot, 4, high), `BXM_SPAD_AUTO, 1'b1);
+    clog = entry_of(low, word_on_bank(1'b0, slot, 2, low), `BXM_SPAD_MMUL, 1'b1);
+    for (int delay = 4; delay < 20; delay++) begin
+      int races;
+      if (!model_ulog[`BXM_ECCLOG_VALID]) read_row(`BXM_SPAD_KSW, 1'b0, 1'b0, slot, 4);
+      if (!model_clog[`BXM_ECCLOG_VALID]) read_row(`BXM_SPAD_KSW, 1'b0, 1'b0, slot, 2);
+      races = ulog_races;
+      fork
+        issue(`BXM_SPAD_AUTO, 1'b0, 1'b0, 1'b1, slot, 4);
+        begin
+          wait_cycles(delay);
+          lite_write(`BXM_REG_ECC_ULOG, VALID_BIT);
+        end
+      join
+      drain();
+      lite_read(`BXM_REG_ECC_ULOG, value);
+      if (value !== model_ulog) $fatal(1, "ECC_ULOG %08h, model %08h", value, model_ulog);
+      if (ulog_races != races && value !== ulog) begin
+        $fatal(1, "ECC_ULOG %08h after a clear met the read, expected %08h", value, ulog);
+      end
+      races = clog_races;
+      fork
+        issue(`BXM_SPAD_MMUL, 1'b0, 1'b0, 1'b1, slot, 2);
+        begin
+          wait_cycles(delay);
+          lite_write(`BXM_REG_ECC_CLOG, VALID_BIT);
+        end
+      join
+      drain();
+      lite_read(`BXM_REG_ECC_CLOG, value);
+      if (value !== model_clog) $fatal(1, "ECC_CLOG %08h, model %08h", value, model_clog);
+      if (clog_races != races && value !== clog) begin
+        $fatal(1, "ECC_CLOG %08h after a clear met the read, expected %08h", value, clog);
+      end
+    end
+    if (ulog_races == 0 || clog_races == 0) begin
+      $fatal(1, "no clear met a logged read (%0d ULOG, %0d CLOG)", ulog_races, clog_races);
+    end
+
+    // The counters count the same reads
+    lite_read(`BXM_REG_ECC_CORR, value);
+    if (value != 32'(model_corr_count))
+      $fatal(1, "ECC_CORR %0d, expected %0d", value, model_corr_count);
+    lite_read(`BXM_REG_ECC_UNCORR, value);
+    if (value != 32'(model_uncorr_count)) begin
+      $fatal(1, "ECC_UNCORR %0d, expected %0d", value, model_uncorr_count);
+    end
+
+    // Pin reset
+    rst = 1'b1;
+    wait_cycles(3);
+    rst = 1'b0;
+    wait_cycles(1);
+    expect_logs("after reset", '0, '0);
+    $display("  %0d and %0d clears met a logged read", ulog_races, clog_races);
+  endtask
+
   task automatic test_reset();
     $display("Reset");
 
@@ -756,6 +1222,18 @@ module tb_spad #(
     scrub_done_due = -1;
     rate           = '{20, 30, 30, 30, 30, 30, 30, 30};
     foreach (peek_addr[b]) peek_addr[b] = '0;
+    s_awvalid  = 1'b0;
+    s_wvalid   = 1'b0;
+    s_arvalid  = 1'b0;
+    s_awaddr   = '0;
+    s_wdata    = '0;
+    s_wstrb    = '0;
+    s_araddr   = '0;
+    write_addr = '0;
+    write_bits = '0;
+    ulog_races = 0;
+    clog_races = 0;
+    log_reset();
     foreach (ref_written[s, i]) ref_written[s][i] = -100;
     foreach (ref_known[s, i]) ref_known[s][i] = 1'b0;
 
@@ -765,6 +1243,7 @@ module tb_spad #(
 
     for (int logn = 0; logn < LOGN_CODES; logn++) test_size(logn);
     test_ecc();
+    test_error_log();
     test_reset();
 
     foreach (grants[c]) $display("  client %0d granted %0d", c, grants[c]);
