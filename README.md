@@ -48,7 +48,8 @@ model.
   index, scratchpad scrub between jobs.
 - Streaming header, range and CRC-32C checks, conservative noise
   estimate with a budget test, and one status code per malformed class.
-- SECDED on every scratchpad word with correction and counters.
+- SECDED on every scratchpad word with correction, counters and a log
+  of the first corrected and the first uncorrectable read.
 
 ## Layout
 
