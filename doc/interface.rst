@@ -790,9 +790,9 @@ reset are not counted.
 ECC_ULOG holds the first scratchpad read with an uncorrectable lane
 since the register was last cleared, and ECC_CLOG the first read with a
 corrected lane and no uncorrectable one. A read reaches ECC_CORR,
-ECC_UNCORR and both log registers in the same cycle, so a read with
-both kinds of lane is counted by both counters but logged only in
-ECC_ULOG. Each log register is loaded only while its VALID bit is 0 and
+ECC_UNCORR and both log registers in the same cycle. A read with both
+kinds of lane is counted by both counters but logged only in ECC_ULOG.
+Each log register is loaded only while its VALID bit is 0 and
 then holds until software writes 1 to VALID. A write of 1 to VALID
 clears the whole register, and a read that reaches the register in the
 cycle of that write is logged. Both registers read 0 after a pin or
