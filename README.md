@@ -228,7 +228,7 @@ marks a unit whose large-build timing did not fit the machine.
 | bxm_cmd | 157,578 | 19,285 | +601 | 157,539 | 19,392 | +538 | `ring_size_log2` to `u_fetch.f_req_addr` |
 | bxm_dma | 189,267 | 37,432 | +1,044 | 152,178 | 87,617 | +1,036 | `kill_job` to `g_split.u_split.beats_reg` |
 | bxm_check | 15,099 | 2,221 | +1,469 | 19,561 | 2,887 | +1,450 | `chk_start_valid` to `g_job.u_job.bytes_reg` |
-| bxm_spad | 57,684 | 1,308,632 | +1,134 | 251,794 | 5,237,260 | +1,162 | `req_valid` to `req_ready` |
+| bxm_spad | 57,684 | 1,308,632 | +1,134 | 250,073 | 5,236,015 | +1,111 | `req_valid` to `req_ready` |
 | bxm_ntt | 1,561,930 | 203,909 | +611 | - | - | - | `rd_data` to the NTT buffer |
 | bxm_mmul | 421,589 | 57,504 | +820 | 1,677,024 | 222,516 | +812 | `p_reg` to a lane's `u_barrett.out_r` |
 | bxm_bconv | 1,039,150 | 154,259 | +290 | - | - | - | `pipe_reg` to a lane's `u_barrett.out_r` |
@@ -238,14 +238,15 @@ marks a unit whose large-build timing did not fit the machine.
 
 Every unit that was timed meets the clock. The bxm_regs, bxm_dma and
 bxm_cmd rows come from `make synth SYN_UNITS="regs dma"` and `SYN_UNITS=cmd` on
-their own, and the large bxm_check, bxm_spad and bxm_auto rows from the
+their own, and the large bxm_check and bxm_auto rows from the
 flat flow before the lane leaves and the shared RAM-wrapper include
 were added. None of these units holds a lane, and the include leaves
-every macro choice unchanged. The small bxm_spad and bxm_regs rows were
-measured again with the scratchpad error log, by
-`make synth BUILD=small SYN_UNITS="spad regs"`, and their worst paths
-are those of the earlier design. The large rows of both units predate
-the error log. The slow-corner failure found in bxm_sksc
+every macro choice unchanged. The bxm_spad rows and the small bxm_regs
+row were measured again with the scratchpad error log, by
+`make synth BUILD=small SYN_UNITS="spad regs"` and
+`make synth BUILD=large SYN_UNITS=spad`, and their worst paths are those
+of the earlier design. The large bxm_regs row predates the error log.
+The slow-corner failure found in bxm_sksc
 (-227 ps, from the table selects of the slot-load fold into its Barrett
 estimate) was fixed by registering the fold operands. Its new worst path
 of +29 ps, the modulus broadcast from the constant tables to every
