@@ -224,7 +224,7 @@ marks a unit whose large-build timing did not fit the machine.
 | bxm_bconv_lane (leaf) | 25,221 | 3,152 | +450 | same | same | same | `red_p` to `u_barrett.out_r` |
 | bxm_ksw_lane (leaf) | 26,035 | 3,251 | +512 | same | same | same | `q` to `u_centre.out_r` |
 | bxm_mulred (leaf) | 24,292 | 2,980 | +353 | same | same | same | `p` to `u_barrett.out_r` |
-| bxm_regs | 34,576 | 93,376 | +1,339 | 36,749 | 93,908 | +1,429 | `err_count_code` to `err_reg` |
+| bxm_regs | 34,576 | 93,376 | +1,339 | 37,261 | 93,953 | +1,401 | `err_count_code` to `err_reg` |
 | bxm_cmd | 157,578 | 19,285 | +601 | 157,539 | 19,392 | +538 | `ring_size_log2` to `u_fetch.f_req_addr` |
 | bxm_dma | 189,267 | 37,432 | +1,044 | 152,178 | 87,617 | +1,036 | `kill_job` to `g_split.u_split.beats_reg` |
 | bxm_check | 15,099 | 2,221 | +1,469 | 19,561 | 2,887 | +1,450 | `chk_start_valid` to `g_job.u_job.bytes_reg` |
@@ -241,12 +241,12 @@ bxm_cmd rows come from `make synth SYN_UNITS="regs dma"` and `SYN_UNITS=cmd` on
 their own, and the large bxm_check and bxm_auto rows from the
 flat flow before the lane leaves and the shared RAM-wrapper include
 were added. None of these units holds a lane, and the include leaves
-every macro choice unchanged. The bxm_spad rows and the small bxm_regs
-row were measured again with the scratchpad error log, by
-`make synth BUILD=small SYN_UNITS="spad regs"` and
-`make synth BUILD=large SYN_UNITS=spad`, and their worst paths are those
-of the earlier design. The large bxm_regs row predates the error log.
-The slow-corner failure found in bxm_sksc
+every macro choice unchanged. The bxm_spad and bxm_regs rows were
+measured again with the scratchpad error log, by
+`make synth BUILD=small SYN_UNITS="spad regs"`,
+`make synth BUILD=large SYN_UNITS=spad` and
+`make synth BUILD=large SYN_UNITS=regs`, and their worst paths are those
+of the earlier design. The slow-corner failure found in bxm_sksc
 (-227 ps, from the table selects of the slot-load fold into its Barrett
 estimate) was fixed by registering the fold operands. Its new worst path
 of +29 ps, the modulus broadcast from the constant tables to every
