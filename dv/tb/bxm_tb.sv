@@ -241,6 +241,108 @@ module bxm_tb #(
   end
 
   // ==========================================================================
+  // Bit flips ahead of a watched scratchpad read
+  // ==========================================================================
+  localparam int LP_W = `BXM_LP_W;
+  localparam int ROW_W = `BXM_SPAD_ROW_W;
+  localparam int LOGN_W = `BXM_LOGN_CODE_W;
+
+  // Error log fields of ECC_ULOG and ECC_CLOG
+  localparam int LOG_BANK = 16;
+  localparam int LOG_REQ = 24;
+  localparam int LOG_JOB = 27;
+  localparam int LOG_VALID = 31;
+
+  typedef struct {
+    int     requester;
+    int     bank;
+    int     word;
+    bit     job;
+    longint grant_cycle;
+    longint data_cycle;
+  } read_flip_t;
+
+  read_flip_t read_flips      [string];
+  int         read_flip_bank = -1;
+  int         read_flip_word;
+  int         read_flip_bits  [$];
+  event       read_flip_event;
+
+  for (genvar bank = 0; bank < LANES; bank++) begin : g_read_flip
+    always @(read_flip_event) begin
+      if (read_flip_bank == bank)
+        foreach (read_flip_bits[k])
+          dut.u_spad.g_bank[bank].u_ram.flip_bit(read_flip_word, read_flip_bits[k]);
+    end
+  end
+
+  // Bank and word that hold lane 0 of a request
+  function automatic void lane0_place(input int lp, input int row, input bit mode,
+                                      input int logn_code, output int bank, output int word);
+    longint n = 64'd4096 << logn_code;
+    longint group = logn_code == 0 ? 64 : 128;
+    longint rows_per_group = n / group / LANES;
+    longint coefficient;
+
+    if (mode == `BXM_SPAD_STRIDE)
+      coefficient = (longint'(row) % rows_per_group) * LANES * group + longint'(row) / rows_per_group;
+    else coefficient = longint'(row) * LANES;
+    bank = int'((coefficient / group + coefficient % group) % LANES);
+    word = int'(longint'(lp) * n / LANES + coefficient / LANES);
+  endfunction
+
+  function automatic logic [31:0] read_flip_log(input read_flip_t flip);
+    logic [31:0] log = '0;
+    log[14:0]           = 15'(flip.word);
+    log[LOG_BANK+:6]    = 6'(flip.bank);
+    log[LOG_REQ+:3]     = 3'(flip.requester);
+    log[LOG_JOB]        = flip.job;
+    log[LOG_VALID]      = 1'b1;
+    return log;
+  endfunction
+
+  // The request is sampled between edges, so the flip lands before the
+  // grant and the bank is read after it
+  task automatic spad_read_flip(input string name, input int requester, input longint limit,
+                                input int bits[$]);
+    read_flip_t flip;
+    longint     start = now();
+    int         lp;
+    int         row;
+    int         logn_code;
+    bit         mode;
+
+    forever begin
+      @(negedge clk);
+      if (!rst && dut.sp_req_valid[requester] && !dut.sp_req_write[requester]) break;
+      if (now() - start > limit)
+        fail($sformatf("no read by requester %0d within %0d cycles", requester, limit));
+    end
+
+    lp        = int'(dut.sp_req_lp[requester*LP_W+:LP_W]);
+    row       = int'(dut.sp_req_row[requester*ROW_W+:ROW_W]);
+    mode      = dut.sp_req_mode[requester];
+    logn_code = int'(dut.sp_req_logn[requester*LOGN_W+:LOGN_W]);
+    flip.requester = requester;
+    flip.job = dut.sp_req_job[requester];
+    lane0_place(lp, row, mode, logn_code, flip.bank, flip.word);
+
+    read_flip_bank = flip.bank;
+    read_flip_word = flip.word;
+    read_flip_bits = bits;
+    ->read_flip_event;
+
+    while (!dut.sp_req_ready[requester]) @(negedge clk);
+    flip.grant_cycle = now();
+    flip.data_cycle  = flip.grant_cycle + `BXM_SPAD_RD_LAT;
+    @(posedge clk);
+    read_flips[name] = flip;
+    $display("cycle %0d: %0d bits flipped in bank %0d word %0d ahead of a %s read by requester %0d (LP %0d row %0d logn %0d job %0d), grant at cycle %0d",
+             now(), bits.size(), flip.bank, flip.word, mode == `BXM_SPAD_STRIDE ? "stride" : "row",
+             requester, lp, row, logn_code, flip.job, flip.grant_cycle);
+  endtask
+
+  // ==========================================================================
   // Run state
   // ==========================================================================
   string           case_dir;
@@ -555,6 +657,21 @@ module bxm_tb #(
     end
   end
 
+  // Bursts outstanding per cycle, sampled between edges, for the count at a
+  // software reset request
+  localparam int HISTORY = 64;
+
+  int reads_history[HISTORY];
+  int reset_reads = -1;
+
+  always @(negedge clk) reads_history[now()%HISTORY] = reads_open;
+
+  function automatic int reads_at(input longint cycle);
+    int at = reads_history[cycle%HISTORY];
+    int next = reads_history[(cycle+1)%HISTORY];
+    return at < next ? at : next;
+  endfunction
+
   function automatic void trace_handshakes();
     if (m_arvalid && m_arready)
       $display("%0d AR id %0d addr %010h len %0d", now(), m_arid, m_araddr, m_arlen);
@@ -772,14 +889,16 @@ module bxm_tb #(
 
       "bound": begin
         need(words, 3);
-        if (!watch_addr.exists(words[1])) fail($sformatf("no watch named %s", words[1]));
+        if (!watch_addr.exists(words[1]) && !read_flips.exists(words[1]))
+          fail($sformatf("no watch named %s", words[1]));
         addr = hex(words[2]);
         limit = dec(words[3]);
         event_cycle = watch_on_b[words[1]] ? u_mem.b_seen(watch_addr[words[1]]) :
             u_mem.read_seen(watch_addr[words[1]]);
+        if (read_flips.exists(words[1])) event_cycle = read_flips[words[1]].data_cycle;
         done_cycle = u_mem.write_seen(addr);
         if (event_cycle < 0)
-          fail($sformatf("watched byte %010h was never read or answered", watch_addr[words[1]]));
+          fail($sformatf("watched byte of %s was never read or answered", words[1]));
         if (done_cycle < event_cycle)
           fail($sformatf("completion %010h not written after event %s", addr, words[1]));
         $display("bound %s: completion %0d cycles after the event, limit %0d", words[1],
@@ -798,6 +917,7 @@ module bxm_tb #(
 
       "reset": begin
         need(words, 1);
+        reset_reads = reads_open;
         rst <= 1'b1;
         repeat (dec(words[1])) @(posedge clk);
         clear_rings();
@@ -807,6 +927,7 @@ module bxm_tb #(
       "reset_then_write": begin
         if (words.size() != 4 && words.size() != 7)
           fail("reset_then_write takes N ADDR DATA [RADDR RDATA RMASK]");
+        reset_reads = reads_open;
         rst <= 1'b1;
         repeat (dec(words[1])) @(posedge clk);
         clear_rings();
@@ -819,7 +940,10 @@ module bxm_tb #(
           fail("soft_reset_then_write takes TIMEOUT ADDR DATA [RADDR RDATA RMASK]");
         limit = dec(words[1]);
         falls = unit_rst_falls;
+        u_lite.set_delays(0, 1'b0);
         host_write(`BXM_REG_CTRL, 64'd1 << `BXM_CTRL_SOFT_RESET);
+        u_lite.set_delays(2, 1'b1);
+        reset_reads = reads_at(u_lite.write_accept_cycle);
         if (unit_rst_falls != falls) fail("software reset ended before its write was answered");
         start = now();
         while (unit_rst_falls == falls && now() - start <= limit) @(unit_rst_falls or posedge clk);
@@ -1078,6 +1202,7 @@ module bxm_tb #(
   typedef struct {
     longint unsigned addr;
     bit              on_b;
+    string           flip;
     bit              armed;
     longint          cycle;
     int              reads;
@@ -1094,6 +1219,11 @@ module bxm_tb #(
     return on_b ? u_mem.b_seen(addr) : u_mem.read_seen(addr);
   endfunction
 
+  function automatic bit abort_event_seen(input abort_watch_t watch);
+    if (watch.flip != "") return now() >= read_flips[watch.flip].data_cycle;
+    return event_seen(watch.addr, watch.on_b) >= 0;
+  endfunction
+
   // The watched event is logged by the memory model in the cycle of its
   // beat, so the counts below may lag it by one cycle.
   always @(posedge clk) begin
@@ -1101,7 +1231,7 @@ module bxm_tb #(
       foreach (abort_watches[name]) begin
         if (!abort_watches[name].armed) continue;
         if (abort_watches[name].cycle < 0) begin
-          if (event_seen(abort_watches[name].addr, abort_watches[name].on_b) >= 0) begin
+          if (abort_event_seen(abort_watches[name])) begin
             abort_watches[name].cycle  = now();
             abort_watches[name].reads  = reads_open;
             abort_watches[name].writes = writes_open;
@@ -1158,13 +1288,18 @@ module bxm_tb #(
   // ==========================================================================
   localparam int SPAD_DEPTH = `BXM_SPAD_DEPTH;
 
+  localparam int RESIDUE_W = 36;
+  localparam int CHECK_W = `BXM_SPAD_CODE_W - RESIDUE_W;
+
   logic [`BXM_SPAD_CODE_W-1:0] spad_snap           [LANES] [SPAD_DEPTH];
   int                          spad_changed        [LANES];
   int                          spad_flip_bank = -1;
   int                          spad_flip_bits      [    2];
   logic [`BXM_SPAD_CODE_W-1:0] spad_scrub_word;
   logic [`BXM_SPAD_CODE_W-1:0] spad_first          [LANES];
+  int                          spad_first_word     [LANES];
   int                          spad_unscrubbed     [LANES];
+  int                          spad_bad_check      [LANES];
   event                        spad_snap_event;
   event                        spad_flip_event;
   event                        spad_scan_event;
@@ -1189,27 +1324,60 @@ module bxm_tb #(
       end
     end
 
-    // Words changed since the snapshot, and those unlike the scrub word
+    // Words changed since the snapshot, decoded: a nonzero syndrome, and a
+    // residue or check bits other than those of the scrub word
     always @(spad_scan_event) begin
+      logic [`BXM_SPAD_CODE_W-1:0] code;
       spad_changed[bank]    = 0;
       spad_unscrubbed[bank] = 0;
+      spad_bad_check[bank]  = 0;
       spad_first[bank]      = '0;
       for (int w = 0; w < SPAD_DEPTH; w++) begin
-        if (dut.u_spad.g_bank[bank].u_ram.peek_word(w) != spad_snap[bank][w]) begin
-          if (spad_changed[bank] == 0) spad_first[bank] = dut.u_spad.g_bank[bank].u_ram.peek_word(w);
+        code = dut.u_spad.g_bank[bank].u_ram.peek_word(w);
+        if (code != spad_snap[bank][w]) begin
           spad_changed[bank]++;
-          if (dut.u_spad.g_bank[bank].u_ram.peek_word(w) != spad_scrub_word) spad_unscrubbed[bank]++;
+          if (secded_syndrome(code) != '0) spad_bad_check[bank]++;
+          if (code != spad_scrub_word) begin
+            if (spad_unscrubbed[bank] == 0) begin
+              spad_first[bank]      = code;
+              spad_first_word[bank] = w;
+            end
+            spad_unscrubbed[bank]++;
+          end
         end
       end
     end
   end
 
-  task automatic spad_total(output int changed, output int unscrubbed);
+  // Check bits of the (43,36) code, bit k the parity of the residue under
+  // row k of the check matrix, stored above the residue
+  function automatic logic [CHECK_W-1:0] secded_check(input logic [RESIDUE_W-1:0] residue);
+    logic [RESIDUE_W-1:0] rows[CHECK_W] = '{
+        `BXM_SECDED_ROW0,
+        `BXM_SECDED_ROW1,
+        `BXM_SECDED_ROW2,
+        `BXM_SECDED_ROW3,
+        `BXM_SECDED_ROW4,
+        `BXM_SECDED_ROW5,
+        `BXM_SECDED_ROW6
+    };
+    logic [CHECK_W-1:0] check;
+    for (int k = 0; k < CHECK_W; k++) check[k] = ^(residue & rows[k]);
+    return check;
+  endfunction
+
+  function automatic logic [CHECK_W-1:0] secded_syndrome(input logic [`BXM_SPAD_CODE_W-1:0] code);
+    return code[`BXM_SPAD_CODE_W-1:RESIDUE_W] ^ secded_check(code[RESIDUE_W-1:0]);
+  endfunction
+
+  task automatic spad_total(output int changed, output int unscrubbed, output int bad_check);
     changed = 0;
     unscrubbed = 0;
+    bad_check = 0;
     for (int b = 0; b < LANES; b++) begin
       changed += spad_changed[b];
       unscrubbed += spad_unscrubbed[b];
+      bad_check += spad_bad_check[b];
     end
   endtask
 
@@ -1243,9 +1411,14 @@ module bxm_tb #(
       "abort_watch": begin
         abort_watch_t watch;
         need(words, 1);
-        if (!watch_addr.exists(words[1])) fail($sformatf("no watch named %s", words[1]));
-        watch.addr = watch_addr[words[1]];
-        watch.on_b = watch_on_b[words[1]];
+        if (read_flips.exists(words[1])) begin
+          watch.flip = words[1];
+        end else begin
+          if (!watch_addr.exists(words[1])) fail($sformatf("no watch named %s", words[1]));
+          watch.addr = watch_addr[words[1]];
+          watch.on_b = watch_on_b[words[1]];
+          watch.flip = "";
+        end
         watch.armed = 1'b1;
         watch.cycle = -1;
         abort_watches[words[1]] = watch;
@@ -1278,24 +1451,76 @@ module bxm_tb #(
         if (changed == 0) fail("no written word to flip");
       end
 
-      // A scrubbed word holds a zero residue with its check bits, so every
-      // changed word must equal the first one found
+      // A scrubbed word holds a zero residue with its check bits
       "spad_expect_scrubbed": begin
+        int bad_check;
         need(words, 0);
-        spad_scrub_word = '0;
+        spad_scrub_word = {secded_check('0), RESIDUE_W'(0)};
         ->spad_scan_event;
         @(posedge clk);
-        for (int b = LANES - 1; b >= 0; b--) begin
-          if (spad_changed[b] != 0) spad_scrub_word = spad_first[b];
-        end
-        ->spad_scan_event;
-        @(posedge clk);
-        spad_total(changed, unscrubbed);
+        spad_total(changed, unscrubbed, bad_check);
         $display(
-            "scratchpad: %0d words changed since the snapshot, %0d unlike the scrub word %011h",
-            changed, unscrubbed, spad_scrub_word);
+            "scratchpad: %0d words changed since the snapshot, %0d with a nonzero syndrome, %0d unlike the scrub word %011h",
+            changed, bad_check, unscrubbed, spad_scrub_word);
+        for (int b = 0; b < LANES; b++) begin
+          if (spad_unscrubbed[b] != 0) begin
+            $display("bank %0d: %0d words not scrubbed, first at word %0d holds residue %09h check bits %02h",
+                     b, spad_unscrubbed[b], spad_first_word[b], spad_first[b][RESIDUE_W-1:0],
+                     spad_first[b][`BXM_SPAD_CODE_W-1:RESIDUE_W]);
+            break;
+          end
+        end
         if (changed == 0) fail("no scratchpad word changed since the snapshot");
         if (unscrubbed != 0) fail($sformatf("%0d scratchpad words not scrubbed", unscrubbed));
+      end
+
+      "spad_read_flip": begin
+        int bits[$];
+        if (words.size() < 5 || words.size() > 6)
+          fail("spad_read_flip takes NAME REQ TIMEOUT BIT [BIT]");
+        for (int k = 4; k < words.size(); k++) bits.push_back(int'(dec(words[k])));
+        foreach (bits[k])
+          if (bits[k] < 0 || bits[k] >= `BXM_SPAD_CODE_W) fail($sformatf("no code bit %0d", bits[k]));
+        if (dec(words[2]) < 0 || dec(words[2]) >= `BXM_SPAD_NREQ)
+          fail($sformatf("no scratchpad requester %s", words[2]));
+        spad_read_flip(words[1], int'(dec(words[2])), dec(words[3]), bits);
+      end
+
+      "expect_log": begin
+        longint unsigned value;
+        logic [31:0]     expected;
+        need(words, 2);
+        if (!read_flips.exists(words[2])) fail($sformatf("no read flip named %s", words[2]));
+        expected = read_flip_log(read_flips[words[2]]);
+        host_read(hex(words[1]), value);
+        $display("error log %s: %08h, expected %08h", words[1], value, expected);
+        if (value[31:0] != expected)
+          fail($sformatf("error log %s read %08h, expected %08h (bank %0d word %0d requester %0d job %0d)",
+                         words[1], value, expected, read_flips[words[2]].bank,
+                         read_flips[words[2]].word, read_flips[words[2]].requester,
+                         read_flips[words[2]].job));
+      end
+
+      "wait_reads": begin
+        need(words, 2);
+        limit = dec(words[2]);
+        start = now();
+        forever begin
+          @(negedge clk);
+          if (reads_open >= int'(dec(words[1]))) break;
+          if (now() - start > limit)
+            fail($sformatf("%0d read bursts outstanding after %0d cycles, waiting for %s",
+                           reads_open, limit, words[1]));
+        end
+        $display("cycle %0d: %0d read bursts outstanding", now(), reads_open);
+      end
+
+      "expect_reset_reads": begin
+        need(words, 1);
+        $display("%0d read bursts outstanding at the last reset", reset_reads);
+        if (reset_reads < int'(dec(words[1])))
+          fail($sformatf("%0d read bursts outstanding at the reset, expected at least %s",
+                         reset_reads, words[1]));
       end
 
       default: known = 1'b0;
