@@ -93,15 +93,25 @@ unit:
 # ----------------------------------------------------------------------------
 # Cycle targets of the requirements, doorbell to completion, and the lane-use
 # floor during NTT phases. A case name ending in _rb runs the same job with
-# reordered responses and backpressure.
+# reordered responses and backpressure, and one ending in _reorder_seed<k>
+# with reordered responses only, on seed k.
 TARGET_large_ctmul_n16384_l8    := +max_job_cycles=750000
 TARGET_small_ctmul_n8192_l4     := +max_job_cycles=500000
 TARGET_large_ctmul_n16384_l8_rb := $(TARGET_large_ctmul_n16384_l8)
 TARGET_small_ctmul_n8192_l4_rb  := $(TARGET_small_ctmul_n8192_l4)
+REORDER_SEEDS := 1 2 3
+$(foreach seed,$(REORDER_SEEDS),\
+  $(eval TARGET_large_ctmul_n16384_l8_reorder_seed$(seed) := $(TARGET_large_ctmul_n16384_l8))\
+  $(eval TARGET_small_ctmul_n8192_l4_reorder_seed$(seed)  := $(TARGET_small_ctmul_n8192_l4)))
 LANE_CASES := ptmul_n16384_l8 ptmul_n8192_l4 rotate_n16384_l8 rotate_n8192_l4 ctmul_n4096_l8 \
               ctmul_n16384_l8 ctmul_n4096_l4 ctmul_n8192_l4
-LANE_CASES += $(addsuffix _rb,$(LANE_CASES))
+LANE_CASES += $(addsuffix _rb,$(LANE_CASES)) \
+              $(foreach seed,$(REORDER_SEEDS),ctmul_n16384_l8_reorder_seed$(seed) \
+                ctmul_n8192_l4_reorder_seed$(seed))
 LANE_FLOOR := $(if $(filter $(LANE_CASES),$(C)),+min_lane_use=75)
+
+# A case name ending in _seed<k> runs on seed k whatever SEED says
+CASE_SEED = $(or $(patsubst seed%,%,$(filter seed%,$(lastword $(subst _, ,$(C))))),$(SEED))
 
 $(OUT)/tb/sim: $(wildcard rtl/*/*.v rtl/include/*.vh dv/tb/*.sv dv/sva/*.sv dv/macro/*.v) rtl/bxm.f dv/tb/files.f
 	@mkdir -p $(OUT)/tb $(TIMES)
@@ -111,9 +121,9 @@ $(OUT)/tb/sim: $(wildcard rtl/*/*.v rtl/include/*.vh dv/tb/*.sv dv/sva/*.sv dv/m
 case: $(OUT)/tb/sim
 	@test -n "$(C)" || (echo "usage: make case C=<name>" && exit 2)
 	@rm -rf $(OUT)/cases/$(C) && mkdir -p $(OUT)/cases/$(C)
-	@PYTHONPATH=dv/model $(PYTHON) -m bxm_model.cases $(C) --build $(BUILD) --seed $(SEED) \
+	@PYTHONPATH=dv/model $(PYTHON) -m bxm_model.cases $(C) --build $(BUILD) --seed $(CASE_SEED) \
 	  --out $(OUT)/cases/$(C) > $(OUT)/cases/$(C)/gen.log 2>&1 || (tail -20 $(OUT)/cases/$(C)/gen.log; exit 1)
-	@$(OUT)/tb/sim +case=$(CURDIR)/$(OUT)/cases/$(C) +seed=$(SEED) +verilator+seed+$(SEED) \
+	@$(OUT)/tb/sim +case=$(CURDIR)/$(OUT)/cases/$(C) +seed=$(CASE_SEED) +verilator+seed+$(CASE_SEED) \
 	  $(TARGET_$(BUILD)_$(C)) $(LANE_FLOOR) \
 	  +verilator+rand+reset+2 > $(OUT)/cases/$(C)/sim.log 2>&1; rc=$$?; \
 	  tail -3 $(OUT)/cases/$(C)/sim.log; grep -q "TEST PASSED" $(OUT)/cases/$(C)/sim.log && test $$rc -eq 0

@@ -307,11 +307,12 @@ def run_linear(case, ps, sk, op, limbs, ring=0, slot=0, tag=None,
 # ----------------------------------------------------------------------------
 # Operation cases
 # ----------------------------------------------------------------------------
-def case_op(case, op, n, limbs, galois=None, disorder=False):
+def case_op(case, op, n, limbs, galois=None, disorder=None):
     ps = new_params(case, n)
     sk = start(case, ps)
     if disorder:
         case.line("reorder", 1)
+    if disorder == "rb":
         case.line("backpressure", DISORDER_BACKPRESSURE)
     if op in ("add", "sub", "ptadd"):
         job, _ = run_linear(case, ps, sk, op, limbs)
@@ -1316,14 +1317,15 @@ def generate(name, build, seed):
     if name in corners.GENERATORS:
         corners.GENERATORS[name](case)
         return case
-    match = re.match(r"^(add|sub|ptadd|ptmul|ctmul|rotate|moddrop)_n(\d+)_l(\d+)(?:_g(\d+))?(_rb)?$", name)
+    match = re.match(r"^(add|sub|ptadd|ptmul|ctmul|rotate|moddrop)_n(\d+)_l(\d+)(?:_g(\d+))?"
+                     r"(?:_(rb|reorder))?(?:_seed\d+)?$", name)
     if match:
         n = int(match.group(2))
         limbs = int(match.group(3))
         if n > (1 << cfg["logn_max"]) or limbs > cfg["lmax"] or n < 4096:
             raise SystemExit("case %s is outside the %s build" % (name, build))
         galois = int(match.group(4)) if match.group(4) else None
-        case_op(case, match.group(1), n, limbs, galois, bool(match.group(5)))
+        case_op(case, match.group(1), n, limbs, galois, match.group(5))
     elif name.startswith("slot_load_"):
         case_slot_load(case, name[len("slot_load_"):])
     elif name.startswith("mal_") and name[4:] in MALFORMED:

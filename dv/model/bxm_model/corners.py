@@ -13,7 +13,21 @@ EQUALITY_T = 40961
 SCRUB_WAIT = 2 * D["BXM_SPAD_DEPTH"] + 10_000
 ABORT_READS = {"large": 16, "small": 1}
 RESET_READS = 16
+IDS_FULL_LATENCY = (2000, 2000)
+IDS_FULL_READS = 31
+IDS_FULL_LIMBS = (2, 1)
+IDS_FULL_REJECTS = 60
+IDS_FULL_SLOT = 7
+IDS_FULL_RING_OFFSET = 0x2_0000
+IDS_FULL_GAP = 0x100_0000
 KEY_EXTRA = 2_000_000
+
+# Scratchpad error log registers and requester indices
+REG_ECC_ULOG = 0x00A0
+REG_ECC_CLOG = 0x00A4
+LOG_VALID = 1 << 31
+SPAD_MMUL = 3
+SPAD_KSW = 6
 
 
 def max_n(case):
@@ -107,16 +121,16 @@ def case_max_residue(case, n, key_at_max):
 
 
 # ----------------------------------------------------------------------------
-# Double-bit scratchpad error during the key stream of a multiply
+# Double-bit scratchpad error on a read of the key switch
 # ----------------------------------------------------------------------------
 def case_ecc_relin(case, n):
-    """Two bits flipped in every word of bank 0 that the job has written.
+    """Two bits flipped in the word that the key switch reads next.
 
-    The flip is made at the first R beat of the key's second target limb,
-    when the digits of the later target limbs and the joined terms e0 and
-    e1 are still to be read, so the first read of any live row after the
-    flip finds a double-bit error. The flip precedes detection, so the
-    bound measured from that beat is an upper bound of the true one.
+    Once the first key beat has arrived, the bench waits for the next read
+    request of bxm_ksw at its scratchpad port and flips two bits of the
+    word that lane 0 of that request reads, ahead of the grant. The read
+    returns BXM_SPAD_RD_LAT cycles after the grant, which is the event of
+    the bound, and ECC_ULOG must name that bank, word and requester.
     """
     limbs = case.cfg["lmax"]
     ps = base.new_params(case, n)
@@ -134,18 +148,22 @@ def case_ecc_relin(case, n):
     case.expect_zero_header(bad)
     wb = (r_addr, limbs, n)
 
-    mid_key = key_word_address(key_addr, limbs, n, 1, 0, 0, 0)
+    case.read(REG_ECC_ULOG, 0)
+    first_key = key_word_address(key_addr, limbs, n, 0, 0, 0, 0)
     case.line("spad_snapshot")
-    case.line("watch", "key_target1", "%x" % mid_key)
-    case.line("abort_watch", "key_target1")
+    case.line("watch", "key_start", "%x" % first_key)
     base.wb_watch(case, "ecc_result", *wb, cpl=bad.cpl)
     case.doorbell(0)
-    case.line("wait_watch", "key_target1", bad.timeout)
-    case.line("spad_flip_written", 0, 3, 17)
+    case.line("wait_watch", "key_start", bad.timeout)
+    case.line("spad_read_flip", "ksw_read", SPAD_KSW, bad.timeout, 3, 17)
+    case.line("abort_watch", "ksw_read")
     case.finish(bad)
-    case.line("bound", "key_target1", "%x" % bad.cpl, 20000)
-    case.line("abort_expect", "key_target1", "%x" % bad.cpl, 1)
+    case.line("bound", "ksw_read", "%x" % bad.cpl, 20000)
+    case.line("abort_expect", "ksw_read", "%x" % bad.cpl, 0)
     case.line("wb_expect", "ecc_result", 0)
+    case.line("expect_log", "%x" % REG_ECC_ULOG, "ksw_read")
+    case.write(REG_ECC_ULOG, LOG_VALID)
+    case.read(REG_ECC_ULOG, 0)
     case.cycles(SCRUB_WAIT)
     case.line("spad_expect_scrubbed")
 
@@ -435,6 +453,87 @@ def case_reset_key_stream(case, soft):
     expect_untouched(case, killed, "killed")
 
 
+def case_reset_ids_full(case, soft):
+    """Reset of either kind with all 32 read IDs in use.
+
+    A rotation streams its key on ring 0 while an add on ring 1 ingests,
+    so the key stream and ingest hold 14 pool IDs each. A load of slot 3
+    reads its object on IDs 30 and 31, and commands on the unloaded slot 7
+    keep the fetch busy on rings 2 and 3. The reset follows the first
+    cycle with 32 read bursts outstanding. Afterwards ring 0 is moved to
+    fresh memory, so the jobs posted there read other operands and keys.
+    """
+    n = 4096
+    limbs, add_limbs = IDS_FULL_LIMBS
+    ps = base.new_params(case, n)
+    sk = base.start(case, ps, rings=(0, 1, 2, 3), latency=IDS_FULL_LATENCY)
+    case.line("reorder", 1)
+    g = 2 * n - 1
+    glk = fhe.galois_key(ps, sk, g, limbs, case.rng)
+    key_addr, _ = case.put_key(ps, glk)
+    rotation, _ = rotate_job(case, ps, base.fresh_ct(case, ps, sk, limbs), g,
+                             glk, key_addr, 0xA5)
+    # The add may wait for the rotation while their ranges overlap under the
+    # conservative lengths of unread headers, so its objects lie well clear
+    case.alloc(IDS_FULL_GAP)
+    add, _ = base.run_linear(case, ps, sk, "add", add_limbs, ring=1,
+                             tag=0xA6)
+    for ring in (2, 3):
+        for k in range(IDS_FULL_REJECTS):
+            case.job(ring, "add", IDS_FULL_SLOT, 0x700 + 0x100 * ring + k,
+                     status="slot")
+
+    first_key = key_word_address(key_addr, limbs, n, 0, 0, 0, 0)
+    add_body = int(case.rings[1]["commands"][0][D["BXM_CMD_WORD_A"]]) + 64
+    case.line("watch", "key_start", "%x" % first_key)
+    case.line("watch", "add_body", "%x" % add_body)
+    case.doorbell(0)
+    case.line("wait_watch", "key_start", rotation.timeout)
+    case.doorbell(1)
+    case.line("wait_watch", "add_body", rotation.timeout)
+    start_load(case, 3, ps)
+    case.doorbell(2)
+    case.doorbell(3)
+    case.line("wait_reads", IDS_FULL_READS, 100_000)
+
+    # Ring 0 base written and ID read in the first cycle after the reset
+    ring_base = base.RING_MEM + IDS_FULL_RING_OFFSET
+    access = ("%x" % base.ring_reg(0, "BASE_LO"), "%x" % ring_base,
+              "%x" % base.REG_ID, "%x" % D["BXM_ID_VALUE"], "ffffffff")
+    if soft:
+        case.line("soft_reset_then_write", 200_000, *access)
+        case.poll(base.REG_CTRL, 0, base.CTRL_SOFT_RESET, 1000)
+    else:
+        case.line("reset_then_write", 10, *access)
+    case.line("expect_reset_reads", IDS_FULL_READS)
+    expect_cleared_reset_state(case)
+
+    cq = base.CQ_MEM + base.CQ_SET_STRIDE
+    size_log2 = 6
+    case.mem.put(cq, np.zeros(2 << size_log2, dtype=np.uint64))
+    case.read(base.ring_reg(0, "BASE_LO"), ring_base)
+    case.write(base.ring_reg(0, "BASE_HI"), 0)
+    case.write(base.ring_reg(0, "SIZE_LOG2"), size_log2)
+    case.write(base.ring_reg(0, "CQ_LO"), cq)
+    case.write(base.ring_reg(0, "CQ_HI"), 0)
+    case.rings[0] = {"base": ring_base, "cq": cq, "size": 1 << size_log2,
+                     "count": 0, "posted": 0, "commands": []}
+    case.line("latency", 200, 300)
+    case.load_slot(0, ps)
+    case.enable()
+    other_key = fhe.galois_key(ps, sk, g, limbs, case.rng)
+    other_addr, _ = case.put_key(ps, other_key)
+    rotation_again, _ = rotate_job(case, ps,
+                                   base.fresh_ct(case, ps, sk, limbs), g,
+                                   other_key, other_addr, 0xA7)
+    add_again, _ = base.run_linear(case, ps, sk, "add", add_limbs, tag=0xA8)
+    case.doorbell(0)
+    case.finish(rotation_again)
+    case.finish(add_again)
+    expect_untouched(case, rotation, "rotation")
+    expect_untouched(case, add, "add")
+
+
 def case_reset_in_soft_reset(case):
     """Pin reset while a software reset waits for the bus to drain."""
     ps = base.new_params(case, 8192, limbs=min(2, case.cfg["lmax"]))
@@ -688,10 +787,12 @@ def case_galois_bad_reload(case):
 # Single-bit scratchpad error
 # ----------------------------------------------------------------------------
 def case_ecc_single(case):
-    """One flipped bit in a row that the add reads back, as in mal_ecc.
+    """One flipped bit in the word that the add reads next.
 
-    The row is read once, so ECC_CORR counts exactly one read and the
-    result is exact.
+    After 12,000 cycles the bench flips one bit of the word that lane 0 of
+    the next read of bxm_mmul fetches, ahead of its grant. That row is read
+    once, so ECC_CORR counts exactly one read, ECC_CLOG names the bank, word
+    and requester, and the result is exact.
     """
     n = max_n(case)
     limbs = case.cfg["lmax"]
@@ -699,13 +800,18 @@ def case_ecc_single(case):
     sk = base.start(case, ps)
     case.write(D["BXM_REG_ECC_CORR"], 0)
     case.write(D["BXM_REG_ECC_UNCORR"], 0)
+    case.read(REG_ECC_CLOG, 0)
     job, _ = base.run_linear(case, ps, sk, "add", limbs, tag=0xE5)
     case.doorbell(0)
     case.cycles(12_000)
-    case.line("ecc_flip", 5, 10, 3)
+    case.line("spad_read_flip", "mmul_read", SPAD_MMUL, job.timeout, 3)
     case.finish(job)
     case.read(D["BXM_REG_ECC_CORR"], 1)
     case.read(D["BXM_REG_ECC_UNCORR"], 0)
+    case.line("expect_log", "%x" % REG_ECC_CLOG, "mmul_read")
+    case.read(REG_ECC_ULOG, 0)
+    case.write(REG_ECC_CLOG, LOG_VALID)
+    case.read(REG_ECC_CLOG, 0)
 
 
 # ----------------------------------------------------------------------------
@@ -730,12 +836,15 @@ def names(build):
            "soft_reset_key_stream", "reset_in_soft_reset", "reset_idle",
            "galois_after_grow", "galois_bad_reload", "ecc_single",
            "mal_range_key_last", "mal_range_key_last_nmax",
-           "reset_slot_load", "mal_range_pt_last_nmax"]
+           "reset_slot_load", "mal_range_pt_last_nmax", "reset_ids_full",
+           "soft_reset_ids_full"]
     for logn in range(12, cfg["logn_max"] + 1):
         for g in rotation_elements(1 << logn):
             out.append("rotate_n%d_l2_g%d" % (1 << logn, g))
     top = "n%d_l%d_rb" % (1 << cfg["logn_max"], cfg["lmax"])
     out += ["ctmul_" + top, "rotate_" + top]
+    out += ["ctmul_n%d_l%d_reorder_seed%d" % (1 << cfg["logn_max"], cfg["lmax"],
+                                               seed) for seed in (1, 2, 3)]
     return out
 
 
@@ -762,6 +871,8 @@ GENERATORS = {
     "reset_key_stream": lambda case: case_reset_key_stream(case, False),
     "soft_reset_key_stream": lambda case: case_reset_key_stream(case, True),
     "reset_in_soft_reset": case_reset_in_soft_reset,
+    "reset_ids_full": lambda case: case_reset_ids_full(case, False),
+    "soft_reset_ids_full": lambda case: case_reset_ids_full(case, True),
     "reset_idle": case_reset_idle,
     "galois_after_grow": case_galois_after_grow,
     "galois_bad_reload": case_galois_bad_reload,
