@@ -276,17 +276,19 @@ module bxm_tb #(
     end
   end
 
-  // Bank and word that hold lane 0 of a request
-  function automatic void lane0_place(input int lp, input int row, input bit mode,
-                                      input int logn_code, output int bank, output int word);
+  // Bank and word that hold one lane of a request
+  function automatic void lane_place(input int lp, input int row, input bit mode,
+                                     input int logn_code, input int lane, output int bank,
+                                     output int word);
     longint n = 64'd4096 << logn_code;
     longint group = logn_code == 0 ? 64 : 128;
     longint rows_per_group = n / group / LANES;
     longint coefficient;
 
     if (mode == `BXM_SPAD_STRIDE)
-      coefficient = (longint'(row) % rows_per_group) * LANES * group + longint'(row) / rows_per_group;
-    else coefficient = longint'(row) * LANES;
+      coefficient = ((longint'(row) % rows_per_group) * LANES + lane) * group +
+          longint'(row) / rows_per_group;
+    else coefficient = longint'(row) * LANES + lane;
     bank = int'((coefficient / group + coefficient % group) % LANES);
     word = int'(longint'(lp) * n / LANES + coefficient / LANES);
   endfunction
@@ -303,8 +305,8 @@ module bxm_tb #(
 
   // The request is sampled between edges, so the flip lands before the
   // grant and the bank is read after it
-  task automatic spad_read_flip(input string name, input int requester, input longint limit,
-                                input int bits[$]);
+  task automatic spad_read_flip(input string name, input int requester, input int lane,
+                                input longint limit, input int bits[$]);
     read_flip_t flip;
     longint     start = now();
     int         lp;
@@ -325,7 +327,7 @@ module bxm_tb #(
     logn_code = int'(dut.sp_req_logn[requester*LOGN_W+:LOGN_W]);
     flip.requester = requester;
     flip.job = dut.sp_req_job[requester];
-    lane0_place(lp, row, mode, logn_code, flip.bank, flip.word);
+    lane_place(lp, row, mode, logn_code, lane, flip.bank, flip.word);
 
     read_flip_bank = flip.bank;
     read_flip_word = flip.word;
@@ -337,9 +339,10 @@ module bxm_tb #(
     flip.data_cycle  = flip.grant_cycle + `BXM_SPAD_RD_LAT;
     @(posedge clk);
     read_flips[name] = flip;
-    $display("cycle %0d: %0d bits flipped in bank %0d word %0d ahead of a %s read by requester %0d (LP %0d row %0d logn %0d job %0d), grant at cycle %0d",
-             now(), bits.size(), flip.bank, flip.word, mode == `BXM_SPAD_STRIDE ? "stride" : "row",
-             requester, lp, row, logn_code, flip.job, flip.grant_cycle);
+    $display("cycle %0d: %0d bits flipped in bank %0d word %0d ahead of a read by requester %0d (LP %0d, %s %0d, lane %0d, logn code %0d, job %0d), grant at cycle %0d",
+             now(), bits.size(), flip.bank, flip.word, requester, lp,
+             mode == `BXM_SPAD_STRIDE ? "stride row" : "row", row, lane, logn_code, flip.job,
+             flip.grant_cycle);
   endtask
 
   // ==========================================================================
@@ -1476,14 +1479,15 @@ module bxm_tb #(
 
       "spad_read_flip": begin
         int bits[$];
-        if (words.size() < 5 || words.size() > 6)
-          fail("spad_read_flip takes NAME REQ TIMEOUT BIT [BIT]");
-        for (int k = 4; k < words.size(); k++) bits.push_back(int'(dec(words[k])));
+        if (words.size() < 6 || words.size() > 7)
+          fail("spad_read_flip takes NAME REQ LANE TIMEOUT BIT [BIT]");
+        for (int k = 5; k < words.size(); k++) bits.push_back(int'(dec(words[k])));
         foreach (bits[k])
           if (bits[k] < 0 || bits[k] >= `BXM_SPAD_CODE_W) fail($sformatf("no code bit %0d", bits[k]));
         if (dec(words[2]) < 0 || dec(words[2]) >= `BXM_SPAD_NREQ)
           fail($sformatf("no scratchpad requester %s", words[2]));
-        spad_read_flip(words[1], int'(dec(words[2])), dec(words[3]), bits);
+        if (dec(words[3]) < 0 || dec(words[3]) >= LANES) fail($sformatf("no lane %s", words[3]));
+        spad_read_flip(words[1], int'(dec(words[2])), int'(dec(words[3])), dec(words[4]), bits);
       end
 
       "expect_log": begin

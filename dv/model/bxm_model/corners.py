@@ -128,7 +128,8 @@ def case_ecc_relin(case, n):
 
     Once the first key beat has arrived, the bench waits for the next read
     request of bxm_ksw at its scratchpad port and flips two bits of the
-    word that lane 0 of that request reads, ahead of the grant. The read
+    word that lane LANES / 2 + 3 of that request reads, ahead of the
+    grant, so that the bank in the log is not bank 0. The read
     returns BXM_SPAD_RD_LAT cycles after the grant, which is the event of
     the bound, and ECC_ULOG must name that bank, word and requester.
     """
@@ -155,7 +156,8 @@ def case_ecc_relin(case, n):
     base.wb_watch(case, "ecc_result", *wb, cpl=bad.cpl)
     case.doorbell(0)
     case.line("wait_watch", "key_start", bad.timeout)
-    case.line("spad_read_flip", "ksw_read", SPAD_KSW, bad.timeout, 3, 17)
+    lane = case.cfg["lanes"] // 2 + 3
+    case.line("spad_read_flip", "ksw_read", SPAD_KSW, lane, bad.timeout, 3, 17)
     case.line("abort_watch", "ksw_read")
     case.finish(bad)
     case.line("bound", "ksw_read", "%x" % bad.cpl, 20000)
@@ -789,7 +791,7 @@ def case_galois_bad_reload(case):
 def case_ecc_single(case):
     """One flipped bit in the word that the add reads next.
 
-    After 12,000 cycles the bench flips one bit of the word that lane 0 of
+    After 12,000 cycles the bench flips one bit of the word that lane 5 of
     the next read of bxm_mmul fetches, ahead of its grant. That row is read
     once, so ECC_CORR counts exactly one read, ECC_CLOG names the bank, word
     and requester, and the result is exact.
@@ -804,7 +806,7 @@ def case_ecc_single(case):
     job, _ = base.run_linear(case, ps, sk, "add", limbs, tag=0xE5)
     case.doorbell(0)
     case.cycles(12_000)
-    case.line("spad_read_flip", "mmul_read", SPAD_MMUL, job.timeout, 3)
+    case.line("spad_read_flip", "mmul_read", SPAD_MMUL, 5, job.timeout, 3)
     case.finish(job)
     case.read(D["BXM_REG_ECC_CORR"], 1)
     case.read(D["BXM_REG_ECC_UNCORR"], 0)
