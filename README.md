@@ -143,14 +143,19 @@ a result that is bit-exact with the reference model.
 | Plaintext multiply | 131,170 | 92.9% | 106,240 | 95.7% | lane use 75% | `make case C=ptmul_n16384_l8 BUILD=large`, `make case C=ptmul_n8192_l4 BUILD=small` |
 | Multiply with relinearization, seeds 1, 2 and 3 | 680,591 for each seed | 96.7% | 438,009 for each seed | 97.7% | 750,000 and 500,000 cycles, lane use 75% | `make case C=ctmul_n16384_l8 BUILD=large SEED=1` (and SEED=2, 3), `make case C=ctmul_n8192_l4 BUILD=small SEED=1` (and SEED=2, 3) |
 | The same multiply with reordered and interleaved responses and 20% backpressure, seeds 1, 2 and 3 | 784,290, 784,266 and 783,875, misses | 96.7% | 457,569, 457,646 and 457,495 | 97.6% to 97.7% | 750,000 and 500,000 cycles, lane use 75% | `make case C=ctmul_n16384_l8_rb BUILD=large SEED=1` (and SEED=2, 3), `make case C=ctmul_n8192_l4_rb BUILD=small SEED=1` (and SEED=2, 3) |
+| The same multiply with reordered and interleaved responses and no backpressure, seeds 1, 2 and 3 | 683,320, 683,275 and 683,208 | 96.7% | 438,865, 438,825 and 438,845 | 97.7% | 750,000 and 500,000 cycles, lane use 75% | `make case C=ctmul_n16384_l8_reorder_seed1 BUILD=large` (and `_seed2`, `_seed3`), `make case C=ctmul_n8192_l4_reorder_seed1 BUILD=small` (and `_seed2`, `_seed3`) |
 | Rotation by g = 2N - 1 | 401,825 | 97.9% | 163,944 | 98.5% | lane use 75% | `make case C=rotate_n16384_l8 BUILD=large`, `make case C=rotate_n8192_l4 BUILD=small` |
 | Modulus drop | 68,492 | | 34,810 | | | `make case C=moddrop_n16384_l8 BUILD=large`, `make case C=moddrop_n8192_l4 BUILD=small` |
 
 Without reordering and backpressure the memory model has a fixed
 latency, so the multiply takes the same number of cycles for every
-seed. With reordering and 20% backpressure the large build misses its
+seed. Reordering and interleaving alone cost the large build about
+2,700 cycles and the small build about 850, and both stay within their
+targets. With reordering and 20% backpressure the large build misses its
 multiply target by about 34,000 cycles, which stands with the other open
-items in the known-issues list (doc/known_issues.rst).
+items in the known-issues list (doc/known_issues.rst). The six runs with
+reordering only are in the full case lists, and their seed is part of
+the case name.
 
 The other figures are listed below. They were measured on the same
 design.
