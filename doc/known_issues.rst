@@ -40,12 +40,32 @@ Figures name the make target that measured them.
        the job has written by the first key beat of target limb 1, and the
        first read of a live row reports ECC. That read may come from the
        scale-and-round of e1 or e0 rather than from the key switch.
-   * - Resets during key streaming reach about 20 reads, not 32
-     - ``reset_key_stream`` and ``soft_reset_key_stream`` reset the block
-       at a key beat of the second target limb and require 16 read bursts
-       outstanding. They find 18 on the large build and 20 on the small
-       build, and ``reset_in_soft_reset`` finds 22 on both, so no case
-       resets the block with all 32 read IDs in use.
+   * - No reset with all 32 read IDs in use
+     - The command fetch reads one command at a time (interface
+       specification, section 3.2), so IDs 28 and 29 are never
+       outstanding together and at most 31 read bursts can be
+       outstanding. ``reset_ids_full`` and ``soft_reset_ids_full`` reset
+       the block with 31 outstanding on both builds (28 pool IDs held by
+       a key stream and an ingest, one command fetch and both slot-load
+       IDs), then access a register in the first cycle after the reset
+       and run the jobs again exactly (``make case C=reset_ids_full`` and
+       ``C=soft_reset_ids_full``, ``BUILD=large`` and ``BUILD=small``).
+       ``reset_key_stream``, ``soft_reset_key_stream`` and
+       ``reset_in_soft_reset`` still reset with 18 to 22 outstanding.
+   * - A software reset lets a slot load and a killed ingest go on
+     - After the software reset request of ``soft_reset_ids_full``, with
+       31 read bursts outstanding, the slot load issues every remaining
+       burst of its object (63 more on the small build) and the ingest of
+       the killed add issues 22 new bursts about 1,600 cycles after the
+       request, once the key stream's IDs return. The interface
+       specification (section 9.2) has the load abandoned and the jobs
+       killed before the engine waits for the bus, so the clear comes
+       66,055 cycles after the request on the small build and 33,761 on
+       the large build instead of within a few read latencies of 2,000
+       cycles. The case passes, because no check bounds the wait, and
+       the bursts were read from the ``+axi_trace`` output of the
+       testbench on the case folder of
+       ``make case C=soft_reset_ids_full BUILD=small``.
    * - Scratchpad commands read a copy under the macro models
      - With ``RAM=macro`` the testbench's scratchpad commands
        (``spad_snapshot``, ``spad_flip_written``, ``spad_expect_scrubbed``)

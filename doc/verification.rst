@@ -220,6 +220,7 @@ header classes, header key overlap    last beat of each header the operation rea
 classes of the command check          last beat of the command fetch
 command check after a slot load       last R beat of the parameter body of that load
 scratchpad ECC                        last R beat of each operand body
+flip ahead of a watched read          return of that read's data (``spad_read_flip``)
 ===================================== ==================================================
 
 The classes of the command check are SLOT, MALFORMED except a key
@@ -320,6 +321,8 @@ Command                                        Action
 ``wb_expect NAME COUNT``                       COUNT write-backs seen by NAME, decimal, 0 for none
 ``order NAME1 NAME2``                          watched read NAME2 seen after watched read NAME1
 ``wait_watch NAME TIMEOUT``                    waits until the event of watch NAME is seen, decimal cycles
+``wait_reads MIN TIMEOUT``                     waits until at least MIN read bursts are outstanding, decimal
+``expect_reset_reads MIN``                     at least MIN read bursts outstanding at the last reset, decimal
 ``abort_watch NAME``                           records the bursts outstanding at the event of watch NAME
                                                and every write after it
 ``abort_expect NAME CPL MIN``                  at least MIN read bursts outstanding at that event, checked
@@ -328,7 +331,11 @@ Command                                        Action
 ``spad_snapshot``                              copies every scratchpad word
 ``spad_flip_written BANK BIT1 BIT2``           flips two bits of every word of BANK changed since the
                                                snapshot, decimal
-``spad_expect_scrubbed``                       every word changed since the snapshot holds one value
+``spad_expect_scrubbed``                       every word changed since the snapshot decodes as a zero
+                                               residue with its check bits
+``spad_read_flip NAME REQ LANE T BIT [BIT]``   flips BIT of the word that LANE of the next read of
+                                               scratchpad requester REQ fetches, within T cycles, decimal
+``expect_log ADDR NAME``                       compares the error log at ADDR with the read of flip NAME
 ``load FILE``                                  stores an image file of the case folder in card memory
 ``ecc_flip_span BANK FIRST COUNT BIT``         flips one bit in COUNT words of a bank from FIRST, decimal
 ``cpl_near CPL CYCLES CPL1 [CPL2 ...]``        a listed completion W beat within CYCLES (decimal) of CPL's
@@ -347,10 +354,13 @@ last W beat written to each completion entry.
 ``ecc_flip`` calls ``flip_bit(word, bit)`` of the RAM model of bank b,
 which is reached as ``dut.u_spad.g_bank[b].u_ram``, and the scratchpad
 commands read its words with that model's ``peek_word(word)`` function.
-A scrubbed word holds a zero residue with its check bits, so after a
-scrub every word that a job changed holds the same code, and
-``spad_expect_scrubbed`` checks exactly that without knowing the code.
-The wrapper keeps both with the macro models too
+A scrubbed word holds a zero residue with its check bits. The bench
+computes the check bits of the (43,36) code itself from the check matrix
+in ``rtl/include/bxm_spad_defs.vh``, with the seven check bits above the
+36-bit residue, and ``spad_expect_scrubbed`` fails for every changed
+word that does not equal that code word. It also reports how many
+changed words have a nonzero syndrome. The wrapper keeps ``flip_bit``
+and ``peek_word`` with the macro models too
 (``make case C=<case> RAM=macro``). There ``flip_bit`` reaches the macro
 that holds the word, and ``unit_ram`` checks it, while ``peek_word``
 reads a simulation copy of every word written, because the tiles cannot
@@ -359,6 +369,22 @@ next command starts in the first cycle after reset, but the lite master
 can delay its request by up to two cycles. ``reset_then_write`` and
 ``soft_reset_then_write`` turn the delay off for their accesses, so the
 write and the read are both presented in that cycle.
+
+``spad_read_flip`` samples the request nets of one requester in
+``bxm_top`` (``sp_req_valid``, ``sp_req_write``, ``sp_req_lp``,
+``sp_req_row``, ``sp_req_mode``, ``sp_req_logn`` and ``sp_req_job``)
+between clock edges. At the first read request it computes the bank and
+word of the given lane from the placement rule of the unit interfaces
+(section 3) and flips the bits at once, so they are in place before the
+grant. The data of that read returns ``BXM_SPAD_RD_LAT`` (9) cycles
+after the grant, and that cycle is the event of ``bound`` and
+``abort_watch`` for the flip's name. ``expect_log`` expects VALID set,
+the flipped bank and word, the requester and the job bit of the request.
+
+``expect_reset_reads`` checks the read bursts outstanding in the cycle
+in which a pin reset is asserted, or in which a software reset request
+is accepted (the lesser of that cycle and the next).
+``soft_reset_then_write`` presents that request with no master delay.
 
 3 Unit benches
 ==============
@@ -482,6 +508,12 @@ listed below.
      - 500,000 cycles with ``+max_job_cycles=500000`` and
        ``+min_lane_use=75``, lane use reported
      - existing
+   * - top_ctmul_target_reorder
+     - ctmul_n16384_l8_reorder_seed<k>, ctmul_n8192_l4_reorder_seed<k>,
+       k = 1, 2, 3
+     - the target multiply with ``reorder 1`` and no backpressure, on the
+       seed in its name, with the same cycle bound and lane-use floor
+     - existing
    * - top_ctmul_max_residue
      - ctmul_max_residue, ctmul_max_residue_key, ctmul_max_residue_nmax
      - multiply with every residue of both operands at q_i - 1, the worst
@@ -504,11 +536,14 @@ listed below.
      - existing
    * - top_ecc_double_relin
      - ecc_double_relin, ecc_double_relin_nmax
-     - multiply with L limbs at N = 4,096 and at the largest N. Two bits of
-       every word that the job has written to bank 0 are flipped at the
-       first key beat of target limb 1. ECC within 20,000 cycles of that
-       beat, no result header, no write after it but the completion, every
-       changed word scrubbed, then the same multiply is exact
+     - multiply with L limbs at N = 4,096 and at the largest N. After the
+       first key beat, bits 3 and 17 of the word that lane LANES / 2 + 3
+       of the next bxm_ksw read fetches are flipped before its grant. ECC
+       within 20,000 cycles of that read's data, no result header, no write
+       after it but the completion, ECC_ULOG names that bank and word,
+       requester 6 and the request's job, and reads 0 after a write of 1
+       to VALID. Every changed word is scrubbed, then the same multiply
+       is exact
      - existing
    * - top_chain_equality
      - chain_equality, chain_equality_nmax
@@ -665,6 +700,17 @@ listed below.
        values read back, then a rotation with another operand and key is
        exact, and the killed job has no completion and no result header.
      - existing
+   * - top_reset_ids_full
+     - reset_ids_full, soft_reset_ids_full
+     - each reset with 31 read bursts outstanding, at a memory latency of
+       2,000 cycles with reordering: 28 pool IDs held by the key stream
+       of a two-limb rotation at N = 4,096 and the ingest of a one-limb
+       add, the command fetch of rejected commands on rings 2 and 3, and
+       both IDs of a load of slot 3. A ring base write and an ID read in
+       the first cycle after the reset, reset values read back, then the
+       same two operations on other operands and keys are exact, and the
+       killed jobs have no completion and no result header.
+     - existing
    * - top_reset_in_soft_reset
      - reset_in_soft_reset
      - pin reset while a software reset waits for six jobs' reads to
@@ -696,9 +742,12 @@ listed below.
      - existing
    * - top_ecc_single
      - ecc_single
-     - one bit flipped in a row that an add at the build's largest N and
-       limb count reads back, at the word and time of mal_ecc. The
-       result is exact, ECC_CORR reads 1 and ECC_UNCORR reads 0.
+     - an add at the build's largest N and limb count, with bit 3 of the
+       word that lane 5 of the first bxm_mmul read after 12,000 cycles
+       fetches flipped before its grant. The result is exact, ECC_CORR
+       reads 1, ECC_UNCORR and ECC_ULOG read 0, ECC_CLOG names that bank
+       and word, requester 3 and the request's job, and reads 0 after a
+       write of 1 to VALID.
      - existing
    * - unit_axi_bfm
      - faults.sh
@@ -899,9 +948,9 @@ The tests that cover the findings of the design review are listed below.
      - existing
    * - R6
      - top_ecc_double_relin, top_abort_key
-     - double-bit error during relinearization and aborts during key
-       streaming, bound, outstanding reads and writes after detection
-       measured
+     - double-bit error on a read of the key switch during
+       relinearization and aborts during key streaming, bound,
+       outstanding reads and writes after detection measured
      - existing
    * - R7
      - top_reset_mid_traffic, top_soft_reset_mid_traffic
@@ -918,6 +967,13 @@ The tests that cover the findings of the design review are listed below.
      - each reset during key streaming with reordered responses, and a
        pin reset inside a software reset, then jobs reading other data
        are exact
+     - existing
+   * - R7
+     - top_reset_ids_full
+     - each reset with 31 read bursts outstanding, the most that the ID
+       use of the interface specification allows at once, then an
+       access in the first cycle after it and the jobs again on other
+       data
      - existing
    * - R8
      - top_mal_galois_even, top_mal_galois_range, top_mal_galois_key,
@@ -1213,6 +1269,8 @@ stream2000                     large                                         sma
 stream_mix                     small                                         large
 stream, chain_sum,             none                                          both builds
 chain_equality
+target multiply with           none                                          both builds, seeds 1, 2 and 3
+reordering only
 ============================== ============================================= =====================================
 
 Rotation and multiply run in every landing at the sizes that the
