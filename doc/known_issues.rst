@@ -33,13 +33,6 @@ Figures name the make target that measured them.
        about 34,000 cycles. Without backpressure the same job takes
        680,591 cycles for every seed
        (``make case C=ctmul_n16384_l8 BUILD=large``) and meets the target.
-   * - The double-bit error of ``top_ecc_double_relin`` is not one word
-     - The placement of LPs in the scratchpad is not part of the
-       specification, so the case cannot name the word that the key
-       switch reads next. It flips two bits of every word of bank 0 that
-       the job has written by the first key beat of target limb 1, and the
-       first read of a live row reports ECC. That read may come from the
-       scale-and-round of e1 or e0 rather than from the key switch.
    * - No reset with all 32 read IDs in use
      - The command fetch reads one command at a time (interface
        specification, section 3.2), so IDs 28 and 29 are never
@@ -76,11 +69,14 @@ Figures name the make target that measured them.
        would not be seen by those commands. ``unit_ram`` checks the copy
        against its reference array, and the job's reads still come from
        the macros.
-   * - Scrub checked by equality only
-     - ``spad_expect_scrubbed`` checks that every word a job changed ends
-       with one common code. It reads 0 in both builds, but the check does
-       not decode the word, so a scrub that wrote one wrong constant
-       everywhere would pass.
+   * - Error-log checks of the ECC cases not run on the large build
+     - ``ecc_double_relin``, ``ecc_double_relin_nmax`` and ``ecc_single``
+       compare ECC_ULOG and ECC_CLOG with the flipped bank, word and
+       requester. On the small build all three pass in full. On the large
+       build they were run with the log checks taken out of their
+       scripts and with the flip on lane 0, and the placement, ECC
+       status, bound, scrub and rerun checks passed, but the log checks
+       themselves have not yet run there.
    * - Read rate of a lone LP with interleaved responses
      - Inside a stream of transfers, ingest and the key stream take one
        beat per cycle with interleaved returns (``make unit T=dma``). A
