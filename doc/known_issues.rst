@@ -33,19 +33,32 @@ Figures name the make target that measured them.
        about 34,000 cycles. Without backpressure the same job takes
        680,591 cycles for every seed
        (``make case C=ctmul_n16384_l8 BUILD=large``) and meets the target.
-   * - The double-bit error of ``top_ecc_double_relin`` is not one word
-     - The placement of LPs in the scratchpad is not part of the
-       specification, so the case cannot name the word that the key
-       switch reads next. It flips two bits of every word of bank 0 that
-       the job has written by the first key beat of target limb 1, and the
-       first read of a live row reports ECC. That read may come from the
-       scale-and-round of e1 or e0 rather than from the key switch.
-   * - Resets during key streaming reach about 20 reads, not 32
-     - ``reset_key_stream`` and ``soft_reset_key_stream`` reset the block
-       at a key beat of the second target limb and require 16 read bursts
-       outstanding. They find 18 on the large build and 20 on the small
-       build, and ``reset_in_soft_reset`` finds 22 on both, so no case
-       resets the block with all 32 read IDs in use.
+   * - No reset with all 32 read IDs in use
+     - The command fetch reads one command at a time (interface
+       specification, section 3.2), so IDs 28 and 29 are never
+       outstanding together and at most 31 read bursts can be
+       outstanding. ``reset_ids_full`` and ``soft_reset_ids_full`` reset
+       the block with 31 outstanding on both builds (28 pool IDs held by
+       a key stream and an ingest, one command fetch and both slot-load
+       IDs), then access a register in the first cycle after the reset
+       and run the jobs again exactly (``make case C=reset_ids_full`` and
+       ``C=soft_reset_ids_full``, ``BUILD=large`` and ``BUILD=small``).
+       ``reset_key_stream``, ``soft_reset_key_stream`` and
+       ``reset_in_soft_reset`` still reset with 18 to 22 outstanding.
+   * - A software reset lets a slot load and a killed ingest go on
+     - After the software reset request of ``soft_reset_ids_full``, with
+       31 read bursts outstanding, the slot load issues every remaining
+       burst of its object (63 more on the small build) and the ingest of
+       the killed add issues 22 new bursts about 1,600 cycles after the
+       request, once the key stream's IDs return. The interface
+       specification (section 9.2) has the load abandoned and the jobs
+       killed before the engine waits for the bus, so the clear comes
+       66,055 cycles after the request on the small build and 33,761 on
+       the large build instead of within a few read latencies of 2,000
+       cycles. The case passes, because no check bounds the wait, and
+       the bursts were read from the ``+axi_trace`` output of the
+       testbench on the case folder of
+       ``make case C=soft_reset_ids_full BUILD=small``.
    * - Scratchpad commands read a copy under the macro models
      - With ``RAM=macro`` the testbench's scratchpad commands
        (``spad_snapshot``, ``spad_flip_written``, ``spad_expect_scrubbed``)
@@ -56,11 +69,14 @@ Figures name the make target that measured them.
        would not be seen by those commands. ``unit_ram`` checks the copy
        against its reference array, and the job's reads still come from
        the macros.
-   * - Scrub checked by equality only
-     - ``spad_expect_scrubbed`` checks that every word a job changed ends
-       with one common code. It reads 0 in both builds, but the check does
-       not decode the word, so a scrub that wrote one wrong constant
-       everywhere would pass.
+   * - Error-log checks of the ECC cases not run on the large build
+     - ``ecc_double_relin``, ``ecc_double_relin_nmax`` and ``ecc_single``
+       compare ECC_ULOG and ECC_CLOG with the flipped bank, word and
+       requester. On the small build all three pass in full. On the large
+       build they were run with the log checks taken out of their
+       scripts and with the flip on lane 0, and the placement, ECC
+       status, bound, scrub and rerun checks passed, but the log checks
+       themselves have not yet run there.
    * - Read rate of a lone LP with interleaved responses
      - Inside a stream of transfers, ingest and the key stream take one
        beat per cycle with interleaved returns (``make unit T=dma``). A
