@@ -48,7 +48,7 @@ CASES    := $(shell awk -F'[\#]' '{ split($$1, name, " "); split($$2, note, " ")
 RESULTS  := $(OUT)/results.txt
 
 .PHONY: all lint test test_full elab unit case model results ci mutants sksc_full synth synth-all \
-        stream2000 print-params clean FORCE
+        stream2000 formal print-params clean FORCE
 
 all: test
 
@@ -221,6 +221,35 @@ MUTANT_UNITS := regs dma check spad mmul bconv sksc ksw auto ntt cmd
 
 mutants:
 	$(PYTHON) dv/mutants/run.py -j $(MUTANT_WORKERS) --o0 "$(UNITS_O0)" small $(MUTANT_UNITS)
+
+# ----------------------------------------------------------------------------
+# Formal: SymbiYosys proofs of dv/formal, each with its cover task
+# ----------------------------------------------------------------------------
+# A proof passes only when every task of its .sby file reports PASS within
+# FORMAL_LIMIT seconds of wall-clock time. A missing tool, an error, an
+# undecided engine or a time-out is a FAIL.
+FORMAL_PROOFS := $(sort $(basename $(notdir $(wildcard dv/formal/*.sby))))
+FORMAL_OUT    := build/formal
+FORMAL_LIMIT  ?= 600
+FORMAL_PAR    ?= 3
+
+$(FORMAL_OUT)/%.verdict: FORCE
+	@mkdir -p $(FORMAL_OUT) && rm -rf $(FORMAL_OUT)/$*_* $@
+	@start=$$(date +%s); \
+	if /usr/bin/time -f "%U %S" -o $(FORMAL_OUT)/$*.time timeout $(FORMAL_LIMIT) \
+	  sby -f dv/formal/$*.sby --prefix $(FORMAL_OUT)/$* > $(FORMAL_OUT)/$*.log 2>&1 && \
+	  ! grep -q "DONE (\(FAIL\|ERROR\|UNKNOWN\|TIMEOUT\)" $(FORMAL_OUT)/$*.log && \
+	  grep -q "DONE (PASS" $(FORMAL_OUT)/$*.log; \
+	then verdict=PASS; else verdict=FAIL; fi; \
+	cpu=$$(awk '{ printf "%.0f", $$1 + $$2 }' $(FORMAL_OUT)/$*.time 2> /dev/null); \
+	printf "%-8s %-4s %5d s wall %5s s CPU\n" $* $$verdict $$(( $$(date +%s) - start )) "$${cpu:-?}"; \
+	echo "$$verdict formal_$* formal" > $@
+
+formal:
+	@rm -f $(FORMAL_OUT)/results.txt
+	@$(MAKE) --no-print-directory -j $(FORMAL_PAR) $(addprefix $(FORMAL_OUT)/,$(addsuffix .verdict,$(FORMAL_PROOFS)))
+	@cat $(addprefix $(FORMAL_OUT)/,$(addsuffix .verdict,$(FORMAL_PROOFS))) > $(FORMAL_OUT)/results.txt
+	@! grep -q "^FAIL" $(FORMAL_OUT)/results.txt
 
 # ----------------------------------------------------------------------------
 # Synthesis: make synth BUILD=large|small, or synth-all for both
