@@ -465,3 +465,173 @@ module bxm_cmd_reject_sva #(
 endmodule
 
 bind bxm_cmd_reject bxm_cmd_reject_sva #(.DEPTH(DEPTH)) u_reject_sva (.*);
+
+// ============================================================================
+// Ring entries, doorbell to completion write
+// ============================================================================
+module bxm_cmd_ring_sva (
+    input logic                                   clk,
+    input logic                                   rst,
+    input logic [     `BXM_RINGS*`BXM_ADDR_W-1:0] ring_base,
+    input logic [`BXM_RINGS*`BXM_RING_LOG2_W-1:0] ring_size_log2,
+    input logic [ `BXM_RINGS*`BXM_RING_IDX_W-1:0] ring_tail,
+    input logic [     `BXM_RINGS*`BXM_ADDR_W-1:0] ring_cq_base,
+    input logic                                   fetch_valid,
+    input logic                                   fetch_ready,
+    input logic [              8*`BXM_WORD_W-1:0] fetch_cmd,
+    input logic [            `BXM_CMD_RING_W-1:0] fetch_ring,
+    input logic [                `BXM_ADDR_W-1:0] fetch_cq_addr,
+    input logic                                   fetch_err,
+    input logic                                   reject_valid,
+    input logic                                   reject_ready,
+    input logic [            `BXM_CMD_RING_W-1:0] dec_ring,
+    input logic [                `BXM_ADDR_W-1:0] dec_cq_addr,
+    input logic                                   dctl_valid,
+    input logic                                   dctl_ready,
+    input logic [                `BXM_DOUT_W-1:0] dctl_uop,
+    input logic [                          511:0] dctl_data,
+    input logic [                            1:0] dctl_head_cls,
+    input logic                                   dctl_head_free,
+    input logic [                            1:0] assign_valid,
+    input logic [                            1:0] job_idle
+);
+
+  localparam int RINGS = `BXM_RINGS;
+  localparam int AW = `BXM_ADDR_W;
+  localparam int IW = `BXM_RING_IDX_W;
+  localparam int LW = `BXM_RING_LOG2_W;
+  localparam int ENTRIES = 1 << (IW - 1);
+  // Command check to completion offer, within the bound of the interface
+  // specification for a rejected command
+  localparam int REJECT_BOUND = 20000;
+
+  typedef enum logic [1:0] {
+    FREE,
+    POSTED,
+    FETCHED
+  } entry_t;
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (rst);
+
+  entry_t            state   [RINGS][ENTRIES];
+  logic              phase   [RINGS][ENTRIES];
+  logic              rejected[RINGS][ENTRIES];
+  logic   [    15:0] tag     [RINGS][ENTRIES];
+  logic   [    63:0] stamp   [RINGS][ENTRIES];
+  logic   [  IW-1:0] last_tail[RINGS];
+  logic   [    63:0] cycle;
+
+  function automatic int entry_of(int ring, logic [AW-1:0] addr);
+    logic [AW-1:0] offset;
+    offset = addr - ring_cq_base[ring*AW+:AW];
+    return int'(offset[IW+3:4] & ~({IW{1'b1}} << ring_size_log2[ring*LW+:LW]));
+  endfunction
+
+  // Completion entry named by a write address, -1 when no queue or more
+  // than one holds it
+  function automatic int cpl_ring_of(logic [AW-1:0] addr);
+    int found;
+    logic [AW:0] size_bytes;
+    found = -1;
+    for (int r = 0; r < RINGS; r++) begin
+      size_bytes = (AW + 1)'(16) << ring_size_log2[r*LW+:LW];
+      if (addr >= ring_cq_base[r*AW+:AW] &&
+          {1'b0, addr} < {1'b0, ring_cq_base[r*AW+:AW]} + size_bytes) begin
+        found = (found == -1) ? r : -2;
+      end
+    end
+    return (found < 0) ? -1 : found;
+  endfunction
+
+  wire          fetch_take = fetch_valid && fetch_ready;
+  wire          reject_take = reject_valid && reject_ready;
+  wire          cpl_issue = dctl_valid && dctl_ready && (dctl_head_cls == `BXM_WCLS_CPL);
+  wire [AW-1:0] cpl_addr = dctl_uop[`BXM_DOUT_ADDR];
+  int           cpl_ring;
+  int           cpl_entry;
+  int           fetch_entry;
+
+  always_comb begin
+    cpl_ring    = cpl_ring_of(cpl_addr);
+    cpl_entry   = (cpl_ring < 0) ? 0 : entry_of(cpl_ring, cpl_addr);
+    fetch_entry = entry_of(int'(fetch_ring), fetch_cq_addr);
+  end
+
+  // Entries from the old TAIL up to the new one are posted by the doorbell.
+  // HEAD is 0 after a reset, so a TAIL held through it posts its entries.
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      cycle <= 0;
+      for (int r = 0; r < RINGS; r++) begin
+        last_tail[r] <= '0;
+        for (int k = 0; k < ENTRIES; k++) begin
+          state[r][k] <= FREE;
+          phase[r][k] <= 1'b0;
+        end
+      end
+    end else begin
+      cycle <= cycle + 1;
+      for (int r = 0; r < RINGS; r++) begin
+        logic [IW-1:0] mask;
+        mask = ~({IW{1'b1}} << ring_size_log2[r*LW+:LW]);
+        last_tail[r] <= ring_tail[r*IW+:IW];
+        for (logic [IW-1:0] k = last_tail[r] & mask; k != (ring_tail[r*IW+:IW] & mask);
+             k = (k + 1'b1) & mask) begin
+          state[r][k] <= POSTED;
+          phase[r][k] <= !phase[r][k];
+        end
+      end
+      if (fetch_take) begin
+        state[fetch_ring][fetch_entry]    <= FETCHED;
+        tag[fetch_ring][fetch_entry]      <= fetch_err ? 16'd0 : fetch_cmd[31:16];
+        rejected[fetch_ring][fetch_entry] <= 1'b0;
+        stamp[fetch_ring][fetch_entry]    <= cycle;
+      end
+      if (reject_take) begin
+        rejected[dec_ring][entry_of(int'(dec_ring), dec_cq_addr)] <= 1'b1;
+      end
+      if (cpl_issue && cpl_ring >= 0) begin
+        state[cpl_ring][cpl_entry] <= FREE;
+      end
+    end
+  end
+
+  wire          cpl_known = cpl_issue && (cpl_ring >= 0);
+  entry_t       cpl_state;
+  assign cpl_state = cpl_known ? state[cpl_ring][cpl_entry] : FREE;
+  wire          cpl_phase = cpl_known ? phase[cpl_ring][cpl_entry] : 1'b0;
+  wire [  15:0] cpl_tag = cpl_known ? tag[cpl_ring][cpl_entry] : 16'd0;
+  wire          cpl_rejected = cpl_known && rejected[cpl_ring][cpl_entry];
+  wire [  63:0] cpl_age = cpl_known ? cycle - stamp[cpl_ring][cpl_entry] : 0;
+
+  // Each posted command is fetched once and gets one completion, at its own
+  // index, with the phase of its pass and its own tag
+  a_ring_fetch_posted :
+  assert property (fetch_take |-> state[fetch_ring][fetch_entry] == POSTED);
+  a_ring_cpl_once :
+  assert property (cpl_known |-> cpl_state == FETCHED);
+  a_ring_cpl_phase :
+  assert property (cpl_known |-> dctl_data[24] == cpl_phase);
+  a_ring_cpl_tag :
+  assert property (cpl_known |-> dctl_data[15:0] == cpl_tag);
+  a_ring_cpl_noise :
+  assert property (cpl_known && dctl_head_free |-> dctl_data[47:32] == 16'd0);
+  a_ring_reject_bound :
+  assert property (cpl_rejected |-> cpl_age <= REJECT_BOUND);
+  a_ring_assign_idle :
+  assert property ((assign_valid & ~job_idle) == 2'b00);
+
+  c_ring_reject_cpl :
+  cover property (cpl_known && dctl_head_free);
+  c_ring_job_cpl :
+  cover property (cpl_known && !dctl_head_free);
+  c_ring_second_pass :
+  cover property (cpl_known && !cpl_phase);
+
+  wire unused_ring = ^ring_base;
+
+endmodule
+
+bind bxm_cmd bxm_cmd_ring_sva u_ring_sva (.*);
