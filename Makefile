@@ -227,7 +227,8 @@ mutants:
 # ----------------------------------------------------------------------------
 # A proof passes only when every task of its .sby file reports PASS within
 # FORMAL_LIMIT seconds of wall-clock time. A missing tool, an error, an
-# undecided engine or a time-out is a FAIL.
+# undecided engine or a time-out is a FAIL. The CPU seconds are the sum of
+# the process times that SymbiYosys reports for the tasks of a proof.
 FORMAL_PROOFS := $(sort $(basename $(notdir $(wildcard dv/formal/*.sby))))
 FORMAL_OUT    := build/formal
 FORMAL_LIMIT  ?= 600
@@ -236,13 +237,14 @@ FORMAL_PAR    ?= 3
 $(FORMAL_OUT)/%.verdict: FORCE
 	@mkdir -p $(FORMAL_OUT) && rm -rf $(FORMAL_OUT)/$*_* $@
 	@start=$$(date +%s); \
-	if /usr/bin/time -f "%U %S" -o $(FORMAL_OUT)/$*.time timeout $(FORMAL_LIMIT) \
-	  sby -f dv/formal/$*.sby --prefix $(FORMAL_OUT)/$* > $(FORMAL_OUT)/$*.log 2>&1 && \
+	if timeout $(FORMAL_LIMIT) sby -j 1 -f dv/formal/$*.sby --prefix $(FORMAL_OUT)/$* \
+	  > $(FORMAL_OUT)/$*.log 2>&1 && \
 	  ! grep -q "DONE (\(FAIL\|ERROR\|UNKNOWN\|TIMEOUT\)" $(FORMAL_OUT)/$*.log && \
 	  grep -q "DONE (PASS" $(FORMAL_OUT)/$*.log; \
 	then verdict=PASS; else verdict=FAIL; fi; \
-	cpu=$$(awk '{ printf "%.0f", $$1 + $$2 }' $(FORMAL_OUT)/$*.time 2> /dev/null); \
-	printf "%-8s %-4s %5d s wall %5s s CPU\n" $* $$verdict $$(( $$(date +%s) - start )) "$${cpu:-?}"; \
+	cpu=$$(sed -n 's/.*Elapsed process time.*(\([0-9]*\))$$/\1/p' $(FORMAL_OUT)/$*.log | \
+	  awk '{ total += $$1 } END { print total + 0 }'); \
+	printf "%-8s %-4s %5d s wall %5d s CPU\n" $* $$verdict $$(( $$(date +%s) - start )) $$cpu; \
 	echo "$$verdict formal_$* formal" > $@
 
 formal:

@@ -1273,3 +1273,189 @@ stage with the stage's wall-clock and CPU seconds, children included,
 the five costliest checks of each build from ``times.txt``, then each
 failure and the totals. ``.ci/run`` prints the same line for its
 package installation. The measured results are kept in the README.
+
+6 Formal proofs
+===============
+
+``make formal`` runs the SymbiYosys proofs of ``dv/formal``. Each proof
+is a ``.sby`` file and a harness module that places one part of the
+design at small sizes, drives every other port from free inputs that
+are constrained only by their handshakes, and follows one symbolic item
+through the part. Yosys reads the RTL through ``read_slang`` with
+``SYNTHESIS`` undefined, so the RAM wrappers keep their behavioural
+arrays. Each property is a clocked ``assert property`` of one expression,
+and each is also written as a concurrent assertion in the bound
+checkers, which the unit benches and the top-level cases run in
+Verilator.
+
+Every proof is unbounded. The cmd and dma proofs use k-induction
+(smtbmc with yices) at depth 4. Their harnesses hold helper assertions,
+named ``a_state_*``, that tie the registers of the design to the model
+of the harness by hierarchical reference, which makes the properties
+inductive at that depth. A helper assertion is proved like any other.
+The spad proof uses abc pdr.
+
+6.1 Runs
+--------
+
+Each ``.sby`` file has a prove task and a cover task. A proof passes
+only when both tasks report PASS within ``FORMAL_LIMIT`` seconds of
+wall-clock time (600 by default). An error, a failed base case, a failed
+or undecided induction step, an unreached cover point, a missing tool or
+a time-out is a FAIL. ``FORMAL_PAR`` proofs run at a time (3 by
+default). Each proof prints one line with its verdict and its wall-clock
+and CPU seconds, and ``build/formal/results.txt`` holds one line per
+proof in the form ``PASS formal_<name> formal``, which
+``dv/summary.py`` reads with the other results. ``make formal`` exits
+non-zero when any proof fails.
+
+The proofs are listed below with their model sizes. The CPU times are
+the process times that SymbiYosys reports for both tasks of each proof,
+measured by ``make formal`` on the shared machine, where the three
+proofs took 34 s to 81 s of wall-clock time side by side.
+
+========= ================================== ================================ ================ ===== ===============
+Proof     Design under proof                 Model size                       Engine           Depth CPU time
+========= ================================== ================================ ================ ===== ===============
+cmd       bxm_cmd_fetch, bxm_cmd_decode,     four rings of 4, 2, 1 and 4      smtbmc yices     4     43 s
+          bxm_cmd_check, bxm_cmd_reject,     entries, AXI_DW 256, reject
+          bxm_cmd_queue, bxm_cmd_ctl         queue DEPTH 2, two job indices
+dma       bxm_dma_pool, beat RAM cut         IDS 4, SHARE 2, FLOOR 1, bursts  smtbmc yices     4     21 s
+                                             of 1 to 16 beats, two jobs
+spad      bxm_spad_arb                       NREQ 8, LANES 2                  abc pdr          none  12 s
+========= ================================== ================================ ================ ===== ===============
+
+6.2 Properties
+--------------
+
+The properties of each proof are listed below with the concurrent
+assertion that checks the same rule in simulation.
+
+============================ ===== ================================================ ===========================
+Property                     Proof Rule                                             Assertion in simulation
+============================ ===== ================================================ ===========================
+a_fetch_posted               cmd   the watched ring entry is fetched only while it  a_ring_fetch_posted
+                                   is posted and not yet fetched
+a_pending_posted             cmd   the entry lies between HEAD and TAIL exactly     a_ring_head_posted
+                                   while it is posted or being fetched, so HEAD
+                                   never passes a command that was not fetched
+a_cpl_once                   cmd   a completion write to the entry's address is     a_ring_cpl_once
+                                   issued only while its command is fetched and
+                                   not yet completed, whether it was rejected or
+                                   ran as a job
+a_cpl_phase                  cmd   the completion carries the phase bit of the      a_ring_cpl_phase
+                                   pass in which its command was posted
+a_cpl_tag                    cmd   the completion carries the tag of its command,   a_ring_cpl_tag
+                                   or 0 after a fetch error
+a_cpl_noise                  cmd   a rejected command's completion has noise 0      a_ring_cpl_noise
+a_id_free                    dma   a read ID is granted only when no burst on it    a_pool_id_free, a_ar_unique
+                                   is open on the bus and none of its beats is
+                                   still unread
+a_beat_stored                dma   each returned beat is stored at its ID and beat  a_pool_beat_stored
+                                   number
+a_read_owner, a_one_read     dma   each read of the beat store takes the next       a_pool_read_owner
+                                   arrived beat of the oldest burst of the client
+                                   that requested it, one client per cycle
+a_skip_discarded,            dma   a burst is skipped unread only when its job is   a_pool_skip_ing,
+a_skip_discarded_key               being discarded                                  a_pool_skip_key
+a_one_owner                  spad  at most one requester or the scrub owns the      a_one_grant
+                                   banks in a cycle
+a_grant_requested            spad  a grant goes only to a requester that is valid   a_grant_valid
+a_scrub_idle                 spad  the scrub is granted only when no requester is   a_scrub_last
+                                   valid
+a_ntt_first                  spad  bxm_ntt is granted whenever it requests          a_ntt_first
+a_work_conserving            spad  some requester is granted whenever one is valid  a_work_conserving
+a_no_grant_in_reset          spad  nothing is granted in reset                      a_no_grant_in_reset
+a_select_in_order,           spad  two cycles after each grant the selected         a_bank_in_order,
+a_select_owner                     request is that of the granted requester, with   a_bank_write,
+                                   its write flag, LP and write data                a_bank_address
+============================ ===== ================================================ ===========================
+
+Together the cmd properties say that every command that a doorbell
+publishes is fetched exactly once and gets exactly one completion entry,
+at the index and with the phase that the interface specification fixes
+(sections 3.1, 3.2, 5.5 and 7.5), across ring wrap and for rejected
+commands. The spad properties say that at most one writer reaches the
+banks in any cycle. In simulation the bank-stage assertions check the
+same owner four cycles after the grant, at the bank inputs.
+
+The ring checker ``bxm_cmd_ring_sva`` is bound to ``bxm_cmd`` and runs in
+the cmd unit bench only, because the top-level testbench does not read
+``dv/sva/bxm_cmd_sva.sv``. The pool checker ``bxm_dma_pool_sva`` is bound
+to ``bxm_dma_pool`` and runs in the dma unit bench and in every
+top-level case.
+
+6.3 Models and limits
+---------------------
+
+The harnesses drive the ports of the design as listed below.
+
+========= ===================================================================
+Proof     Inputs and their constraints
+========= ===================================================================
+cmd       Ring bases and queue addresses are fixed, each ring and each
+          completion queue in its own quarter of the address space. The
+          watched ring and index are chosen freely at reset. A doorbell moves
+          TAIL forward by up to three entries and never leaves more than
+          size - 1 commands pending, and the watched entry is posted again
+          only after its completion write has been issued. Command words are
+          free, except tag bits 15:2, which are zero. Fetch beats, the slot
+          state, the constant port and the control write queue of bxm_dma
+          answer at any time after their requests. bxm_dma answers control
+          writes in issue order and gives no answer for a write of a killed
+          job. An accepted command goes straight to a free job index, and the
+          job pushes one completion write with the queue address, phase and
+          tag it was given. A kill names a running job that has not pushed its
+          completion.
+dma       Grants come one at a time to a client whose share has room, with
+          free lengths, jobs and discard flags. Beats arrive only for an open
+          burst, in order within each ID, with the pending flags and both
+          output readies free.
+spad      Every request, the scrub and the reset are free in every cycle.
+========= ===================================================================
+
+The limits of the proofs are these. The cmd proof covers the hand-off of
+an accepted command to its job index, but not bxm_cmd_dispatch or
+bxm_cmd_job, whose completion writes are modelled by the harness. The
+pin reset is applied only in the first cycle and the software reset is
+not driven, so the drop of commands by a software reset (section 9.2 of
+the interface specification) is not proved. The dma proof covers where
+each beat is written and read in the beat store, with the store itself
+cut, and covers the shared pool of ingest and the key stream. The read
+IDs of the command fetch and the slot load (bxm_dma_rob) are not in a
+proof, and are checked in simulation by a_share_fetch, a_share_slot and
+a_ar_unique. The spad proof stops at the request select, and the bank
+stage is checked in simulation only.
+
+No progress property is proved. A bound from the last fetch beat of a
+command to the offer of its completion was tried as a bounded model
+check, which reached only 15 cycles from reset within the time budget,
+so the time bound of rejected commands rests on the 20,000-cycle
+guarantee of the interface specification (section 3.5) as measured by
+the ``bound`` lines of the cases and by a_ring_reject_bound in
+simulation.
+
+6.4 Cover points
+----------------
+
+The cover task of each proof must reach every cover point below within
+its depth (18 cycles for cmd, 16 for dma and 8 for spad).
+
+================== ===== ======================================================
+Cover point        Proof Event
+================== ===== ======================================================
+c_reject_done      cmd   completion write of the watched entry, rejected
+c_job_done         cmd   completion write of the watched entry, run as a job
+c_ring_wrap        cmd   the watched ring has wrapped while the entry is posted
+c_ids_full         dma   every ID of the pool held at once
+c_reuse            dma   an ID granted again, to the other client
+c_both_read        dma   a key read while an ingest burst is part read
+c_skip             dma   a key burst skipped while beats of it are still due
+c_all_requesting   spad  every requester valid and a write selected
+c_scrub_write      spad  a scrub row selected
+================== ===== ======================================================
+
+The checkers gain the cover points c_ring_reject_cpl, c_ring_job_cpl and
+c_ring_second_pass (bxm_cmd ring checker) and c_pool_skip_open (bxm_dma
+pool checker). They count under ``--coverage``, which has not been run
+with them.

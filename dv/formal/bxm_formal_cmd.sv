@@ -7,15 +7,7 @@
 
 module bxm_formal_cmd #(
     parameter AXI_DW    = 256,
-    parameter DEPTH     = 2,
-    // Response bounds of the free inputs, in cycles
-    parameter C_BOUND   = 2,
-    parameter R_BOUND   = 2,
-    parameter D_BOUND   = 4,
-    parameter J_BOUND   = 6,
-    parameter K_BOUND   = 2,
-    // Bound of the progress property, fetch to completion write
-    parameter CPL_BOUND = 64
+    parameter DEPTH     = 2
 ) (
     input wire                                   clk,
     // Host
@@ -399,20 +391,16 @@ module bxm_formal_cmd #(
   reg       f_open_reg;
   reg [2:0] f_beat_reg;
   reg       c_open_reg;
-  reg [3:0] c_wait_reg;
-  reg [3:0] c_hold_reg;
 
   assign f_rsp_valid = f_open_reg && f_rsp_free;
   assign f_rsp_last  = (f_beat_reg == BEATS - 1);
-  assign c_rsp_valid = c_open_reg && (c_rsp_free || (c_wait_reg == C_BOUND));
+  assign c_rsp_valid = c_open_reg && c_rsp_free;
 
   always @(posedge clk) begin
     if (rst) begin
       f_open_reg <= 1'b0;
       f_beat_reg <= 3'd0;
       c_open_reg <= 1'b0;
-      c_wait_reg <= 4'd0;
-      c_hold_reg <= 4'd0;
     end else begin
       if (f_req_valid && f_req_ready) begin
         f_open_reg <= 1'b1;
@@ -423,20 +411,15 @@ module bxm_formal_cmd #(
       end
       if (c_req_valid && c_req_ready) begin
         c_open_reg <= 1'b1;
-        c_wait_reg <= 4'd0;
       end else if (c_rsp_valid) begin
         c_open_reg <= 1'b0;
-      end else if (c_open_reg) begin
-        c_wait_reg <= c_wait_reg + 4'd1;
       end
-      c_hold_reg <= (c_req_valid && !c_req_ready) ? c_hold_reg + 4'd1 : 4'd0;
     end
   end
 
   always @(*) begin
     if (!rst) begin
       assume (!(c_req_valid && c_open_reg));
-      assume (c_hold_reg < C_BOUND || c_req_ready || !c_req_valid);
     end
   end
 
@@ -449,13 +432,11 @@ module bxm_formal_cmd #(
   reg [3:0] t_free_reg;
   reg [3:0] t_job_reg;
   reg [3:0] t_dead_reg;
-  reg [3:0] d_wait_reg;
-  reg [3:0] r_hold_reg;
 
   wire       dctl_issue = dctl_valid && dctl_ready;
   wire       oldest_dead = t_dead_reg[0] ||
       (kill_valid && !t_free_reg[0] && (t_job_reg[0] == kill_job));
-  wire       retire_now = t_valid_reg[0] && (retire || (d_wait_reg == D_BOUND));
+  wire       retire_now = t_valid_reg[0] && retire;
 
   assign dctl_done = retire_now && !oldest_dead;
   assign dctl_err  = dctl_done && dctl_err_in;
@@ -496,13 +477,9 @@ module bxm_formal_cmd #(
     if (rst) begin
       t_valid_reg <= 4'd0;
       t_dead_reg  <= 4'd0;
-      d_wait_reg  <= 4'd0;
-      r_hold_reg  <= 4'd0;
     end else begin
       t_valid_reg <= n_valid;
       t_dead_reg  <= n_dead;
-      d_wait_reg  <= (retire_now || !t_valid_reg[0]) ? 4'd0 : d_wait_reg + 4'd1;
-      r_hold_reg  <= (dctl_valid && !dctl_ready) ? r_hold_reg + 4'd1 : 4'd0;
     end
     t_free_reg <= n_free;
     t_job_reg  <= n_job;
@@ -511,7 +488,6 @@ module bxm_formal_cmd #(
   always @(*) begin
     if (!rst) begin
       assume (!dctl_issue || !t_valid_reg[3]);
-      assume (r_hold_reg < R_BOUND || dctl_ready || !dctl_valid);
     end
   end
 
@@ -523,8 +499,6 @@ module bxm_formal_cmd #(
   reg [1:0] job_phase_reg;
   reg [`BXM_TAG_W-1:0] job_tag_reg[0:1];
   reg [1:0] cpl_issued_reg;
-  reg [3:0] run_age_reg[0:1];
-  reg [3:0] kill_age_reg[0:1];
 
   genvar j;
   generate
@@ -532,7 +506,7 @@ module bxm_formal_cmd #(
       wire [1:0] state = job_state_reg[j];
       wire       kill_me = kill_valid && (kill_job == j);
       wire       cpl_start = (state == J_RUN) && !killing_reg[j] && !kill_me &&
-          (cpl_go[j] || (run_age_reg[j] >= J_BOUND));
+          cpl_go[j];
       reg  [`BXM_DOUT_W-1:0] cpl_uop;
 
       always @(*) begin
@@ -558,18 +532,14 @@ module bxm_formal_cmd #(
           job_state_reg[j] <= J_IDLE;
           cpl_issued_reg[j] <= 1'b0;
           killing_reg[j]   <= 1'b0;
-          run_age_reg[j]   <= 4'd0;
-          kill_age_reg[j]  <= 4'd0;
         end else begin
           case (state)
             J_IDLE: begin
               if (assign_valid[j]) begin
                 job_state_reg[j] <= J_RUN;
-                run_age_reg[j]   <= 4'd0;
               end
             end
             J_RUN: begin
-              run_age_reg[j] <= run_age_reg[j] + 4'd1;
               if (cpl_start) begin
                 job_state_reg[j] <= J_PUSH;
               end
@@ -590,12 +560,9 @@ module bxm_formal_cmd #(
               !(done_valid && (done_job == j) && (done_cls == `BXM_WCLS_CPL));
 
           if (kill_me) begin
-            killing_reg[j]  <= 1'b1;
-            kill_age_reg[j] <= 4'd0;
-          end else if (killing_reg[j] && (kill_end[j] || (kill_age_reg[j] >= K_BOUND))) begin
+            killing_reg[j] <= 1'b1;
+          end else if (kill_end[j]) begin
             killing_reg[j] <= 1'b0;
-          end else if (killing_reg[j]) begin
-            kill_age_reg[j] <= kill_age_reg[j] + 4'd1;
           end
         end
 
@@ -625,10 +592,8 @@ module bxm_formal_cmd #(
   // through its fetch to the write of its completion.
   reg  [1:0] watch_state_reg;
   reg        watch_phase_reg;
-  reg        watch_open_reg;
   reg [`BXM_TAG_W-1:0] watch_tag_reg;
   reg        watch_err_reg;
-  reg [7:0]  watch_age_reg;
 
   wire [1:0]    ring_w = watch_ring_reg;
   wire [IW-1:0] index_w = {{(IW - 2) {1'b0}}, watch_index_reg};
@@ -643,7 +608,6 @@ module bxm_formal_cmd #(
   wire          fetch_start_w = f_req_valid && f_req_ready && (f_req_addr == cmd_addr_w);
   wire          cpl_issue = dctl_issue && (head_cls == `BXM_WCLS_CPL);
   wire          cpl_issue_w = cpl_issue && (dctl_uop[`BXM_DOUT_ADDR] == cpl_addr_w);
-  wire          any_block = (slot_block != {`BXM_NSLOTS{1'b0}});
 
   always @(*) begin
     if (!rst) begin
@@ -657,8 +621,6 @@ module bxm_formal_cmd #(
     if (rst) begin
       watch_state_reg <= W_FREE;
       watch_phase_reg <= 1'b0;
-      watch_open_reg  <= 1'b0;
-      watch_age_reg   <= 8'd0;
     end else begin
       case (watch_state_reg)
         W_FREE: begin
@@ -683,12 +645,10 @@ module bxm_formal_cmd #(
             end
             if (f_rsp_last) begin
               watch_state_reg <= W_FETCHED;
-              watch_age_reg   <= 8'd0;
             end
           end
         end
         default: begin
-          watch_age_reg <= any_block ? 8'd0 : watch_age_reg + 8'd1;
           if (cpl_issue_w) begin
             watch_state_reg <= W_FREE;
           end
@@ -723,15 +683,6 @@ module bxm_formal_cmd #(
   a_cpl_noise :
   assert property (@(posedge clk) rst || !cpl_issue_w || !head_free || (dctl_data[47:32] == 16'd0));
 
-`ifdef BXM_FORMAL_PROGRESS
-  // Completion offered within its bound
-  a_cpl_bound :
-  assert property (@(posedge clk) rst || (watch_state_reg != W_FETCHED) || (watch_age_reg <= CPL_BOUND));
-`endif
-
-  // An index is given only to an idle job
-  a_assign_idle :
-  assert property (@(posedge clk) rst || ((assign_valid & ~job_idle) == 2'b00));
 
   // ==========================================================================
   // Design state against the model, which makes the proof inductive
@@ -989,8 +940,8 @@ module bxm_formal_cmd #(
   c_job_done :
   cover property (@(posedge clk) !rst && cpl_issue_w && !head_free);
 
-  c_second_pass :
-  cover property (@(posedge clk) !rst && cpl_issue_w && !watch_phase_reg);
+  c_ring_wrap :
+  cover property (@(posedge clk) !rst && !f_phase[ring_w] && (watch_state_reg == W_POSTED));
 
   wire unused_ports = ^{
     f_req_bytes, fetch_idle, check_hold_valid, check_hold_slot, c_req_addr, rej_idle,

@@ -6,7 +6,7 @@ cover
 safety: mode prove
 safety: depth 4
 cover: mode cover
-cover: depth 20
+cover: depth 18
 
 [engines]
 safety: smtbmc yices

@@ -310,3 +310,116 @@ bind bxm_dma bxm_dma_sva #(
     .pool_pending    (pool_pending),
     .pool_count      (u_pool.count_reg)
 );
+
+// ============================================================================
+// Shared read IDs, each beat stored and read for its own client
+// ============================================================================
+module bxm_dma_pool_sva #(
+    parameter integer IDS = 28
+) (
+    input logic       clk,
+    input logic       rst,
+    input logic [1:0] discard_job,
+    input logic [1:0] alloc_valid,
+    input logic [3:0] alloc_len,
+    input logic       alloc_job,
+    input logic [4:0] alloc_id,
+    input logic       wr_valid,
+    input logic [4:0] wr_id,
+    input logic [1:0] read,
+    input logic [4:0] read_id,
+    input logic [3:0] read_beat,
+    input logic [1:0] head_done,
+    input logic [8:0] ram_wr_addr
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (rst);
+
+  logic [IDS-1:0] open_ids;
+  logic [IDS-1:0] held_ids;
+  logic [    3:0] len     [IDS];
+  logic [    4:0] arrived [IDS];
+  logic           job     [IDS];
+  logic [    4:0] order   [2][$];
+  logic [    3:0] beat    [2];
+
+  wire            alloc_fire = alloc_valid != 2'b00;
+  wire            alloc_client = alloc_valid[1];
+  wire            read_client = read[1];
+  wire [4:0]      read_head = (order[read_client].size() != 0) ? order[read_client][0] : 5'd31;
+  wire [1:0]      skip = head_done & ~read;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      open_ids <= '0;
+      held_ids <= '0;
+      order[0].delete();
+      order[1].delete();
+      beat[0] <= 4'd0;
+      beat[1] <= 4'd0;
+    end else begin
+      if (wr_valid && wr_id < IDS) begin
+        arrived[wr_id] <= arrived[wr_id] + 5'd1;
+        if (arrived[wr_id] == {1'b0, len[wr_id]}) open_ids[wr_id] <= 1'b0;
+      end
+      for (int c = 0; c < 2; c++) begin
+        if (order[c].size() != 0 && (skip[c] || (read[c] && read_beat == len[order[c][0]]))) begin
+          held_ids[order[c][0]] <= 1'b0;
+          void'(order[c].pop_front());
+          beat[c] <= 4'd0;
+        end else if (read[c]) begin
+          beat[c] <= beat[c] + 4'd1;
+        end
+      end
+      if (alloc_fire && alloc_id < IDS) begin
+        open_ids[alloc_id] <= 1'b1;
+        held_ids[alloc_id] <= 1'b1;
+        len[alloc_id]      <= alloc_len;
+        arrived[alloc_id]  <= 5'd0;
+        job[alloc_id]      <= alloc_job;
+        order[alloc_client].push_back(alloc_id);
+      end
+    end
+  end
+
+  // An ID is granted only when no burst on it is open or unread
+  a_pool_id_free :
+  assert property (alloc_fire |-> alloc_id < IDS && !open_ids[alloc_id] && !held_ids[alloc_id]);
+  // Each beat is stored at its ID and beat number
+  a_pool_beat_stored :
+  assert property (wr_valid |-> wr_id < IDS && ram_wr_addr == {wr_id, arrived[wr_id][3:0]});
+  // Each read takes the next arrived beat of the oldest burst of its client
+  a_pool_read_owner :
+  assert property (read != 2'b00 |-> read != 2'b11 && read_id == read_head && read_beat == beat[read_client] &&
+                   {1'b0, read_beat} < arrived[read_id] && read_beat <= len[read_id]);
+  // A burst is skipped only for a discarded job
+  a_pool_skip_ing :
+  assert property (skip[0] |-> order[0].size() != 0 && discard_job[job[order[0][0]]]);
+  a_pool_skip_key :
+  assert property (skip[1] |-> order[1].size() != 0 && discard_job[job[order[1][0]]]);
+
+  c_pool_skip_open :
+  cover property (skip[1] && order[1].size() != 0 && open_ids[order[1][0]]);
+
+endmodule
+
+bind bxm_dma_pool bxm_dma_pool_sva #(
+    .IDS(IDS)
+) u_pool_sva (
+    .clk        (clk),
+    .rst        (rst),
+    .discard_job(discard_job),
+    .alloc_valid(alloc_valid),
+    .alloc_len  (alloc_len),
+    .alloc_job  (alloc_job),
+    .alloc_id   (alloc_id),
+    .wr_valid   (wr_valid),
+    .wr_id      (wr_id),
+    .read       (read),
+    .read_id    (read_id),
+    .read_beat  (read_beat),
+    .head_done  (head_done),
+    .ram_wr_addr(ram_wr_addr)
+);

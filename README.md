@@ -79,7 +79,8 @@ explained in doc/known_issues.rst. A release also runs
 `make test_full BUILD=large`, `make test_full BUILD=small` and
 `make stream2000`. Single steps are `make lint`, `make elab`,
 `make test`, `make unit T=<bench>` and `make case C=<case>`, each with
-`BUILD=large` or `BUILD=small`. Checks run one per core by default, and
+`BUILD=large` or `BUILD=small`, and `make formal`, whose proof models
+have their own small sizes and take no `BUILD`. Checks run one per core by default, and
 `PAR=<n>` sets another count. Every run of `make test` writes the
 wall-clock and CPU seconds of each check to `build/<build>/times.txt`.
 
@@ -100,6 +101,7 @@ dv/tb/cases_large_full.txt and dv/tb/cases_small_full.txt for the rest
 | 2,000-job stream (stream2000) | large build | small build (`make stream2000`) |
 | 200-job streams (stream, stream_mix) and query chains | stream_mix on the small build | the others (`make test_full`) |
 | Mutant table | small build | |
+| SymbiYosys proofs of the ring path, the scratchpad arbiter and the read-ID pool (`make formal`, doc/verification.rst, section 6) | once, at small sizes | |
 | Exhaustive Shenoy-Kumaresan sweep | | `make sksc_full` |
 
 The per-landing run time is given below, read from the stage lines of
