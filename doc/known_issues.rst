@@ -76,12 +76,20 @@ Figures name the make target that measured them.
        range and a pair sweep at 10 bits. The sweep over all
        147,413,303 residue tuples of three primes below 2^10 takes
        about 18 minutes and runs only with ``make sksc_full``.
-   * - Layout, coverage and formal flows
-     - ``make pnr``, ``make coverage`` and ``make formal`` do not exist
-       yet. Synthesis and slow-corner timing before placement are run by
-       ``make synth``, but no unit has been placed or routed, so wire
-       delay, clock skew and hold timing are unverified. The SymbiYosys
-       proofs of ring ordering and bank exclusivity are not written.
+   * - Layout and coverage flows
+     - ``make pnr`` and ``make coverage`` do not exist yet. Synthesis and
+       slow-corner timing before placement are run by ``make synth``, but
+       no unit has been placed or routed, so wire delay, clock skew and
+       hold timing are unverified.
+   * - Formal progress bound not proved
+     - ``make formal`` proves that no ring command is lost or duplicated,
+       that one writer owns the scratchpad banks per cycle and that no
+       read ID is reused while a burst on it is open, but no property of
+       progress within a bound. A bounded model check of the fetch to
+       completion path reached 15 cycles from reset in the time it was
+       given, which says nothing about the 20,000-cycle guarantee. The
+       proof of the ring path models bxm_cmd_dispatch and bxm_cmd_job by
+       its harness (Brixham-FHE Verification, section 6.3).
    * - Large-build timing of the lane-heavy units not run
      - ``make synth`` times every unit of the small build, and every unit
        of the large build except bxm_ntt, bxm_bconv and bxm_sksc. Their

@@ -6,41 +6,41 @@
 `include "bxm_cmd_defs.vh"
 
 module bxm_formal_cmd #(
-    parameter AXI_DW    = 256,
-    parameter DEPTH     = 2
+    parameter AXI_DW = 256,
+    parameter DEPTH  = 2
 ) (
-    input wire                                   clk,
+    input wire                       clk,
     // Host
-    input wire                                   enable,
-    input wire [                `BXM_RINGS*2-1:0] post,
-    input wire [                             1:0] watch_ring_in,
-    input wire [                             1:0] watch_index_in,
+    input wire                       enable,
+    input wire [   `BXM_RINGS*2-1:0] post,
+    input wire [                1:0] watch_ring_in,
+    input wire [                1:0] watch_index_in,
     // Slots and constant port
-    input wire [                `BXM_NSLOTS-1:0] slot_block,
-    input wire [                `BXM_NSLOTS-1:0] slot_loaded,
-    input wire                                   c_req_ready,
-    input wire                                   c_rsp_free,
-    input wire [                           63:0] c_rsp_data,
+    input wire [    `BXM_NSLOTS-1:0] slot_block,
+    input wire [    `BXM_NSLOTS-1:0] slot_loaded,
+    input wire                       c_req_ready,
+    input wire                       c_rsp_free,
+    input wire [               63:0] c_rsp_data,
     // Fetch client of bxm_dma
-    input wire                                   f_req_ready,
-    input wire                                   f_rsp_free,
-    input wire [                     AXI_DW-1:0] f_rsp_data,
-    input wire                                   f_rsp_err,
+    input wire                       f_req_ready,
+    input wire                       f_rsp_free,
+    input wire [         AXI_DW-1:0] f_rsp_data,
+    input wire                       f_rsp_err,
     // Control write queue of bxm_dma
-    input wire                                   dctl_ready,
-    input wire                                   retire,
-    input wire                                   dctl_err_in,
-    input wire                                   dma_err_valid,
-    input wire                                   dma_err_job,
+    input wire                       dctl_ready,
+    input wire                       retire,
+    input wire                       dctl_err_in,
+    input wire                       dma_err_valid,
+    input wire                       dma_err_job,
     // Jobs
-    input wire [                             1:0] cpl_go,
-    input wire [                          1023:0] hdr_image,
-    input wire [                           127:0] job_free_bits,
-    input wire [                            63:0] job_t_now,
-    input wire [              2*`BXM_STATUS_W-1:0] job_status,
-    input wire                                   kill_in,
-    input wire                                   kill_job_in,
-    input wire [                             1:0] kill_end
+    input wire [                1:0] cpl_go,
+    input wire [             1023:0] hdr_image,
+    input wire [              127:0] job_free_bits,
+    input wire [               63:0] job_t_now,
+    input wire [2*`BXM_STATUS_W-1:0] job_status,
+    input wire                       kill_in,
+    input wire                       kill_job_in,
+    input wire [                1:0] kill_end
 );
 
   localparam AW = `BXM_ADDR_W;
@@ -54,7 +54,7 @@ module bxm_formal_cmd #(
   // ==========================================================================
   // Reset in the first cycle, rings of four, two, one and four entries
   // ==========================================================================
-  reg init_reg = 1'b1;
+  reg  init_reg = 1'b1;
   wire rst = init_reg;
 
   localparam [RINGS*LW-1:0] SIZES = {4'd2, 4'd0, 4'd1, 4'd2};
@@ -62,8 +62,8 @@ module bxm_formal_cmd #(
   wire [RINGS*AW-1:0] base_reg;
   wire [RINGS*AW-1:0] cq_reg;
   wire [RINGS*LW-1:0] size_reg = SIZES;
-  reg  [1:0] watch_ring_reg;
-  reg  [1:0] watch_index_reg;
+  reg [1:0] watch_ring_reg;
+  reg [1:0] watch_index_reg;
 
   genvar g;
   generate
@@ -81,27 +81,27 @@ module bxm_formal_cmd #(
     end
   end
 
-  integer r;
+  integer                       r;
 
   // ==========================================================================
   // Control core front end
   // ==========================================================================
-  wire [RINGS*IW-1:0] ring_head;
-  reg  [RINGS*IW-1:0] ring_tail;
-  wire                f_req_valid;
-  wire [      AW-1:0] f_req_addr;
-  wire [        23:0] f_req_bytes;
-  wire                f_rsp_valid;
-  wire                f_rsp_last;
-  wire                fetch_valid;
-  wire                fetch_ready;
-  wire [8*`BXM_WORD_W-1:0] fetch_cmd;
-  wire [`BXM_CMD_RING_W-1:0] fetch_ring;
-  wire                fetch_phase;
-  wire [      AW-1:0] fetch_cq_addr;
-  wire                fetch_err;
-  wire                fetch_idle;
-  wire                front_idle;
+  wire    [       RINGS*IW-1:0] ring_head;
+  reg     [       RINGS*IW-1:0] ring_tail;
+  wire                          f_req_valid;
+  wire    [             AW-1:0] f_req_addr;
+  wire    [               23:0] f_req_bytes;
+  wire                          f_rsp_valid;
+  wire                          f_rsp_last;
+  wire                          fetch_valid;
+  wire                          fetch_ready;
+  wire    [  8*`BXM_WORD_W-1:0] fetch_cmd;
+  wire    [`BXM_CMD_RING_W-1:0] fetch_ring;
+  wire                          fetch_phase;
+  wire    [             AW-1:0] fetch_cq_addr;
+  wire                          fetch_err;
+  wire                          fetch_idle;
+  wire                          front_idle;
 
   bxm_cmd_fetch #(
       .AXI_DW(AXI_DW)
@@ -181,20 +181,20 @@ module bxm_formal_cmd #(
   );
 
   wire                      check_hold_valid;
-  wire [  `BXM_SLOT_W-1:0] check_hold_slot;
+  wire [   `BXM_SLOT_W-1:0] check_hold_slot;
   wire                      check_idle;
   wire                      c_req_valid;
   wire [`BXM_CP_ADDR_W-1:0] c_req_addr;
   wire                      c_rsp_valid;
   wire                      reject_valid;
   wire                      reject_ready;
-  wire [`BXM_STATUS_W-1:0] reject_status;
+  wire [ `BXM_STATUS_W-1:0] reject_status;
   wire                      pass_valid;
   wire                      pass_ready;
-  wire [              7:0] pass_psid;
-  wire [              4:0] pass_logn;
-  wire [              7:0] pass_limbs;
-  wire [              3:0] pass_nb;
+  wire [               7:0] pass_psid;
+  wire [               4:0] pass_logn;
+  wire [               7:0] pass_limbs;
+  wire [               3:0] pass_nb;
 
   bxm_cmd_check u_check (
       .clk          (clk),
@@ -293,7 +293,7 @@ module bxm_formal_cmd #(
   wire [  2*`BXM_DOUT_W-1:0] job_push_uop;
   wire [                3:0] job_push_cls;
   wire [              255:0] job_cpl_image;
-  reg  [`BXM_CMD_RING_W-1:0] job_ring_reg    [0:1];
+  reg  [`BXM_CMD_RING_W-1:0] job_ring_reg           [0:1];
   wire                       done_valid;
   wire                       done_job;
   wire [                1:0] done_cls;
@@ -360,9 +360,9 @@ module bxm_formal_cmd #(
   // ==========================================================================
   // A post moves TAIL forward by up to three entries and never past the
   // entry before HEAD, so a ring holds at most size - 1 pending commands.
-  reg [IW-1:0] mask       [0:RINGS-1];
-  reg [IW-1:0] pending    [0:RINGS-1];
-  reg [IW-1:0] step       [0:RINGS-1];
+  reg [IW-1:0] mask   [0:RINGS-1];
+  reg [IW-1:0] pending[0:RINGS-1];
+  reg [IW-1:0] step   [0:RINGS-1];
 
   always @(*) begin
     for (r = 0; r < RINGS; r = r + 1) begin
@@ -433,10 +433,9 @@ module bxm_formal_cmd #(
   reg [3:0] t_job_reg;
   reg [3:0] t_dead_reg;
 
-  wire       dctl_issue = dctl_valid && dctl_ready;
-  wire       oldest_dead = t_dead_reg[0] ||
-      (kill_valid && !t_free_reg[0] && (t_job_reg[0] == kill_job));
-  wire       retire_now = t_valid_reg[0] && retire;
+  wire dctl_issue = dctl_valid && dctl_ready;
+  wire oldest_dead = t_dead_reg[0] || (kill_valid && !t_free_reg[0] && (t_job_reg[0] == kill_job));
+  wire retire_now = t_valid_reg[0] && retire;
 
   assign dctl_done = retire_now && !oldest_dead;
   assign dctl_err  = dctl_done && dctl_err_in;
@@ -445,7 +444,7 @@ module bxm_formal_cmd #(
   reg [3:0] n_free;
   reg [3:0] n_job;
   reg [3:0] n_dead;
-  integer   t;
+  integer t;
 
   always @(*) begin
     n_valid = t_valid_reg;
@@ -504,10 +503,9 @@ module bxm_formal_cmd #(
   generate
     for (j = 0; j < 2; j = j + 1) begin : g_job
       wire [1:0] state = job_state_reg[j];
-      wire       kill_me = kill_valid && (kill_job == j);
-      wire       cpl_start = (state == J_RUN) && !killing_reg[j] && !kill_me &&
-          cpl_go[j];
-      reg  [`BXM_DOUT_W-1:0] cpl_uop;
+      wire kill_me = kill_valid && (kill_job == j);
+      wire cpl_start = (state == J_RUN) && !killing_reg[j] && !kill_me && cpl_go[j];
+      reg [`BXM_DOUT_W-1:0] cpl_uop;
 
       always @(*) begin
         cpl_uop                  = {`BXM_DOUT_W{1'b0}};
@@ -517,21 +515,25 @@ module bxm_formal_cmd #(
         cpl_uop[`BXM_DOUT_BYTES] = `BXM_CPL_BYTES;
       end
 
-      assign job_idle[j]   = (state == J_IDLE);
+      assign job_idle[j] = (state == J_IDLE);
       assign job_active[j] = (state != J_IDLE);
       assign job_push_valid[j] = (state == J_PUSH);
       assign job_push_uop[j*`BXM_DOUT_W+:`BXM_DOUT_W] = cpl_uop;
       assign job_push_cls[j*2+:2] = `BXM_WCLS_CPL;
       assign job_cpl_image[j*128+:128] = {
-        job_free_bits[127:48], job_free_bits[47:32], 7'd0, job_phase_reg[j],
-        job_free_bits[23:16], job_tag_reg[j]
+        job_free_bits[127:48],
+        job_free_bits[47:32],
+        7'd0,
+        job_phase_reg[j],
+        job_free_bits[23:16],
+        job_tag_reg[j]
       };
 
       always @(posedge clk) begin
         if (rst) begin
           job_state_reg[j] <= J_IDLE;
           cpl_issued_reg[j] <= 1'b0;
-          killing_reg[j]   <= 1'b0;
+          killing_reg[j] <= 1'b0;
         end else begin
           case (state)
             J_IDLE: begin
@@ -590,12 +592,12 @@ module bxm_formal_cmd #(
   // ==========================================================================
   // One ring entry, chosen freely at reset, is followed from its doorbell
   // through its fetch to the write of its completion.
-  reg  [1:0] watch_state_reg;
-  reg        watch_phase_reg;
+  reg [1:0] watch_state_reg;
+  reg watch_phase_reg;
   reg [`BXM_TAG_W-1:0] watch_tag_reg;
-  reg        watch_err_reg;
+  reg watch_err_reg;
 
-  wire [1:0]    ring_w = watch_ring_reg;
+  wire [1:0] ring_w = watch_ring_reg;
   wire [IW-1:0] index_w = {{(IW - 2) {1'b0}}, watch_index_reg};
   wire [IW-1:0] mask_w = mask[ring_w];
   wire [IW-1:0] tail_w = ring_tail[ring_w*IW+:IW];
@@ -603,11 +605,11 @@ module bxm_formal_cmd #(
   wire [IW-1:0] step_w = step[ring_w];
   wire [AW-1:0] cmd_addr_w = base_reg[ring_w*AW+:AW] + {{(AW - IW - 6) {1'b0}}, index_w, 6'd0};
   wire [AW-1:0] cpl_addr_w = cq_reg[ring_w*AW+:AW] + {{(AW - IW - 4) {1'b0}}, index_w, 4'd0};
-  wire          posted_now = (((index_w - tail_w) & mask_w) < step_w);
-  wire          in_ring_w = (((index_w - head_w) & mask_w) < ((tail_w - head_w) & mask_w));
-  wire          fetch_start_w = f_req_valid && f_req_ready && (f_req_addr == cmd_addr_w);
-  wire          cpl_issue = dctl_issue && (head_cls == `BXM_WCLS_CPL);
-  wire          cpl_issue_w = cpl_issue && (dctl_uop[`BXM_DOUT_ADDR] == cpl_addr_w);
+  wire posted_now = (((index_w - tail_w) & mask_w) < step_w);
+  wire in_ring_w = (((index_w - head_w) & mask_w) < ((tail_w - head_w) & mask_w));
+  wire fetch_start_w = f_req_valid && f_req_ready && (f_req_addr == cmd_addr_w);
+  wire cpl_issue = dctl_issue && (head_cls == `BXM_WCLS_CPL);
+  wire cpl_issue_w = cpl_issue && (dctl_uop[`BXM_DOUT_ADDR] == cpl_addr_w);
 
   always @(*) begin
     if (!rst) begin
@@ -691,26 +693,26 @@ module bxm_formal_cmd #(
   localparam [2:0] C_IDLE = 3'd0, C_PASS = 3'd6;
 
   // Fetch
-  wire [     1:0] f_state = u_fetch.state_reg;
-  wire [     1:0] f_ring = u_fetch.ring_reg;
-  wire [  AW-1:0] f_addr = u_fetch.addr_reg;
-  wire [  AW-1:0] f_cq = u_fetch.cq_addr_reg;
-  wire            f_cmd_phase = u_fetch.cmd_phase_reg;
+  wire [      1:0] f_state = u_fetch.state_reg;
+  wire [      1:0] f_ring = u_fetch.ring_reg;
+  wire [   AW-1:0] f_addr = u_fetch.addr_reg;
+  wire [   AW-1:0] f_cq = u_fetch.cq_addr_reg;
+  wire             f_cmd_phase = u_fetch.cmd_phase_reg;
   wire [RINGS-1:0] f_phase = u_fetch.phase_reg;
-  wire            f_beat = u_fetch.beat_reg;
-  wire            f_err = u_fetch.err_reg;
-  wire [    15:0] f_tag = u_fetch.cmd_reg[31:16];
-  wire [  IW-1:0] head_f = ring_head[f_ring*IW+:IW];
-  wire [  IW-1:0] mask_f = mask[f_ring];
-  wire [  IW-1:0] last_f = (head_f - 1'b1) & mask_f;
-  wire [  AW-1:0] slot_addr_f = base_reg[f_ring*AW+:AW] + {{(AW - IW - 6) {1'b0}}, head_f, 6'd0};
-  wire [  AW-1:0] slot_cq_f = cq_reg[f_ring*AW+:AW] + {{(AW - IW - 4) {1'b0}}, head_f, 4'd0};
-  wire [  AW-1:0] last_cq_f = cq_reg[f_ring*AW+:AW] + {{(AW - IW - 4) {1'b0}}, last_f, 4'd0};
-  wire            f_busy = (f_state == F_REQ) || (f_state == F_RSP);
-  wire            f_watch = (f_ring == ring_w) && (head_f == index_w);
-  wire [     2:0] c_state = u_check.state_reg;
+  wire             f_beat = u_fetch.beat_reg;
+  wire             f_err = u_fetch.err_reg;
+  wire [     15:0] f_tag = u_fetch.cmd_reg[31:16];
+  wire [   IW-1:0] head_f = ring_head[f_ring*IW+:IW];
+  wire [   IW-1:0] mask_f = mask[f_ring];
+  wire [   IW-1:0] last_f = (head_f - 1'b1) & mask_f;
+  wire [   AW-1:0] slot_addr_f = base_reg[f_ring*AW+:AW] + {{(AW - IW - 6) {1'b0}}, head_f, 6'd0};
+  wire [   AW-1:0] slot_cq_f = cq_reg[f_ring*AW+:AW] + {{(AW - IW - 4) {1'b0}}, head_f, 4'd0};
+  wire [   AW-1:0] last_cq_f = cq_reg[f_ring*AW+:AW] + {{(AW - IW - 4) {1'b0}}, last_f, 4'd0};
+  wire             f_busy = (f_state == F_REQ) || (f_state == F_RSP);
+  wire             f_watch = (f_ring == ring_w) && (head_f == index_w);
+  wire [      2:0] c_state = u_check.state_reg;
 
-  reg             rings_ok;
+  reg              rings_ok;
 
   always @(*) begin
     rings_ok = 1'b1;
@@ -723,18 +725,18 @@ module bxm_formal_cmd #(
 
   // Rejected commands
   localparam PW = $clog2(DEPTH);
-  wire [PW:0] rj_wr = u_reject.wr_ptr_reg;
-  wire [PW:0] rj_sent = u_reject.sent_ptr_reg;
-  wire [PW:0] rj_issue = u_reject.issue_ptr_reg;
-  wire [PW:0] rj_rd = u_reject.rd_ptr_reg;
-  wire [PW:0] rj_held = rj_wr - rj_rd;
-  wire [PW:0] rj_queued = rj_sent - rj_issue;
-  wire [PW:0] rj_flight = rj_issue - rj_rd;
-  wire [PW:0] rj_unissued = rj_wr - rj_issue;
+  wire    [PW:0] rj_wr = u_reject.wr_ptr_reg;
+  wire    [PW:0] rj_sent = u_reject.sent_ptr_reg;
+  wire    [PW:0] rj_issue = u_reject.issue_ptr_reg;
+  wire    [PW:0] rj_rd = u_reject.rd_ptr_reg;
+  wire    [PW:0] rj_held = rj_wr - rj_rd;
+  wire    [PW:0] rj_queued = rj_sent - rj_issue;
+  wire    [PW:0] rj_flight = rj_issue - rj_rd;
+  wire    [PW:0] rj_unissued = rj_wr - rj_issue;
 
-  reg  [   2:0] rj_hold_w;
-  reg           rj_fields_ok;
-  integer       e;
+  reg     [ 2:0] rj_hold_w;
+  reg            rj_fields_ok;
+  integer        e;
 
   generate
     genvar entry;
@@ -765,49 +767,49 @@ module bxm_formal_cmd #(
   end
 
   // Control queue, pending entries and the tracker of issued ones
-  wire [     1:0] q_count = u_ctl.u_q_dctl.count_reg;
-  wire            q_rd = u_ctl.u_q_dctl.rd_ptr_reg;
-  wire            q_wr = u_ctl.u_q_dctl.wr_ptr_reg;
-  wire [     1:0] q_job = u_ctl.u_q_dctl.job_reg;
-  wire [     1:0] q_free = u_ctl.u_q_dctl.free_reg;
-  wire [     1:0] q_killed = u_ctl.u_q_dctl.killed_reg;
+  wire [1:0] q_count = u_ctl.u_q_dctl.count_reg;
+  wire q_rd = u_ctl.u_q_dctl.rd_ptr_reg;
+  wire q_wr = u_ctl.u_q_dctl.wr_ptr_reg;
+  wire [1:0] q_job = u_ctl.u_q_dctl.job_reg;
+  wire [1:0] q_free = u_ctl.u_q_dctl.free_reg;
+  wire [1:0] q_killed = u_ctl.u_q_dctl.killed_reg;
   wire [`BXM_DOUT_W-1:0] q_data0 = u_ctl.u_q_dctl.data_reg[0];
   wire [`BXM_DOUT_W-1:0] q_data1 = u_ctl.u_q_dctl.data_reg[1];
-  wire [     1:0] q_cls0 = u_ctl.u_q_dctl.cls_reg[0];
-  wire [     1:0] q_cls1 = u_ctl.u_q_dctl.cls_reg[1];
-  wire [     2:0] t_count = u_ctl.u_q_dctl.t_count_reg;
-  wire [     3:0] t_free = u_ctl.u_q_dctl.t_free_reg;
-  wire [     3:0] t_job = u_ctl.u_q_dctl.t_job_reg;
-  wire [     3:0] t_dead = u_ctl.u_q_dctl.t_dead_reg;
-  wire [     3:0] t_done = u_ctl.u_q_dctl.t_done_reg;
-  wire [     1:0] t_cls0 = u_ctl.u_q_dctl.t_cls_reg[0];
-  wire [     1:0] t_cls1 = u_ctl.u_q_dctl.t_cls_reg[1];
-  wire [     1:0] t_cls2 = u_ctl.u_q_dctl.t_cls_reg[2];
-  wire [     1:0] t_cls3 = u_ctl.u_q_dctl.t_cls_reg[3];
+  wire [1:0] q_cls0 = u_ctl.u_q_dctl.cls_reg[0];
+  wire [1:0] q_cls1 = u_ctl.u_q_dctl.cls_reg[1];
+  wire [2:0] t_count = u_ctl.u_q_dctl.t_count_reg;
+  wire [3:0] t_free = u_ctl.u_q_dctl.t_free_reg;
+  wire [3:0] t_job = u_ctl.u_q_dctl.t_job_reg;
+  wire [3:0] t_dead = u_ctl.u_q_dctl.t_dead_reg;
+  wire [3:0] t_done = u_ctl.u_q_dctl.t_done_reg;
+  wire [1:0] t_cls0 = u_ctl.u_q_dctl.t_cls_reg[0];
+  wire [1:0] t_cls1 = u_ctl.u_q_dctl.t_cls_reg[1];
+  wire [1:0] t_cls2 = u_ctl.u_q_dctl.t_cls_reg[2];
+  wire [1:0] t_cls3 = u_ctl.u_q_dctl.t_cls_reg[3];
 
   // Pending entries in queue order
-  wire            p0_valid = (q_count != 2'd0);
-  wire            p1_valid = (q_count == 2'd2);
-  wire            p0_slot = q_rd;
-  wire            p1_slot = !q_rd;
-  wire            p0_free = p0_slot ? q_free[1] : q_free[0];
-  wire            p1_free = p1_slot ? q_free[1] : q_free[0];
-  wire            p0_job = p0_slot ? q_job[1] : q_job[0];
-  wire            p1_job = p1_slot ? q_job[1] : q_job[0];
-  wire            p0_killed = p0_slot ? q_killed[1] : q_killed[0];
-  wire            p1_killed = p1_slot ? q_killed[1] : q_killed[0];
-  wire [     1:0] p0_cls = p0_slot ? q_cls1 : q_cls0;
-  wire [     1:0] p1_cls = p1_slot ? q_cls1 : q_cls0;
-  wire [  AW-1:0] p0_addr = p0_slot ? q_data1[`BXM_DOUT_ADDR] : q_data0[`BXM_DOUT_ADDR];
-  wire [  AW-1:0] p1_addr = p1_slot ? q_data1[`BXM_DOUT_ADDR] : q_data0[`BXM_DOUT_ADDR];
-  wire [     1:0] p0_kind = p0_slot ? q_data1[`BXM_DOUT_KIND] : q_data0[`BXM_DOUT_KIND];
-  wire [     1:0] p1_kind = p1_slot ? q_data1[`BXM_DOUT_KIND] : q_data0[`BXM_DOUT_KIND];
-  wire            p0_reject = p0_valid && p0_free;
-  wire            p1_reject = p1_valid && p1_free;
-  wire [PW-1:0]   p0_index = rj_issue[PW-1:0];
-  wire [PW-1:0]   p1_index = rj_issue[PW-1:0] + {{(PW - 1) {1'b0}}, p0_reject};
-  wire [  AW-1:0] p0_reject_cq = p0_index ? g_reject[1].cq : g_reject[0].cq;
-  wire [  AW-1:0] p1_reject_cq = p1_index ? g_reject[1].cq : g_reject[0].cq;
+  wire p0_valid = (q_count != 2'd0);
+  wire p1_valid = (q_count == 2'd2);
+  wire p0_slot = q_rd;
+  wire p1_slot = !q_rd;
+  wire p0_free = p0_slot ? q_free[1] : q_free[0];
+  wire p1_free = p1_slot ? q_free[1] : q_free[0];
+  wire p0_job = p0_slot ? q_job[1] : q_job[0];
+  wire p1_job = p1_slot ? q_job[1] : q_job[0];
+  wire p0_killed = p0_slot ? q_killed[1] : q_killed[0];
+  wire p1_killed = p1_slot ? q_killed[1] : q_killed[0];
+  wire [1:0] p0_cls = p0_slot ? q_cls1 : q_cls0;
+  wire [1:0] p1_cls = p1_slot ? q_cls1 : q_cls0;
+  wire [AW-1:0] p0_addr = p0_slot ? q_data1[`BXM_DOUT_ADDR] : q_data0[`BXM_DOUT_ADDR];
+  wire [AW-1:0] p1_addr = p1_slot ? q_data1[`BXM_DOUT_ADDR] : q_data0[`BXM_DOUT_ADDR];
+  wire [1:0] p0_kind = p0_slot ? q_data1[`BXM_DOUT_KIND] : q_data0[`BXM_DOUT_KIND];
+  wire [1:0] p1_kind = p1_slot ? q_data1[`BXM_DOUT_KIND] : q_data0[`BXM_DOUT_KIND];
+  wire p0_reject = p0_valid && p0_free;
+  wire p1_reject = p1_valid && p1_free;
+  wire [PW-1:0] p0_index = rj_issue[PW-1:0];
+  wire [PW-1:0] p1_index = rj_issue[PW-1:0] + {{(PW - 1) {1'b0}}, p0_reject};
+  wire [AW-1:0] p0_reject_cq = p0_index ? g_reject[1].cq : g_reject[0].cq;
+  wire [AW-1:0] p1_reject_cq = p1_index ? g_reject[1].cq : g_reject[0].cq;
 
   wire pending_count = (q_count <= 2'd2) && (q_wr == (q_rd ^ q_count[0]));
   wire pending_rejects = ({{(PW - 1) {1'b0}}, p0_reject} + {{(PW - 1) {1'b0}}, p1_reject} == rj_queued);
@@ -817,8 +819,8 @@ module bxm_formal_cmd #(
   wire pending_ok = pending_count && pending_rejects && pending_kinds && pending_addr;
 
   // Tracker entries match the bus model, none of them dead
-  reg             tracker_ok;
-  reg  [     2:0] t_rejects;
+  reg tracker_ok;
+  reg [2:0] t_rejects;
 
   always @(*) begin
     tracker_ok = (t_count <= 3'd4) && ((t_dead & ~(4'b1111 << t_count)) == 4'd0) &&
@@ -840,18 +842,22 @@ module bxm_formal_cmd #(
   end
 
   // Each job's completion is in exactly one place until it is answered
-  wire [1:0] job_waiting = {(job_state_reg[1] == J_WAIT) && !cpl_issued_reg[1],
-                            (job_state_reg[0] == J_WAIT) && !cpl_issued_reg[0]};
-  wire [1:0] job_flying = {(job_state_reg[1] == J_WAIT) && cpl_issued_reg[1],
-                           (job_state_reg[0] == J_WAIT) && cpl_issued_reg[0]};
-  wire       p0_job_entry = p0_valid && !p0_free;
-  wire       p1_job_entry = p1_valid && !p1_free;
+  wire [1:0] job_waiting = {
+    (job_state_reg[1] == J_WAIT) && !cpl_issued_reg[1],
+    (job_state_reg[0] == J_WAIT) && !cpl_issued_reg[0]
+  };
+  wire [1:0] job_flying = {
+    (job_state_reg[1] == J_WAIT) && cpl_issued_reg[1],
+    (job_state_reg[0] == J_WAIT) && cpl_issued_reg[0]
+  };
+  wire p0_job_entry = p0_valid && !p0_free;
+  wire p1_job_entry = p1_valid && !p1_free;
 
-  reg  [1:0] job_ok;
-  reg  [2:0] job_hold_w;
-  reg  [2:0] queued_of    [0:1];
-  reg  [2:0] flying_of    [0:1];
-  integer    jj;
+  reg [1:0] job_ok;
+  reg [2:0] job_hold_w;
+  reg [2:0] queued_of[0:1];
+  reg [2:0] flying_of[0:1];
+  integer jj;
 
   always @(*) begin
     job_hold_w = 3'd0;
@@ -882,11 +888,11 @@ module bxm_formal_cmd #(
   end
 
   wire [IW-1:0] tail_of_f = ring_tail[f_ring*IW+:IW];
-  wire          f_tag_w_ok = (watch_tag_reg[15:2] == 14'd0);
+  wire f_tag_w_ok = (watch_tag_reg[15:2] == 14'd0);
 
   // Front end holders of the watched entry
-  wire       fetch_hold_w = (f_state == F_OUT) && (f_cq == cpl_addr_w);
-  wire       dec_hold_w = dec_valid && (dec_cq_addr == cpl_addr_w);
+  wire fetch_hold_w = (f_state == F_OUT) && (f_cq == cpl_addr_w);
+  wire dec_hold_w = dec_valid && (dec_cq_addr == cpl_addr_w);
   wire [2:0] holders_w = {2'd0, fetch_hold_w} + {2'd0, dec_hold_w} + rj_hold_w + job_hold_w;
 
   wire front_beat = (f_open_reg == (f_state == F_RSP)) && (!f_open_reg || (f_beat_reg == {2'd0, f_beat})) &&

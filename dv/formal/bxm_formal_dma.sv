@@ -94,48 +94,48 @@ module bxm_formal_dma #(
       .idle       (idle)
   );
 
-  wire [1:0] pool_read = u_pool.read;
-  wire [4:0] pool_read_id = u_pool.read_id;
-  wire [3:0] pool_read_beat = u_pool.read_beat;
-  wire [1:0] pool_head_done = u_pool.head_done;
-  wire [IX+3:0] pool_wr_addr = u_pool.ram_wr_addr;
+  wire    [    1:0] pool_read = u_pool.read;
+  wire    [    4:0] pool_read_id = u_pool.read_id;
+  wire    [    3:0] pool_read_beat = u_pool.read_beat;
+  wire    [    1:0] pool_head_done = u_pool.head_done;
+  wire    [ IX+3:0] pool_wr_addr = u_pool.ram_wr_addr;
 
   // ==========================================================================
   // Bursts by ID: open on the bus, then held until read out or skipped
   // ==========================================================================
-  wire           alloc_fire = (alloc_valid != 2'b00);
-  wire           alloc_client = alloc_valid[1];
-  wire [IX-1:0]  alloc_index = alloc_id[IX-1:0];
-  wire [IX-1:0]  wr_index = wr_id[IX-1:0];
+  wire              alloc_fire = (alloc_valid != 2'b00);
+  wire              alloc_client = alloc_valid[1];
+  wire    [ IX-1:0] alloc_index = alloc_id[IX-1:0];
+  wire    [ IX-1:0] wr_index = wr_id[IX-1:0];
 
-  reg  [IDS-1:0] open_reg;
-  reg  [IDS-1:0] held_reg;
-  reg  [IDS-1:0] used_reg;
-  reg  [IDS-1:0] client_reg;
-  reg  [IDS-1:0] job_reg;
-  reg  [    3:0] len_reg    [0:IDS-1];
-  reg  [    4:0] arrived_reg[0:IDS-1];
+  reg     [IDS-1:0] open_reg;
+  reg     [IDS-1:0] held_reg;
+  reg     [IDS-1:0] used_reg;
+  reg     [IDS-1:0] client_reg;
+  reg     [IDS-1:0] job_reg;
+  reg     [    3:0] len_reg                                                 [0:IDS-1];
+  reg     [    4:0] arrived_reg                                             [0:IDS-1];
 
-  wire [    4:0] wr_arrived = arrived_reg[wr_index];
-  wire [    3:0] wr_len = len_reg[wr_index];
+  wire    [    4:0] wr_arrived = arrived_reg[wr_index];
+  wire    [    3:0] wr_len = len_reg[wr_index];
 
   // ==========================================================================
   // Order of each client, IDs in allocation order
   // ==========================================================================
-  reg  [ IX-1:0] order_reg  [0:1][0:IDS-1];
-  reg  [    2:0] count_reg  [0:1];
-  reg  [    3:0] beat_reg   [0:1];
+  reg     [ IX-1:0] order_reg                                               [    0:1] [0:IDS-1];
+  reg     [    2:0] count_reg                                               [    0:1];
+  reg     [    3:0] beat_reg                                                [    0:1];
 
-  wire [ IX-1:0] head_ing = order_reg[0][0];
-  wire [ IX-1:0] head_key = order_reg[1][0];
-  wire [ IX-1:0] read_head = pool_read[1] ? head_key : head_ing;
-  wire [    3:0] read_expect = pool_read[1] ? beat_reg[1] : beat_reg[0];
-  wire [    2:0] read_count = pool_read[1] ? count_reg[1] : count_reg[0];
-  wire [    4:0] head_arrived = arrived_reg[read_head];
-  wire [    3:0] head_len = len_reg[read_head];
+  wire    [ IX-1:0] head_ing = order_reg[0][0];
+  wire    [ IX-1:0] head_key = order_reg[1][0];
+  wire    [ IX-1:0] read_head = pool_read[1] ? head_key : head_ing;
+  wire    [    3:0] read_expect = pool_read[1] ? beat_reg[1] : beat_reg[0];
+  wire    [    2:0] read_count = pool_read[1] ? count_reg[1] : count_reg[0];
+  wire    [    4:0] head_arrived = arrived_reg[read_head];
+  wire    [    3:0] head_len = len_reg[read_head];
 
-  reg  [    2:0] held_count;
-  integer        h;
+  reg     [    2:0] held_count;
+  integer           h;
 
   always @(*) begin
     held_count = 3'd0;
@@ -144,12 +144,12 @@ module bxm_formal_dma #(
     end
   end
 
-  wire [    2:0] count_ing = count_reg[0];
-  wire [    2:0] count_key = count_reg[1];
-  wire [    3:0] beat_ing = beat_reg[0];
+  wire [2:0] count_ing = count_reg[0];
+  wire [2:0] count_key = count_reg[1];
+  wire [3:0] beat_ing = beat_reg[0];
 
   // A head leaves its order when its last beat is read or when it is skipped
-  wire [1:0]     leave;
+  wire [1:0] leave;
   assign leave[0] = (pool_read[0] && (pool_read_beat == len_reg[head_ing])) ||
                     (pool_head_done[0] && !pool_read[0]);
   assign leave[1] = (pool_read[1] && (pool_read_beat == len_reg[head_key])) ||
@@ -188,14 +188,14 @@ module bxm_formal_dma #(
       end
 
       if (alloc_fire) begin
-        open_reg[alloc_index]    <= 1'b1;
-        used_reg[alloc_index]    <= 1'b1;
-        held_reg[alloc_index]    <= 1'b1;
-        client_reg[alloc_index]  <= alloc_client;
-        job_reg[alloc_index]     <= alloc_job;
-        len_reg[alloc_index]     <= alloc_len;
+        open_reg[alloc_index] <= 1'b1;
+        used_reg[alloc_index] <= 1'b1;
+        held_reg[alloc_index] <= 1'b1;
+        client_reg[alloc_index] <= alloc_client;
+        job_reg[alloc_index] <= alloc_job;
+        len_reg[alloc_index] <= alloc_len;
         arrived_reg[alloc_index] <= 5'd0;
-        order_reg[alloc_client][count_reg[alloc_client] - {2'd0, leave[alloc_client]}] <= alloc_index;
+        order_reg[alloc_client][count_reg[alloc_client]-{2'd0, leave[alloc_client]}] <= alloc_index;
       end
       count_reg[0] <= count_reg[0] + {2'd0, alloc_valid[0]} - {2'd0, leave[0]};
       count_reg[1] <= count_reg[1] + {2'd0, alloc_valid[1]} - {2'd0, leave[1]};
@@ -249,29 +249,29 @@ module bxm_formal_dma #(
   // ==========================================================================
   // Pool state against the model, which makes the proof inductive
   // ==========================================================================
-  wire [IDS-1:0] pool_busy = u_pool.busy_reg[IDS-1:0];
-  wire [IDS-1:0] pool_drained = u_pool.drained_reg[IDS-1:0];
-  wire [IDS-1:0] pool_client = u_pool.client_reg[IDS-1:0];
-  wire [IDS-1:0] pool_job = u_pool.job_reg[IDS-1:0];
-  wire [    5:0] pool_count_ing = u_pool.count_reg[0];
-  wire [    5:0] pool_count_key = u_pool.count_reg[1];
-  wire [    5:0] order_count_ing = u_pool.order_count_reg[0];
-  wire [    5:0] order_count_key = u_pool.order_count_reg[1];
-  wire [    4:0] order_rd_ing = u_pool.order_rd_reg[0];
-  wire [    4:0] order_rd_key = u_pool.order_rd_reg[1];
-  wire [    4:0] order_wr_ing = u_pool.order_wr_reg[0];
-  wire [    4:0] order_wr_key = u_pool.order_wr_reg[1];
-  wire [    3:0] pool_beat_ing = u_pool.beat_reg[0];
-  wire [    3:0] pool_beat_key = u_pool.beat_reg[1];
-  wire [    4:0] pool_free_id = u_pool.free_id_reg;
-  wire           pool_free_any = u_pool.free_any_reg;
-  wire [    3:0] beat_key = beat_reg[1];
+  wire    [IDS-1:0] pool_busy = u_pool.busy_reg[IDS-1:0];
+  wire    [IDS-1:0] pool_drained = u_pool.drained_reg[IDS-1:0];
+  wire    [IDS-1:0] pool_client = u_pool.client_reg[IDS-1:0];
+  wire    [IDS-1:0] pool_job = u_pool.job_reg[IDS-1:0];
+  wire    [    5:0] pool_count_ing = u_pool.count_reg[0];
+  wire    [    5:0] pool_count_key = u_pool.count_reg[1];
+  wire    [    5:0] order_count_ing = u_pool.order_count_reg[0];
+  wire    [    5:0] order_count_key = u_pool.order_count_reg[1];
+  wire    [    4:0] order_rd_ing = u_pool.order_rd_reg[0];
+  wire    [    4:0] order_rd_key = u_pool.order_rd_reg[1];
+  wire    [    4:0] order_wr_ing = u_pool.order_wr_reg[0];
+  wire    [    4:0] order_wr_key = u_pool.order_wr_reg[1];
+  wire    [    3:0] pool_beat_ing = u_pool.beat_reg[0];
+  wire    [    3:0] pool_beat_key = u_pool.beat_reg[1];
+  wire    [    4:0] pool_free_id = u_pool.free_id_reg;
+  wire              pool_free_any = u_pool.free_any_reg;
+  wire    [    3:0] beat_key = beat_reg[1];
 
-  reg  [    2:0] busy_ing;
-  reg  [    2:0] busy_key;
-  reg  [    4:0] lowest_free;
-  reg            id_match;
-  integer        k;
+  reg     [    2:0] busy_ing;
+  reg     [    2:0] busy_key;
+  reg     [    4:0] lowest_free;
+  reg               id_match;
+  integer           k;
 
   always @(*) begin
     busy_ing    = 3'd0;
@@ -312,8 +312,8 @@ module bxm_formal_dma #(
 
     genvar slot;
     for (slot = 0; slot < IDS; slot = slot + 1) begin : g_order
-      wire [4:0] pool_ing = u_pool.order_reg[(order_rd_ing + slot) & 31];
-      wire [4:0] pool_key = u_pool.order_reg[32 + ((order_rd_key + slot) & 31)];
+      wire [4:0] pool_ing = u_pool.order_reg[(order_rd_ing+slot)&31];
+      wire [4:0] pool_key = u_pool.order_reg[32+((order_rd_key+slot)&31)];
       wire [IX-1:0] model_ing = order_reg[0][slot];
       wire [IX-1:0] model_key = order_reg[1][slot];
 

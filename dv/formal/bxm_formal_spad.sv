@@ -40,17 +40,17 @@ module bxm_formal_spad #(
   // ==========================================================================
   // Arbiter
   // ==========================================================================
-  wire [ NREQ-1:0] grant;
-  wire             scrub_grant;
-  wire             sel_valid;
-  wire [  CLW-1:0] sel_client;
-  wire             sel_write;
-  wire             sel_mode;
-  wire [`BXM_JOB_W-1:0] sel_job;
-  wire [`BXM_LP_W-1:0] sel_lp;
-  wire [`BXM_SPAD_ROW_W-1:0] sel_row;
+  wire [            NREQ-1:0] grant;
+  wire                        scrub_grant;
+  wire                        sel_valid;
+  wire [             CLW-1:0] sel_client;
+  wire                        sel_write;
+  wire                        sel_mode;
+  wire [      `BXM_JOB_W-1:0] sel_job;
+  wire [       `BXM_LP_W-1:0] sel_lp;
+  wire [ `BXM_SPAD_ROW_W-1:0] sel_row;
   wire [`BXM_LOGN_CODE_W-1:0] sel_logn;
-  wire [   DW-1:0] sel_wdata;
+  wire [              DW-1:0] sel_wdata;
 
   bxm_spad_arb #(
       .LANES(LANES),
@@ -86,11 +86,11 @@ module bxm_formal_spad #(
   // ==========================================================================
   // Granted request, two cycles on
   // ==========================================================================
-  reg     [     CLW-1:0] want_client;
-  reg                    want_write;
-  reg     [      DW-1:0] want_wdata;
+  reg     [      CLW-1:0] want_client;
+  reg                     want_write;
+  reg     [       DW-1:0] want_wdata;
   reg     [`BXM_LP_W-1:0] want_lp;
-  integer                c;
+  integer                 c;
 
   always @(*) begin
     want_client = NREQ[CLW-1:0];

@@ -101,7 +101,7 @@ dv/tb/cases_large_full.txt and dv/tb/cases_small_full.txt for the rest
 | 2,000-job stream (stream2000) | large build | small build (`make stream2000`) |
 | 200-job streams (stream, stream_mix) and query chains | stream_mix on the small build | the others (`make test_full`) |
 | Mutant table | small build | |
-| SymbiYosys proofs of the ring path, the scratchpad arbiter and the read-ID pool (`make formal`, doc/verification.rst, section 6) | once, at small sizes | |
+| SymbiYosys proofs of the ring path, the scratchpad arbiter and the read-ID pool (`make formal`, Brixham-FHE Verification, section 6) | once, at small sizes | |
 | Exhaustive Shenoy-Kumaresan sweep | | `make sksc_full` |
 
 The per-landing run time is given below, read from the stage lines of
