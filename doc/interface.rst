@@ -279,9 +279,21 @@ CTMUL, large, N = 16,384, l = 8 750,000 cycles     from the accepted doorbell wr
                                                    completion's W beat
 CTMUL, small, N = 8,192, l = 4  500,000 cycles     as above
 Butterfly lane use              at least 75%       NTT_BUSY / NTT_CYCLES during NTT phases
+Command verdict                 7 + 2C cycles      from the cycle in which the last beat of a
+                                                   fetched command reaches bxm_cmd, or the
+                                                   end of a load of its slot, to its verdict
+                                                   (accepted or rejected)
 =============================== ================== ==========================================
 
 The CTMUL targets are measured with 32 reads outstanding.
+
+The command verdict bound counts the cycle of the beat and one cycle
+each for the fetch output, the decode register, the slot test, the
+request for slot word 0, its answer and the command rules, plus the
+waits of the slot constant port. C is the longest of these waits, for
+the request to be taken and for its answer. A rejected command is then
+held only by the completion writes ahead of it, within the 20,000-cycle
+bound above.
 
 The watchdog starts at the job's first compute micro-op, so a job that
 waits behind another job is not aborted for waiting. A job whose

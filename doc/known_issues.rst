@@ -81,12 +81,13 @@ Figures name the make target that measured them.
        slow-corner timing before placement are run by ``make synth``, but
        no unit has been placed or routed, so wire delay, clock skew and
        hold timing are unverified.
-   * - Formal progress bound not proved
+   * - Formal progress bound proved only to the command verdict
      - ``make formal`` proves that no ring command is lost or duplicated,
-       that one writer owns the scratchpad banks per cycle and that no
-       read ID is reused while a burst on it is open, but no property of
-       progress within a bound. A bounded model check of the fetch to
-       completion path reached 15 cycles from reset in the time it was
+       that one writer owns the scratchpad banks per cycle, that no read
+       ID is reused while a burst on it is open and that a fetched
+       command has its verdict within its bound. No bound from the
+       verdict to the completion write is proved. A bounded model check
+       of the whole path reached 15 cycles from reset in the time it was
        given, which says nothing about the 20,000-cycle guarantee. The
        proof of the ring path models bxm_cmd_dispatch and bxm_cmd_job by
        its harness (Brixham-FHE Verification, section 6.3).

@@ -1298,8 +1298,9 @@ The spad proof uses abc pdr.
 6.1 Runs
 --------
 
-Each ``.sby`` file has a prove task and a cover task. A proof passes
-only when both tasks report PASS within ``FORMAL_LIMIT`` seconds of
+Each ``.sby`` file has a prove task and a cover task, and the cmd proof
+has a second prove task for its progress bound. A proof passes only when
+all its tasks report PASS within ``FORMAL_LIMIT`` seconds of
 wall-clock time (600 by default). An error, a failed base case, a failed
 or undecided induction step, an unreached cover point, a missing tool or
 a time-out is a FAIL. ``FORMAL_PAR`` proofs run at a time (3 by
@@ -1312,17 +1313,17 @@ non-zero when any proof fails.
 The proofs are listed below with their model sizes. The CPU times are
 the process times that SymbiYosys reports for both tasks of each proof,
 measured by ``make formal`` on the shared machine, where the three
-proofs took 34 s to 81 s of wall-clock time side by side.
+proofs took 36 s to 114 s of wall-clock time side by side.
 
 ========= ================================== ================================ ================ ===== ===============
 Proof     Design under proof                 Model size                       Engine           Depth CPU time
 ========= ================================== ================================ ================ ===== ===============
-cmd       bxm_cmd_fetch, bxm_cmd_decode,     four rings of 4, 2, 1 and 4      smtbmc yices     4     43 s
+cmd       bxm_cmd_fetch, bxm_cmd_decode,     four rings of 4, 2, 1 and 4      smtbmc yices     4     75 s
           bxm_cmd_check, bxm_cmd_reject,     entries, AXI_DW 256, reject
           bxm_cmd_queue, bxm_cmd_ctl         queue DEPTH 2, two job indices
-dma       bxm_dma_pool, beat RAM cut         IDS 4, SHARE 2, FLOOR 1, bursts  smtbmc yices     4     21 s
+dma       bxm_dma_pool, beat RAM cut         IDS 4, SHARE 2, FLOOR 1, bursts  smtbmc yices     4     16 s
                                              of 1 to 16 beats, two jobs
-spad      bxm_spad_arb                       NREQ 8, LANES 2                  abc pdr          none  12 s
+spad      bxm_spad_arb                       NREQ 8, LANES 2                  abc pdr          none  8 s
 ========= ================================== ================================ ================ ===== ===============
 
 6.2 Properties
@@ -1348,6 +1349,10 @@ a_cpl_phase                  cmd   the completion carries the phase bit of the  
 a_cpl_tag                    cmd   the completion carries the tag of its command,   a_ring_cpl_tag
                                    or 0 after a fetch error
 a_cpl_noise                  cmd   a rejected command's completion has noise 0      a_ring_cpl_noise
+a_verdict_bound              cmd   a fetched command has its verdict at most        a_verdict_bound
+                                   6 + 2C cycles after it leaves the fetch, with
+                                   C = 2 waiting cycles allowed for the request
+                                   and for the answer of the constant port
 a_id_free                    dma   a read ID is granted only when no burst on it    a_pool_id_free, a_ar_unique
                                    is open on the bus and none of its beats is
                                    still unread
@@ -1427,13 +1432,16 @@ proof, and are checked in simulation by a_share_fetch, a_share_slot and
 a_ar_unique. The spad proof stops at the request select, and the bank
 stage is checked in simulation only.
 
-No progress property is proved. A bound from the last fetch beat of a
-command to the offer of its completion was tried as a bounded model
-check, which reached only 15 cycles from reset within the time budget,
-so the time bound of rejected commands rests on the 20,000-cycle
-guarantee of the interface specification (section 3.5) as measured by
-the ``bound`` lines of the cases and by a_ring_reject_bound in
-simulation.
+The progress task proves the command verdict bound of the interface
+specification (section 3.5) for C = 2, with cycles in which the
+command's slot is being loaded left out. In simulation a_verdict_bound
+counts the cycles of the check that are not waits, and allows five of
+them before the verdict. No bound from the verdict to the completion
+write is proved. A bounded model check of the whole path reached only
+15 cycles from reset in the time it was given, so the time to the
+completion of a rejected command rests on the 20,000-cycle guarantee as
+measured by the ``bound`` lines of the cases and by a_ring_reject_bound
+in simulation.
 
 6.4 Cover points
 ----------------

@@ -6,8 +6,9 @@
 `include "bxm_cmd_defs.vh"
 
 module bxm_formal_cmd #(
-    parameter AXI_DW = 256,
-    parameter DEPTH  = 2
+    parameter AXI_DW  = 256,
+    parameter DEPTH   = 2,
+    parameter C_BOUND = 2
 ) (
     input wire                       clk,
     // Host
@@ -936,6 +937,67 @@ module bxm_formal_cmd #(
 
   a_state_watch :
   assert property (@(posedge clk) rst || watch_ok);
+
+`ifdef BXM_FORMAL_PROGRESS
+  // ==========================================================================
+  // Verdict within its bound
+  // ==========================================================================
+  // The constant port takes a request within C_BOUND waiting cycles and
+  // answers within C_BOUND cycles. Cycles in which the command's slot is
+  // being loaded do not count, so a held command restarts from its slot test.
+  localparam [2:0] C_SLOT = 3'd1, C_CREQ = 3'd2, C_CRSP = 3'd3, C_EVAL = 3'd4, C_REJECT = 3'd5;
+
+  reg  [3:0] c_hold_reg;
+  reg  [3:0] c_wait_reg;
+  reg  [7:0] verdict_age_reg;
+
+  wire       verdict = (c_state == C_REJECT) || (c_state == C_PASS);
+  wire       slot_held = dec_valid && (c_state == C_SLOT) && slot_block[dec_slot];
+
+  always @(posedge clk) begin
+    if (rst) begin
+      c_hold_reg      <= 4'd0;
+      c_wait_reg      <= 4'd0;
+      verdict_age_reg <= 8'd0;
+    end else begin
+      c_hold_reg <= (c_req_valid && !c_req_ready) ? c_hold_reg + 4'd1 : 4'd0;
+      c_wait_reg <= (c_open_reg && !c_rsp_valid) ? c_wait_reg + 4'd1 : 4'd0;
+      if (fetch_hold_w) begin
+        verdict_age_reg <= 8'd1;
+      end else if (slot_held) begin
+        verdict_age_reg <= 8'd2;
+      end else if (dec_hold_w && !verdict) begin
+        verdict_age_reg <= verdict_age_reg + 8'd1;
+      end
+    end
+  end
+
+  always @(*) begin
+    if (!rst) begin
+      assume (!(c_req_valid && !c_req_ready && (c_hold_reg == C_BOUND)));
+      assume (!(c_open_reg && !c_rsp_valid && (c_wait_reg == C_BOUND)));
+    end
+  end
+
+  wire [7:0] verdict_limit = 8'd5 + 8'd2 * C_BOUND;
+  wire [7:0] age = verdict_age_reg;
+  wire front_age =
+      (c_open_reg == (c_state == C_CRSP)) && (c_hold_reg <= C_BOUND) && (c_wait_reg <= C_BOUND) &&
+      ((c_state == C_CREQ) || (c_hold_reg == 4'd0)) && ((c_state == C_CRSP) || (c_wait_reg == 4'd0)) &&
+      (!dec_hold_w || verdict ||
+       ((c_state == C_IDLE) && (age == 8'd1)) || ((c_state == C_SLOT) && (age == 8'd2)) ||
+       ((c_state == C_CREQ) && (age == 8'd3 + {4'd0, c_hold_reg})) ||
+       ((c_state == C_CRSP) && (age <= 8'd4 + C_BOUND + {4'd0, c_wait_reg})) ||
+       ((c_state == C_EVAL) && (age <= 8'd5 + 8'd2 * C_BOUND)));
+
+  a_state_verdict_age :
+  assert property (@(posedge clk) rst || front_age);
+
+  // A fetched command has its verdict at most 6 + 2 C_BOUND cycles after it
+  // leaves the fetch, the cycle after its last beat
+  a_verdict_bound :
+  assert property (@(posedge clk) rst || !dec_hold_w || verdict || (age <= verdict_limit));
+`endif
 
   // ==========================================================================
   // Cover points
