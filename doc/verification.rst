@@ -1386,7 +1386,9 @@ same owner four cycles after the grant, at the bank inputs.
 
 The ring checker ``bxm_cmd_ring_sva`` is bound to ``bxm_cmd`` and runs in
 the cmd unit bench only, because the top-level testbench does not read
-``dv/sva/bxm_cmd_sva.sv``. The pool checker ``bxm_dma_pool_sva`` is bound
+``dv/sva/bxm_cmd_sva.sv``. It follows every entry of every ring, and
+stops following a ring whose TAIL is written backwards, which the unit
+bench does ahead of a reset, until that reset. The pool checker ``bxm_dma_pool_sva`` is bound
 to ``bxm_dma_pool`` and runs in the dma unit bench and in every
 top-level case.
 
