@@ -1313,17 +1313,17 @@ non-zero when any proof fails.
 The proofs are listed below with their model sizes. The CPU times are
 the process times that SymbiYosys reports for both tasks of each proof,
 measured by ``make formal`` on the shared machine, where the three
-proofs took 36 s to 114 s of wall-clock time side by side.
+proofs took 12 s to 46 s of wall-clock time side by side.
 
 ========= ================================== ================================ ================ ===== ===============
 Proof     Design under proof                 Model size                       Engine           Depth CPU time
 ========= ================================== ================================ ================ ===== ===============
-cmd       bxm_cmd_fetch, bxm_cmd_decode,     four rings of 4, 2, 1 and 4      smtbmc yices     4     75 s
+cmd       bxm_cmd_fetch, bxm_cmd_decode,     four rings of 4, 2, 1 and 4      smtbmc yices     4     82 s
           bxm_cmd_check, bxm_cmd_reject,     entries, AXI_DW 256, reject
           bxm_cmd_queue, bxm_cmd_ctl         queue DEPTH 2, two job indices
-dma       bxm_dma_pool, beat RAM cut         IDS 4, SHARE 2, FLOOR 1, bursts  smtbmc yices     4     16 s
+dma       bxm_dma_pool, beat RAM cut         IDS 4, SHARE 2, FLOOR 1, bursts  smtbmc yices     4     20 s
                                              of 1 to 16 beats, two jobs
-spad      bxm_spad_arb                       NREQ 8, LANES 2                  abc pdr          none  8 s
+spad      bxm_spad_arb                       NREQ 8, LANES 2                  abc pdr          none  9 s
 ========= ================================== ================================ ================ ===== ===============
 
 6.2 Properties

@@ -396,12 +396,37 @@ module bxm_cmd_check_sva (
     input logic                   reject_ready,
     input logic [            7:0] reject_status,
     input logic                   pass_valid,
-    input logic                   hold_valid
+    input logic                   hold_valid,
+    input logic                   c_req_valid,
+    input logic                   c_req_ready,
+    input logic                   c_rsp_valid,
+    input logic [`BXM_NSLOTS-1:0] slot_block,
+    input logic [            2:0] state_reg
 );
 
   default clocking cb @(posedge clk);
   endclocking
-  default disable iff (rst); a_verdict_one :
+  default disable iff (rst);
+
+  // Cycles of the check's own, leaving out the waits for the constant port
+  // and for a load of the command's slot
+  localparam logic [2:0] ST_SLOT = 3'd1, ST_CRSP = 3'd3;
+
+  logic [7:0] own;
+  wire waiting = (c_req_valid && !c_req_ready) || (state_reg == ST_CRSP && !c_rsp_valid) ||
+      (state_reg == ST_SLOT && slot_block[in_slot]);
+  wire has_verdict = reject_valid || pass_valid;
+
+  always_ff @(posedge clk) begin
+    if (rst || stop || !in_valid || has_verdict) own <= 8'd0;
+    else if (!waiting) own <= own + 8'd1;
+  end
+
+  // The verdict comes at most five cycles of its own after the command
+  a_verdict_bound :
+  assert property (in_valid && !has_verdict |-> own <= 8'd4);
+
+  a_verdict_one :
   assert property (!(reject_valid && pass_valid));
   a_verdict_hold :
   assert property (reject_valid && !reject_ready |=> reject_valid && $stable(reject_status));
@@ -476,6 +501,7 @@ module bxm_cmd_ring_sva (
     input logic [`BXM_RINGS*`BXM_RING_LOG2_W-1:0] ring_size_log2,
     input logic [ `BXM_RINGS*`BXM_RING_IDX_W-1:0] ring_tail,
     input logic [     `BXM_RINGS*`BXM_ADDR_W-1:0] ring_cq_base,
+    input logic [ `BXM_RINGS*`BXM_RING_IDX_W-1:0] ring_head,
     input logic                                   fetch_valid,
     input logic                                   fetch_ready,
     input logic [              8*`BXM_WORD_W-1:0] fetch_cmd,
@@ -521,6 +547,7 @@ module bxm_cmd_ring_sva (
   logic   [    15:0] tag     [RINGS][ENTRIES];
   logic   [    63:0] stamp   [RINGS][ENTRIES];
   logic   [  IW-1:0] last_tail[RINGS];
+  logic              lost    [RINGS];
   logic   [    63:0] cycle;
 
   function automatic int entry_of(int ring, logic [AW-1:0] addr);
@@ -560,12 +587,15 @@ module bxm_cmd_ring_sva (
   end
 
   // Entries from the old TAIL up to the new one are posted by the doorbell.
-  // HEAD is 0 after a reset, so a TAIL held through it posts its entries.
+  // HEAD is 0 after a reset, so a TAIL held through it posts its entries. A
+  // TAIL written backwards is outside the host rules, and its ring is not
+  // followed again until the next reset.
   always_ff @(posedge clk) begin
     if (rst) begin
       cycle <= 0;
       for (int r = 0; r < RINGS; r++) begin
         last_tail[r] <= '0;
+        lost[r]      <= 1'b0;
         for (int k = 0; k < ENTRIES; k++) begin
           state[r][k] <= FREE;
           phase[r][k] <= 1'b0;
@@ -577,10 +607,15 @@ module bxm_cmd_ring_sva (
         logic [IW-1:0] mask;
         mask = ~({IW{1'b1}} << ring_size_log2[r*LW+:LW]);
         last_tail[r] <= ring_tail[r*IW+:IW];
-        for (logic [IW-1:0] k = last_tail[r] & mask; k != (ring_tail[r*IW+:IW] & mask);
-             k = (k + 1'b1) & mask) begin
-          state[r][k] <= POSTED;
-          phase[r][k] <= !phase[r][k];
+        if (((ring_tail[r*IW+:IW] - ring_head[r*IW+:IW]) & mask) <
+            ((last_tail[r] - ring_head[r*IW+:IW]) & mask)) begin
+          lost[r] <= 1'b1;
+        end else begin
+          for (logic [IW-1:0] k = last_tail[r] & mask; k != (ring_tail[r*IW+:IW] & mask);
+               k = (k + 1'b1) & mask) begin
+            state[r][k] <= POSTED;
+            phase[r][k] <= !phase[r][k];
+          end
         end
       end
       if (fetch_take) begin
@@ -598,7 +633,25 @@ module bxm_cmd_ring_sva (
     end
   end
 
-  wire          cpl_known = cpl_issue && (cpl_ring >= 0);
+  // HEAD never passes a command that is posted and not yet fetched
+  logic head_posted;
+
+  always_comb begin
+    head_posted = 1'b1;
+    for (int r = 0; r < RINGS; r++) begin
+      logic [IW-1:0] mask;
+      mask = ~({IW{1'b1}} << ring_size_log2[r*LW+:LW]);
+      // An entry posted by a doorbell in this cycle is marked at its end
+      if (!lost[r] && ((ring_head[r*IW+:IW] ^ ring_tail[r*IW+:IW]) & mask) != '0 &&
+          state[r][ring_head[r*IW+:IW] & mask] != POSTED &&
+          ((ring_head[r*IW+:IW] - last_tail[r]) & mask) >= ((ring_tail[r*IW+:IW] - last_tail[r]) & mask)) begin
+        head_posted = 1'b0;
+      end
+    end
+  end
+
+  wire          cpl_known = cpl_issue && (cpl_ring >= 0) && !lost[cpl_ring];
+  wire          fetch_known = fetch_take && !lost[fetch_ring];
   entry_t       cpl_state;
   assign cpl_state = cpl_known ? state[cpl_ring][cpl_entry] : FREE;
   wire          cpl_phase = cpl_known ? phase[cpl_ring][cpl_entry] : 1'b0;
@@ -609,7 +662,9 @@ module bxm_cmd_ring_sva (
   // Each posted command is fetched once and gets one completion, at its own
   // index, with the phase of its pass and its own tag
   a_ring_fetch_posted :
-  assert property (fetch_take |-> state[fetch_ring][fetch_entry] == POSTED);
+  assert property (fetch_known |-> state[fetch_ring][fetch_entry] == POSTED);
+  a_ring_head_posted :
+  assert property (head_posted);
   a_ring_cpl_once :
   assert property (cpl_known |-> cpl_state == FETCHED);
   a_ring_cpl_phase :
