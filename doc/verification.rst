@@ -1311,7 +1311,7 @@ proof in the form ``PASS formal_<name> formal``, which
 non-zero when any proof fails.
 
 The proofs are listed below with their model sizes. The CPU times are
-the process times that SymbiYosys reports for both tasks of each proof,
+the process times that SymbiYosys reports for all tasks of each proof,
 measured by ``make formal`` on the shared machine, where the three
 proofs took 12 s to 46 s of wall-clock time side by side.
 
@@ -1413,7 +1413,8 @@ cmd       Ring bases and queue addresses are fixed, each ring and each
           job. An accepted command goes straight to a free job index, and the
           job pushes one completion write with the queue address, phase and
           tag it was given. A kill names a running job that has not pushed its
-          completion.
+          completion. In the progress task the constant port takes a request
+          within two waiting cycles and answers within two more.
 dma       Grants come one at a time to a client whose share has room, with
           free lengths, jobs and discard flags. Beats arrive only for an open
           burst, in order within each ID, with the pending flags and both
