@@ -248,7 +248,8 @@ $(FORMAL_OUT)/%.verdict: FORCE
 	echo "$$verdict formal_$* formal" > $@
 
 formal:
-	@rm -f $(FORMAL_OUT)/results.txt
+	@rm -f $(FORMAL_OUT)/results.txt && mkdir -p $(FORMAL_OUT)
+	@test -n "$(FORMAL_PROOFS)" || { echo "FAIL formal_proofs formal" > $(FORMAL_OUT)/results.txt; exit 1; }
 	@$(MAKE) --no-print-directory -j $(FORMAL_PAR) $(addprefix $(FORMAL_OUT)/,$(addsuffix .verdict,$(FORMAL_PROOFS)))
 	@cat $(addprefix $(FORMAL_OUT)/,$(addsuffix .verdict,$(FORMAL_PROOFS))) > $(FORMAL_OUT)/results.txt
 	@! grep -q "^FAIL" $(FORMAL_OUT)/results.txt
