@@ -69,14 +69,6 @@ Figures name the make target that measured them.
        would not be seen by those commands. ``unit_ram`` checks the copy
        against its reference array, and the job's reads still come from
        the macros.
-   * - Error-log checks of the ECC cases not run on the large build
-     - ``ecc_double_relin``, ``ecc_double_relin_nmax`` and ``ecc_single``
-       compare ECC_ULOG and ECC_CLOG with the flipped bank, word and
-       requester. On the small build all three pass in full. On the large
-       build they were run with the log checks taken out of their
-       scripts and with the flip on lane 0, and the placement, ECC
-       status, bound, scrub and rerun checks passed, but the log checks
-       themselves have not yet run there.
    * - Read rate of a lone LP with interleaved responses
      - Inside a stream of transfers, ingest and the key stream take one
        beat per cycle with interleaved returns (``make unit T=dma``). A
