@@ -1,5 +1,5 @@
 # ============================================================================
-# Makefile : lint, test and elab for both builds
+# Makefile : lint, elab, test, coverage and CI for both builds
 # ============================================================================
 BUILD    ?= large
 SEED     ?= 1
@@ -36,8 +36,15 @@ endif
 
 GPARAMS  := $(addprefix -G,$(PARAMS))
 SPARAMS  := $(addprefix -G ,$(PARAMS))
+
+# Every simulation is built with line, branch and cover-point counters, so
+# the runs of make test also give make coverage its data. COVERAGE=0 builds
+# without them.
+COVERAGE ?= 1
+COVFLAGS := $(if $(filter 1,$(COVERAGE)),--coverage-line --coverage-user)
+TB_COVFLAGS := $(if $(filter 1,$(COVERAGE)),dv/tb/coverage.vlt)
 VFLAGS   := --binary --timing --assert -j $(JOBS) -Irtl/include -Wno-fatal \
-            --x-assign unique --x-initial unique
+            --x-assign unique --x-initial unique $(COVFLAGS)
 UNITS    := $(sort $(patsubst dv/unit/%/files.f,%,$(wildcard dv/unit/*/files.f)))
 # Per-landing cases, plus the full cross with FULL=1, longest first by the
 # seconds noted in the lists. A case with no time noted is placed first.
@@ -47,8 +54,8 @@ CASES    := $(shell awk -F'[\#]' '{ split($$1, name, " "); split($$2, note, " ")
               $(CASE_LISTS) | sort -g -r -s -k1,1 | cut -d" " -f2)
 RESULTS  := $(OUT)/results.txt
 
-.PHONY: all lint test test_full elab unit case model results ci mutants sksc_full synth synth-all \
-        stream2000 print-params clean FORCE
+.PHONY: all lint test test_full elab unit case model results coverage ci mutants sksc_full synth \
+        synth-all stream2000 print-params clean FORCE
 
 all: test
 
@@ -84,7 +91,7 @@ unit:
 	@verilator $(VFLAGS) $(GPARAMS) -f dv/unit/$(T)/files.f --top-module tb_$(T) \
 	  -Mdir $(OUT)/unit/$(T) -o sim > $(OUT)/unit-$(T).build.log 2>&1 || \
 	  (tail -30 $(OUT)/unit-$(T).build.log; exit 1)
-	@cd $(OUT)/unit/$(T) && ./sim +verilator+seed+$(SEED) +verilator+rand+reset+2 +seed=$(SEED) $(UNIT_ARGS) \
+	@cd $(OUT)/unit/$(T) && rm -f coverage.dat && ./sim +verilator+seed+$(SEED) +verilator+rand+reset+2 +seed=$(SEED) $(UNIT_ARGS) \
 	  +outdir=$(CURDIR)/$(OUT)/unit/$(T) +python=$(PYTHON) > ../../unit-$(T).log 2>&1; rc=$$?; \
 	  tail -3 ../../unit-$(T).log; grep -q "TEST PASSED" ../../unit-$(T).log && test $$rc -eq 0
 
@@ -103,9 +110,17 @@ LANE_CASES := ptmul_n16384_l8 ptmul_n8192_l4 rotate_n16384_l8 rotate_n8192_l4 ct
 LANE_CASES += $(addsuffix _rb,$(LANE_CASES))
 LANE_FLOOR := $(if $(filter $(LANE_CASES),$(C)),+min_lane_use=75)
 
-$(OUT)/tb/sim: $(wildcard rtl/*/*.v rtl/include/*.vh dv/tb/*.sv dv/sva/*.sv dv/macro/*.v) rtl/bxm.f dv/tb/files.f
+# The flags file is rewritten only when the Verilator flags change, so a
+# run with another COVERAGE rebuilds the testbench. It is written while the
+# Makefile is read, because a prerequisite with a recipe would let the
+# unit benches take the job slots ahead of the testbench build.
+$(shell mkdir -p $(OUT)/tb && (echo '$(COVFLAGS)' | cmp -s - $(OUT)/tb/flags || \
+  echo '$(COVFLAGS)' > $(OUT)/tb/flags))
+
+$(OUT)/tb/sim: $(wildcard rtl/*/*.v rtl/include/*.vh dv/tb/*.sv dv/tb/*.vlt dv/sva/*.sv dv/macro/*.v) rtl/bxm.f \
+               dv/tb/files.f $(OUT)/tb/flags
 	@mkdir -p $(OUT)/tb $(TIMES)
-	$(call TIMED_CHECK,tb_build) verilator $(VFLAGS) $(GPARAMS) $(RAMFLAGS) -f rtl/bxm.f -f dv/tb/files.f --top-module bxm_tb \
+	$(call TIMED_CHECK,tb_build) verilator $(VFLAGS) $(GPARAMS) $(RAMFLAGS) $(TB_COVFLAGS) -f rtl/bxm.f -f dv/tb/files.f --top-module bxm_tb \
 	  -Mdir $(OUT)/tb -o sim > $(OUT)/tb.build.log 2>&1 || (tail -30 $(OUT)/tb.build.log; exit 1)
 
 case: $(OUT)/tb/sim
@@ -114,15 +129,18 @@ case: $(OUT)/tb/sim
 	@PYTHONPATH=dv/model $(PYTHON) -m bxm_model.cases $(C) --build $(BUILD) --seed $(SEED) \
 	  --out $(OUT)/cases/$(C) > $(OUT)/cases/$(C)/gen.log 2>&1 || (tail -20 $(OUT)/cases/$(C)/gen.log; exit 1)
 	@$(OUT)/tb/sim +case=$(CURDIR)/$(OUT)/cases/$(C) +seed=$(SEED) +verilator+seed+$(SEED) \
+	  +verilator+coverage+file+$(CURDIR)/$(OUT)/cases/$(C)/coverage.dat \
 	  $(TARGET_$(BUILD)_$(C)) $(LANE_FLOOR) \
 	  +verilator+rand+reset+2 > $(OUT)/cases/$(C)/sim.log 2>&1; rc=$$?; \
 	  tail -3 $(OUT)/cases/$(C)/sim.log; grep -q "TEST PASSED" $(OUT)/cases/$(C)/sim.log && test $$rc -eq 0
 
-# The 2,000-job stream of the build whose case list leaves it out
-STREAM_BUILD := small
+# The 2,000-job stream runs only here, for both builds, because one run
+# takes 35 to 50 CPU-minutes
+STREAM_BUILDS ?= large small
 
 stream2000:
-	$(MAKE) --no-print-directory case C=stream2000 BUILD=$(STREAM_BUILD)
+	@for build in $(STREAM_BUILDS); do \
+	  $(MAKE) --no-print-directory case C=stream2000 BUILD=$$build || exit 1; done
 
 # ----------------------------------------------------------------------------
 # Test: model self-test, every unit bench and every listed case
@@ -196,23 +214,44 @@ test_full:
 	@$(MAKE) --no-print-directory test FULL=1
 
 # ----------------------------------------------------------------------------
-# CI: both builds and the mutants, a time line per stage, one closing line
+# Coverage: merged from the last make test of each build
+# ----------------------------------------------------------------------------
+# Lines and branches of rtl/ and every cover point of dv/sva, from the
+# coverage.dat of each unit bench and case that the results list.
+# Exclusions and their reasons are kept in dv/coverage_exclude.txt.
+COV_OUT    := build/coverage
+COV_BUILDS ?= large small
+
+coverage:
+	@rm -f $(COV_OUT)/results.txt
+	@$(PYTHON) dv/coverage.py $(COV_OUT) dv/coverage_exclude.txt $(addprefix build/,$(COV_BUILDS))
+
+# ----------------------------------------------------------------------------
+# CI: both builds, coverage, formal and mutants, with a time line per stage
 # ----------------------------------------------------------------------------
 # Wall-clock and CPU seconds of one stage, its child processes included
 TIMED = /usr/bin/time -f "%e %U %S" -o build/stage-$(1).time $(2); rc=$$?; \
   tail -1 build/stage-$(1).time | awk '{ printf "stage $(1): %.0f s wall, %.0f s CPU\n", $$1, $$2 + $$3 }'
 
+# A stage that ends without its results file, or fails without a FAIL
+# line, adds one, so a missing target or a crash never reads as a pass.
 ci:
-	@mkdir -p build
+	@mkdir -p build $(COV_OUT) build/formal
 	@$(call TIMED,large,$(MAKE) --no-print-directory BUILD=large results)
 	@$(call TIMED,small,$(MAKE) --no-print-directory BUILD=small results)
+	@$(call TIMED,coverage,$(MAKE) --no-print-directory coverage > build/coverage.log 2>&1); \
+	  if [ ! -s $(COV_OUT)/results.txt ]; then echo "FAIL coverage_data coverage" > $(COV_OUT)/results.txt; fi
+	@rm -f build/formal/results.txt
+	@$(call TIMED,formal,$(MAKE) --no-print-directory formal > build/formal.log 2>&1); \
+	  if [ $$rc -ne 0 -o ! -s build/formal/results.txt ] && ! grep -qs '^FAIL' build/formal/results.txt; then \
+	    echo "FAIL formal formal" >> build/formal/results.txt; fi
 	@$(call TIMED,mutants,$(MAKE) --no-print-directory mutants > build/mutants.log 2>&1); \
 	  if [ $$rc -eq 0 ]; then echo "PASS mutants small"; else echo "FAIL mutants small"; fi > build/mutants.txt
 	@tail -1 build/mutants.log
 	@for build in large small; do echo "costliest checks, $$build build:"; \
 	  head -5 build/$$build/times.txt 2> /dev/null || echo "no times.txt for the $$build build"; done
 	@$(PYTHON) dv/summary.py dv/known_fail.txt build/large/results.txt build/small/results.txt \
-	  build/mutants.txt
+	  $(COV_OUT)/results.txt build/formal/results.txt build/mutants.txt
 
 # ----------------------------------------------------------------------------
 # Mutants: deliberate one-line faults, each run against its test on a copy
