@@ -1016,30 +1016,59 @@ checks that no body is written under a valid header.
 4.5 Cover points
 ----------------
 
-The cover points are listed below. Those in the checkers are
-``cover property`` statements and count under ``--coverage``.
+The cover points are ``cover property`` statements and covergroup bins in
+the checkers of ``dv/sva``. Every simulation is built with
+``--coverage-user``, so each one is counted in the run's coverage data,
+and ``make coverage`` (section 5.4) fails a checker file in which any
+point was never hit, summed over every unit bench and case of both builds.
+The checkers bound in the unit benches carry their own points (kills while
+running, FIFO full, the DMA ID shares and others), and the AXI4 checker and
+``bxm_top_cover`` carry those of the test plan, which are listed below.
+``bxm_top_cover`` is bound to ``bxm_top`` by ``dv/sva/bxm_top_cover.sv``
+and watches the command fetch, the control write queue of bxm_dma, the
+check results and the memory port.
 
-============================ ================= ===============================================
-Cover point                  Where             Event
-============================ ================= ===============================================
-c_reads_full                 AXI4 checker      32nd read burst outstanding
-c_writes_full                AXI4 checker      32nd write burst outstanding
-c_read_error                 AXI4 checker      SLVERR or DECERR on an R beat
-c_write_error                AXI4 checker      SLVERR or DECERR on a B
-c_read_stall                 AXI4 checker      RVALID held against RREADY low
-c_data_before_address        AXI4 checker      W beat accepted ahead of its AW
-c_reset_with_reads           AXI4 checker      reset with reads outstanding
-c_reset_with_writes          AXI4 checker      reset with writes outstanding
-every status code            completions       each of the 13 status codes written
-both in-flight indices       STATUS register   JOB0 and JOB1 set together
-phase wrap                   completions       second pass over a ring, phase 0 (ring_wrap_min)
-every opcode, N and l        case list         each operation at each size of the build
-kill with reads outstanding  bxm_dma checker   kill_valid while 32 reads are outstanding
-============================ ================= ===============================================
+============================ =============== ===================================================
+Cover point                  Where           Event
+============================ =============== ===================================================
+c_reads_full                 AXI4 checker    32nd read burst outstanding
+c_writes_full                AXI4 checker    32nd write burst outstanding
+c_read_error                 AXI4 checker    SLVERR or DECERR on an R beat
+c_write_error                AXI4 checker    SLVERR or DECERR on a B
+c_read_stall                 AXI4 checker    RVALID held against RREADY low
+c_data_before_address        AXI4 checker    W beat accepted ahead of its AW
+c_reset_with_reads           AXI4 checker    reset with reads outstanding
+c_reset_with_writes          AXI4 checker    reset with writes outstanding
+cg_sizes (28 bins)           bxm_top_cover   each operation completing OK at N = 4,096, at the
+                                             build's largest N, at one limb (two for MODDROP)
+                                             and at LMAX limbs
+cg_classes, cp_class_op      bxm_top_cover   each malformed class with each of the seven
+(65 bins)                                    operations, except GALOIS, which only ROTATE can
+                                             raise, and MALFORMED also with an opcode that
+                                             names no operation
+cg_classes, cp_end (2 bins)  bxm_top_cover   a completion with WATCHDOG and one with RESET
+cg_rings (8 bins)            bxm_top_cover   a completion on each ring with phase 1 and with
+                                             phase 0, the latter only after the ring wrapped
+c_read_reordered             bxm_top_cover   first R beat of a burst that overtakes an older one
+c_read_interleaved           bxm_top_cover   R beat of another ID inside a burst
+c_read_ids_all               bxm_top_cover   all 32 read IDs outstanding
+c_read_split_4k,             bxm_top_cover   a burst shorter than 16 beats that ends on a 4 KiB
+c_write_split_4k                             boundary
+c_read_slverr, _decerr       bxm_top_cover   each error response on an R beat
+c_write_slverr, _decerr      bxm_top_cover   each error response on a B
+c_jobs_both_barrier          bxm_top_cover   both job slots busy while a command with the
+                                             barrier flag waits in dispatch
+c_scrub_after_abort          bxm_top_cover   scrub of a job slot whose job was killed
+c_ecc_single, c_ecc_double   bxm_top_cover   a corrected and an uncorrectable scratchpad read
+c_pin_reset_<phase>,         bxm_top_cover   the pin reset or a software reset starting while
+c_soft_reset_<phase>                         key reads are open (key_stream), a slot load is
+                                             busy (slot_load) or a body or write burst is
+                                             open (write_back)
+============================ =============== ===================================================
 
-The first eight rows are existing. The phase wrap is checked by
-ring_wrap_min and ring_wrap_max, whose waits expect phase 0 on the
-second pass, and the other four of the last five rows are planned.
+The operation of a completion is taken from the command fetch by its tag,
+and the size of a job from its first header, so a case that reuses a tag
+for another operation may count one completion under the wrong operation.
 
 4.6 Long streams
 ----------------
@@ -1142,11 +1171,17 @@ runtime is then compiled once per run rather than once per bench. The
 wall-clock and CPU seconds of every check are written to
 ``build/<build>/times.txt``, costliest first.
 
-stream2000 is listed for the large build only, because one run takes
-about 35 CPU-minutes there and more on the small build (section 4.6).
-``make stream2000`` runs it on the small build, and
-``STREAM_BUILD=large`` selects the large one instead. ring_wrap_max and
-stream2000 are the slowest cases of the lists.
+stream2000 is in no case list, because one run takes about 35
+CPU-minutes on the large build and 50 on the small one (section 4.6).
+A release runs it with ``make stream2000``, which runs both builds, one
+after the other (``STREAM_BUILDS`` names fewer). ring_wrap_max is the
+slowest case of the lists.
+
+Every Verilator build of ``make test``, the unit benches and the
+testbench alike, carries line, branch and cover-point counters, and every
+run writes its ``coverage.dat`` into its own folder, which
+``make coverage`` merges (section 5.4). ``COVERAGE=0`` builds without
+them.
 
 ``make mutants`` runs the mutant table ``dv/mutants/table.tsv`` on the
 small build. Each row is a deliberate one-line RTL fault, given as old
@@ -1174,9 +1209,10 @@ malformed cases of the large build that its list names, the slot loads
 and the reset cases. Every case of the review tables of sections 4.3
 and 4.4 runs in each landing on at least the small build, and the runs
 of the same cases at the large build's maximum size are in its full
-list. The 2,000-job stream runs in each landing on the large build. Its
-200-job forms (stream and stream_mix) and the query chains are in the
-full lists, except stream_mix on the small build. The full list holds
+list. The 200-job stream with every operation and every malformed class
+(stream_mix) runs in each landing on both builds. The other 200-job
+streams (stream and stream_all) and the query chains are in the full
+lists, and the 2,000-job stream runs only in ``make stream2000``. The full list holds
 the rest, including these cases on both builds: mal_range_last_nmax,
 mal_range_last_a_nmax, mal_range_key_last, mal_range_key_last_nmax,
 mal_range_pt_last_nmax, reset_idle, reset_key_stream,
@@ -1209,8 +1245,9 @@ review cases, large            N = 4,096 forms                               ctm
                                                                              ecc_double_relin_nmax, the _rb
                                                                              cases, ctmul_back_to_back
 review cases, small            all                                           none
-stream2000                     large                                         small, through ``make stream2000``
-stream_mix                     small                                         large
+stream2000                     none                                          neither, both builds run through
+                                                                             ``make stream2000``
+stream_mix                     both builds                                   none
 stream, chain_sum,             none                                          both builds
 chain_equality
 ============================== ============================================= =====================================
@@ -1262,14 +1299,77 @@ row of that bench, and a mutant build compiles only the files that its
 fault changes. The large build's benches are not built in a landing,
 so the large sksc bench of row M20 starts from an empty cache. One row
 of each bench runs ahead of the others to fill the cache. ``MUTANT_WORKERS`` rows run at a time, by default half
-of ``PAR`` rounded up, each with two compile jobs.
+of ``PAR`` rounded up, each with two compile jobs. The verdict line of
+each row gives its wall-clock seconds, build and test together.
 
-5.4 CI
+5.4 Coverage
+------------
+
+``make coverage`` merges the ``coverage.dat`` of every unit bench and
+case that the last ``make test`` of each build ran, with
+``verilator_coverage``, and writes its lcov form. ``dv/coverage.py``
+reads both and writes ``build/coverage/report.txt`` with the line and
+branch figures of every file of ``rtl/``, of every unit folder and of the
+whole, the exclusions and every cover point with its count, and
+``build/coverage/results.txt`` with one verdict line per figure. A line
+that it cannot parse, a passed check that left no coverage data, or an
+exclusion that matches no point fails ``coverage_data``. A check that
+failed stops in ``$fatal`` without data and is reported by ``make test``.
+
+The goals are listed below. A unit folder or the whole with either
+figure under its goal fails, and so does a checker file with a cover
+point that no run hit, or a ``cover property`` that no run compiled.
+
+============================== ======================= =====================
+Figure                         Goal                    Result line
+============================== ======================= =====================
+lines of rtl/ as a whole       90%                     coverage_total
+branches of rtl/ as a whole    90%                     coverage_total
+lines and branches of a unit   90% each                coverage_<folder>
+cover points of a checker file every point hit once    cover_<file>
+============================== ======================= =====================
+
+Branches are the arms of every ``if``, ``else`` and ``case`` item that
+Verilator counts, and a line counts as covered when any of its points
+was hit in any instance.
+
+In the testbench build, ``dv/tb/coverage.vlt`` turns the counters off in
+the lane leaves (bxm_barrett, bxm_mul, bxm_modadd, bxm_modsub,
+bxm_mulred, the NTT butterfly and the lanes of bxm_bconv, bxm_mmul and
+bxm_ksw), in ``bxm_ntt_defs.vh`` and in bxm_cmd_set, whose loop bodies
+run in every cycle. With them counted, a top-level case took twice the
+CPU time. The figures of these files come from the unit benches, which
+instantiate them.
+
+An exclusion is allowed only for code that no input can reach, such as
+the default arm of a complete case. Each one is a line of
+``dv/coverage_exclude.txt`` with the file, the line, ``line`` or
+``branch`` and the reason, and the report counts them.
+
+5.5 CI
 ------
 
-``make ci`` runs the per-landing checks of the large build, those of
-the small build and the mutants, in that order. It prints one line per
-stage with the stage's wall-clock and CPU seconds, children included,
-the five costliest checks of each build from ``times.txt``, then each
-failure and the totals. ``.ci/run`` prints the same line for its
-package installation. The measured results are kept in the README.
+``make ci`` runs five stages in order: the per-landing checks of the
+large build, those of the small build, ``make coverage``,
+``make formal`` and ``make mutants``. It prints one line per stage with
+the stage's wall-clock and CPU seconds, children included, the five
+costliest checks of each build from ``times.txt``, then each failure and
+the totals. ``.ci/run`` prints the same line for its package
+installation. The measured results are kept in the README.
+
+Each stage leaves a results file of ``PASS name build`` and
+``FAIL name build`` lines, which ``dv/summary.py`` reads with the
+known-failure list. The coverage lines carry ``coverage`` and the formal
+lines ``formal`` in place of a build, so a known failure of either is
+listed with that word. A stage that ends without its results file, or
+exits non-zero without a FAIL line, gets one (``coverage_data`` or
+``formal``), so a missing target or a crash fails the run.
+
+A new case joins a list as one line, its name and, after ``#``, its CPU
+seconds of generation and simulation on one core. A listed time orders
+the run and nothing else, and a case without one runs first. A case
+adds its own CPU time to its build's stage and about a second of
+coverage merging, and it adds no testbench build. A third build joins
+``make ci`` as one more stage line and one more results file given to
+``dv/summary.py`` and ``COV_BUILDS``, and it adds a testbench build of
+its own.

@@ -13,6 +13,7 @@ import pathlib
 import shutil
 import subprocess
 import sys
+import time
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv/mutants/table.tsv"
@@ -143,6 +144,12 @@ def row_build(test, build):
 
 
 def run_one(row, place, build, accepted, quick):
+    started = time.monotonic()
+    ident, unit, kind, verdict = run_row(row, place, build, accepted, quick)
+    return ident, unit, kind, verdict, time.monotonic() - started
+
+
+def run_row(row, place, build, accepted, quick):
     ident, unit, _, _, kind, _, new, test = row
     target = WORK / ident
     copy_tree(target)
@@ -198,7 +205,7 @@ def main():
             place = locate(row[2], int(row[3]), row[5])
         except Unplaced as reason:
             print(f"{row[0]}: {row[2]}:{row[3]} not found: {reason}", file=sys.stderr)
-            verdicts.append((row[0], row[1], row[4], "unplaced"))
+            verdicts.append((row[0], row[1], row[4], "unplaced", 0.0))
             continue
         if place != (row[2], int(row[3])):
             print(f"{row[0]}: line found at {place[0]}:{place[1]}")
@@ -219,10 +226,10 @@ def main():
     with concurrent.futures.ThreadPoolExecutor(args.workers) as pool:
         verdicts += list(pool.map(lambda item: run_one(item[0], item[1], args.build, accepted, quick), placed))
     verdicts.sort()
-    for ident, unit, kind, verdict in verdicts:
-        print(f"{ident} {unit} {kind} {verdict}")
+    for ident, unit, kind, verdict, seconds in verdicts:
+        print(f"{ident} {unit} {kind} {verdict} {seconds:.0f} s")
 
-    survivors = [ident for ident, _, _, verdict in verdicts
+    survivors = [ident for ident, _, _, verdict, _ in verdicts
                  if verdict not in ("killed", "proved", "waived")]
     print(f"mutants: {len(verdicts) - len(survivors)} killed or accepted of {len(verdicts)}; "
           f"not killed: {' '.join(survivors) or 'none'}")
