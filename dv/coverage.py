@@ -74,13 +74,17 @@ def read_info(path):
         elif key == "BRDA":
             line, block, arm, taken = value.split(",")
             count = 0 if taken == "-" else int(taken)
-            branches[source][(int(line), block, arm)] = count
+            # The same arm comes once per hierarchy that the runs saw, so
+            # it counts once and as hit when any instance hit it
+            key = (int(line), block, arm)
+            branches[source][key] = max(branches[source].get(key, 0), count)
         elif source is None and key != "TN":
             raise Unparsed(f"{path}:{number}: {text} outside a record")
     return lines, branches
 
 
-# Exclusions: file, line, kind (line or branch) and the reason, one a line
+# Exclusions: file, line or first-last, kind (line, branch or all) and the
+# reason, one a line. Every entry must remove at least one point.
 def read_exclusions(path, lines, branches, problems):
     excluded = []
     for number, text in enumerate(path.read_text().splitlines(), start=1):
@@ -88,19 +92,26 @@ def read_exclusions(path, lines, branches, problems):
         if not text:
             continue
         fields = text.split(None, 3)
-        if len(fields) < 4 or fields[2] not in ("line", "branch") or not fields[1].isdigit():
-            problems.append(f"{path}:{number}: needs file, line, line or branch, and a reason")
+        span = re.fullmatch(r"(\d+)(?:-(\d+))?", fields[1]) if len(fields) > 1 else None
+        if len(fields) < 4 or fields[2] not in ("line", "branch", "all") or not span:
+            problems.append(f"{path}:{number}: needs file, line or range, line, branch or all, and a reason")
             continue
-        source, line, kind, reason = fields[0], int(fields[1]), fields[2], fields[3]
-        if kind == "line" and line in lines.get(source, {}):
-            del lines[source][line]
-        elif kind == "branch" and any(key[0] == line for key in branches.get(source, {})):
-            for key in [key for key in branches[source] if key[0] == line]:
+        source, kind, reason = fields[0], fields[2], fields[3]
+        first = int(span.group(1))
+        last = int(span.group(2) or first)
+        removed = 0
+        if kind in ("line", "all"):
+            for line in [line for line in lines.get(source, {}) if first <= line <= last]:
+                del lines[source][line]
+                removed += 1
+        if kind in ("branch", "all"):
+            for key in [key for key in branches.get(source, {}) if first <= key[0] <= last]:
                 del branches[source][key]
-        else:
-            problems.append(f"{path}:{number}: no {kind} point at {source}:{line}")
+                removed += 1
+        if not removed:
+            problems.append(f"{path}:{number}: no {kind} point at {source}:{fields[1]}")
             continue
-        excluded.append((source, line, kind, reason))
+        excluded.append((source, fields[1], kind, reason))
     return excluded
 
 
