@@ -1343,8 +1343,11 @@ instantiate them.
 
 An exclusion is allowed only for code that no input can reach, such as
 the default arm of a complete case. Each one is a line of
-``dv/coverage_exclude.txt`` with the file, the line, ``line`` or
-``branch`` and the reason, and the report counts them.
+``dv/coverage_exclude.txt`` with the file, a line or a range of lines,
+``line``, ``branch`` or ``all``, and the reason, and the report counts
+them. The present entries are the constant functions of the CRC and RAM
+leaves, which Verilator counts but which run only while the design is
+elaborated, because only localparams call them.
 
 5.5 CI
 ------
