@@ -104,12 +104,33 @@ Figures name the make target that measured them.
        than that. A register on the selected modulus inside each lane, or
        at the broadcast, would give the margin back.
    * - Per-landing CI time above its aim
-     - ``.ci/run`` is meant to stay within about 60 CPU-minutes. On a clean
-       clone of the merged tree it took 109.0 CPU-minutes and 52.6 minutes
-       of wall-clock time on 8 shared cores (``.ci/run`` stage lines),
-       against 151.5 CPU-minutes with the earlier lists. stream2000 on
-       the large build (33.7), the mutant table (21.4) and the two
-       testbench builds (17.9) stay in every landing and take most of it.
+     - ``.ci/run`` is meant to stay within about 60 CPU-minutes, so that a
+       two-core machine finishes well inside the landing limit. The lists
+       before the coverage counters took 109.0 CPU-minutes
+       (``.ci/run`` stage lines). With the counters, stream2000 moved to
+       ``make stream2000`` and stream_mix added to the large list, the
+       small stage alone took 53.1 CPU-minutes on a heavily loaded
+       machine, summed over the checks of ``make test BUILD=small``, and
+       ``make coverage`` took 5 CPU-seconds. The large, formal and mutant
+       stages were not timed, and the whole per-landing run has not been
+       timed by ``.ci/run`` since.
+   * - Cover points missed in the per-landing runs
+     - ``make coverage`` over the small build's unit benches and
+       per-landing cases hit every cover point of the unit checkers but
+       ``c_kill_streaming`` of the bxm_ksw checker (a kill while a key
+       request waits), and missed these points of ``bxm_top_cover``:
+       all 32 read IDs in use at once, both job slots busy with a barrier
+       waiting, a corrected scratchpad read, phase 0 on rings 1 to 3, a
+       WATCHDOG or RESET completion, and a pin or software reset during
+       key streaming or write-back. Their cases (barrier, ring_wrap_min,
+       ecc_single, reset_key_stream, soft_reset_key_stream) are in the full
+       lists, and no case yet expires a watchdog or resets during
+       write-back. In that run the operation of a failed job was taken from
+       a tag map that proved unreliable, so most class and operation pairs
+       read as missed. The operation now comes from the job itself, which
+       has been run only on the cases named in the README. The large build
+       was not run with the counters, so its share of the merged figures is
+       not known.
    * - Oversized programs only reachable in the unit bench
      - The slot load limits the size of B to L + 2, so no loaded slot yields a
        program larger than the scratchpad, and the limb-count rule for

@@ -86,6 +86,8 @@ module bxm_top_cover #(
   // ==========================================================================
   // Opcode of every fetched command, by tag
   // ==========================================================================
+  // Only rejected commands, which never get a job slot, take their opcode
+  // from here
   logic [`BXM_OP_W-1:0] op_of_tag [0:65535];
   logic [          1:0] fetch_beat;
 
@@ -137,7 +139,7 @@ module bxm_top_cover #(
   wire [    `BXM_ADDR_W-1:0] cpl_addr = dctl_uop[`BXM_DOUT_ADDR];
   wire [  `BXM_STATUS_W-1:0] cpl_status = dctl_data[`BXM_CPL_STATUS];
   wire                      cpl_phase = dctl_data[`BXM_CPL_PHASE];
-  wire [      `BXM_OP_W-1:0] cpl_op = op_of_tag[dctl_data[`BXM_CPL_TAG]];
+  wire [      `BXM_OP_W-1:0] cpl_op = cpl_free ? op_of_tag[dctl_data[`BXM_CPL_TAG]] : job_op[cpl_job];
 
   logic [1:0] cpl_ring;
 
@@ -152,8 +154,11 @@ module bxm_top_cover #(
     end
   end
 
-  // Sizes of the jobs that completed OK
-  wire       job_ok = cpl_fire && !cpl_free && cpl_status == `BXM_ST_OK && job_sized[cpl_job];
+  // Sizes of the jobs that passed their header checks. A job that ends
+  // with NOISE counts as well, because a multiply of one limb has no budget
+  // with the test moduli and would leave its bin unreachable.
+  wire       job_ok = cpl_fire && !cpl_free && job_sized[cpl_job] &&
+      (cpl_status == `BXM_ST_OK || cpl_status == `BXM_ST_NOISE);
   wire [7:0] op_nmin = (job_ok && job_logn[cpl_job] == 2'd0) ? job_op[cpl_job] : 8'd0;
   wire [7:0] op_nmax = (job_ok && job_logn[cpl_job] == NMAX_CODE) ? job_op[cpl_job] : 8'd0;
   wire       lmin = job_limbs[cpl_job] == ((job_op[cpl_job] == `BXM_OP_MODDROP) ? 4'd2 : 4'd1);

@@ -70,23 +70,35 @@ the latter into a virtual environment, and runs the test command:
 make ci
 ```
 
-`make ci` runs the per-landing checks of the large build, then those of
-the small build, then the mutant table on the small build. It prints the
-wall-clock and CPU seconds of each stage, the five costliest checks of
-each build and one line with the totals. Tests listed in
-dv/known_fail.txt are reported but do not fail the run; each is
-explained in doc/known_issues.rst. A release also runs
+`make ci` runs five stages: the per-landing checks of the large build,
+those of the small build, coverage, formal and the mutant table on the
+small build. It prints the wall-clock and CPU seconds of each stage, the
+five costliest checks of each build and one line with the totals. Tests
+listed in dv/known_fail.txt are reported but do not fail the run; each
+is explained in doc/known_issues.rst. A release also runs
 `make test_full BUILD=large`, `make test_full BUILD=small` and
 `make stream2000`. Single steps are `make lint`, `make elab`,
-`make test`, `make unit T=<bench>` and `make case C=<case>`, each with
-`BUILD=large` or `BUILD=small`. Checks run one per core by default, and
-`PAR=<n>` sets another count. Every run of `make test` writes the
-wall-clock and CPU seconds of each check to `build/<build>/times.txt`.
+`make test`, `make coverage`, `make unit T=<bench>` and
+`make case C=<case>`, each with `BUILD=large` or `BUILD=small`. Checks
+run one per core by default, and `PAR=<n>` sets another count. Every run
+of `make test` writes the wall-clock and CPU seconds of each check to
+`build/<build>/times.txt`.
+
+Every simulation is built with Verilator's line, branch and cover-point
+counters, so the runs of `make test` are also the coverage runs.
+`make coverage` merges the data of the last `make test` of both builds
+and writes `build/coverage/report.txt` with the line and branch figures
+of every RTL file and unit and every cover point (doc/verification.rst,
+sections 4.5 and 5.4). The formal stage runs `make formal`, which
+writes `build/formal/results.txt`. That target is not yet in the tree, so
+the stage reports `FAIL formal formal`, which is listed as a known
+failure.
 
 The checks held by each list are given below. The case lists are
 dv/tb/cases_large.txt and dv/tb/cases_small.txt for each landing, and
 dv/tb/cases_large_full.txt and dv/tb/cases_small_full.txt for the rest
-(doc/verification.rst, section 5.2).
+(doc/verification.rst, section 5.2). A case that leaves a per-landing
+list moves to the full list of its build or to a named release target.
 
 | Check | Per landing (`make ci`) | Release only |
 |---|---|---|
@@ -97,26 +109,53 @@ dv/tb/cases_large_full.txt and dv/tb/cases_small_full.txt for the rest
 | Interrupts, barrier, ring wrap, rejected commands beside other jobs, rotations by g other than 2N - 1 at N = 4,096 | | both builds (`make test_full`) |
 | Multiply cycle targets and lane-use floors | both builds | |
 | Review-table cases | both builds at N = 4,096, small build at its largest size and with reordering | large build at its largest size and with reordering (`make test_full BUILD=large`) |
-| 2,000-job stream (stream2000) | large build | small build (`make stream2000`) |
-| 200-job streams (stream, stream_mix) and query chains | stream_mix on the small build | the others (`make test_full`) |
+| 200-job stream with every operation and malformed class (stream_mix) | both builds | |
+| Other 200-job streams (stream, stream_all) and query chains | | both builds (`make test_full`) |
+| 2,000-job stream (stream2000) | | both builds (`make stream2000`) |
+| Coverage of lines, branches and cover points | both builds, merged | |
+| Formal proofs (`make formal`) | yes | |
 | Mutant table | small build | |
 | Exhaustive Shenoy-Kumaresan sweep | | `make sksc_full` |
 
-The per-landing run time is given below, read from the stage lines of
-`.ci/run` on a clean clone of the merged tree, on 8 cores shared with
-synthesis runs. The present lists were run before the fold operands of
-bxm_sksc_const gained their register, which changes no check's cost.
+The per-landing run time is given below. The first two rows were read
+from the stage lines of `.ci/run` on a clean clone of the merged tree,
+on 8 cores shared with synthesis runs. The present lists, with the
+coverage counters, the coverage and formal stages and stream2000 moved
+out, have not yet been timed by `.ci/run`.
 
 | Run | Wall-clock | CPU time | Aim | Measured by |
 |---|---|---|---|---|
 | Per-landing CI, earlier lists | 51.1 min | 151.5 CPU-min (large 89.0, small 45.7, mutants 16.7) | 60 CPU-min | `.ci/run` (stage lines) |
-| Per-landing CI, present lists | 52.6 min | 109.0 CPU-min (large 60.2, small 27.1, mutants 21.4, setup 0.3) | 60 CPU-min | `.ci/run` (stage lines) |
+| Per-landing CI, lists before coverage | 52.6 min | 109.0 CPU-min (large 60.2, small 27.1, mutants 21.4, setup 0.3) | 60 CPU-min | `.ci/run` (stage lines) |
 
-The present lists still miss the aim, because three items stay in every
-landing. stream2000 on the large build takes 33.7 CPU-minutes, the
-mutant table 21.4 and the two testbench builds 17.9, most of it in the
-C++ compiler. The large build's wall-clock time is set by stream2000,
-a single simulation of 34.5 minutes.
+The cost of the coverage counters was measured on the small build,
+check by check, with the checks of `make test BUILD=small PAR=3` and single runs of
+the same binaries, on 8 cores that carried about 25 to 45 runnable jobs
+of other work. Such load inflates CPU seconds as well, so the figures
+below compare builds more reliably than they predict a quiet run.
+
+| Check, small build | Without counters | All counters | Counters without the lane leaves | Measured by |
+|---|---|---|---|---|
+| Testbench build | 569 CPU-s | 879 CPU-s | 780 CPU-s | `make test BUILD=small` (tb_build) |
+| ctmul_n4096_l4, simulation | 16.6 CPU-s | 33.9 CPU-s | 24.9 CPU-s | the testbench run on one case folder |
+| Unit benches, all 15 | | 875 CPU-s | | `make test BUILD=small` (unit_*) |
+| Top-level cases, all 83 | | | 1,413 CPU-s | `make test BUILD=small` (top_*) |
+| Coverage merge and report | | | 5 CPU-s | `make coverage` |
+
+The lanes, arithmetic leaves and the LP-set decoder of bxm_cmd are
+therefore counted from their unit benches only (doc/verification.rst,
+section 5.4). The large build was not timed with the counters, because
+its testbench build could not be run in the time available, and the
+mutant stage was not timed again.
+
+The small stage came to 53.1 CPU-minutes in that run (lint 41 s,
+elaboration 49 s, model 31 s, unit benches 875 s, testbench build 780 s,
+cases 1,413 s), against 27.1 CPU-minutes without the counters on a less
+loaded machine. On its own that is close to the aim of 60 CPU-minutes,
+and the large stage, the mutants and the formal proofs come on top, so
+the per-landing run misses its aim. The miss is listed in
+doc/known_issues.rst. The largest single simulation of the lists is
+stream_mix on the small build, 328 CPU-s with the counters.
 
 ## Measured results
 
