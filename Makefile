@@ -145,9 +145,10 @@ stream2000:
 # ----------------------------------------------------------------------------
 # Test: model self-test, every unit bench and every listed case
 # ----------------------------------------------------------------------------
-# Every residue tuple of three primes below 2^10, about 18 minutes
+# Every residue tuple of three primes below 2^10, about 18 minutes, built
+# without coverage counters because make coverage does not read it
 sksc_full:
-	$(MAKE) --no-print-directory unit T=sksc UNIT_ARGS=+toy_full
+	$(MAKE) --no-print-directory unit T=sksc UNIT_ARGS=+toy_full COVERAGE=0
 
 model:
 	PYTHONPATH=dv/model $(PYTHON) -m pytest -q dv/model
