@@ -110,25 +110,22 @@ LANE_CASES := ptmul_n16384_l8 ptmul_n8192_l4 rotate_n16384_l8 rotate_n8192_l4 ct
 LANE_CASES += $(addsuffix _rb,$(LANE_CASES))
 LANE_FLOOR := $(if $(filter $(LANE_CASES),$(C)),+min_lane_use=75)
 
-# The flags file is rewritten only when the Verilator flags change, so a
-# run with another COVERAGE rebuilds the testbench. It is written while the
-# Makefile is read, because a prerequisite with a recipe would let the
-# unit benches take the job slots ahead of the testbench build.
-$(shell mkdir -p $(OUT)/tb && (echo '$(COVFLAGS)' | cmp -s - $(OUT)/tb/flags || \
-  echo '$(COVFLAGS)' > $(OUT)/tb/flags))
+# A testbench without counters has its own folder, so COVERAGE=0 never
+# leaves a binary that make coverage would take for a counted one
+TB       := $(OUT)/tb$(if $(COVFLAGS),,-plain)
 
-$(OUT)/tb/sim: $(wildcard rtl/*/*.v rtl/include/*.vh dv/tb/*.sv dv/tb/*.vlt dv/sva/*.sv dv/macro/*.v) rtl/bxm.f \
-               dv/tb/files.f $(OUT)/tb/flags
-	@mkdir -p $(OUT)/tb $(TIMES)
+$(TB)/sim: $(wildcard rtl/*/*.v rtl/include/*.vh dv/tb/*.sv dv/tb/*.vlt dv/sva/*.sv dv/macro/*.v) rtl/bxm.f \
+           dv/tb/files.f
+	@mkdir -p $(TB) $(TIMES)
 	$(call TIMED_CHECK,tb_build) verilator $(VFLAGS) $(GPARAMS) $(RAMFLAGS) $(TB_COVFLAGS) -f rtl/bxm.f -f dv/tb/files.f --top-module bxm_tb \
-	  -Mdir $(OUT)/tb -o sim > $(OUT)/tb.build.log 2>&1 || (tail -30 $(OUT)/tb.build.log; exit 1)
+	  -Mdir $(TB) -o sim > $(OUT)/tb.build.log 2>&1 || (tail -30 $(OUT)/tb.build.log; exit 1)
 
-case: $(OUT)/tb/sim
+case: $(TB)/sim
 	@test -n "$(C)" || (echo "usage: make case C=<name>" && exit 2)
 	@rm -rf $(OUT)/cases/$(C) && mkdir -p $(OUT)/cases/$(C)
 	@PYTHONPATH=dv/model $(PYTHON) -m bxm_model.cases $(C) --build $(BUILD) --seed $(SEED) \
 	  --out $(OUT)/cases/$(C) > $(OUT)/cases/$(C)/gen.log 2>&1 || (tail -20 $(OUT)/cases/$(C)/gen.log; exit 1)
-	@$(OUT)/tb/sim +case=$(CURDIR)/$(OUT)/cases/$(C) +seed=$(SEED) +verilator+seed+$(SEED) \
+	@$(TB)/sim +case=$(CURDIR)/$(OUT)/cases/$(C) +seed=$(SEED) +verilator+seed+$(SEED) \
 	  +verilator+coverage+file+$(CURDIR)/$(OUT)/cases/$(C)/coverage.dat \
 	  $(TARGET_$(BUILD)_$(C)) $(LANE_FLOOR) \
 	  +verilator+rand+reset+2 > $(OUT)/cases/$(C)/sim.log 2>&1; rc=$$?; \
@@ -183,7 +180,7 @@ $(RESDIR)/unit_%: FORCE
 	  > $(OUT)/unit-$*.make.log 2>&1; \
 	  $(call VERDICT,unit_$*)
 
-$(RESDIR)/top_%: $(OUT)/tb/sim FORCE
+$(RESDIR)/top_%: $(TB)/sim FORCE
 	@mkdir -p $(RESDIR); if $(call TIMED_CHECK,top_$*) $(MAKE) --no-print-directory case C=$* > $(OUT)/case-$*.make.log 2>&1; \
 	  $(call VERDICT,top_$*)
 
@@ -200,7 +197,7 @@ MODEL_CHECK  := $(if $(filter small,$(BUILD)),$(RESDIR)/model)
 results:
 	@rm -rf $(RESDIR) $(TIMES) && mkdir -p $(RESDIR) $(TIMES)
 	@for list in $(CASE_LISTS); do test -f $$list || echo "FAIL $$list $(BUILD)" >> $(RESDIR)/case_lists; done
-	@$(MAKE) --no-print-directory -k -j $(PAR) $(OUT)/tb/sim $(RESDIR)/lint $(RESDIR)/elab $(MODEL_CHECK) \
+	@$(MAKE) --no-print-directory -k -j $(PAR) $(TB)/sim $(RESDIR)/lint $(RESDIR)/elab $(MODEL_CHECK) \
 	  $(UNIT_CHECKS) $(addprefix $(RESDIR)/top_,$(CASES)) > /dev/null 2>&1 || true
 	@test -f $(RESDIR)/top_$(firstword $(CASES)) || echo "FAIL tb_build $(BUILD)" > $(RESDIR)/tb_build
 	@cat $(RESDIR)/* > $(RESULTS)
