@@ -129,14 +129,14 @@ out, have not yet been timed by `.ci/run`.
 | Per-landing CI, lists before coverage | 52.6 min | 109.0 CPU-min (large 60.2, small 27.1, mutants 21.4, setup 0.3) | 60 CPU-min | `.ci/run` (stage lines) |
 
 The cost of the coverage counters was measured on the small build,
-check by check, with the checks of `make test BUILD=small PAR=3` and single runs of
-the same binaries, on 8 cores that carried about 25 to 45 runnable jobs
+from the checks of `make test BUILD=small PAR=3` and from single runs of
+the same commands, on 8 cores that carried about 25 to 45 runnable jobs
 of other work. Such load inflates CPU seconds as well, so the figures
 below compare builds more reliably than they predict a quiet run.
 
 | Check, small build | Without counters | All counters | Counters without the lane leaves | Measured by |
 |---|---|---|---|---|
-| Testbench build | 569 CPU-s | 879 CPU-s | 780 CPU-s | `make test BUILD=small` (tb_build) |
+| Testbench build | 569 CPU-s | 879 CPU-s | 780 CPU-s | `make test BUILD=small` (tb_build), the first and last at two compile jobs |
 | ctmul_n4096_l4, simulation | 16.6 CPU-s | 33.9 CPU-s | 24.9 CPU-s | the testbench run on one case folder |
 | Unit benches, all 15 | | 875 CPU-s | | `make test BUILD=small` (unit_*) |
 | Top-level cases, all 83 | | | 1,413 CPU-s | `make test BUILD=small` (top_*) |
@@ -144,9 +144,8 @@ below compare builds more reliably than they predict a quiet run.
 
 The lanes, arithmetic leaves and the LP-set decoder of bxm_cmd are
 therefore counted from their unit benches only (doc/verification.rst,
-section 5.4). The large build was not timed with the counters, because
-its testbench build could not be run in the time available, and the
-mutant stage was not timed again.
+section 5.4). The large build and the mutant stage have not been timed
+with the counters.
 
 The small stage came to 53.1 CPU-minutes in that run (lint 41 s,
 elaboration 49 s, model 31 s, unit benches 875 s, testbench build 780 s,
@@ -154,8 +153,8 @@ cases 1,413 s), against 27.1 CPU-minutes without the counters on a less
 loaded machine. On its own that is close to the aim of 60 CPU-minutes,
 and the large stage, the mutants and the formal proofs come on top, so
 the per-landing run misses its aim. The miss is listed in
-doc/known_issues.rst. The largest single simulation of the lists is
-stream_mix on the small build, 328 CPU-s with the counters.
+doc/known_issues.rst. The longest simulation of the small list is
+stream_mix, 328 CPU-s with the counters.
 
 ## Measured results
 
