@@ -136,8 +136,8 @@ case: $(TB)/sim
 STREAM_BUILDS ?= large small
 
 stream2000:
-	@for build in $(STREAM_BUILDS); do \
-	  $(MAKE) --no-print-directory case C=stream2000 BUILD=$$build || exit 1; done
+	@status=0; for build in $(STREAM_BUILDS); do \
+	  $(MAKE) --no-print-directory case C=stream2000 BUILD=$$build || status=1; done; exit $$status
 
 # ----------------------------------------------------------------------------
 # Test: model self-test, every unit bench and every listed case
