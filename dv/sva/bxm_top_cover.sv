@@ -9,64 +9,64 @@ module bxm_top_cover #(
     parameter int LOGN_MAX = 14,
     parameter int LMAX     = 8
 ) (
-    input logic                                         clk,
-    input logic                                         rst,
-    input logic                                         srst_req,
+    input logic                                   clk,
+    input logic                                   rst,
+    input logic                                   srst_req,
     // Commands and completions
-    input logic                                         f_rsp_valid,
-    input logic [                           AXI_DW-1:0] f_rsp_data,
-    input logic                                         f_rsp_last,
-    input logic                                         dctl_valid,
-    input logic                                         dctl_ready,
-    input logic [                     `BXM_DOUT_W-1:0] dctl_uop,
-    input logic [                                511:0] dctl_data,
-    input logic [      `BXM_RINGS*`BXM_ADDR_W-1:0]      ring_cq_base,
-    input logic [`BXM_RINGS*`BXM_RING_LOG2_W-1:0]       ring_size_log2,
+    input logic                                   f_rsp_valid,
+    input logic [                     AXI_DW-1:0] f_rsp_data,
+    input logic                                   f_rsp_last,
+    input logic                                   dctl_valid,
+    input logic                                   dctl_ready,
+    input logic [                `BXM_DOUT_W-1:0] dctl_uop,
+    input logic [                          511:0] dctl_data,
+    input logic [     `BXM_RINGS*`BXM_ADDR_W-1:0] ring_cq_base,
+    input logic [`BXM_RINGS*`BXM_RING_LOG2_W-1:0] ring_size_log2,
     // Jobs
-    input logic                                         chk_start_valid,
-    input logic                                         chk_start_job,
-    input logic [                      `BXM_OP_W-1:0]  chk_start_op,
-    input logic                                         chk_hdr_valid,
-    input logic                                         chk_hdr_job,
-    input logic [                                  3:0] chk_hdr_limbs,
-    input logic [               `BXM_LOGN_CODE_W-1:0]  chk_hdr_logn,
-    input logic [                                  1:0] job_active,
-    input logic                                         barrier_waiting,
-    input logic                                         kill_valid,
-    input logic                                         kill_job,
-    input logic                                         scrub_valid,
-    input logic                                         scrub_ready,
-    input logic                                         scrub_job,
-    input logic                                         ecc_corr,
-    input logic                                         ecc_uncorr,
+    input logic                                   chk_start_valid,
+    input logic                                   chk_start_job,
+    input logic [                  `BXM_OP_W-1:0] chk_start_op,
+    input logic                                   chk_hdr_valid,
+    input logic                                   chk_hdr_job,
+    input logic [                            3:0] chk_hdr_limbs,
+    input logic [           `BXM_LOGN_CODE_W-1:0] chk_hdr_logn,
+    input logic [                            1:0] job_active,
+    input logic                                   barrier_waiting,
+    input logic                                   kill_valid,
+    input logic                                   kill_job,
+    input logic                                   scrub_valid,
+    input logic                                   scrub_ready,
+    input logic                                   scrub_job,
+    input logic                                   ecc_corr,
+    input logic                                   ecc_uncorr,
     // Streams under way
-    input logic                                         ks_req_valid,
-    input logic                                         ks_req_ready,
-    input logic                                         ks_valid,
-    input logic                                         ks_ready,
-    input logic                                         ks_last,
-    input logic [                    `BXM_NSLOTS-1:0]   slot_busy,
-    input logic                                         dout_valid,
-    input logic                                         dout_ready,
-    input logic                                         dout_done,
+    input logic                                   ks_req_valid,
+    input logic                                   ks_req_ready,
+    input logic                                   ks_valid,
+    input logic                                   ks_ready,
+    input logic                                   ks_last,
+    input logic [                `BXM_NSLOTS-1:0] slot_busy,
+    input logic                                   dout_valid,
+    input logic                                   dout_ready,
+    input logic                                   dout_done,
     // Memory port
-    input logic                                         m_arvalid,
-    input logic                                         m_arready,
-    input logic [                  `BXM_AXI_ID_W-1:0]  m_arid,
-    input logic [                    `BXM_ADDR_W-1:0]  m_araddr,
-    input logic [                                  7:0] m_arlen,
-    input logic                                         m_rvalid,
-    input logic                                         m_rready,
-    input logic [                  `BXM_AXI_ID_W-1:0]  m_rid,
-    input logic [                                  1:0] m_rresp,
-    input logic                                         m_rlast,
-    input logic                                         m_awvalid,
-    input logic                                         m_awready,
-    input logic [                    `BXM_ADDR_W-1:0]  m_awaddr,
-    input logic [                                  7:0] m_awlen,
-    input logic                                         m_bvalid,
-    input logic                                         m_bready,
-    input logic [                                  1:0] m_bresp
+    input logic                                   m_arvalid,
+    input logic                                   m_arready,
+    input logic [              `BXM_AXI_ID_W-1:0] m_arid,
+    input logic [                `BXM_ADDR_W-1:0] m_araddr,
+    input logic [                            7:0] m_arlen,
+    input logic                                   m_rvalid,
+    input logic                                   m_rready,
+    input logic [              `BXM_AXI_ID_W-1:0] m_rid,
+    input logic [                            1:0] m_rresp,
+    input logic                                   m_rlast,
+    input logic                                   m_awvalid,
+    input logic                                   m_awready,
+    input logic [                `BXM_ADDR_W-1:0] m_awaddr,
+    input logic [                            7:0] m_awlen,
+    input logic                                   m_bvalid,
+    input logic                                   m_bready,
+    input logic [                            1:0] m_bresp
 );
 
   // ==========================================================================
@@ -78,25 +78,24 @@ module bxm_top_cover #(
   localparam logic [1:0] NMAX_CODE = 2'(LOGN_MAX - 12);
   localparam logic [3:0] LMAX_VALUE = 4'(LMAX);
 
-  wire ar_fire = m_arvalid && m_arready;
-  wire r_fire = m_rvalid && m_rready;
-  wire aw_fire = m_awvalid && m_awready;
-  wire b_fire = m_bvalid && m_bready;
+  wire                  ar_fire = m_arvalid && m_arready;
+  wire                  r_fire = m_rvalid && m_rready;
+  wire                  aw_fire = m_awvalid && m_awready;
+  wire                  b_fire = m_bvalid && m_bready;
 
   // ==========================================================================
   // Opcode of every fetched command, by tag
   // ==========================================================================
   // Only rejected commands, which never get a job slot, take their opcode
   // from here
-  logic [`BXM_OP_W-1:0] op_of_tag [0:65535];
+  logic [`BXM_OP_W-1:0] op_of_tag                        [0:65535];
   logic [          1:0] fetch_beat;
 
   always_ff @(posedge clk) begin
     if (rst) begin
       fetch_beat <= 2'd0;
     end else if (f_rsp_valid) begin
-      if (fetch_beat == 2'd0)
-        op_of_tag[f_rsp_data[`BXM_CMD_TAG]] <= f_rsp_data[`BXM_CMD_OPCODE];
+      if (fetch_beat == 2'd0) op_of_tag[f_rsp_data[`BXM_CMD_TAG]] <= f_rsp_data[`BXM_CMD_OPCODE];
       fetch_beat <= (f_rsp_last || fetch_beat == 2'(CMD_BEATS - 1)) ? 2'd0 : fetch_beat + 2'd1;
     end
   end
@@ -104,11 +103,11 @@ module bxm_top_cover #(
   // ==========================================================================
   // Operation and size of each in-flight job
   // ==========================================================================
-  logic [`BXM_OP_W-1:0]        job_op       [0:1];
-  logic [              3:0]    job_limbs    [0:1];
-  logic [`BXM_LOGN_CODE_W-1:0] job_logn     [0:1];
-  logic [              1:0]    job_sized;
-  logic [              1:0]    job_aborted;
+  logic [       `BXM_OP_W-1:0] job_op      [0:1];
+  logic [                 3:0] job_limbs   [0:1];
+  logic [`BXM_LOGN_CODE_W-1:0] job_logn    [0:1];
+  logic [                 1:0] job_sized;
+  logic [                 1:0] job_aborted;
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -132,14 +131,13 @@ module bxm_top_cover #(
   // ==========================================================================
   // Completions
   // ==========================================================================
-  wire                      cpl_fire = dctl_valid && dctl_ready &&
-      dctl_uop[`BXM_DOUT_KIND] == `BXM_DOUT_CPL;
-  wire                      cpl_free = dctl_uop[`BXM_DOUT_FREE];
-  wire                      cpl_job = dctl_uop[`BXM_DOUT_JOB];
-  wire [    `BXM_ADDR_W-1:0] cpl_addr = dctl_uop[`BXM_DOUT_ADDR];
-  wire [  `BXM_STATUS_W-1:0] cpl_status = dctl_data[`BXM_CPL_STATUS];
-  wire                      cpl_phase = dctl_data[`BXM_CPL_PHASE];
-  wire [      `BXM_OP_W-1:0] cpl_op = cpl_free ? op_of_tag[dctl_data[`BXM_CPL_TAG]] : job_op[cpl_job];
+  wire cpl_fire = dctl_valid && dctl_ready && dctl_uop[`BXM_DOUT_KIND] == `BXM_DOUT_CPL;
+  wire cpl_free = dctl_uop[`BXM_DOUT_FREE];
+  wire cpl_job = dctl_uop[`BXM_DOUT_JOB];
+  wire [`BXM_ADDR_W-1:0] cpl_addr = dctl_uop[`BXM_DOUT_ADDR];
+  wire [`BXM_STATUS_W-1:0] cpl_status = dctl_data[`BXM_CPL_STATUS];
+  wire cpl_phase = dctl_data[`BXM_CPL_PHASE];
+  wire [`BXM_OP_W-1:0] cpl_op = cpl_free ? op_of_tag[dctl_data[`BXM_CPL_TAG]] : job_op[cpl_job];
 
   logic [1:0] cpl_ring;
 
@@ -161,15 +159,30 @@ module bxm_top_cover #(
       (cpl_status == `BXM_ST_OK || cpl_status == `BXM_ST_NOISE);
   wire [7:0] op_nmin = (job_ok && job_logn[cpl_job] == 2'd0) ? job_op[cpl_job] : 8'd0;
   wire [7:0] op_nmax = (job_ok && job_logn[cpl_job] == NMAX_CODE) ? job_op[cpl_job] : 8'd0;
-  wire       lmin = job_limbs[cpl_job] == ((job_op[cpl_job] == `BXM_OP_MODDROP) ? 4'd2 : 4'd1);
+  wire lmin = job_limbs[cpl_job] == ((job_op[cpl_job] == `BXM_OP_MODDROP) ? 4'd2 : 4'd1);
   wire [7:0] op_lmin = (job_ok && lmin) ? job_op[cpl_job] : 8'd0;
   wire [7:0] op_lmax = (job_ok && job_limbs[cpl_job] == LMAX_VALUE) ? job_op[cpl_job] : 8'd0;
 
-  covergroup cg_sizes @(posedge clk iff job_ok);
-    cp_nmin: coverpoint op_nmin {bins op[] = {[1 : 7]};}
-    cp_nmax: coverpoint op_nmax {bins op[] = {[1 : 7]};}
-    cp_lmin: coverpoint op_lmin {bins op[] = {[1 : 7]};}
-    cp_lmax: coverpoint op_lmax {bins op[] = {[1 : 7]};}
+  // Registered copies for the covergroups
+  // A covergroup is sampled after the edge has moved the write queue on to
+  // its next entry, so each group reads the completion from registers
+  // loaded at the handshake.
+  logic size_event_reg;
+  logic failed_event_reg;
+  logic cpl_event_reg;
+  logic [7:0] op_nmin_reg;
+  logic [7:0] op_nmax_reg;
+  logic [7:0] op_lmin_reg;
+  logic [7:0] op_lmax_reg;
+  logic [15:0] class_op_reg;
+  logic [7:0] status_reg;
+  logic [2:0] ring_phase_reg;
+
+  covergroup cg_sizes @(posedge clk iff size_event_reg);
+    cp_nmin: coverpoint op_nmin_reg {bins op[] = {[1 : 7]};}
+    cp_nmax: coverpoint op_nmax_reg {bins op[] = {[1 : 7]};}
+    cp_lmin: coverpoint op_lmin_reg {bins op[] = {[1 : 7]};}
+    cp_lmax: coverpoint op_lmax_reg {bins op[] = {[1 : 7]};}
   endgroup
 
   // Malformed class against operation, {status, opcode}. The Galois class
@@ -178,8 +191,8 @@ module bxm_top_cover #(
   wire [15:0] class_op = {cpl_status, cpl_op};
   wire        cpl_failed = cpl_fire && cpl_status != `BXM_ST_OK;
 
-  covergroup cg_classes @(posedge clk iff cpl_failed);
-    cp_class_op: coverpoint class_op {
+  covergroup cg_classes @(posedge clk iff failed_event_reg);
+    cp_class_op: coverpoint class_op_reg {
       bins slot[] = {[16'h0101 : 16'h0107]};
       bins malformed[] = {[16'h0201 : 16'h0207]};
       bins malformed_opcode = {[16'h0200 : 16'h0200], [16'h0208 : 16'h02FF]};
@@ -192,26 +205,44 @@ module bxm_top_cover #(
       bins range[] = {[16'h0901 : 16'h0907]};
       bins ecc[] = {[16'h0A01 : 16'h0A07]};
     }
-    cp_end: coverpoint cpl_status {
-      bins watchdog = {`BXM_ST_WATCHDOG};
-      bins soft_reset = {`BXM_ST_RESET};
+    cp_end: coverpoint status_reg {
+      bins watchdog = {`BXM_ST_WATCHDOG}; bins soft_reset = {`BXM_ST_RESET};
     }
   endgroup
 
   // Both phases on every ring, phase 0 only after a wrap
   wire [2:0] ring_phase = {cpl_ring, cpl_phase};
 
-  covergroup cg_rings @(posedge clk iff cpl_fire);
-    cp_ring_phase: coverpoint ring_phase {bins ring_phase[] = {[0 : 7]};}
+  covergroup cg_rings @(posedge clk iff cpl_event_reg);
+    cp_ring_phase: coverpoint ring_phase_reg {bins ring_phase[] = {[0 : 7]};}
   endgroup
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      size_event_reg   <= 1'b0;
+      failed_event_reg <= 1'b0;
+      cpl_event_reg    <= 1'b0;
+    end else begin
+      size_event_reg   <= job_ok;
+      failed_event_reg <= cpl_failed;
+      cpl_event_reg    <= cpl_fire;
+    end
+    op_nmin_reg    <= op_nmin;
+    op_nmax_reg    <= op_nmax;
+    op_lmin_reg    <= op_lmin;
+    op_lmax_reg    <= op_lmax;
+    class_op_reg   <= class_op;
+    status_reg     <= cpl_status;
+    ring_phase_reg <= ring_phase;
+  end
 
   // ==========================================================================
   // Read IDs, order and 4 KiB splits
   // ==========================================================================
-  logic [IDS-1:0] id_busy;
-  logic [   31:0] id_order   [0:IDS-1];
-  logic [   31:0] order_count;
-  logic           r_in_burst;
+  logic [          IDS-1:0] id_busy;
+  logic [             31:0] id_order    [0:IDS-1];
+  logic [             31:0] order_count;
+  logic                     r_in_burst;
   logic [`BXM_AXI_ID_W-1:0] r_last_id;
 
   always_ff @(posedge clk) begin
@@ -239,35 +270,43 @@ module bxm_top_cover #(
   always_comb begin
     r_overtakes = 1'b0;
     for (int k = 0; k < IDS; k++)
-      if (id_busy[k] && k != int'(m_rid) && id_order[k] < id_order[m_rid]) r_overtakes = 1'b1;
+    if (id_busy[k] && k != int'(m_rid) && id_order[k] < id_order[m_rid]) r_overtakes = 1'b1;
   end
 
   wire ar_ends_at_4k = ((m_araddr + (`BXM_ADDR_W'(m_arlen) + 1) * BEAT_BYTES) & 40'hFFF) == 0;
   wire aw_ends_at_4k = ((m_awaddr + (`BXM_ADDR_W'(m_awlen) + 1) * BEAT_BYTES) & 40'hFFF) == 0;
 
-  c_read_reordered: cover property (@(posedge clk) disable iff (rst)
-      r_fire && !r_in_burst && r_overtakes);
-  c_read_interleaved: cover property (@(posedge clk) disable iff (rst)
-      r_fire && r_in_burst && m_rid != r_last_id);
-  c_read_ids_all: cover property (@(posedge clk) disable iff (rst) &id_busy);
-  c_read_split_4k: cover property (@(posedge clk) disable iff (rst)
-      ar_fire && ar_ends_at_4k && m_arlen != 8'd15);
-  c_write_split_4k: cover property (@(posedge clk) disable iff (rst)
-      aw_fire && aw_ends_at_4k && m_awlen != 8'd15);
-  c_read_slverr: cover property (@(posedge clk) disable iff (rst) r_fire && m_rresp == 2'b10);
-  c_read_decerr: cover property (@(posedge clk) disable iff (rst) r_fire && m_rresp == 2'b11);
-  c_write_slverr: cover property (@(posedge clk) disable iff (rst) b_fire && m_bresp == 2'b10);
-  c_write_decerr: cover property (@(posedge clk) disable iff (rst) b_fire && m_bresp == 2'b11);
+  c_read_reordered :
+  cover property (@(posedge clk) disable iff (rst) r_fire && !r_in_burst && r_overtakes);
+  c_read_interleaved :
+  cover property (@(posedge clk) disable iff (rst) r_fire && r_in_burst && m_rid != r_last_id);
+  c_read_ids_all :
+  cover property (@(posedge clk) disable iff (rst) &id_busy);
+  c_read_split_4k :
+  cover property (@(posedge clk) disable iff (rst) ar_fire && ar_ends_at_4k && m_arlen != 8'd15);
+  c_write_split_4k :
+  cover property (@(posedge clk) disable iff (rst) aw_fire && aw_ends_at_4k && m_awlen != 8'd15);
+  c_read_slverr :
+  cover property (@(posedge clk) disable iff (rst) r_fire && m_rresp == 2'b10);
+  c_read_decerr :
+  cover property (@(posedge clk) disable iff (rst) r_fire && m_rresp == 2'b11);
+  c_write_slverr :
+  cover property (@(posedge clk) disable iff (rst) b_fire && m_bresp == 2'b10);
+  c_write_decerr :
+  cover property (@(posedge clk) disable iff (rst) b_fire && m_bresp == 2'b11);
 
   // ==========================================================================
   // Jobs, scrub and scratchpad errors
   // ==========================================================================
-  c_jobs_both_barrier: cover property (@(posedge clk) disable iff (rst)
-      job_active == 2'b11 && barrier_waiting);
-  c_scrub_after_abort: cover property (@(posedge clk) disable iff (rst)
+  c_jobs_both_barrier :
+  cover property (@(posedge clk) disable iff (rst) job_active == 2'b11 && barrier_waiting);
+  c_scrub_after_abort :
+  cover property (@(posedge clk) disable iff (rst)
       scrub_valid && scrub_ready && job_aborted[scrub_job]);
-  c_ecc_single: cover property (@(posedge clk) disable iff (rst) ecc_corr);
-  c_ecc_double: cover property (@(posedge clk) disable iff (rst) ecc_uncorr);
+  c_ecc_single :
+  cover property (@(posedge clk) disable iff (rst) ecc_corr);
+  c_ecc_double :
+  cover property (@(posedge clk) disable iff (rst) ecc_uncorr);
 
   // ==========================================================================
   // Resets in mid-operation
@@ -300,12 +339,18 @@ module bxm_top_cover #(
   wire soft_start = srst_req && !srst_prev && !rst;
   wire writing_back = body_open != 8'd0 || writes_open != 8'd0;
 
-  c_pin_reset_key_stream: cover property (@(posedge clk) pin_start && key_open != 8'd0);
-  c_pin_reset_slot_load: cover property (@(posedge clk) pin_start && slot_busy != '0);
-  c_pin_reset_write_back: cover property (@(posedge clk) pin_start && writing_back);
-  c_soft_reset_key_stream: cover property (@(posedge clk) soft_start && key_open != 8'd0);
-  c_soft_reset_slot_load: cover property (@(posedge clk) soft_start && slot_busy != '0);
-  c_soft_reset_write_back: cover property (@(posedge clk) soft_start && writing_back);
+  c_pin_reset_key_stream :
+  cover property (@(posedge clk) pin_start && key_open != 8'd0);
+  c_pin_reset_slot_load :
+  cover property (@(posedge clk) pin_start && slot_busy != '0);
+  c_pin_reset_write_back :
+  cover property (@(posedge clk) pin_start && writing_back);
+  c_soft_reset_key_stream :
+  cover property (@(posedge clk) soft_start && key_open != 8'd0);
+  c_soft_reset_slot_load :
+  cover property (@(posedge clk) soft_start && slot_busy != '0);
+  c_soft_reset_write_back :
+  cover property (@(posedge clk) soft_start && writing_back);
 
   cg_sizes   u_sizes = new;
   cg_classes u_classes = new;
