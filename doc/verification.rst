@@ -1215,10 +1215,12 @@ streams (stream and stream_all) and the query chains are in the full
 lists, and the 2,000-job stream runs only in ``make stream2000``. The full list holds
 the rest, including these cases on both builds: mal_range_last_nmax,
 mal_range_last_a_nmax, mal_range_key_last, mal_range_key_last_nmax,
-mal_range_pt_last_nmax, reset_idle, reset_key_stream,
-soft_reset_key_stream, reset_in_soft_reset, reset_slot_load,
-galois_after_grow, galois_bad_reload, ecc_single and stream_all. The
-split is given below.
+mal_range_pt_last_nmax, reset_idle, reset_in_soft_reset,
+reset_slot_load, galois_after_grow, galois_bad_reload and stream_all.
+ring_wrap_min, ecc_single, reset_key_stream and soft_reset_key_stream
+run in each landing on the small build, for the cover points of section
+4.5, and are in the full list of the large build. The split is given
+below.
 
 ============================== ============================================= =====================================
 Cases                          Per-landing list                              Full list
@@ -1237,7 +1239,7 @@ malformed, slot, reset, large  the cases its list names                      the
                                                                              c1_reused_result, so that every
                                                                              class runs on both builds
 four_rings_irq, barrier,       none                                          both builds
-ring_wrap_min, rejected
+rejected
 commands beside other jobs,
 rotations by g other than
 2N - 1 at N = 4,096
