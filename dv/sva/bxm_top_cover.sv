@@ -164,9 +164,9 @@ module bxm_top_cover #(
   wire [7:0] op_lmax = (job_ok && job_limbs[cpl_job] == LMAX_VALUE) ? job_op[cpl_job] : 8'd0;
 
   // Registered copies for the covergroups
-  // A covergroup is sampled after the edge has moved the write queue on to
-  // its next entry, so each group reads the completion from registers
-  // loaded at the handshake.
+  // The covergroups take their guard before the clock edge and their
+  // values after it, so each group reads registers that are loaded only at
+  // a completion and hold until the next one.
   logic size_event_reg;
   logic failed_event_reg;
   logic cpl_event_reg;
@@ -227,13 +227,17 @@ module bxm_top_cover #(
       failed_event_reg <= cpl_failed;
       cpl_event_reg    <= cpl_fire;
     end
-    op_nmin_reg    <= op_nmin;
-    op_nmax_reg    <= op_nmax;
-    op_lmin_reg    <= op_lmin;
-    op_lmax_reg    <= op_lmax;
-    class_op_reg   <= class_op;
-    status_reg     <= cpl_status;
-    ring_phase_reg <= ring_phase;
+    if (job_ok) begin
+      op_nmin_reg <= op_nmin;
+      op_nmax_reg <= op_nmax;
+      op_lmin_reg <= op_lmin;
+      op_lmax_reg <= op_lmax;
+    end
+    if (cpl_failed) begin
+      class_op_reg <= class_op;
+      status_reg   <= cpl_status;
+    end
+    if (cpl_fire) ring_phase_reg <= ring_phase;
   end
 
   // ==========================================================================
