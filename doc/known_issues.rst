@@ -115,22 +115,17 @@ Figures name the make target that measured them.
        stages were not timed, and the whole per-landing run has not been
        timed by ``.ci/run`` since.
    * - Cover points missed in the per-landing runs
-     - ``make coverage`` over the small build's unit benches and
-       per-landing cases hit every cover point of the unit checkers but
-       ``c_kill_streaming`` of the bxm_ksw checker (a kill while a key
-       request waits), and missed these points of ``bxm_top_cover``:
-       all 32 read IDs in use at once, both job slots busy with a barrier
-       waiting, a corrected scratchpad read, phase 0 on rings 1 to 3, a
-       WATCHDOG or RESET completion, and a pin or software reset during
-       key streaming or write-back. Their cases (barrier, ring_wrap_min,
-       ecc_single, reset_key_stream, soft_reset_key_stream) are in the full
-       lists, and no case yet expires a watchdog or resets during
-       write-back. In that run the operation of a failed job was taken from
-       a tag map that proved unreliable, so most class and operation pairs
-       read as missed. The operation now comes from the job itself, which
-       has been run only on the cases named in the README. The large build
-       was not run with the counters, so its share of the merged figures is
-       not known.
+     - ``make coverage COV_BUILDS=small`` over the small build's unit
+       benches and 87 per-landing cases missed 51 cover points. In
+       ``bxm_top_cover`` these are 43 pairs of a malformed class and an
+       operation (most classes are run with ADD alone), CTMUL completing at
+       one limb, a completion with WATCHDOG and one with RESET, all 32
+       read IDs in use at once, both job slots busy with a barrier waiting,
+       and a pin or software reset during write-back. No case yet expires a
+       watchdog or resets during write-back. In the bxm_ksw checker
+       ``c_kill_streaming`` (a kill while a key request waits) is missed by
+       ``unit_ksw``. The large build was not run with the counters, so its
+       share of the merged figures is not known.
    * - Oversized programs only reachable in the unit bench
      - The slot load limits the size of B to L + 2, so no loaded slot yields a
        program larger than the scratchpad, and the limb-count rule for
