@@ -1039,9 +1039,9 @@ c_read_stall                 AXI4 checker    RVALID held against RREADY low
 c_data_before_address        AXI4 checker    W beat accepted ahead of its AW
 c_reset_with_reads           AXI4 checker    reset with reads outstanding
 c_reset_with_writes          AXI4 checker    reset with writes outstanding
-cg_sizes (28 bins)           bxm_top_cover   each operation completing OK at N = 4,096, at the
-                                             build's largest N, at one limb (two for MODDROP)
-                                             and at LMAX limbs
+cg_sizes (28 bins)           bxm_top_cover   each operation completing OK or NOISE at
+                                             N = 4,096, at the build's largest N, at one limb
+                                             (two for MODDROP) and at LMAX limbs
 cg_classes, cp_class_op      bxm_top_cover   each malformed class with each of the seven
 (65 bins)                                    operations, except GALOIS, which only ROTATE can
                                              raise, and MALFORMED also with an opcode that
@@ -1066,9 +1066,12 @@ c_soft_reset_<phase>                         key reads are open (key_stream), a 
                                              open (write_back)
 ============================ =============== ===================================================
 
-The operation of a completion is taken from the command fetch by its tag,
-and the size of a job from its first header, so a case that reuses a tag
-for another operation may count one completion under the wrong operation.
+The operation of a job's completion is taken from its job slot and the
+size from its first header. A rejected command has no job slot, so its
+operation is taken from the command fetch by its tag, and a case that
+reuses a tag for another operation may count one rejection under the
+wrong operation. A job of one limb that ends with NOISE counts for its
+size, because a multiply of one limb has no budget with the test moduli.
 
 4.6 Long streams
 ----------------
