@@ -84,8 +84,8 @@ Figures name the make target that measured them.
        range and a pair sweep at 10 bits. The sweep over all
        147,413,303 residue tuples of three primes below 2^10 takes
        about 18 minutes and runs only with ``make sksc_full``.
-   * - Layout and coverage flows
-     - ``make pnr`` and ``make coverage`` do not exist yet. Synthesis and
+   * - Layout flow
+     - ``make pnr`` does not exist yet. Synthesis and
        slow-corner timing before placement are run by ``make synth``, but
        no unit has been placed or routed, so wire delay, clock skew and
        hold timing are unverified.
@@ -119,12 +119,28 @@ Figures name the make target that measured them.
        than that. A register on the selected modulus inside each lane, or
        at the broadcast, would give the margin back.
    * - Per-landing CI time above its aim
-     - ``.ci/run`` is meant to stay within about 60 CPU-minutes. On a clean
-       clone of the merged tree it took 109.0 CPU-minutes and 52.6 minutes
-       of wall-clock time on 8 shared cores (``.ci/run`` stage lines),
-       against 151.5 CPU-minutes with the earlier lists. stream2000 on
-       the large build (33.7), the mutant table (21.4) and the two
-       testbench builds (17.9) stay in every landing and take most of it.
+     - ``.ci/run`` is meant to stay within about 60 CPU-minutes, so that a
+       two-core machine finishes well inside the landing limit. The lists
+       before the coverage counters took 109.0 CPU-minutes
+       (``.ci/run`` stage lines). With the counters, stream2000 moved to
+       ``make stream2000`` and stream_mix added to the large list, the
+       small stage alone took 53.1 CPU-minutes on a heavily loaded
+       machine, summed over the checks of ``make test BUILD=small``, and
+       ``make coverage`` took 5 CPU-seconds. The large, formal and mutant
+       stages were not timed, and the whole per-landing run has not been
+       timed by ``.ci/run`` since.
+   * - Cover points missed in the per-landing runs
+     - ``make coverage COV_BUILDS=small`` over the small build's unit
+       benches and 87 per-landing cases missed 51 cover points. In
+       ``bxm_top_cover`` these are 43 pairs of a malformed class and an
+       operation (most classes are run with ADD alone), CTMUL completing at
+       one limb, a completion with WATCHDOG and one with RESET, all 32
+       read IDs in use at once, both job slots busy with a barrier waiting,
+       and a pin or software reset during write-back. No case yet expires a
+       watchdog or resets during write-back. In the bxm_ksw checker
+       ``c_kill_streaming`` (a kill while a key request waits) is missed by
+       ``unit_ksw``. The large build was not run with the counters, so its
+       share of the merged figures is not known.
    * - Oversized programs only reachable in the unit bench
      - The slot load limits the size of B to L + 2, so no loaded slot yields a
        program larger than the scratchpad, and the limb-count rule for

@@ -71,24 +71,34 @@ the latter into a virtual environment, and runs the test command:
 make ci
 ```
 
-`make ci` runs the per-landing checks of the large build, then those of
-the small build, then the mutant table on the small build. It prints the
-wall-clock and CPU seconds of each stage, the five costliest checks of
-each build and one line with the totals. Tests listed in
-dv/known_fail.txt are reported but do not fail the run; each is
-explained in doc/known_issues.rst. A release also runs
+`make ci` runs five stages: the per-landing checks of the large build,
+those of the small build, coverage, formal and the mutant table on the
+small build. It prints the wall-clock and CPU seconds of each stage, the
+five costliest checks of each build and one line with the totals. Tests
+listed in dv/known_fail.txt are reported but do not fail the run; each
+is explained in doc/known_issues.rst. A release also runs
 `make test_full BUILD=large`, `make test_full BUILD=small` and
 `make stream2000`. Single steps are `make lint`, `make elab`,
-`make test`, `make unit T=<bench>` and `make case C=<case>`, each with
-`BUILD=large` or `BUILD=small`, and `make formal`, whose proof models
-have their own small sizes and take no `BUILD`. Checks run one per core by default, and
-`PAR=<n>` sets another count. Every run of `make test` writes the
-wall-clock and CPU seconds of each check to `build/<build>/times.txt`.
+`make test`, `make coverage`, `make unit T=<bench>` and
+`make case C=<case>`, each with `BUILD=large` or `BUILD=small`, and
+`make formal`, whose proof models have their own small sizes and take
+no `BUILD`. Checks run one per core by default, and `PAR=<n>` sets
+another count. Every run of `make test` writes the wall-clock and CPU
+seconds of each check to `build/<build>/times.txt`.
+
+Every simulation is built with Verilator's line, branch and cover-point
+counters, so the runs of `make test` are also the coverage runs.
+`make coverage` merges the data of the last `make test` of both builds
+and writes `build/coverage/report.txt` with the line and branch figures
+of every RTL file and unit and every cover point (doc/verification.rst,
+sections 4.5 and 5.4). The formal stage runs `make formal`, which
+writes `build/formal/results.txt`.
 
 The checks held by each list are given below. The case lists are
 dv/tb/cases_large.txt and dv/tb/cases_small.txt for each landing, and
 dv/tb/cases_large_full.txt and dv/tb/cases_small_full.txt for the rest
-(doc/verification.rst, section 5.2).
+(doc/verification.rst, section 5.2). A case that leaves a per-landing
+list moves to the full list of its build or to a named release target.
 
 | Check | Per landing (`make ci`) | Release only |
 |---|---|---|
@@ -96,30 +106,56 @@ dv/tb/cases_large_full.txt and dv/tb/cases_small_full.txt for the rest
 | Reference model self-test | once, with the small build | |
 | Unit benches | small build | large build (`make test_full BUILD=large`) |
 | Every operation at the smallest and largest N and limb count, every malformed class, slot loads, ordering and resets | both builds | rest of the size cross (`make test_full`) |
-| Interrupts, barrier, ring wrap, rejected commands beside other jobs, rotations by g other than 2N - 1 at N = 4,096 | | both builds (`make test_full`) |
+| Interrupts, barrier, ring_wrap_max, rejected commands beside other jobs, rotations by g other than 2N - 1 at N = 4,096 | | both builds (`make test_full`) |
+| ring_wrap_min, ecc_single, reset_key_stream and soft_reset_key_stream, for their cover points | small build | large build (`make test_full BUILD=large`) |
 | Multiply cycle targets and lane-use floors | both builds | |
 | Review-table cases | both builds at N = 4,096, small build at its largest size and with reordering | large build at its largest size and with reordering (`make test_full BUILD=large`) |
-| 2,000-job stream (stream2000) | large build | small build (`make stream2000`) |
-| 200-job streams (stream, stream_mix) and query chains | stream_mix on the small build | the others (`make test_full`) |
+| 200-job stream with every operation and malformed class (stream_mix) | both builds | |
+| Other 200-job streams (stream, stream_all) and query chains | | both builds (`make test_full`) |
+| 2,000-job stream (stream2000) | | both builds (`make stream2000`) |
+| Coverage of lines, branches and cover points | both builds, merged | |
 | Mutant table | small build | |
-| SymbiYosys proofs of the ring path, the scratchpad arbiter and the read-ID pool (`make formal`, Brixham-FHE Verification, section 6) | once, at small sizes | |
+| SymbiYosys proofs of the ring path, the scratchpad arbiter and the read-ID pool (`make formal`, doc/verification.rst, section 6) | once, at small sizes | |
 | Exhaustive Shenoy-Kumaresan sweep | | `make sksc_full` |
 
-The per-landing run time is given below, read from the stage lines of
-`.ci/run` on a clean clone of the merged tree, on 8 cores shared with
-synthesis runs. The present lists were run before the fold operands of
-bxm_sksc_const gained their register, which changes no check's cost.
+The per-landing run time is given below. The first two rows were read
+from the stage lines of `.ci/run` on a clean clone of the merged tree,
+on 8 cores shared with synthesis runs. The present lists, with the
+coverage counters, the coverage and formal stages and stream2000 moved
+out, have not yet been timed by `.ci/run`.
 
 | Run | Wall-clock | CPU time | Aim | Measured by |
 |---|---|---|---|---|
 | Per-landing CI, earlier lists | 51.1 min | 151.5 CPU-min (large 89.0, small 45.7, mutants 16.7) | 60 CPU-min | `.ci/run` (stage lines) |
-| Per-landing CI, present lists | 52.6 min | 109.0 CPU-min (large 60.2, small 27.1, mutants 21.4, setup 0.3) | 60 CPU-min | `.ci/run` (stage lines) |
+| Per-landing CI, lists before coverage | 52.6 min | 109.0 CPU-min (large 60.2, small 27.1, mutants 21.4, setup 0.3) | 60 CPU-min | `.ci/run` (stage lines) |
 
-The present lists still miss the aim, because three items stay in every
-landing. stream2000 on the large build takes 33.7 CPU-minutes, the
-mutant table 21.4 and the two testbench builds 17.9, most of it in the
-C++ compiler. The large build's wall-clock time is set by stream2000,
-a single simulation of 34.5 minutes.
+The cost of the coverage counters was measured on the small build,
+from the checks of `make test BUILD=small PAR=3` and from single runs of
+the same commands, on 8 cores that carried about 25 to 45 runnable jobs
+of other work. Such load inflates CPU seconds as well, so the figures
+below compare builds more reliably than they predict a quiet run.
+
+| Check, small build | Without counters | All counters | Counters without the lane leaves | Measured by |
+|---|---|---|---|---|
+| Testbench build | 569 CPU-s | 879 CPU-s | 780 CPU-s | `make test BUILD=small` (tb_build), the first and last at two compile jobs |
+| ctmul_n4096_l4, simulation | 16.6 CPU-s | 33.9 CPU-s | 24.9 CPU-s | the testbench run on one case folder |
+| Unit benches, all 15 | | 875 CPU-s | | `make test BUILD=small` (unit_*) |
+| Top-level cases, all 83 | | | 1,413 CPU-s | `make test BUILD=small` (top_*) |
+| Coverage merge and report | | | 5 CPU-s | `make coverage` |
+
+The lanes, arithmetic leaves and the LP-set decoder of bxm_cmd are
+therefore counted from their unit benches only (doc/verification.rst,
+section 5.4). The large build and the mutant stage have not been timed
+with the counters.
+
+The small stage came to 53.1 CPU-minutes in that run (lint 41 s,
+elaboration 49 s, model 31 s, unit benches 875 s, testbench build 780 s,
+cases 1,413 s), against 27.1 CPU-minutes without the counters on a less
+loaded machine. On its own that is close to the aim of 60 CPU-minutes,
+and the large stage, the mutants and the formal proofs come on top, so
+the per-landing run misses its aim. The miss is listed in
+doc/known_issues.rst. The longest simulation of the small list is
+stream_mix, 328 CPU-s with the counters.
 
 ## Measured results
 
@@ -178,6 +214,33 @@ one LP per cycle and the slot-load fold of bxm_sksc gained its operand
 register, the multiply took 680,643 cycles on the large build and
 438,030 on the small one, seed 1 each, with lane use 96.7% and 97.7%
 (same make targets as above).
+
+### Coverage
+
+The coverage of the RTL is listed below, merged by
+`make coverage COV_BUILDS=small` from the small build's 15 unit benches
+and 87 per-landing cases, all of which passed, with the six
+constant-function exclusions of dv/coverage_exclude.txt. The large
+build's runs were not part of it. Every unit meets the goal of 90% of
+lines and 90% of branches. The cover points that were missed are listed
+in doc/known_issues.rst.
+
+| Unit folder | Lines | Branches |
+|---|---|---|
+| auto | 133 of 135 (98.5%) | 173 of 177 (97.7%) |
+| bconv | 366 of 368 (99.5%) | 445 of 449 (99.1%) |
+| check | 313 of 313 (100%) | 388 of 388 (100%) |
+| cmd | 1,225 of 1,236 (99.1%) | 1,444 of 1,464 (98.6%) |
+| common | 202 of 202 (100%) | 240 of 240 (100%) |
+| dma | 629 of 630 (99.8%) | 780 of 782 (99.7%) |
+| include | 41 of 41 (100%) | 46 of 46 (100%) |
+| ksw | 260 of 263 (98.9%) | 318 of 321 (99.1%) |
+| mmul | 260 of 262 (99.2%) | 284 of 286 (99.3%) |
+| ntt | 498 of 498 (100%) | 612 of 617 (99.2%) |
+| regs | 357 of 358 (99.7%) | 433 of 437 (99.1%) |
+| sksc | 260 of 261 (99.6%) | 319 of 320 (99.7%) |
+| spad | 213 of 214 (99.5%) | 245 of 247 (99.2%) |
+| All RTL | 4,757 of 4,781 (99.5%) | 5,727 of 5,774 (99.2%) |
 
 ## Arrays kept in flops
 
