@@ -130,7 +130,7 @@ bind bxm_sksc bxm_sksc_sva #(
     .x_write    (u_io.ld_write),
     .x_read     (u_io.x_rd_en),
     .red_valid  (s7_red),
-    .red_mi     (red_mu_mi),
+    .red_mi     (rec7[R_MI+:5]),
     .y_write    (y_write),
     .y_read     (y_read),
     .w_write    (w_write),

@@ -411,9 +411,10 @@ module bxm_bconv #(
   // --------------------------------------------------------------------------
   wire [ REC_W-1:0] rec1 = pipe_reg[1];
   wire [ REC_W-1:0] rec5 = pipe_reg[5];
+  wire [ REC_W-1:0] rec6 = pipe_reg[6];
   wire [ REC_W-1:0] rec7 = pipe_reg[7];
+  wire [ REC_W-1:0] rec8 = pipe_reg[8];
   wire [ REC_W-1:0] rec9 = pipe_reg[9];
-  wire [ REC_W-1:0] rec10 = pipe_reg[10];
   wire [ REC_W-1:0] rec11 = pipe_reg[11];
 
   wire [       2:0] s1_src = rec1[R_SRC+:3];
@@ -423,15 +424,15 @@ module bxm_bconv #(
   wire              s7_red = s7_done && rec7[R_REDUCE];
   wire [       2:0] s7_dst = rec7[R_DST+:3];
   wire [       2:0] s7_slot = rec7[R_SLOT+:3];
-  wire              s9_red = rec9[R_VALID] && rec9[R_LAST] && rec9[R_REDUCE];
-  wire [       4:0] red_p_mi = s9_red ? rec9[R_MI+:5] : rec10[R_MI+:5];
+  wire              s8_red = rec8[R_VALID] && rec8[R_LAST] && rec8[R_REDUCE];
+  wire [       4:0] red_p_mi = s8_red ? rec8[R_MI+:5] : rec9[R_MI+:5];
   wire              s11_done = rec11[R_VALID] && rec11[R_LAST] && rec11[R_REDUCE];
   wire [       2:0] s11_dst = rec11[R_DST+:3];
   wire [       2:0] s11_slot = rec11[R_SLOT+:3];
   wire              s11_buf = rec11[R_BUF];
   wire [       4:0] s11_idx = rec11[R_IDX+:5];
 
-  wire [       4:0] red_mu_mi = rec7[R_MI+:5];
+  wire [       4:0] red_mu_mi = rec6[R_MI+:5];
   wire [    MW+4:0] red_mu = mod_mu[red_mu_mi[MODW-1:0]*MUW+:MUW];
   wire [    MW-1:0] red_p = mod_p[red_p_mi[MODW-1:0]*MW+:MW];
   wire [    MW-1:0] mt_mask = ~({MW{1'b1}} << log_mt);
@@ -573,7 +574,7 @@ module bxm_bconv #(
   /* verilator lint_off UNUSEDSIGNAL */
   wire unused_ok = &{1'b0, uop[`BXM_UOP_W-1:46], uop[`BXM_UOP_MI], uop[`BXM_UOP_SRC1],
                      uop[`BXM_UOP_OP], uop_coefs, uop_batches[15:10],
-                     rec10, s11_idx, red_p_mi, red_mu_mi, run_start, job};
+                     rec6, rec9, s11_idx, red_p_mi, red_mu_mi, run_start, job};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

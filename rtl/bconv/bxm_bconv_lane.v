@@ -14,7 +14,7 @@ module bxm_bconv_lane #(
     input  wire            acc_valid,
     input  wire            acc_first,
     input  wire [  MW-1:0] acc_addend,
-    // Reduction, issue stage plus seven
+    // Reduction, issue stage plus seven, constants one stage ahead of use
     input  wire            red_valid,
     input  wire [  MW+4:0] red_mu,
     input  wire [  MW-1:0] red_p,
@@ -34,6 +34,8 @@ module bxm_bconv_lane #(
   reg  [  LO_W:0] acc_lo_reg;
   reg  [HI_W-1:0] acc_hi_reg;
   reg  [  XW-1:0] sum_reg;
+  reg  [  MW+4:0] mu_reg;
+  reg  [  MW-1:0] p_reg;
 
   // Product
   bxm_mul #(
@@ -70,6 +72,14 @@ module bxm_bconv_lane #(
     sum_reg <= {acc_hi_reg + {{(HI_W - 1) {1'b0}}, acc_lo_reg[LO_W]}, acc_lo_reg[LO_W-1:0]};
   end
 
+  // Reduction constants
+  // The modulus and mu arrive through a buffer tree that spans the lane
+  // array, so each lane registers its own copy before the reducer uses it.
+  always @(posedge clk) begin
+    mu_reg <= red_mu;
+    p_reg  <= red_p;
+  end
+
   // Reduction
   // The controller times every result, so the reducer's valid is left open.
   /* verilator lint_off PINCONNECTEMPTY */
@@ -79,8 +89,8 @@ module bxm_bconv_lane #(
       .clk      (clk),
       .rst      (rst),
       .en       (1'b1),
-      .p        (red_p),
-      .mu       (red_mu),
+      .p        (p_reg),
+      .mu       (mu_reg),
       .in_valid (red_valid),
       .in_x     (sum_reg),
       .out_valid(),
