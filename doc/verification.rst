@@ -765,14 +765,16 @@ listed below.
      - existing
    * - unit_bconv
      -
-     - q to Bsk fast conversion with the m~ step, residues at q_i - 1
+     - q to Bsk fast conversion with the m~ step, residues at q_i - 1,
+       with the conversion checker ``bxm_conv_sva`` bound
      - existing
    * - unit_sksc
      -
      - scale-and-round and Shenoy-Kumaresan against the model, and a sweep
-       of residue tuples of three primes below 2^10. The sweep over every
-       tuple runs only with ``+toy_full`` (about 20 minutes) and is not
-       part of ``make test``.
+       of residue tuples of three primes below 2^10, with the conversion
+       checker ``bxm_conv_sva`` bound. The sweep over every tuple runs
+       only with ``+toy_full`` (about 20 minutes) and is not part of
+       ``make test``.
      - existing
    * - model
      -

@@ -1,104 +1,7 @@
 // ============================================================================
-// bxm_bconv_sva.sv : handshake and bookkeeping checks for bxm_bconv
+// bxm_bconv_sva.sv : shared conversion checks bound to bxm_bconv
 // ============================================================================
-module bxm_bconv_sva #(
-    parameter integer LANES = 64
-) (
-    input logic                clk,
-    input logic                rst,
-    input logic                uop_valid,
-    input logic                uop_ready,
-    input logic                uop_done,
-    input logic                kill_valid,
-    input logic                kill_job,
-    input logic                kill_ack,
-    input logic                req_valid,
-    input logic                req_ready,
-    input logic                req_write,
-    input logic [         8:0] req_lp,
-    input logic [         9:0] req_row,
-    input logic [LANES*36-1:0] req_wdata,
-    input logic                rd_valid,
-    input logic                c_req_valid,
-    input logic                c_req_ready,
-    input logic [        14:0] c_req_addr,
-    input logic [         1:0] state_reg,
-    input logic                job_reg,
-    input logic [         4:0] rd_inflight,
-    input logic [         3:0] rq_count,
-    input logic                x_full,
-    input logic                x_write,
-    input logic                x_read,
-    input logic                red_valid,
-    input logic [         4:0] red_mi,
-    input logic                y_write,
-    input logic                y_read
-);
-
-  localparam logic [1:0] ST_IDLE = 2'd0;
-
-  default clocking cb @(posedge clk);
-  endclocking
-  default disable iff (rst);
-
-  // Requests held until granted
-  a_req_stable: assert property (req_valid && !req_ready |=>
-      req_valid && $stable(req_write) && $stable(req_lp) && $stable(req_row));
-  a_wdata_stable: assert property (req_valid && !req_ready && req_write |=> $stable(req_wdata));
-  a_c_req_stable: assert property (c_req_valid && !c_req_ready |=> c_req_valid && $stable(c_req_addr));
-
-  // Read data always has room, and arrives only when asked for
-  a_read_room: assert property (rd_inflight + 5'(rq_count) <= 5'd8);
-  a_read_expected: assert property (rd_valid |-> rd_inflight != 5'd0);
-
-  // Single-port buffers see one access per cycle
-  a_x_port: assert property (!(x_write && x_read));
-  a_x_read_full: assert property (x_read |-> x_full);
-
-  // Reductions on adjacent cycles share the modulus port of the reducer
-  a_red_modulus: assert property (red_valid && $past(red_valid) |-> red_mi == $past(red_mi));
-  a_y_port: assert property (!(y_write && y_read));
-
-  // One done per accepted micro-op, none for a killed one
-  logic [1:0] open_count;
-  logic       killed;
-  logic       held;
-
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      open_count <= 2'd0;
-      killed     <= 1'b0;
-      held       <= 1'b0;
-    end else begin
-      open_count <= open_count + 2'(uop_valid && uop_ready) - 2'(uop_done) -
-                    2'(kill_valid && state_reg != ST_IDLE && kill_job == job_reg && !uop_done);
-      if (uop_valid && uop_ready) begin
-        killed <= 1'b0;
-      end else if (kill_valid && state_reg != ST_IDLE && kill_job == job_reg) begin
-        killed <= 1'b1;
-      end
-      held <= req_valid && !req_ready;
-    end
-  end
-
-  a_open_bound: assert property (open_count <= 2'd1);
-  a_done_open: assert property (uop_done |-> open_count == 2'd1);
-  a_accept_idle: assert property (uop_valid && uop_ready |-> state_reg == ST_IDLE);
-  a_no_accept_on_kill: assert property (kill_valid |-> !uop_ready);
-  a_no_done_killed: assert property (killed |-> !uop_done);
-
-  // After a kill only a request already offered may stay up
-  a_no_request_after_kill: assert property (killed && req_valid |-> held);
-  a_no_const_after_kill: assert property (killed && c_req_valid |-> $past(c_req_valid && !c_req_ready));
-
-  // Kill answered in time
-  a_kill_ack: assert property (kill_valid |-> ##[1:100] kill_ack);
-
-  c_kill_while_running: cover property (kill_valid && state_reg != ST_IDLE);
-
-endmodule
-
-bind bxm_bconv bxm_bconv_sva #(
+bind bxm_bconv bxm_conv_sva #(
     .LANES(LANES)
 ) u_bxm_bconv_sva (
     .clk        (clk),
@@ -129,5 +32,7 @@ bind bxm_bconv bxm_bconv_sva #(
     .red_valid  (s7_red),
     .red_mi     (rec7[R_MI+:5]),
     .y_write    (y_write),
-    .y_read     (y_read)
+    .y_read     (y_read),
+    .w_write    (1'b0),
+    .w_read     (1'b0)
 );
