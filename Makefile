@@ -226,32 +226,41 @@ mutants:
 # Synthesis: make synth BUILD=large|small, or synth-all for both
 # ----------------------------------------------------------------------------
 # Each unit is synthesized alone at full size and timed at the slow corner, one
-# at a time, so the peak memory is the largest unit's. The lane leaves go
-# first, because every unit that holds lanes is timed with their netlists
-# stitched in, so a later run of SYN_UNITS=<unit> reuses them. syn/report.py
-# prints the table and fails on a missing or unparsed report.
-FLOW_HOME  ?= /opt/orfs/flow
-SYN_LEAVES ?= ntt_bfly mmul_lane bconv_lane ksw_lane mulred
-SYN_UNITS  ?= $(SYN_LEAVES) regs cmd dma check spad ntt mmul bconv sksc ksw auto
-SYN_CORES  ?= 4
-SYN_OUT    := $(CURDIR)/build/syn/$(BUILD)
-SYN_FLOW    = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
-              DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(SYN_OUT) \
-              BUILD=$(BUILD) NUM_CORES=$(SYN_CORES) UNIT=$(1) LEAVES="$(SYN_LEAVES)"
-SYN_NET     = $(SYN_OUT)/results/asap7/bxm_$(BUILD)_$(1)/base/1_2_yosys.v
+# at a time, so the peak memory is the largest unit's. The lane leaves have no
+# build parameter, so they are built once for every build, in
+# build/syn/leaves. They go first, because every unit that holds lanes is
+# timed against the timing model and abstract that each leaf writes, and a
+# later run of SYN_UNITS=<unit> reuses them. SYN_LEAF_VIEW=netlist links one
+# copy of the leaf netlist per lane instead, which only the small build fits.
+# syn/report.py prints the table and fails on a missing or unparsed report.
+FLOW_HOME     ?= /opt/orfs/flow
+SYN_LEAVES    ?= ntt_bfly mmul_lane bconv_lane ksw_lane mulred
+SYN_UNITS     ?= $(SYN_LEAVES) regs cmd dma check spad ntt mmul bconv sksc ksw auto
+SYN_CORES     ?= 4
+SYN_LEAF_VIEW ?= model
+SYN_OUT       := $(CURDIR)/build/syn/$(BUILD)
+SYN_LEAF_OUT  := $(CURDIR)/build/syn/leaves
+SYN_FLOW       = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+                 DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$$out LEAF_HOME=$(SYN_LEAF_OUT) \
+                 BUILD=$(BUILD) NUM_CORES=$(SYN_CORES) UNIT=$$unit LEAVES="$(SYN_LEAVES)" \
+                 LEAF_VIEW=$(SYN_LEAF_VIEW)
 
 synth:
-	@mkdir -p $(SYN_OUT)
+	@mkdir -p $(SYN_OUT) $(SYN_LEAF_OUT)
 	@for unit in $(SYN_UNITS); do \
 	  echo "synth $(BUILD) $$unit"; \
-	  rm -rf $(SYN_OUT)/*/asap7/bxm_$(BUILD)_$$unit $(SYN_OUT)/$$unit.*; \
-	  /usr/bin/time -v -o $(SYN_OUT)/$$unit.time $(call SYN_FLOW,$$unit) $(call SYN_NET,$$unit) \
-	    > $(SYN_OUT)/$$unit.log 2>&1 && \
-	  $(call SYN_FLOW,$$unit) run RUN_SCRIPT=$(CURDIR)/syn/sta.tcl \
-	    > $(SYN_OUT)/$$unit.sta.log 2>&1 || \
-	  { echo "FAIL synth $(BUILD) $$unit, see $(SYN_OUT)/$$unit.log"; tail -5 $(SYN_OUT)/$$unit.log; }; \
+	  case " $(SYN_LEAVES) " in \
+	    *" $$unit "*) out=$(SYN_LEAF_OUT); name=bxm_$$unit ;; \
+	    *) out=$(SYN_OUT); name=bxm_$(BUILD)_$$unit ;; \
+	  esac; \
+	  rm -rf $$out/*/asap7/$$name $$out/$$unit.*; \
+	  /usr/bin/time -v -o $$out/$$unit.time $(SYN_FLOW) $$out/results/asap7/$$name/base/1_2_yosys.v \
+	    > $$out/$$unit.log 2>&1 && \
+	  /usr/bin/time -v -o $$out/$$unit.sta.time $(SYN_FLOW) run \
+	    RUN_SCRIPT=$(CURDIR)/syn/sta.tcl > $$out/$$unit.sta.log 2>&1 || \
+	  { echo "FAIL synth $(BUILD) $$unit, see $$out/$$unit.log and $$unit.sta.log"; tail -5 $$out/$$unit.log; }; \
 	done
-	@$(PYTHON) syn/report.py $(SYN_OUT) $(filter $(SYN_LEAVES),$(SYN_UNITS)) -- \
+	@$(PYTHON) syn/report.py $(SYN_OUT) $(SYN_LEAF_OUT) $(filter $(SYN_LEAVES),$(SYN_UNITS)) -- \
 	  $(filter-out $(SYN_LEAVES),$(SYN_UNITS))
 
 synth-all:

@@ -14,7 +14,7 @@ REPO_DIR  := $(abspath $(SYN_DIR)/..)
 # ----------------------------------------------------------------------------
 export PLATFORM           = asap7
 export DESIGN_NAME        = bxm_$(UNIT)
-export DESIGN_NICKNAME    = bxm_$(BUILD)_$(UNIT)
+export DESIGN_NICKNAME    = $(if $(filter $(UNIT),$(LEAVES)),bxm_$(UNIT),bxm_$(BUILD)_$(UNIT))
 export VERILOG_FILES      = $(addprefix $(REPO_DIR)/,$(filter %.v,$(file < $(REPO_DIR)/rtl/bxm.f)))
 export VERILOG_INCLUDE_DIRS = $(REPO_DIR)/rtl/include
 export SDC_FILE           = $(SYN_DIR)/bxm.sdc
@@ -53,12 +53,17 @@ export SYNTH_ARGS         = -noabc
 # Lane datapaths
 # Every lane of a unit is the same module, but the slang front end elaborates
 # each instance on its own, which took Yosys past the machine's memory on the
-# unit. The lane modules are synthesized once each as leaves, kept as black
-# boxes in the units, and stitched back in for timing (syn/sta.tcl). The
-# Makefile passes the list of leaves in LEAVES.
+# unit. The lane modules are synthesized once each as leaves, with no build
+# parameter, and kept as black boxes in the units. Each unit is timed against
+# the leaves' timing models, or with their netlists linked in (syn/sta.tcl).
+# The Makefile passes the list of leaves in LEAVES and their folder in
+# LEAF_HOME.
 ifeq ($(filter $(UNIT),$(LEAVES)),)
 export SYNTH_BLACKBOXES = $(addprefix bxm_,$(LEAVES))
-export LEAF_NETLISTS    = $(foreach leaf,$(LEAVES),$(WORK_HOME)/results/$(PLATFORM)/bxm_$(BUILD)_$(leaf)/base/1_2_yosys.v)
+export LEAF_DIRS        = $(foreach leaf,$(LEAVES),$(LEAF_HOME)/results/$(PLATFORM)/bxm_$(leaf)/base)
+export LEAF_VIEW       ?= model
+else
+export LEAF_WRITE_VIEW  = 1
 endif
 export ADDER_MAP_FILE     =
 export NUM_CORES         ?= 4

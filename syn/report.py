@@ -10,6 +10,7 @@ from pathlib import Path
 
 STAT = ("cells", "area", "worst_slack", "tns")
 GROUPS = 6
+MARGIN = 300.0
 
 
 def register(name):
@@ -43,19 +44,25 @@ def read_unit(out, unit):
     if abs(row["groups"][0][1] - row["worst_slack"]) > 0.5:
         raise ValueError("worst path does not match worst slack")
 
-    log = out / f"{unit}.time"
-    times = log.read_text()
-    row["seconds"] = sum(int(part) * 60 ** index for index, part in
-                         enumerate(reversed(re.search(r"Elapsed.*: (\S+)", times).group(1).split(".")[0].split(":"))))
-    row["cpu_s"] = round(sum(float(value) for value in
-                             re.findall(r"(?:User|System) time \(seconds\): ([\d.]+)", times)))
-    row["peak_mb"] = int(re.search(r"Maximum resident set size \(kbytes\): (\d+)", times).group(1)) // 1024
+    # Synthesis and timing are separate runs, each with its own time record
+    row["seconds"] = row["cpu_s"] = row["peak_mb"] = 0
+    for step in ("time", "sta.time"):
+        times = (out / f"{unit}.{step}").read_text()
+        if re.search(r"Exit status: (\d+)", times).group(1) != "0":
+            raise ValueError(f"{step} step failed")
+        clock = re.search(r"Elapsed.*: (\S+)", times).group(1).split(".")[0].split(":")
+        row["seconds"] += sum(int(part) * 60 ** index for index, part in enumerate(reversed(clock)))
+        row["cpu_s"] += round(sum(float(value) for value in
+                                  re.findall(r"(?:User|System) time \(seconds\): ([\d.]+)", times)))
+        peak = int(re.search(r"Maximum resident set size \(kbytes\): (\d+)", times).group(1)) // 1024
+        row["peak_mb"] = max(row["peak_mb"], peak)
     return row
 
 
 def main():
     out = Path(sys.argv[1])
-    names = sys.argv[2:]
+    leaf_out = Path(sys.argv[2])
+    names = sys.argv[3:]
     leaves = names[:names.index("--")] if "--" in names else []
     names = [name for name in names if name != "--"]
     failed = []
@@ -63,7 +70,7 @@ def main():
     rows = {}
     for unit in names:
         try:
-            rows[unit] = row = read_unit(out, unit)
+            rows[unit] = row = read_unit(leaf_out if unit in leaves else out, unit)
         except (OSError, ValueError, AttributeError) as error:
             print(f"{unit:<10} FAIL {error}")
             failed.append(unit)
@@ -80,7 +87,7 @@ def main():
     print()
     for unit, row in rows.items():
         for (start, end), slack in row["groups"][:GROUPS]:
-            if slack < 0 or (start, end) == row["groups"][0][0]:
+            if slack < MARGIN or (start, end) == row["groups"][0][0]:
                 print(f"{unit:<10} {slack:>8.1f}  {start}  ->  {end}")
 
     if failed:
