@@ -184,13 +184,20 @@ module bxm_bconv_io #(
 
   assign rq_pop = ld_active && (!ld_whole || ld_part_last);
 
+  // Every piece, part and lane below is picked with a constant part-select
+  // and a compare. A part-select indexed by a register makes Yosys build a
+  // shifter across the whole row for each lane, which took the large build
+  // past the machine's memory.
+  genvar piece;
   generate
     if (UP > 1) begin : g_gather
       reg [E_W-ROW_W-1:0] gather_reg;
       assign entry_word = {rq_data, gather_reg};
-      always @(posedge clk) begin
-        if (ld_active && !ld_whole) begin
-          gather_reg[ld_piece_reg*ROW_W+:ROW_W] <= rq_data;
+      for (piece = 0; piece < UP - 1; piece = piece + 1) begin : g_piece
+        always @(posedge clk) begin
+          if (ld_active && !ld_whole && (ld_piece_reg == piece)) begin
+            gather_reg[piece*ROW_W+:ROW_W] <= rq_data;
+          end
         end
       end
     end else begin : g_direct
@@ -199,12 +206,18 @@ module bxm_bconv_io #(
   endgenerate
 
   // Input buffer word, low MW bits of every residue
-  reg [MROW_W-1:0] x_wr_data;
-  integer lane;
+  reg     [MAC_LANES*SW-1:0] part_word;
+  reg     [      MROW_W-1:0] x_wr_data;
+  integer                    part;
+  integer                    lane;
 
   always @(*) begin
+    part_word = entry_word[0+:MAC_LANES*SW];
+    for (part = 1; part < DOWN; part = part + 1) begin
+      if (ld_part_reg == part[DW-1:0]) part_word = entry_word[part*MAC_LANES*SW+:MAC_LANES*SW];
+    end
     for (lane = 0; lane < MAC_LANES; lane = lane + 1) begin
-      x_wr_data[lane*MW+:MW] = entry_word[(ld_part_reg*MAC_LANES+lane)*SW+:MW];
+      x_wr_data[lane*MW+:MW] = part_word[lane*SW+:MW];
     end
   end
 
@@ -229,38 +242,33 @@ module bxm_bconv_io #(
   // --------------------------------------------------------------------------
   // Result gather and write queue
   // --------------------------------------------------------------------------
-  reg     [ DW-1:0] out_part_reg;
-  reg     [    5:0] credit_reg;
-  reg     [E_W-1:0] out_word;
-  wire              out_push = out_valid && (out_part_reg == D_LAST) && !flush;
-  integer           out_lane;
+  reg     [          DW-1:0] out_part_reg;
+  reg     [             5:0] credit_reg;
+  reg     [MAC_LANES*SW-1:0] out_part;
+  wire    [         E_W-1:0] out_word;
+  wire                       out_push = out_valid && (out_part_reg == D_LAST) && !flush;
+  integer                    out_lane;
 
+  always @(*) begin
+    for (out_lane = 0; out_lane < MAC_LANES; out_lane = out_lane + 1) begin
+      out_part[out_lane*SW+:SW] = {{(SW - MW) {1'b0}}, out_data[out_lane*MW+:MW]};
+    end
+  end
+
+  genvar out_index;
   generate
     if (DOWN > 1) begin : g_pack
-      reg [E_W-1:0] out_gather_reg;
-      always @(posedge clk) begin
-        if (out_valid) begin
-          for (out_lane = 0; out_lane < MAC_LANES; out_lane = out_lane + 1) begin
-            out_gather_reg[(out_part_reg*MAC_LANES+out_lane)*SW+:SW] <= {
-              {(SW - MW) {1'b0}}, out_data[out_lane*MW+:MW]
-            };
+      reg [E_W-MAC_LANES*SW-1:0] out_gather_reg;
+      assign out_word = {out_part, out_gather_reg};
+      for (out_index = 0; out_index < DOWN - 1; out_index = out_index + 1) begin : g_part
+        always @(posedge clk) begin
+          if (out_valid && (out_part_reg == out_index)) begin
+            out_gather_reg[out_index*MAC_LANES*SW+:MAC_LANES*SW] <= out_part;
           end
         end
       end
-      always @(*) begin
-        out_word = out_gather_reg;
-        for (out_lane = 0; out_lane < MAC_LANES; out_lane = out_lane + 1) begin
-          out_word[((DOWN-1)*MAC_LANES+out_lane)*SW+:SW] = {
-            {(SW - MW) {1'b0}}, out_data[out_lane*MW+:MW]
-          };
-        end
-      end
     end else begin : g_pass
-      always @(*) begin
-        for (out_lane = 0; out_lane < MAC_LANES; out_lane = out_lane + 1) begin
-          out_word[out_lane*SW+:SW] = {{(SW - MW) {1'b0}}, out_data[out_lane*MW+:MW]};
-        end
-      end
+      assign out_word = out_part;
     end
   endgenerate
 
@@ -318,7 +326,17 @@ module bxm_bconv_io #(
   assign req_lp    = pick_write ? wr_lp : rd_lp;
   assign req_row   = pick_write ? wr_row : rd_row;
   assign req_logn  = logn_reg;
-  assign req_wdata = wq_data[wr_piece_reg*ROW_W+:ROW_W];
+  reg     [ROW_W-1:0] wr_piece_data;
+  integer             wr_piece;
+
+  always @(*) begin
+    wr_piece_data = wq_data[0+:ROW_W];
+    for (wr_piece = 1; wr_piece < UP; wr_piece = wr_piece + 1) begin
+      if (wr_piece_reg == wr_piece[HW-1:0]) wr_piece_data = wq_data[wr_piece*ROW_W+:ROW_W];
+    end
+  end
+
+  assign req_wdata = wr_piece_data;
 
   wire read_grant = req_valid && req_ready && !pick_write;
   wire write_grant = req_valid && req_ready && pick_write;
