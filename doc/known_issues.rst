@@ -82,25 +82,13 @@ Figures name the make target that measured them.
        ``make synth``, but no unit has been placed or routed, so wire
        delay, clock skew and hold timing are unverified. The SymbiYosys
        proofs of ring ordering and bank exclusivity are not written.
-   * - Large-build timing of the lane-heavy units not run
-     - ``make synth`` times every unit of the small build, and every unit
-       of the large build except bxm_ntt, bxm_bconv and bxm_sksc. Their
-       lanes are the same leaf modules in both builds, and those leaves
-       meet the clock. The
-       large bxm_bconv and bxm_sksc stopped in Yosys at 8.7 GB when the
-       out-of-memory killer ended the run on the shared machine, and the
-       large bxm_ntt run was stopped after 30 minutes at 4.6 GB to leave
-       memory for the test runs. Timing the stitched large bxm_ksw, with
-       1.7 million cells, took 8 GB in OpenROAD, and in the small build
-       bxm_ntt has 3.6 times the cells of bxm_ksw. The largest size that ran
-       for these units is the small build (16 lanes, 32 MAC lanes).
-   * - Modulus broadcast of bxm_sksc has no timing margin
-     - ``make synth BUILD=small SYN_UNITS=sksc`` meets the clock by
-       +29 ps on the path from the constant table ``u_const.mod_p_reg``
-       through the buffer tree that feeds every MAC lane to the lane's
-       final Barrett stage. Wire delay after placement will take more
-       than that. A register on the selected modulus inside each lane, or
-       at the broadcast, would give the margin back.
+   * - Large-build timing of bxm_ntt not run
+     - ``make synth BUILD=large`` times every unit of the large build
+       except bxm_ntt, whose synthesis did not complete on the shared
+       machine. The small
+       bxm_ntt (16 lanes) meets the clock by +611 ps with its lane
+       netlists linked (``make synth BUILD=small SYN_UNITS=ntt``), and
+       its lanes are the same leaves in both builds.
    * - Per-landing CI time above its aim
      - ``.ci/run`` is meant to stay within about 60 CPU-minutes. On a clean
        clone of the merged tree it took 109.0 CPU-minutes and 52.6 minutes

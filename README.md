@@ -169,7 +169,9 @@ its own status. After the scoreboard of bxm_cmd was changed to check
 one LP per cycle and the slot-load fold of bxm_sksc gained its operand
 register, the multiply took 680,643 cycles on the large build and
 438,030 on the small one, seed 1 each, with lane use 96.7% and 97.7%
-(same make targets as above).
+(same make targets as above). They are unchanged after the reduction
+constants of the conversion lanes gained their register and the input
+stage of bxm_bconv_io its constant selects.
 
 ## Arrays kept in flops
 
@@ -194,33 +196,47 @@ full size with the OpenROAD flow for ASAP7 (syn/config.mk, syn/bxm.sdc)
 and times it at the slow corner (SS, 0.63 V, 100 C) against the
 2,500 ps clock, one unit after another. bxm_top holds only wiring
 between the units, so each unit is timed at its own ports with 500 ps
-of input and output delay. The lane modules (bxm_ntt_bfly,
-bxm_mmul_lane, bxm_bconv_lane, bxm_ksw_lane and bxm_mulred) are
-synthesized first as leaves, because the slang front end elaborates
-every lane instance on its own and the flat units did not fit the
-machine. Each unit keeps its lanes as black boxes, and syn/sta.tcl
-links the leaf netlists back in, so every path of the unit is timed
-through the lane gates. Before timing, high-fanout nets are buffered as
-placement would buffer them, and wires are not estimated. syn/report.py
-prints the cells, area, worst setup slack and run time of each unit
-with its failing path groups, and fails on a missing or unreadable
-report. `make synth-all` runs both builds, and
+of input and output delay. Before timing, high-fanout nets are buffered
+as placement would buffer them, and wires are not estimated.
+
+The lane modules (bxm_ntt_bfly, bxm_mmul_lane, bxm_bconv_lane,
+bxm_ksw_lane and bxm_mulred) have no build parameter. They are
+synthesized and timed first, once for both builds, in build/syn/leaves.
+Each leaf then writes an OpenSTA timing model of its buffered netlist
+(`write_timing_model`) and a footprint abstract, and every unit keeps
+its lanes as black boxes and is timed against those models. A path into
+a lane is timed to the lane's first register, with a setup time that
+includes the lane's own logic, and a path out of a lane starts at its
+last register, so every path that crosses a lane boundary is timed.
+Paths inside a lane are timed in the leaf's own run. A unit's cell count
+and area include one leaf netlist per lane. `SYN_LEAF_VIEW=netlist`
+links one copy of each leaf netlist per lane instead, which fits the
+machine only for the small build.
+
+syn/report.py prints the cells, area, worst setup slack, run time and
+peak memory of each unit, and every path group that meets by less than
+300 ps, which is about what wire delay is expected to take after
+placement. It fails on a missing or unreadable report or a failed step.
+`make synth-all` runs both builds, and
 `make synth BUILD=<b> SYN_UNITS=<unit>` reruns one unit with the leaves
 already built.
 
-The results on the merged design are listed below. They were measured
-by `make synth BUILD=small` and `make synth BUILD=large`, run as several
-`SYN_UNITS` groups side by side to save time. A unit's row counts
-the cells of its stitched lanes. The leaves have no build parameter, so
-they are the same in both builds, and the worst path of each starts at
-its modulus input, which inside a unit comes from a register. A dash
-marks a unit whose large-build timing did not fit the machine.
+The two views agree within a few tens of picoseconds. On the small
+build, bxm_mmul meets by +825 ps against the models and by +820 ps with
+the netlists linked, and bxm_ksw by +714 ps and +710 ps, with the same
+cell counts. On the large build, bxm_mmul meets by +783 ps against the
+models and by +812 ps with the netlists linked, and bxm_ksw by +739 ps
+and +735 ps. The timing step of the large bxm_ksw took 0.4 GB against
+the models and 8 GB with the netlists linked.
+
+The results are listed below. A leaf's worst path starts at its modulus
+or accumulate input, which inside a unit comes from a register.
 
 | Unit | Small cells | Small area (um2) | Small slack (ps) | Large cells | Large area (um2) | Large slack (ps) | Worst path (small build) |
 |---|---|---|---|---|---|---|---|
 | bxm_ntt_bfly (leaf) | 27,383 | 3,497 | +432 | same | same | same | `p` to `u_post_add.out_r` |
 | bxm_mmul_lane (leaf) | 25,377 | 3,187 | +489 | same | same | same | `p` to `u_barrett.out_r` |
-| bxm_bconv_lane (leaf) | 25,221 | 3,152 | +450 | same | same | same | `red_p` to `u_barrett.out_r` |
+| bxm_bconv_lane (leaf) | 25,433 | 3,195 | +670 | same | same | same | `acc_first` to `acc_lo_reg` |
 | bxm_ksw_lane (leaf) | 26,035 | 3,251 | +512 | same | same | same | `q` to `u_centre.out_r` |
 | bxm_mulred (leaf) | 24,292 | 2,980 | +353 | same | same | same | `p` to `u_barrett.out_r` |
 | bxm_regs | 34,407 | 93,351 | +1,322 | 36,749 | 93,908 | +1,429 | `err_count_code` to `err_reg` |
@@ -229,27 +245,44 @@ marks a unit whose large-build timing did not fit the machine.
 | bxm_check | 15,099 | 2,221 | +1,469 | 19,561 | 2,887 | +1,450 | `chk_start_valid` to `g_job.u_job.bytes_reg` |
 | bxm_spad | 56,716 | 1,308,490 | +1,122 | 251,794 | 5,237,260 | +1,162 | `req_valid` to `req_ready` |
 | bxm_ntt | 1,561,930 | 203,909 | +611 | - | - | - | `rd_data` to the NTT buffer |
-| bxm_mmul | 421,589 | 57,504 | +820 | 1,677,024 | 222,516 | +812 | `p_reg` to a lane's `u_barrett.out_r` |
-| bxm_bconv | 1,039,150 | 154,259 | +290 | - | - | - | `pipe_reg` to a lane's `u_barrett.out_r` |
-| bxm_sksc | 1,061,585 | 161,301 | +29 | - | - | - | `u_const.mod_p_reg` to a lane's `u_barrett.out_r` |
-| bxm_ksw | 429,962 | 61,355 | +710 | 1,700,472 | 232,754 | +735 | `join_reg` to a lane's `u_join.out_r` |
+| bxm_mmul | 421,589 | 57,504 | +825 | 1,677,024 | 222,515 | +783 | `p_reg` into a lane's `p` |
+| bxm_bconv | 1,046,109 | 155,667 | +961 | 2,072,006 | 303,344 | +960 | `pipe_reg` into a lane's `acc_first` |
+| bxm_sksc | 1,066,836 | 162,585 | +751 | 2,079,352 | 326,125 | +751 | `u_const.fold_mu_reg` into the `mu` of `u_const.u_fold` |
+| bxm_ksw | 429,962 | 61,355 | +714 | 1,700,472 | 232,753 | +739 | `join_reg` into a lane |
 | bxm_auto | 86,749 | 16,018 | +1,351 | 185,634 | 32,170 | +1,160 | `p_reg` to `g_level.level_in` |
 
-Every unit that was timed meets the clock. The bxm_regs, bxm_dma and
-bxm_cmd rows come from `make synth SYN_UNITS="regs dma"` and `SYN_UNITS=cmd` on
-their own, and the large bxm_check, bxm_spad and bxm_auto rows from the
-flat flow before the lane leaves and the shared RAM-wrapper include
-were added. None of these units holds a lane, and the include leaves
-every macro choice unchanged. The slow-corner failure found in bxm_sksc
-(-227 ps, from the table selects of the slot-load fold into its Barrett
-estimate) was fixed by registering the fold operands. Its new worst path
-of +29 ps, the modulus broadcast from the constant tables to every
-lane's final Barrett stage, has no margin for wire delay and is listed
-in doc/known_issues.rst. On the large build the stitched timing of
-bxm_ntt, bxm_bconv and bxm_sksc did not fit the machine's 24 GiB
-beside the test runs, so the largest size that ran for them is the small
-build. Their lanes are the
-same leaves as in the small build.
+Every unit that was timed meets the clock. The leaf rows and the
+bxm_mmul, bxm_bconv, bxm_sksc and bxm_ksw rows were measured on the
+present design by `make synth BUILD=small` and
+`make synth BUILD=large`, with `SYN_UNITS` set to one unit per run.
+The other rows come from earlier runs of `make synth` and were not
+repeated. The bxm_regs, bxm_dma and bxm_cmd rows come from
+`make synth SYN_UNITS="regs dma"` and `SYN_UNITS=cmd` on their own, and
+the large bxm_check, bxm_spad and bxm_auto rows from the flat flow
+before the lane leaves and the shared RAM-wrapper include were added.
+These six units hold no lane, so the leaf models do not change their
+timing, and the include leaves every macro choice unchanged. The small
+bxm_ntt row was timed with the lane netlists linked. A dash marks the
+large bxm_ntt, whose synthesis did not complete (doc/known_issues.rst).
+
+The input stage of bxm_bconv and bxm_sksc (bxm_bconv_io) used to pick
+each MAC lane's residue from the read row with a part-select indexed by
+a register. Yosys built a shifter across the whole row for every lane,
+which grew with the square of the lane count and took the large build of
+both units past the machine's memory (8.7 GB when the run was ended).
+The pieces, parts and lanes are now picked with constant part-selects
+and compares. Synthesis of the small bxm_bconv then fell from 3.4 GB to
+0.8 GB, and the large bxm_bconv and bxm_sksc took 1.4 GB in Yosys and
+2.5 GB in timing. The 4,608-bit matrices that stay in flops were not
+the cause, because each unit reads them through one select per cycle.
+
+Each MAC lane of bxm_bconv and bxm_sksc registers the reduction modulus
+and mu that the constant tables broadcast across the lane array, and the
+units select both one pipeline stage earlier. The broadcast used to run
+from the table select straight into every lane's last Barrett stage and
+met by +29 ps in bxm_sksc and +290 ps in bxm_bconv on the small build.
+No path of either unit now meets by less than 300 ps, and the multiply
+takes the same number of cycles.
 
 Each scratchpad bank of 24,576 words of 43 bits is built from 24
 fakeram7_2048x39 macros, 12 deep and 2 wide, because the one-port
