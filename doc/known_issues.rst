@@ -84,11 +84,17 @@ Figures name the make target that measured them.
        proofs of ring ordering and bank exclusivity are not written.
    * - Large-build timing of bxm_ntt not run
      - ``make synth BUILD=large`` times every unit of the large build
-       except bxm_ntt, whose synthesis did not complete on the shared
-       machine. The small
-       bxm_ntt (16 lanes) meets the clock by +611 ps with its lane
-       netlists linked (``make synth BUILD=small SYN_UNITS=ntt``), and
-       its lanes are the same leaves in both builds.
+       except bxm_ntt, whose synthesis has not completed on the shared
+       machine. The last run reached technology mapping in Yosys at
+       2.6 GB after 14 minutes and was stopped at 3.8 GB a few seconds
+       later, and an earlier run was stopped after 30 minutes at 4.6 GB.
+       The result rows of ``bxm_ntt_lanes`` are an AND-OR crossbar that
+       grows with the square of the lane count (about 590,000 AND terms
+       at 64 lanes against 37,000 at 16), which is the likely bulk, but
+       it has not been measured on its own. The small bxm_ntt (16 lanes)
+       meets the clock by +611 ps with its lane netlists linked
+       (``make synth BUILD=small SYN_UNITS=ntt``), and its lanes are the
+       same leaves in both builds.
    * - Per-landing CI time above its aim
      - ``.ci/run`` is meant to stay within about 60 CPU-minutes. On a clean
        clone of the merged tree it took 109.0 CPU-minutes and 52.6 minutes
