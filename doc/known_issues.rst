@@ -99,25 +99,19 @@ Figures name the make target that measured them.
        given, which says nothing about the 20,000-cycle guarantee. The
        proof of the ring path models bxm_cmd_dispatch and bxm_cmd_job by
        its harness (Brixham-FHE Verification, section 6.3).
-   * - Large-build timing of the lane-heavy units not run
-     - ``make synth`` times every unit of the small build, and every unit
-       of the large build except bxm_ntt, bxm_bconv and bxm_sksc. Their
-       lanes are the same leaf modules in both builds, and those leaves
-       meet the clock. The
-       large bxm_bconv and bxm_sksc stopped in Yosys at 8.7 GB when the
-       out-of-memory killer ended the run on the shared machine, and the
-       large bxm_ntt run was stopped after 30 minutes at 4.6 GB to leave
-       memory for the test runs. Timing the stitched large bxm_ksw, with
-       1.7 million cells, took 8 GB in OpenROAD, and in the small build
-       bxm_ntt has 3.6 times the cells of bxm_ksw. The largest size that ran
-       for these units is the small build (16 lanes, 32 MAC lanes).
-   * - Modulus broadcast of bxm_sksc has no timing margin
-     - ``make synth BUILD=small SYN_UNITS=sksc`` meets the clock by
-       +29 ps on the path from the constant table ``u_const.mod_p_reg``
-       through the buffer tree that feeds every MAC lane to the lane's
-       final Barrett stage. Wire delay after placement will take more
-       than that. A register on the selected modulus inside each lane, or
-       at the broadcast, would give the margin back.
+   * - Large-build timing of bxm_ntt not run
+     - ``make synth BUILD=large`` times every unit of the large build
+       except bxm_ntt, whose synthesis has not completed on the shared
+       machine. The last run reached technology mapping in Yosys at
+       2.6 GB after 14 minutes and was stopped at 3.8 GB a few seconds
+       later, and an earlier run was stopped after 30 minutes at 4.6 GB.
+       The result rows of ``bxm_ntt_lanes`` are an AND-OR crossbar that
+       grows with the square of the lane count (about 590,000 AND terms
+       at 64 lanes against 37,000 at 16), which is the likely bulk, but
+       it has not been measured on its own. The small bxm_ntt (16 lanes)
+       meets the clock by +611 ps with its lane netlists linked
+       (``make synth BUILD=small SYN_UNITS=ntt``), and its lanes are the
+       same leaves in both builds.
    * - Per-landing CI time above its aim
      - ``.ci/run`` is meant to stay within about 60 CPU-minutes, so that a
        two-core machine finishes well inside the landing limit. The lists
