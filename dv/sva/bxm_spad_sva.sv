@@ -5,8 +5,9 @@
 `include "bxm_spad_defs.vh"
 
 module bxm_spad_sva #(
-    parameter LANES = 64,
-    parameter NREQ  = `BXM_SPAD_NREQ
+    parameter LANES      = 64,
+    parameter SPAD_DEPTH = `BXM_SPAD_DEPTH,
+    parameter NREQ       = `BXM_SPAD_NREQ
 ) (
     input logic                                     clk,
     input logic                                     rst,
@@ -32,12 +33,12 @@ module bxm_spad_sva #(
     input logic [             `BXM_LOGN_CODE_W-1:0] scrub_row_logn,
     input logic [                        LANES-1:0] bank_en_reg,
     input logic [                        LANES-1:0] bank_we_reg,
-    input logic [LANES*$clog2(`BXM_SPAD_DEPTH)-1:0] bank_addr_reg,
+    input logic [LANES*$clog2(SPAD_DEPTH)-1:0] bank_addr_reg,
     input logic [       LANES*`BXM_SPAD_CODE_W-1:0] bank_wdata_reg
 );
 
   localparam int BANKS = LANES;
-  localparam int AW = $clog2(`BXM_SPAD_DEPTH);
+  localparam int AW = $clog2(SPAD_DEPTH);
   localparam int MW = `BXM_MW;
   localparam int CW = `BXM_SPAD_CODE_W;
   localparam int LPW = `BXM_LP_W;
@@ -136,7 +137,7 @@ module bxm_spad_sva #(
     for (int k = 0; k < BANKS; k++) begin
       if (lanes_on_bank[k] != 1) bank_conflict = 1'b1;
     end
-    lp_out_of_range  = (sel_lp + 1) * ((1 << (12 + sel_logn)) / BANKS) > `BXM_SPAD_DEPTH;
+    lp_out_of_range  = (sel_lp + 1) * ((1 << (12 + sel_logn)) / BANKS) > SPAD_DEPTH;
     row_out_of_range = sel_row >= (1 << (12 + sel_logn)) / LANES;
   end
 
@@ -270,8 +271,9 @@ module bxm_spad_sva #(
 endmodule
 
 bind bxm_spad bxm_spad_sva #(
-    .LANES(LANES),
-    .NREQ (NREQ)
+    .LANES     (LANES),
+    .SPAD_DEPTH(SPAD_DEPTH),
+    .NREQ      (NREQ)
 ) u_sva (
     .clk            (clk),
     .rst            (rst),

@@ -4,11 +4,12 @@
 `include "bxm_defs.vh"
 
 module bxm_tb #(
-    parameter int LANES     = 64,
-    parameter int AXI_DW    = 512,
-    parameter int LOGN_MAX  = 14,
-    parameter int LMAX      = 8,
-    parameter int MAC_LANES = 64
+    parameter int LANES      = 64,
+    parameter int AXI_DW     = 512,
+    parameter int LOGN_MAX   = 14,
+    parameter int LMAX       = 8,
+    parameter int MAC_LANES  = 64,
+    parameter int SPAD_DEPTH = `BXM_SPAD_DEPTH
 );
 
   // --------------------------------------------------------------------------
@@ -88,11 +89,12 @@ module bxm_tb #(
   // Design under test
   // ==========================================================================
   bxm_top #(
-      .LANES    (LANES),
-      .AXI_DW   (AXI_DW),
-      .LOGN_MAX (LOGN_MAX),
-      .LMAX     (LMAX),
-      .MAC_LANES(MAC_LANES)
+      .LANES     (LANES),
+      .AXI_DW    (AXI_DW),
+      .LOGN_MAX  (LOGN_MAX),
+      .LMAX      (LMAX),
+      .MAC_LANES (MAC_LANES),
+      .SPAD_DEPTH(SPAD_DEPTH)
   ) dut (
       .clk      (clk),
       .rst      (rst),
@@ -941,7 +943,7 @@ module bxm_tb #(
         span_bit   = int'(dec(words[4]));
         if (span_bank < 0 || span_bank >= LANES)
           fail($sformatf("no scratchpad bank %0d", span_bank));
-        if (span_first < 0 || span_count < 1 || span_first + span_count > `BXM_SPAD_DEPTH)
+        if (span_first < 0 || span_count < 1 || span_first + span_count > SPAD_DEPTH)
           fail($sformatf("words %0d to %0d outside the bank", span_first,
                          span_first + span_count - 1));
         ->span_event;
@@ -1156,8 +1158,6 @@ module bxm_tb #(
   // ==========================================================================
   // Scratchpad snapshot, flips of written words and the scrub check
   // ==========================================================================
-  localparam int SPAD_DEPTH = `BXM_SPAD_DEPTH;
-
   logic [`BXM_SPAD_CODE_W-1:0] spad_snap           [LANES] [SPAD_DEPTH];
   int                          spad_changed        [LANES];
   int                          spad_flip_bank = -1;

@@ -237,12 +237,15 @@ module bxm_bconv_io #(
 
   generate
     if (DOWN > 1) begin : g_pack
-      reg [E_W-1:0] out_gather_reg;
+      // The clocked loop has its own index, because one variable shared with
+      // the combinational loop below would have two drivers in synthesis.
+      reg     [E_W-1:0] out_gather_reg;
+      integer           gather_lane;
       always @(posedge clk) begin
         if (out_valid) begin
-          for (out_lane = 0; out_lane < MAC_LANES; out_lane = out_lane + 1) begin
-            out_gather_reg[(out_part_reg*MAC_LANES+out_lane)*SW+:SW] <= {
-              {(SW - MW) {1'b0}}, out_data[out_lane*MW+:MW]
+          for (gather_lane = 0; gather_lane < MAC_LANES; gather_lane = gather_lane + 1) begin
+            out_gather_reg[(out_part_reg*MAC_LANES+gather_lane)*SW+:SW] <= {
+              {(SW - MW) {1'b0}}, out_data[gather_lane*MW+:MW]
             };
           end
         end

@@ -290,7 +290,7 @@ module bxm_check_job #(
 
   // Noise inputs, records indexed by limb count minus one
   wire [LW-1:0] a_index = a_ok ? la[LW-1:0] - 1'b1 : {LW{1'b0}};
-  wire [LW-1:0] res_index = (a_ok && op_drop) ? la[LW-1:0] - 2'd2 : a_index;
+  wire [LW-1:0] res_index = (a_ok && op_drop) ? a_index - 1'b1 : a_index;
   wire [15:0] est_a = noise_h_reg[A];
   wire [15:0] est_b = op_b_ct ? noise_h_reg[B] : 16'd0;
 

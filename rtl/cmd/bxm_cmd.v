@@ -8,11 +8,12 @@
 // Build parameters common to every unit, three of them unused here so far
 /* verilator lint_off UNUSEDPARAM */
 module bxm_cmd #(
-    parameter LANES     = 64,
-    parameter AXI_DW    = 512,
-    parameter LOGN_MAX  = 14,
-    parameter LMAX      = 8,
-    parameter MAC_LANES = 64
+    parameter LANES      = 64,
+    parameter AXI_DW     = 512,
+    parameter LOGN_MAX   = 14,
+    parameter LMAX       = 8,
+    parameter MAC_LANES  = 64,
+    parameter SPAD_DEPTH = `BXM_SPAD_DEPTH
 ) (
     /* verilator lint_on UNUSEDPARAM */
     input  wire                                   clk,
@@ -143,7 +144,7 @@ module bxm_cmd #(
 
   localparam AW = `BXM_ADDR_W;
   localparam LOG_LANES = $clog2(LANES);
-  localparam [31:0] SPAD_DEPTH = `BXM_SPAD_DEPTH;
+  localparam [31:0] DEPTH_WORDS = SPAD_DEPTH;
 
   // ==========================================================================
   // Fetch and decode
@@ -704,10 +705,12 @@ module bxm_cmd #(
   generate
     for (j = 0; j < 2; j = j + 1) begin : g_region
       wire [          4:0] rows_shift = {3'd0, job_logn[j]} + 5'd12 - LOG_LANES[4:0];
-      wire [          4:0] cap_shift = 5'd1 + LOG_LANES[4:0] - {3'd0, job_logn[j]};
-      wire [`BXM_LP_W-1:0] capacity = {{(`BXM_LP_W - 2) {1'b0}}, 2'd3} << cap_shift;
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [         31:0] capacity_words = DEPTH_WORDS >> rows_shift;
+      /* verilator lint_on UNUSEDSIGNAL */
+      wire [`BXM_LP_W-1:0] capacity = capacity_words[`BXM_LP_W-1:0];
       assign want_words[j] = {24'd0, claim_lps[j]} << rows_shift;
-      assign fits[j] = (held_words_reg[1-j] + want_words[j]) <= SPAD_DEPTH;
+      assign fits[j] = (held_words_reg[1-j] + want_words[j]) <= DEPTH_WORDS;
       assign claim_over[j] = {1'b0, claim_lps[j]} > capacity;
       assign claim_base[j] = j ? capacity[`BXM_LP_W-1:0] - {1'b0, claim_lps[j]} : {`BXM_LP_W{1'b0}};
 

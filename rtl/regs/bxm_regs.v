@@ -5,12 +5,13 @@
 `include "bxm_regs_defs.vh"
 
 module bxm_regs #(
-    parameter LANES     = 64,
-    parameter AXI_DW    = 512,
-    parameter LOGN_MAX  = 14,
-    parameter LMAX      = 8,
-    parameter MAC_LANES = 64,
-    parameter CLIENTS   = `BXM_CP_COUNT
+    parameter LANES      = 64,
+    parameter AXI_DW     = 512,
+    parameter LOGN_MAX   = 14,
+    parameter LMAX       = 8,
+    parameter MAC_LANES  = 64,
+    parameter SPAD_DEPTH = `BXM_SPAD_DEPTH,
+    parameter CLIENTS    = `BXM_CP_COUNT
 ) (
     input  wire                                   clk,
     input  wire                                   rst,
@@ -94,7 +95,7 @@ module bxm_regs #(
   localparam integer AXI_BYTES = AXI_DW / 8;
   localparam [7:0] BUILD_AXI = AXI_BYTES[7:0];
   localparam [31:0] BUILD_VALUE = {BUILD_AXI, BUILD_MAC, BUILD_LMAX, BUILD_LOGN, BUILD_LANES};
-  localparam [31:0] BANK_DEPTH_VALUE = `BXM_SPAD_DEPTH;
+  localparam [31:0] BANK_DEPTH_VALUE = SPAD_DEPTH;
 
   // Register word offsets
   localparam [15:0] A_ID = `BXM_REG_ID;

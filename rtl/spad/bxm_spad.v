@@ -5,8 +5,9 @@
 `include "bxm_spad_defs.vh"
 
 module bxm_spad #(
-    parameter LANES = 64,
-    parameter NREQ  = `BXM_SPAD_NREQ
+    parameter LANES      = 64,
+    parameter SPAD_DEPTH = `BXM_SPAD_DEPTH,
+    parameter NREQ       = `BXM_SPAD_NREQ
 ) (
     input  wire                             clk,
     input  wire                             rst,
@@ -41,7 +42,7 @@ module bxm_spad #(
   // --------------------------------------------------------------------------
   localparam integer BANKS = LANES;
   localparam integer LB = $clog2(LANES);
-  localparam integer DEPTH = `BXM_SPAD_DEPTH;
+  localparam integer DEPTH = SPAD_DEPTH;
   localparam integer AW = $clog2(DEPTH);
   localparam integer MW = `BXM_MW;
   localparam integer CW = `BXM_SPAD_CODE_W;

@@ -6,11 +6,12 @@
 `include "bxm_spad_defs.vh"
 
 module bxm_top #(
-    parameter LANES     = 64,
-    parameter AXI_DW    = 512,
-    parameter LOGN_MAX  = 14,
-    parameter LMAX      = 8,
-    parameter MAC_LANES = 64
+    parameter LANES      = 64,
+    parameter AXI_DW     = 512,
+    parameter LOGN_MAX   = 14,
+    parameter LMAX       = 8,
+    parameter MAC_LANES  = 64,
+    parameter SPAD_DEPTH = `BXM_SPAD_DEPTH
 ) (
     input  wire                         clk,
     input  wire                         rst,
@@ -267,12 +268,13 @@ module bxm_top #(
   // Registers, slots and interrupts
   // ==========================================================================
   bxm_regs #(
-      .LANES    (LANES),
-      .AXI_DW   (AXI_DW),
-      .LOGN_MAX (LOGN_MAX),
-      .LMAX     (LMAX),
-      .MAC_LANES(MAC_LANES),
-      .CLIENTS  (CLIENTS)
+      .LANES     (LANES),
+      .AXI_DW    (AXI_DW),
+      .LOGN_MAX  (LOGN_MAX),
+      .LMAX      (LMAX),
+      .MAC_LANES (MAC_LANES),
+      .SPAD_DEPTH(SPAD_DEPTH),
+      .CLIENTS   (CLIENTS)
   ) u_regs (
       .clk            (clk),
       .rst            (rst),
@@ -335,11 +337,12 @@ module bxm_top #(
   // Command processor
   // ==========================================================================
   bxm_cmd #(
-      .LANES    (LANES),
-      .AXI_DW   (AXI_DW),
-      .LOGN_MAX (LOGN_MAX),
-      .LMAX     (LMAX),
-      .MAC_LANES(MAC_LANES)
+      .LANES     (LANES),
+      .AXI_DW    (AXI_DW),
+      .LOGN_MAX  (LOGN_MAX),
+      .LMAX      (LMAX),
+      .MAC_LANES (MAC_LANES),
+      .SPAD_DEPTH(SPAD_DEPTH)
   ) u_cmd (
       .clk             (clk),
       .rst             (engine_rst),
@@ -630,8 +633,9 @@ module bxm_top #(
   // Scratchpad
   // ==========================================================================
   bxm_spad #(
-      .LANES(LANES),
-      .NREQ (NREQ)
+      .LANES     (LANES),
+      .SPAD_DEPTH(SPAD_DEPTH),
+      .NREQ      (NREQ)
   ) u_spad (
       .clk          (clk),
       .rst          (engine_rst),
