@@ -30,8 +30,10 @@ ifeq ($(BUILD),large)
 PARAMS   := LANES=64 AXI_DW=512 LOGN_MAX=14 LMAX=8 MAC_LANES=64
 else ifeq ($(BUILD),small)
 PARAMS   := LANES=16 AXI_DW=256 LOGN_MAX=13 LMAX=4 MAC_LANES=32
+else ifeq ($(BUILD),reduced)
+PARAMS   := LANES=16 AXI_DW=256 LOGN_MAX=12 LMAX=2 MAC_LANES=8 SPAD_DEPTH=12288
 else
-$(error BUILD must be large or small)
+$(error BUILD must be large, small or reduced)
 endif
 
 GPARAMS  := $(addprefix -G,$(PARAMS))

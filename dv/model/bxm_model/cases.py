@@ -14,8 +14,12 @@ from .images import Memory
 D = defs.D
 
 BUILDS = {
-    "large": {"lanes": 64, "axi_dw": 512, "logn_max": 14, "lmax": 8},
-    "small": {"lanes": 16, "axi_dw": 256, "logn_max": 13, "lmax": 4},
+    "large": {"lanes": 64, "axi_dw": 512, "logn_max": 14, "lmax": 8,
+              "spad_depth": D["BXM_SPAD_DEPTH"]},
+    "small": {"lanes": 16, "axi_dw": 256, "logn_max": 13, "lmax": 4,
+              "spad_depth": D["BXM_SPAD_DEPTH"]},
+    "reduced": {"lanes": 16, "axi_dw": 256, "logn_max": 12, "lmax": 2,
+                "spad_depth": 12288},
 }
 
 ST = {name[len("BXM_ST_"):].lower(): value for name, value in D.items()
@@ -307,8 +311,8 @@ def run_linear(case, ps, sk, op, limbs, ring=0, slot=0, tag=None,
 # ----------------------------------------------------------------------------
 # Operation cases
 # ----------------------------------------------------------------------------
-def case_op(case, op, n, limbs, galois=None, disorder=False):
-    ps = new_params(case, n)
+def case_op(case, op, n, limbs, galois=None, disorder=False, t=T_DEFAULT):
+    ps = new_params(case, n, t=t)
     sk = start(case, ps)
     if disorder:
         case.line("reorder", 1)
@@ -1316,14 +1320,17 @@ def generate(name, build, seed):
     if name in corners.GENERATORS:
         corners.GENERATORS[name](case)
         return case
-    match = re.match(r"^(add|sub|ptadd|ptmul|ctmul|rotate|moddrop)_n(\d+)_l(\d+)(?:_g(\d+))?(_rb)?$", name)
+    # An optional _t<t> picks the plaintext modulus. A small t leaves noise
+    # budget for a multiply at two limbs.
+    match = re.match(r"^(add|sub|ptadd|ptmul|ctmul|rotate|moddrop)_n(\d+)_l(\d+)(?:_g(\d+))?(?:_t(\d+))?(_rb)?$", name)
     if match:
         n = int(match.group(2))
         limbs = int(match.group(3))
         if n > (1 << cfg["logn_max"]) or limbs > cfg["lmax"] or n < 4096:
             raise SystemExit("case %s is outside the %s build" % (name, build))
         galois = int(match.group(4)) if match.group(4) else None
-        case_op(case, match.group(1), n, limbs, galois, bool(match.group(5)))
+        t = int(match.group(5)) if match.group(5) else T_DEFAULT
+        case_op(case, match.group(1), n, limbs, galois, bool(match.group(6)), t)
     elif name.startswith("slot_load_"):
         case_slot_load(case, name[len("slot_load_"):])
     elif name.startswith("mal_") and name[4:] in MALFORMED:

@@ -10,7 +10,7 @@ from .images import Memory
 D = base.D
 
 EQUALITY_T = 40961
-SCRUB_WAIT = 2 * D["BXM_SPAD_DEPTH"] + 10_000
+SCRUB_MARGIN = 10_000
 ABORT_READS = {"large": 16, "small": 1}
 RESET_READS = 16
 KEY_EXTRA = 2_000_000
@@ -146,7 +146,7 @@ def case_ecc_relin(case, n):
     case.line("bound", "key_target1", "%x" % bad.cpl, 20000)
     case.line("abort_expect", "key_target1", "%x" % bad.cpl, 1)
     case.line("wb_expect", "ecc_result", 0)
-    case.cycles(SCRUB_WAIT)
+    case.cycles(2 * case.cfg["spad_depth"] + SCRUB_MARGIN)
     case.line("spad_expect_scrubbed")
 
     # The same multiply again on fresh operands must be exact

@@ -463,7 +463,7 @@ def case_long_stream(case, total):
             # region lies. Rows it writes later get fresh check bits.
             case.cycles(ECC_DELAY)
             for bit in ECC_BITS:
-                case.line("ecc_flip_span", ECC_BANK, 0, D["BXM_SPAD_DEPTH"],
+                case.line("ecc_flip_span", ECC_BANK, 0, case.cfg["spad_depth"],
                           bit)
             finish_all(case, jobs)
         else:
