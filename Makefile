@@ -260,6 +260,111 @@ synth-all:
 	@$(MAKE) --no-print-directory BUILD=small synth
 	@$(MAKE) --no-print-directory BUILD=large synth
 
+# ----------------------------------------------------------------------------
+# Gate level: make gl GL_UNIT=<unit>, one unit's netlist in the top level
+# ----------------------------------------------------------------------------
+# The unit's netlist (make synth, or a layout's final netlist in GL_NETLIST)
+# and its lane leaves' netlists replace their RTL. gl-reset starts the top
+# level from X in Icarus and checks that the control outputs are known after
+# reset. gl-case runs one top-level case in Verilator. gl-all runs the
+# units of GL_RUNS, each at its own build. GL_WRAP prefixes the Verilator
+# build, for a job queue.
+.PHONY: gl gl-reset gl-case gl-prep gl-all
+
+ASAP7_CELLS := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GL_UNIT     ?= check
+GL_NETLIST  ?= $(call SYN_NET,$(GL_UNIT))
+GL_OUT      := $(CURDIR)/build/gl/$(BUILD)-$(GL_UNIT)
+GL_RUNS     ?= check:small regs:small cmd:reduced dma:reduced ntt:reduced mmul:reduced \
+               bconv:reduced sksc:reduced ksw:reduced auto:reduced spad:reduced
+GL_WRAP     ?=
+
+# Lane leaves, black boxes in their units' netlists
+GL_LEAVES_ntt   := ntt_bfly mulred
+GL_LEAVES_mmul  := mmul_lane
+GL_LEAVES_bconv := bconv_lane
+GL_LEAVES_sksc  := bconv_lane mulred
+GL_LEAVES_ksw   := ksw_lane
+GL_LEAF_NETLISTS ?= $(foreach leaf,$(GL_LEAVES_$(GL_UNIT)),$(call SYN_NET,$(leaf)))
+
+# A case in which the unit does work
+GL_CASE_regs  := stream
+GL_CASE_cmd   := stream
+GL_CASE_dma   := stream
+GL_CASE_check := stream
+GL_CASE_auto  := rotate_n4096_l2
+GL_CASE_ksw   := rotate_n4096_l2
+GL_CASE       ?= $(or $(GL_CASE_$(GL_UNIT)),ctmul_n4096_l2_t257)
+
+# The platform's flip-flops are sequential UDPs, so Verilator reads the
+# combinational cell files with their UDPs defined away and takes its
+# flip-flops from dv/gl/bxm_gl_cells.v.
+GL_UDPS     := altos_dff altos_dff_err altos_dff_r altos_dff_r_err altos_dff_s altos_dff_s_err \
+               altos_dff_sr_0 altos_dff_sr_1 altos_dff_sr_err altos_latch altos_latch_r \
+               altos_latch_s altos_latch_sr_0 altos_latch_sr_1
+GL_UDP_OFF  := $(foreach udp,$(GL_UDPS),+define+_udp_def_$(udp)$(if $(filter %_0 %_1,$(udp)),,_))
+GL_COMB     := $(filter-out %SEQ_RVT_TT_220101.v,$(wildcard $(ASAP7_CELLS)/*RVT*.v))
+GL_MACROS   := $(sort $(wildcard dv/macro/*.v))
+
+# Netlists with the unit's parameters declared, so the top level's
+# overrides find them. RTL files of the modules they define are left out.
+gl-prep:
+	@test -n "$(GL_NETLIST)" && test -f $(GL_NETLIST) || { echo "FAIL no netlist $(GL_NETLIST)"; exit 1; }
+	@for net in $(GL_LEAF_NETLISTS); do test -f $$net || { echo "FAIL no leaf netlist $$net"; exit 1; }; done
+	@test -d $(ASAP7_CELLS) || { echo "FAIL no ASAP7 cell models in $(ASAP7_CELLS)"; exit 1; }
+	@mkdir -p $(GL_OUT) && cd $(GL_OUT) && rm -rf netlist.v modules.txt netlists.txt results.txt case
+	@for net in $(GL_NETLIST) $(GL_LEAF_NETLISTS); do \
+	  module=$$(sed -n 's/^module \([A-Za-z0-9_]*\).*/\1/p' $$net | head -1); \
+	  params=$$(grep -ho 'parameter [A-Z_0-9]*' $$(grep "/$$module\.v$$" rtl/bxm.f) | cut -d' ' -f2 | sort -u | tr '\n' ' '); \
+	  awk -v params="$$params" '{ print } !done && /^module / { header = 1 } \
+	    header && /\);[ \t]*$$/ { count = split(params, name, " "); \
+	    for (i = 1; i <= count; i++) print "  parameter " name[i] " = 0;"; header = 0; done = 1 }' \
+	    $$net >> $(GL_OUT)/netlist.v; \
+	  echo "/$$module.v" >> $(GL_OUT)/modules.txt; \
+	  echo "$$module $$net" >> $(GL_OUT)/netlists.txt; \
+	done
+	@grep -v -F -f $(GL_OUT)/modules.txt rtl/bxm.f > $(GL_OUT)/rtl.f
+	@grep -v -F "dv/sva/bxm_$(GL_UNIT)_sva.sv" dv/tb/files.f > $(GL_OUT)/tb.f
+	@echo "$$(git rev-parse --short HEAD)$$(git diff --quiet HEAD -- rtl dv || echo -modified)" > $(GL_OUT)/commit.txt
+	@cat $(GL_OUT)/netlists.txt
+
+gl-reset: $(if $(GL_PREPARED),,gl-prep)
+	@iverilog -g2012 -Irtl/include -o $(GL_OUT)/reset.vvp -s bxm_gl_reset_tb \
+	  $(addprefix -Pbxm_gl_reset_tb.,$(PARAMS)) -f $(GL_OUT)/rtl.f $(GL_OUT)/netlist.v \
+	  $(wildcard $(ASAP7_CELLS)/*RVT*.v) $(ASAP7_CELLS)/empty.v $(GL_MACROS) dv/gl/bxm_gl_reset_tb.v \
+	  > $(GL_OUT)/reset.build.log 2>&1 || (tail -20 $(GL_OUT)/reset.build.log; exit 1)
+	@vvp -n $(GL_OUT)/reset.vvp > $(GL_OUT)/reset.log 2>&1; grep -v "^reads" $(GL_OUT)/reset.log | tail -4; \
+	  if grep -q "TEST PASSED" $(GL_OUT)/reset.log; then echo "PASS gl_reset $(GL_UNIT) $(BUILD)"; \
+	  else echo "FAIL gl_reset $(GL_UNIT) $(BUILD)"; fi | tee -a $(GL_OUT)/results.txt; \
+	  grep -q "TEST PASSED" $(GL_OUT)/reset.log
+
+gl-case: $(if $(GL_PREPARED),,gl-prep)
+	@$(GL_WRAP) verilator $(VFLAGS) $(GPARAMS) --timescale 1ns/1ps -Wno-SPECIFYIGN $(GL_UDP_OFF) \
+	  -f $(GL_OUT)/rtl.f $(GL_OUT)/netlist.v $(GL_COMB) $(ASAP7_CELLS)/empty.v dv/gl/bxm_gl_cells.v \
+	  $(GL_MACROS) -f $(GL_OUT)/tb.f --top-module bxm_tb -Mdir $(GL_OUT)/tb -o sim \
+	  > $(GL_OUT)/tb.build.log 2>&1 || (tail -30 $(GL_OUT)/tb.build.log; echo "FAIL gl_case $(GL_UNIT) $(BUILD)" \
+	  | tee -a $(GL_OUT)/results.txt; exit 1)
+	@rm -rf $(GL_OUT)/case && mkdir -p $(GL_OUT)/case
+	@PYTHONPATH=dv/model $(PYTHON) -m bxm_model.cases $(GL_CASE) --build $(BUILD) --seed $(SEED) \
+	  --out $(GL_OUT)/case > $(GL_OUT)/case/gen.log 2>&1 || (tail -20 $(GL_OUT)/case/gen.log; exit 1)
+	@$(GL_OUT)/tb/sim +case=$(GL_OUT)/case +seed=$(SEED) +verilator+seed+$(SEED) +verilator+rand+reset+2 \
+	  > $(GL_OUT)/case/sim.log 2>&1; rc=$$?; tail -3 $(GL_OUT)/case/sim.log; \
+	  if grep -q "TEST PASSED" $(GL_OUT)/case/sim.log && test $$rc -eq 0; \
+	  then echo "PASS gl_case $(GL_UNIT) $(BUILD) $(GL_CASE)"; else echo "FAIL gl_case $(GL_UNIT) $(BUILD) $(GL_CASE)"; fi \
+	  | tee -a $(GL_OUT)/results.txt; grep -q "PASS gl_case" $(GL_OUT)/results.txt
+
+gl: gl-prep
+	@$(MAKE) --no-print-directory gl-reset GL_PREPARED=1; reset=$$?; \
+	  $(MAKE) --no-print-directory gl-case GL_PREPARED=1; case=$$?; \
+	  test $$reset -eq 0 && test $$case -eq 0
+
+gl-all:
+	@for run in $(GL_RUNS); do \
+	  $(MAKE) --no-print-directory gl GL_UNIT=$${run%%:*} BUILD=$${run##*:} || true; \
+	done
+	@cat $(foreach run,$(GL_RUNS),build/gl/$(lastword $(subst :, ,$(run)))-$(firstword $(subst :, ,$(run)))/results.txt) \
+	  2> /dev/null; true
+
 print-params:
 	@echo $(PARAMS)
 
