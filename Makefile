@@ -306,27 +306,36 @@ GL_UDP_OFF  := $(foreach udp,$(GL_UDPS),+define+_udp_def_$(udp)$(if $(filter %_0
 GL_COMB     := $(filter-out %SEQ_RVT_TT_220101.v,$(wildcard $(ASAP7_CELLS)/*RVT*.v))
 GL_MACROS   := $(sort $(wildcard dv/macro/*.v))
 
-# Netlists with the unit's parameters declared, so the top level's
-# overrides find them. RTL files of the modules they define are left out.
+# The unit's netlist gets its parameter names declared, so the top level's
+# overrides find them, and its RTL file is left out. The leaf netlists are
+# renamed with a _gl suffix, and so are the unit's leaf instances, whose
+# parameter lists are dropped because each leaf was synthesized at its
+# defaults. Other units keep their RTL lanes.
+GL_LEAF_MODULES = $(addprefix bxm_,$(GL_LEAVES_$(GL_UNIT)))
+
 gl-prep:
 	@test -n "$(GL_NETLIST)" && test -f $(GL_NETLIST) || { echo "FAIL no netlist $(GL_NETLIST)"; exit 1; }
 	@for net in $(GL_LEAF_NETLISTS); do test -f $$net || { echo "FAIL no leaf netlist $$net"; exit 1; }; done
 	@test -d $(ASAP7_CELLS) || { echo "FAIL no ASAP7 cell models in $(ASAP7_CELLS)"; exit 1; }
-	@mkdir -p $(GL_OUT) && cd $(GL_OUT) && rm -rf netlist.v modules.txt netlists.txt results.txt case
-	@for net in $(GL_NETLIST) $(GL_LEAF_NETLISTS); do \
-	  module=$$(sed -n 's/^module \([A-Za-z0-9_]*\).*/\1/p' $$net | head -1); \
-	  params=$$(grep -ho 'parameter [A-Z_0-9]*' $$(grep "/$$module\.v$$" rtl/bxm.f) | cut -d' ' -f2 | sort -u | tr '\n' ' '); \
-	  awk -v params="$$params" '{ print } !done && /^module / { header = 1 } \
+	@mkdir -p $(GL_OUT) && cd $(GL_OUT) && rm -rf netlist.v netlists.txt results.txt case
+	@params=$$(grep -ho 'parameter [A-Z_0-9]*' rtl/*/bxm_$(GL_UNIT).v | cut -d' ' -f2 | sort -u | tr '\n' ' '); \
+	  awk -v params="$$params" -v leaves="$(GL_LEAF_MODULES)" ' \
+	    BEGIN { count = split(leaves, name, " "); for (i = 1; i <= count; i++) leaf[name[i]] = 1 } \
+	    skip { if ($$0 ~ /^ *\) /) { sub(/^ *\) /, "  " type "_gl "); print; skip = 0 }; next } \
+	    ($$1 in leaf) && $$2 == "#(" { type = $$1; skip = 1; next } \
+	    ($$1 in leaf) { sub($$1, $$1 "_gl") } \
+	    { print } \
+	    !done && /^module / { header = 1 } \
 	    header && /\);[ \t]*$$/ { count = split(params, name, " "); \
-	    for (i = 1; i <= count; i++) print "  parameter " name[i] " = 0;"; header = 0; done = 1 }' \
-	    $$net >> $(GL_OUT)/netlist.v; \
-	  echo "/$$module.v" >> $(GL_OUT)/modules.txt; \
-	  echo "$$module $$net" >> $(GL_OUT)/netlists.txt; \
-	done
-	@grep -v -F -f $(GL_OUT)/modules.txt rtl/bxm.f > $(GL_OUT)/rtl.f
+	      for (i = 1; i <= count; i++) print "  parameter " name[i] " = 0;"; header = 0; done = 1 }' \
+	    $(GL_NETLIST) > $(GL_OUT)/netlist.v
+	@for net in $(GL_LEAF_NETLISTS); do \
+	  sed 's/^module \(bxm_[a-z_0-9]*\)(/module \1_gl(/' $$net >> $(GL_OUT)/netlist.v; done
+	@for net in $(GL_NETLIST) $(GL_LEAF_NETLISTS); do \
+	  echo "$$(sed -n 's/^module \([A-Za-z0-9_]*\).*/\1/p' $$net | head -1) $$net"; done | tee $(GL_OUT)/netlists.txt
+	@grep -v "/bxm_$(GL_UNIT)\.v$$" rtl/bxm.f > $(GL_OUT)/rtl.f
 	@grep -v -F "dv/sva/bxm_$(GL_UNIT)_sva.sv" dv/tb/files.f > $(GL_OUT)/tb.f
 	@echo "$$(git rev-parse --short HEAD)$$(git diff --quiet HEAD -- rtl dv || echo -modified)" > $(GL_OUT)/commit.txt
-	@cat $(GL_OUT)/netlists.txt
 
 gl-reset: $(if $(GL_PREPARED),,gl-prep)
 	@iverilog -g2012 -Irtl/include -o $(GL_OUT)/reset.vvp -s bxm_gl_reset_tb \

@@ -1273,3 +1273,84 @@ stage with the stage's wall-clock and CPU seconds, children included,
 the five costliest checks of each build from ``times.txt``, then each
 failure and the totals. ``.ci/run`` prints the same line for its
 package installation. The measured results are kept in the README.
+
+5.5 Reduced build
+-----------------
+
+The reduced build is a third parameter set of the same RTL. It is used
+to lay out the units that are too large to place whole, with their
+lanes as hard macros, and to run those units at gate level. Only sizes
+differ from the other builds, as listed below.
+
+============================== ================ ================ ================
+Parameter or derived value     Large            Small            Reduced
+============================== ================ ================ ================
+LANES                          64               16               16
+AXI_DW                         512              256              256
+LOGN_MAX                       14               13               12
+LMAX                           8                4                2
+MAC_LANES                      64               32               8
+SPAD_DEPTH (words per bank)    24,576           24,576           12,288
+LPs at the largest N           96               48               48
+============================== ================ ================ ================
+
+LANES is 16 rather than 8 because the twiddle base table of bxm_ntt is
+written through a group index of log2(LANES) + 2 bits and needs all 64
+of its entries, so the NTT is wrong below 16 lanes (``make unit T=ntt``
+with 8 lanes fails on its first transform). SPAD_DEPTH is a parameter of
+bxm_top, bxm_regs, bxm_cmd and bxm_spad, and it defaults to the 24,576
+words of the other builds. At 12,288 words the scratchpad holds 48 LPs
+at N = 4,096, which covers the 28 LPs of a multiply at two limbs.
+
+The cases of ``dv/tb/cases_reduced.txt`` run every operation at
+N = 4,096 with one and two limbs, a multiply with budget, rotations by
+2N - 1 and the 200-job stream with 30% malformed jobs. With t = 65,537
+no multiply at one or two limbs has noise budget, so those cases check
+the NOISE status, and ``ctmul_n4096_l2_t257`` runs the multiply with
+t = 257, which leaves budget at two limbs. ``make test BUILD=reduced``
+runs lint, elaboration, the testbench build and the list, and the
+reduced build is not part of ``make ci``. The unit benches run only on
+the large and small builds.
+
+5.6 Gate level
+--------------
+
+``make gl GL_UNIT=<unit> BUILD=<build>`` puts one unit's netlist into
+the top level in place of its RTL. The netlist is taken from
+``make synth`` by default, and ``GL_NETLIST`` names another one, such as
+the final netlist of a layout. The lane leaves of bxm_ntt, bxm_mmul,
+bxm_bconv, bxm_sksc and bxm_ksw are black boxes in their units'
+netlists, and their own netlists are read with them. A netlist has no
+parameters, so the target declares the unit's parameter names in a copy
+of it, which the top level's overrides then find. Two runs follow.
+
+- ``gl-reset`` builds the top level with Icarus, the platform's ASAP7
+  cell models and the macro models of ``dv/macro``, holds ``rst`` for 16
+  cycles from time zero with every input idle and every register at X,
+  and reads the control outputs of the pins and of all eleven units on
+  each of the following 64 cycles. Any X or Z fails the run. The log
+  names every output read. The qualifiers that only have meaning with
+  their valid (``m_wlast``, ``f_rsp_err`` and ``sl_rsp_err`` of bxm_dma)
+  are not read, because they are not reset in the RTL either.
+- ``gl-case`` builds the top-level testbench with Verilator and runs one
+  case, with its result checked against the reference model as in
+  ``make case``. The platform's flip-flop models are sequential UDPs,
+  which Verilator cannot compile, so the combinational cell models are
+  read with their UDPs defined away and the flip-flops come from
+  ``dv/gl/bxm_gl_cells.v``. Their specify blocks are ignored.
+
+The unit's bound checker, where the top-level testbench binds one, is
+left out. ``make gl-all`` runs every unit of ``GL_RUNS`` in turn. The
+units, their builds and their cases are listed below.
+
+================================= ========= ============================
+Units                             Build     Case
+================================= ========= ============================
+bxm_check, bxm_regs               small     stream
+bxm_cmd, bxm_dma                  reduced   stream
+bxm_ntt, bxm_mmul, bxm_bconv,     reduced   ctmul_n4096_l2_t257
+bxm_sksc, bxm_spad
+bxm_ksw, bxm_auto                 reduced   rotate_n4096_l2
+================================= ========= ============================
+
+Neither run is part of ``make ci``. The results are kept in the README.
