@@ -266,10 +266,10 @@ synth-all:
 # The unit's netlist (make synth, or a layout's final netlist in GL_NETLIST)
 # and its lane leaves' netlists replace their RTL. gl-reset starts the top
 # level from X in Icarus and checks that the control outputs are known after
-# reset. gl-case runs one top-level case in Verilator. gl-all runs the
-# units of GL_RUNS, each at its own build. GL_WRAP prefixes the Verilator
-# build, for a job queue.
-.PHONY: gl gl-reset gl-case gl-prep gl-all
+# reset. gl-build builds the top-level testbench with Verilator, and gl-case
+# runs one case on it. gl-all runs the units of GL_RUNS, each at its own
+# build. GL_WRAP prefixes the Verilator build, for a job queue.
+.PHONY: gl gl-reset gl-build gl-case gl-prep gl-all
 
 ASAP7_CELLS := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GL_UNIT     ?= check
@@ -347,12 +347,14 @@ gl-reset: $(if $(GL_PREPARED),,gl-prep)
 	  else echo "FAIL gl_reset $(GL_UNIT) $(BUILD)"; fi | tee -a $(GL_OUT)/results.txt; \
 	  grep -q "TEST PASSED" $(GL_OUT)/reset.log
 
-gl-case: $(if $(GL_PREPARED),,gl-prep)
+gl-build: $(if $(GL_PREPARED),,gl-prep)
 	@$(GL_WRAP) verilator $(VFLAGS) $(GPARAMS) --timescale 1ns/1ps -Wno-SPECIFYIGN $(GL_UDP_OFF) \
 	  -f $(GL_OUT)/rtl.f $(GL_OUT)/netlist.v $(GL_COMB) $(ASAP7_CELLS)/empty.v dv/gl/bxm_gl_cells.v \
 	  $(GL_MACROS) -f $(GL_OUT)/tb.f --top-module bxm_tb -Mdir $(GL_OUT)/tb -o sim \
 	  > $(GL_OUT)/tb.build.log 2>&1 || (tail -30 $(GL_OUT)/tb.build.log; echo "FAIL gl_case $(GL_UNIT) $(BUILD)" \
 	  | tee -a $(GL_OUT)/results.txt; exit 1)
+
+gl-case: $(if $(GL_BUILT),,gl-build)
 	@rm -rf $(GL_OUT)/case && mkdir -p $(GL_OUT)/case
 	@PYTHONPATH=dv/model $(PYTHON) -m bxm_model.cases $(GL_CASE) --build $(BUILD) --seed $(SEED) \
 	  --out $(GL_OUT)/case > $(GL_OUT)/case/gen.log 2>&1 || (tail -20 $(GL_OUT)/case/gen.log; exit 1)
