@@ -261,6 +261,51 @@ macro shapes they support in section 9 of that document.
 Only synthesis and static timing were run. Placement, clock tree
 synthesis, routing and hold timing were not run.
 
+## Reduced build
+
+`BUILD=reduced` is a third parameter set of the same RTL, for the
+layout of the units too large to place whole and for their gate-level
+runs. It has LANES=16, AXI_DW=256, LOGN_MAX=12, LMAX=2, MAC_LANES=8 and
+SPAD_DEPTH=12288 (48 LPs at N = 4,096). Eight lanes were the first
+choice, but the twiddle base table of bxm_ntt needs 16. The scratchpad
+bank depth SPAD_DEPTH is a parameter of bxm_top and defaults to the
+24,576 words of the large and small builds, which are unchanged by it.
+`make test BUILD=reduced` runs lint, elaboration and the cases of
+dv/tb/cases_reduced.txt (doc/verification.rst, section 5.5). It is not
+part of `make ci`.
+
+The results of that run are listed below.
+
+| Check | Result | CPU time | Measured by |
+|---|---|---|---|
+| Lint, elaboration | pass | 0.7 and 0.7 min | `make test BUILD=reduced` |
+| 13 operation cases at N = 4,096, one and two limbs | all pass | 0.4 min | same run |
+| ctmul_n4096_l2_t257, multiply with relinearization | exact, 140,981 cycles | 0.2 min | same run |
+| stream, 200 jobs, 30% malformed | pass | 2.0 min | same run |
+
+## Gate level
+
+`make gl GL_UNIT=<unit> BUILD=<build>` replaces one unit's RTL in the
+top level by its netlist (doc/verification.rst, section 5.6). It starts
+the top level from X in Icarus with the platform's ASAP7 cell models and
+checks that 120 named control outputs of the pins and of every unit are
+known on each of the 64 cycles after reset (`make gl-reset`), then runs
+one top-level case in Verilator, checked against the reference model
+(`make gl-case`). bxm_check and bxm_regs run on the small build, where
+they are laid out whole, and the other units on the reduced build. By
+default the netlist comes from `make synth`, and `GL_NETLIST` and
+`GL_LEAF_NETLISTS` name others. Neither target is part of `make ci`.
+
+The results are listed below. Every run was made on commit GL_COMMIT of
+this branch. The synthesis netlists of the reduced units were made by
+the OpenROAD flow from the same RTL with syn/config.mk (`BUILD=reduced`),
+and the lane leaves by `make synth BUILD=small`, because the leaves have
+no build parameter. No layout had finished, so no final netlist was
+run. A dash marks a run that was not made, for the reason given in
+doc/known_issues.rst.
+
+GL_TABLE
+
 ## Documents
 
 - doc/interface.rst: ports, registers, memory formats, status codes.
