@@ -329,6 +329,7 @@ gl-prep:
 	    header && /\);[ \t]*$$/ { count = split(params, name, " "); \
 	      for (i = 1; i <= count; i++) print "  parameter " name[i] " = 0;"; header = 0; done = 1 }' \
 	    $(GL_NETLIST) > $(GL_OUT)/netlist.v
+	@! grep -E '^ +bxm_[a-z_0-9]+ ' $(GL_OUT)/netlist.v | grep -v '_gl ' | sort -u | sed 's/^ */FAIL leaf without a netlist: /' | grep .
 	@for net in $(GL_LEAF_NETLISTS); do \
 	  sed 's/^module \(bxm_[a-z_0-9]*\)(/module \1_gl(/' $$net >> $(GL_OUT)/netlist.v; done
 	@for net in $(GL_NETLIST) $(GL_LEAF_NETLISTS); do \
