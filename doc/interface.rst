@@ -19,7 +19,9 @@ jobs are in flight at a time. The younger job's fetch, checks and ingest
 overlap the older job's compute and write-back.
 
 Two builds are made from the same RTL and differ only in the top-level
-parameters below.
+parameters below. A third parameter set, the reduced build, is used
+only for layout and gate-level runs (Brixham-FHE Verification,
+section 5.5).
 
 ============================== ================ ================
 Parameter or derived value     Large            Small
@@ -653,6 +655,7 @@ reserved.
 
 BUILD reads the build parameters in the fields below. It reads
 0x40408E40 in the large build and 0x20204D10 in the small build.
+BANK_DEPTH reads the SPAD_DEPTH parameter, 0x00006000 in both.
 
 ======= ============ ==============================================
 Bits    Field        Content

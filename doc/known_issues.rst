@@ -112,3 +112,24 @@ Figures name the make target that measured them.
      - The slot load limits the size of B to L + 2, so no loaded slot yields a
        program larger than the scratchpad, and the limb-count rule for
        such jobs is tested only in ``unit_cmd``.
+   * - Gate-level cases of the datapath units not run
+     - ``make gl`` has run the reset check from X on the netlists of
+       every unit but bxm_ntt, and the top-level case on the netlists of
+       bxm_check and bxm_regs (small build), both passing. The cases of
+       bxm_spad, bxm_auto, bxm_mmul, bxm_ksw, bxm_bconv and bxm_sksc were
+       not run, because each gate-level testbench build takes one slot
+       of the shared Verilator queue for 5 to 20 minutes and the queue
+       did not reach them. bxm_spad would also need the testbench's
+       scratchpad commands (``spad_snapshot``, ``spad_flip_written``,
+       ``ecc_flip_span``) kept out of its build, because they reach into
+       the RTL bank wrappers, which its netlist does not have. bxm_ntt
+       has no reduced netlist yet, because its synthesis did not get a
+       turn on the machine. No layout had finished, so every run used a
+       synthesis netlist.
+   * - bxm_cmd and bxm_dma are not smaller in the reduced build
+     - Synthesized at the reduced size, bxm_cmd has 157,575 cells
+       against 157,578 in the small build, and bxm_dma has 189,244 against
+       189,267. bxm_dma takes only LANES and AXI_DW, which equal the small
+       build's, and no parameter of the reduced build sets the size of
+       bxm_cmd. Both units stay above 40,000 cells, so a smaller layout of
+       them needs smaller queues or buffers through new parameters.

@@ -1300,7 +1300,8 @@ of its entries, so the NTT is wrong below 16 lanes (``make unit T=ntt``
 with 8 lanes fails on its first transform). SPAD_DEPTH is a parameter of
 bxm_top, bxm_regs, bxm_cmd and bxm_spad, and it defaults to the 24,576
 words of the other builds. At 12,288 words the scratchpad holds 48 LPs
-at N = 4,096, which covers the 28 LPs of a multiply at two limbs.
+at N = 4,096, which covers the 28 LPs of a multiply at two limbs. In
+the reduced build BUILD reads 0x20082C10 and BANK_DEPTH 0x00003000.
 
 The cases of ``dv/tb/cases_reduced.txt`` run every operation at
 N = 4,096 with one and two limbs, a multiply with budget, rotations by

@@ -55,7 +55,7 @@ model.
 | Path | Content |
 |---|---|
 | rtl/ | one folder per unit, shared leaf modules in rtl/common, includes in rtl/include, file list rtl/bxm.f |
-| dv/ | testbench (tb), bound checkers (sva), unit benches (unit), reference model (model), mutant table (mutants) |
+| dv/ | testbench (tb), bound checkers (sva), unit benches (unit), reference model (model), mutant table (mutants), gate-level reset bench and flip-flop models (gl) |
 | doc/ | interface, arithmetic, unit interfaces, verification, design review and known issues |
 | sw/ | C register header |
 
@@ -296,15 +296,32 @@ they are laid out whole, and the other units on the reduced build. By
 default the netlist comes from `make synth`, and `GL_NETLIST` and
 `GL_LEAF_NETLISTS` name others. Neither target is part of `make ci`.
 
-The results are listed below. Every run was made on commit GL_COMMIT of
-this branch. The synthesis netlists of the reduced units were made by
-the OpenROAD flow from the same RTL with syn/config.mk (`BUILD=reduced`),
-and the lane leaves by `make synth BUILD=small`, because the leaves have
-no build parameter. No layout had finished, so no final netlist was
-run. A dash marks a run that was not made, for the reason given in
-doc/known_issues.rst.
+The results are listed below. The reset checks were run on commit
+8b2ebe6 of this branch and the cases on b464c64 and later, and rtl/ and
+dv/ are the same in all of them. "flow, reduced" marks a netlist made by
+the synthesis step of the OpenROAD flow with syn/config.mk and
+`BUILD=reduced` on a copy of the same RTL, outside `make synth`. The
+lane leaves come from `make synth BUILD=small`, because the leaves have
+no build parameter, except bxm_mulred, which was synthesized in the
+same way from an identical copy of its RTL. No layout had finished, so
+no final netlist was run. A passing case is bit-exact with the reference
+model for every valid job of the stream, and every malformed job
+reports its own status. A dash marks a run that was not made, for the
+reason given in doc/known_issues.rst.
 
-GL_TABLE
+| Unit | Build | Netlist | Standard cells (macros) | Reset from X (`make gl-reset`) | Case (`make gl-case`) |
+|---|---|---|---|---|---|
+| bxm_check | small | `make synth` | 14,923 | pass | stream: pass |
+| bxm_regs | small | `make synth` | 34,375 (32) | pass | stream: pass |
+| bxm_cmd | reduced | `make synth` | 157,575 | pass | - |
+| bxm_dma | reduced | `make synth` | 189,244 (23) | pass | - |
+| bxm_spad | reduced | flow, reduced | 47,321 (192) | pass | - |
+| bxm_auto | reduced | flow, reduced | 86,674 (51) | pass | - |
+| bxm_mmul | reduced | flow, reduced, and 16 bxm_mmul_lane leaves | 15,539 (18) plus 16 x 25,377 | pass | - |
+| bxm_ksw | reduced | flow, reduced, and 16 bxm_ksw_lane leaves | 13,426 (21) plus 16 x 26,035 | pass | - |
+| bxm_bconv | reduced | flow, reduced, and 8 bxm_bconv_lane leaves | 69,711 (28) plus 8 x 25,221 | pass | - |
+| bxm_sksc | reduced | flow, reduced, 8 bxm_bconv_lane leaves and one bxm_mulred | 85,988 (33) plus 8 x 25,221 and 24,292 | pass | - |
+| bxm_ntt | reduced | none | | - | - |
 
 ## Documents
 
