@@ -10,7 +10,7 @@ from .images import Memory
 D = base.D
 
 EQUALITY_T = 40961
-SCRUB_WAIT = 2 * D["BXM_SPAD_DEPTH"] + 10_000
+SCRUB_MARGIN = 10_000
 ABORT_READS = {"large": 16, "small": 1}
 RESET_READS = 16
 IDS_FULL_LATENCY = (2000, 2000)
@@ -166,7 +166,7 @@ def case_ecc_relin(case, n):
     case.line("expect_log", "%x" % REG_ECC_ULOG, "ksw_read")
     case.write(REG_ECC_ULOG, LOG_VALID)
     case.read(REG_ECC_ULOG, 0)
-    case.cycles(SCRUB_WAIT)
+    case.cycles(2 * case.cfg["spad_depth"] + SCRUB_MARGIN)
     case.line("spad_expect_scrubbed")
 
     # The same multiply again on fresh operands must be exact

@@ -56,7 +56,7 @@ model.
 | Path | Content |
 |---|---|
 | rtl/ | one folder per unit, shared leaf modules in rtl/common, includes in rtl/include, file list rtl/bxm.f |
-| dv/ | testbench (tb), bound checkers (sva), unit benches (unit), reference model (model), mutant table (mutants) |
+| dv/ | testbench (tb), bound checkers (sva), unit benches (unit), reference model (model), mutant table (mutants), gate-level reset bench and flip-flop models (gl) |
 | doc/ | interface, arithmetic, unit interfaces, verification, design review and known issues |
 | sw/ | C register header |
 
@@ -368,6 +368,68 @@ macro shapes they support in section 9 of that document.
 
 Only synthesis and static timing were run. Placement, clock tree
 synthesis, routing and hold timing were not run.
+
+## Reduced build
+
+`BUILD=reduced` is a third parameter set of the same RTL, for the
+layout of the units too large to place whole and for their gate-level
+runs. It has LANES=16, AXI_DW=256, LOGN_MAX=12, LMAX=2, MAC_LANES=8 and
+SPAD_DEPTH=12288 (48 LPs at N = 4,096). Eight lanes were the first
+choice, but the twiddle base table of bxm_ntt needs 16. The scratchpad
+bank depth SPAD_DEPTH is a parameter of bxm_top and defaults to the
+24,576 words of the large and small builds, which are unchanged by it.
+`make test BUILD=reduced` runs lint, elaboration and the cases of
+dv/tb/cases_reduced.txt (doc/verification.rst, section 5.6). It is not
+part of `make ci`.
+
+The results of that run are listed below.
+
+| Check | Result | CPU time | Measured by |
+|---|---|---|---|
+| Lint, elaboration | pass | 0.7 and 0.7 min | `make test BUILD=reduced` |
+| 13 operation cases at N = 4,096, one and two limbs | all pass | 0.4 min | same run |
+| ctmul_n4096_l2_t257, multiply with relinearization | exact, 140,981 cycles | 0.2 min | same run |
+| stream, 200 jobs, 30% malformed | pass | 2.0 min | same run |
+
+## Gate level
+
+`make gl GL_UNIT=<unit> BUILD=<build>` replaces one unit's RTL in the
+top level by its netlist (doc/verification.rst, section 5.7). It starts
+the top level from X in Icarus with the platform's ASAP7 cell models and
+checks that 120 named control outputs of the pins and of every unit are
+known on each of the 64 cycles after reset (`make gl-reset`), then runs
+one top-level case in Verilator, checked against the reference model
+(`make gl-case`). bxm_check and bxm_regs run on the small build, where
+they are laid out whole, and the other units on the reduced build. By
+default the netlist comes from `make synth`, and `GL_NETLIST` and
+`GL_LEAF_NETLISTS` name others. Neither target is part of `make ci`.
+
+The results are listed below. The reset checks were run on commit
+8b2ebe6 of this branch and the cases on b464c64 and later, and rtl/ and
+dv/ are the same in all of them. "flow, reduced" marks a netlist made by
+the synthesis step of the OpenROAD flow with syn/config.mk and
+`BUILD=reduced` on a copy of the same RTL, outside `make synth`. The
+lane leaves come from `make synth BUILD=small`, because the leaves have
+no build parameter, except bxm_mulred, which was synthesized in the
+same way from an identical copy of its RTL. No layout had finished, so
+no final netlist was run. A passing case is bit-exact with the reference
+model for every valid job of the stream, and every malformed job
+reports its own status. A dash marks a run that was not made, for the
+reason given in doc/known_issues.rst.
+
+| Unit | Build | Netlist | Standard cells (macros) | Reset from X (`make gl-reset`) | Case (`make gl-case`) |
+|---|---|---|---|---|---|
+| bxm_check | small | `make synth` | 14,923 | pass | stream: pass |
+| bxm_regs | small | `make synth` | 34,375 (32) | pass | stream: pass |
+| bxm_cmd | reduced | `make synth` | 157,575 | pass | - |
+| bxm_dma | reduced | `make synth` | 189,244 (23) | pass | - |
+| bxm_spad | reduced | flow, reduced | 47,321 (192) | pass | - |
+| bxm_auto | reduced | flow, reduced | 86,674 (51) | pass | - |
+| bxm_mmul | reduced | flow, reduced, and 16 bxm_mmul_lane leaves | 15,539 (18) plus 16 x 25,377 | pass | - |
+| bxm_ksw | reduced | flow, reduced, and 16 bxm_ksw_lane leaves | 13,426 (21) plus 16 x 26,035 | pass | - |
+| bxm_bconv | reduced | flow, reduced, and 8 bxm_bconv_lane leaves | 69,711 (28) plus 8 x 25,221 | pass | - |
+| bxm_sksc | reduced | flow, reduced, 8 bxm_bconv_lane leaves and one bxm_mulred | 85,988 (33) plus 8 x 25,221 and 24,292 | pass | - |
+| bxm_ntt | reduced | none | | - | - |
 
 ## Documents
 
