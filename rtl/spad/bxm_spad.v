@@ -628,7 +628,7 @@ module bxm_spad #(
   assign ecc_corr     = ecc_corr_reg;
   assign ecc_uncorr   = ecc_uncorr_reg;
   assign ecc_log_bank = ecc_bank_reg;
-  assign ecc_log_word = ecc_word_reg;
+  assign ecc_log_word = {{(`BXM_SPAD_WORD_W - AW) {1'b0}}, ecc_word_reg};
   assign ecc_log_req  = ecc_req_reg;
   assign ecc_log_job  = ecc_job_reg;
 
