@@ -249,7 +249,89 @@ specification.
        (sections 4.1 and 7.2).
      - ``mal_limbs_moddrop`` (existing)
 
-4 Items found sound
+4 Code review
+=============
+
+The RTL was read against the specification once every unit ran at the
+top level. The findings that changed the design or its tests are listed
+below, with the failing case that showed each one.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 8 29 28
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test
+   * - K1
+     - Two jobs in flight hold both job slots. A malformed command or
+       one naming an unloaded slot is fetched behind them and waits
+       undecoded for a slot, up to 38,185 cycles from its fetch beat in
+       the 200-job stream of the small build, against the 20,000-cycle
+       bound.
+     - high
+     - Every command is checked when its last fetch beat arrives. A
+       rejected command takes no job slot, and its completion is
+       written by its own path in bxm_cmd, so a write error on that
+       completion is charged to no job (interface specification,
+       sections 3.2 and 7.5).
+     - ``stream``, ``stream_mix``, ``reject_beside_job``,
+       ``reject_near_completion``, ``reject_cpl_bus``,
+       ``reject_behind_wait``, ``reject_two_rings``, ``ring_wrap_max``,
+       ``stream2000``
+   * - K2
+     - The large multiply at N = 16,384 with eight limbs takes 754,135
+       cycles against 750,000. The key stream runs at about 0.81 beats
+       per cycle, because it holds only 14 read IDs and the 64-byte
+       header puts every fourth 16-beat key burst across a 4 KiB
+       boundary, where it is split.
+     - high
+     - Ingest and the key stream share a pool of 28 read IDs with a
+       share for each, and key bursts are aligned to the 16-beat grid,
+       with only the first and last burst of each polynomial short
+       (unit interfaces, section on bxm_dma).
+     - ``ctmul_n16384_l8`` (cycle target), ``ctmul_n16384_l8_rb``,
+       ``unit_dma`` (read rate)
+   * - K3
+     - ``make synth SYN_UNITS=cmd`` does not finish. The scoreboard
+       reads its count entries at variable indices for every local LP
+       of every queue in one cycle, which Yosys expands to about three
+       million multiplexer bits and runs out of memory.
+     - high
+     - Each queue keeps a completed micro-op until the scoreboard takes
+       it, one per cycle, the counts are plain registers, and the head of
+       each queue is checked one member per cycle.
+     - ``unit_cmd``, ``two_in_flight``, ``ctmul_n16384_l8`` and
+       ``ctmul_n8192_l4`` (cycle targets), ``make synth SYN_UNITS=cmd``
+   * - K4
+     - ``make synth BUILD=small SYN_UNITS=sksc`` meets the clock by
+       +29 ps on the modulus broadcast from the constant table to the
+       final Barrett stage of every MAC lane, which leaves nothing for
+       wire delay after placement.
+     - medium
+     - Each MAC lane of bxm_bconv and bxm_sksc registers the reduction
+       modulus and mu of the broadcast, and both units select them one
+       pipeline stage earlier, so every row still gets its own constant.
+       The worst paths of the small build now meet by +751 ps (bxm_sksc)
+       and +961 ps (bxm_bconv).
+     - ``unit_sksc``, ``unit_bconv``, ``ctmul_n8192_l4``,
+       ``ctmul_n16384_l8``, ``make synth SYN_UNITS=sksc``
+   * - K5
+     - A double-bit scratchpad error ends the job with ECC and raises
+       ECC_UNCORR, but software cannot tell which bank, word or unit
+       failed. The top-level case flipped every written word of bank 0,
+       so the first failing read could come from any unit.
+     - medium
+     - ECC_ULOG and ECC_CLOG hold the bank, word, requester and job of
+       the first uncorrectable and the first corrected read until
+       cleared (interface specification, section 6.7). The case flips
+       one word that bxm_ksw is about to read.
+     - ``unit_spad``, ``unit_regs``, ``ecc_double_relin``,
+       ``ecc_single``
+
+5 Items found sound
 ===================
 
 The reviewers recomputed the following and found no fault: the key
