@@ -112,14 +112,16 @@ Figures name the make target that measured them.
      - The slot load limits the size of B to L + 2, so no loaded slot yields a
        program larger than the scratchpad, and the limb-count rule for
        such jobs is tested only in ``unit_cmd``.
-   * - Gate-level cases of the datapath units not run
+   * - Gate-level cases of bxm_cmd, bxm_dma and the datapath units not run
      - ``make gl`` has run the reset check from X on the netlists of
        every unit but bxm_ntt, and the top-level case on the netlists of
-       bxm_check and bxm_regs (small build), both passing. The cases of
-       bxm_spad, bxm_auto, bxm_mmul, bxm_ksw, bxm_bconv and bxm_sksc were
-       not run, because each gate-level testbench build takes one slot
-       of the shared Verilator queue for 5 to 20 minutes and the queue
-       did not reach them. bxm_spad would also need the testbench's
+       bxm_check and bxm_regs (small build), both passing. The
+       testbench build with the bxm_cmd netlist (157,575 cells) had not
+       finished after 25 minutes and was stopped, and the bxm_dma build
+       was not started. The cases of bxm_spad, bxm_auto, bxm_mmul,
+       bxm_ksw, bxm_bconv and bxm_sksc were not run, because each
+       gate-level testbench build takes the one shared slot for large
+       Verilator builds and the queue did not reach them. bxm_spad would also need the testbench's
        scratchpad commands (``spad_snapshot``, ``spad_flip_written``,
        ``ecc_flip_span``) kept out of its build, because they reach into
        the RTL bank wrappers, which its netlist does not have. bxm_ntt

@@ -296,9 +296,9 @@ they are laid out whole, and the other units on the reduced build. By
 default the netlist comes from `make synth`, and `GL_NETLIST` and
 `GL_LEAF_NETLISTS` name others. Neither target is part of `make ci`.
 
-The results are listed below. The reset checks were run on commit
-8b2ebe6 of this branch and the cases on b464c64 and later, and rtl/ and
-dv/ are the same in all of them. "flow, reduced" marks a netlist made by
+The results are listed below. The reset checks were run on commits
+8b2ebe6 and 035b1ab of this branch and the cases on b464c64, and rtl/
+and dv/ are the same in all three. "flow, reduced" marks a netlist made by
 the synthesis step of the OpenROAD flow with syn/config.mk and
 `BUILD=reduced` on a copy of the same RTL, outside `make synth`. The
 lane leaves come from `make synth BUILD=small`, because the leaves have
