@@ -117,7 +117,7 @@ Figures name the make target that measured them.
        every unit but bxm_ntt, and the top-level case on the netlists of
        bxm_check and bxm_regs (small build), both passing. The
        testbench build with the bxm_cmd netlist (157,575 cells) had not
-       finished after 25 minutes and was stopped, and the bxm_dma build
+       finished after 22 minutes and was stopped, and the bxm_dma build
        was not started. The cases of bxm_spad, bxm_auto, bxm_mmul,
        bxm_ksw, bxm_bconv and bxm_sksc were not run, because each
        gate-level testbench build takes the one shared slot for large
