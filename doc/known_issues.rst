@@ -129,9 +129,9 @@ Figures name the make target that measured them.
        turn on the machine. No layout had finished, so every run used a
        synthesis netlist.
    * - bxm_cmd and bxm_dma are not smaller in the reduced build
-     - Synthesized at the reduced size, bxm_cmd has 157,575 cells
-       against 157,578 in the small build, and bxm_dma has 189,244 against
-       189,267. bxm_dma takes only LANES and AXI_DW, which equal the small
+     - Synthesized at the reduced size (``make synth BUILD=reduced``),
+       bxm_cmd has 157,575 cells against 157,578 in the small build, and
+       bxm_dma has 189,267 in both. bxm_dma takes only LANES and AXI_DW, which equal the small
        build's, and no parameter of the reduced build sets the size of
        bxm_cmd. Both units stay above 40,000 cells, so a smaller layout of
        them needs smaller queues or buffers through new parameters.
