@@ -30,8 +30,10 @@ ifeq ($(BUILD),large)
 PARAMS   := LANES=64 AXI_DW=512 LOGN_MAX=14 LMAX=8 MAC_LANES=64
 else ifeq ($(BUILD),small)
 PARAMS   := LANES=16 AXI_DW=256 LOGN_MAX=13 LMAX=4 MAC_LANES=32
+else ifeq ($(BUILD),reduced)
+PARAMS   := LANES=8 AXI_DW=256 LOGN_MAX=12 LMAX=2 MAC_LANES=8
 else
-$(error BUILD must be large or small)
+$(error BUILD must be large, small or reduced)
 endif
 
 GPARAMS  := $(addprefix -G,$(PARAMS))
@@ -47,7 +49,7 @@ CASES    := $(shell awk -F'[\#]' '{ split($$1, name, " "); split($$2, note, " ")
               $(CASE_LISTS) | sort -g -r -s -k1,1 | cut -d" " -f2)
 RESULTS  := $(OUT)/results.txt
 
-.PHONY: all lint test test_full elab unit case model results ci mutants sksc_full synth synth-all \
+.PHONY: all lint test test_full elab unit case model results ci mutants sksc_full synth synth-all pnr pnr-all \
         stream2000 print-params clean FORCE
 
 all: test
@@ -257,6 +259,38 @@ synth:
 synth-all:
 	@$(MAKE) --no-print-directory BUILD=small synth
 	@$(MAKE) --no-print-directory BUILD=large synth
+
+# ----------------------------------------------------------------------------
+# Layout: make pnr UNIT=<unit> BUILD=small|large|reduced, or pnr-all
+# ----------------------------------------------------------------------------
+# One run of the flow to the final report, in build/pnr/<size>_<unit>. A lane
+# leaf has no build parameter, so its size is "full" whatever BUILD says, and
+# its LEF and Liberty abstract are written for units that place it as a
+# macro. PNR_WRAP goes in front of the flow (a memory cap, for example), and
+# syn/layout_report.py fails the run on a missing report or any violation.
+PNR_CORES  ?= 5
+PNR_WRAP   ?=
+PNR_SIZE    = $(if $(filter $(1),$(SYN_LEAVES)),full,$(BUILD))
+PNR_DIR     = $(CURDIR)/build/pnr/$(call PNR_SIZE,$(1))_$(1)
+PNR_GOALS   = finish $(if $(filter $(1),$(SYN_LEAVES)),generate_abstract)
+PNR_RUNS   ?= check:small $(addsuffix :small,$(SYN_LEAVES)) regs:small
+
+pnr:
+	@test -n "$(UNIT)" || (echo "usage: make pnr UNIT=<unit> BUILD=small|large|reduced" && exit 2)
+	@rm -rf $(call PNR_DIR,$(UNIT)) && mkdir -p $(call PNR_DIR,$(UNIT))
+	@echo "pnr $(call PNR_SIZE,$(UNIT)) $(UNIT) on $$(git rev-parse --short HEAD)$$(git diff --quiet HEAD -- rtl syn || echo ' (modified)')" \
+	  | tee $(call PNR_DIR,$(UNIT))/run.txt
+	@$(PNR_WRAP) /usr/bin/time -v -o $(call PNR_DIR,$(UNIT))/time.txt \
+	  $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+	  WORK_HOME=$(call PNR_DIR,$(UNIT)) BUILD=$(call PNR_SIZE,$(UNIT)) UNIT=$(UNIT) LAYOUT=1 \
+	  NUM_CORES=$(PNR_CORES) LEAVES="$(PNR_MACROS)" $(call PNR_GOALS,$(UNIT)) \
+	  > $(call PNR_DIR,$(UNIT))/flow.log 2>&1; echo $$? > $(call PNR_DIR,$(UNIT))/status
+	@$(PYTHON) syn/layout_report.py $(call PNR_DIR,$(UNIT))
+
+pnr-all:
+	@status=0; for run in $(PNR_RUNS); do \
+	  $(MAKE) --no-print-directory pnr UNIT=$${run%%:*} BUILD=$${run##*:} || status=1; \
+	done; exit $$status
 
 print-params:
 	@echo $(PARAMS)

@@ -22,6 +22,7 @@ export SDC_FILE           = $(SYN_DIR)/bxm.sdc
 # Build parameters, passed only to the ones the unit declares
 PARAMS_large     := LANES=64 AXI_DW=512 LOGN_MAX=14 LMAX=8 MAC_LANES=64
 PARAMS_small     := LANES=16 AXI_DW=256 LOGN_MAX=13 LMAX=4 MAC_LANES=32
+PARAMS_reduced   := LANES=8 AXI_DW=256 LOGN_MAX=12 LMAX=2 MAC_LANES=8
 KEYS_top         := LANES AXI_DW LOGN_MAX LMAX MAC_LANES
 KEYS_regs        := LANES AXI_DW LOGN_MAX LMAX MAC_LANES
 KEYS_cmd         := LANES AXI_DW LOGN_MAX LMAX MAC_LANES
@@ -84,3 +85,16 @@ export GDS_ALLOW_EMPTY    = fake.*
 export CORE_UTILIZATION   = 40
 export PLACE_DENSITY      = 0.50
 export MACRO_PLACE_HALO   = 2 2
+
+# ----------------------------------------------------------------------------
+# Layout, make pnr only
+# ----------------------------------------------------------------------------
+# The false path on rst in bxm.sdc covers synthesis, floorplan and placement,
+# where the reset net is still one unbuffered net. From clock tree synthesis
+# on it is buffered, so the hooks below drop the exception and rst is timed
+# like any other input through routing and the final report.
+ifeq ($(LAYOUT),1)
+export PRE_CTS_TCL          = $(SYN_DIR)/reset_timed.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(SYN_DIR)/reset_timed.tcl
+export PRE_FINAL_REPORT_TCL = $(SYN_DIR)/reset_timed.tcl
+endif
