@@ -283,7 +283,7 @@ pnr:
 	@$(PNR_WRAP) /usr/bin/time -v -o $(call PNR_DIR,$(UNIT))/time.txt \
 	  $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
 	  WORK_HOME=$(call PNR_DIR,$(UNIT)) BUILD=$(call PNR_SIZE,$(UNIT)) UNIT=$(UNIT) LAYOUT=1 \
-	  NUM_CORES=$(PNR_CORES) LEAVES="$(PNR_MACROS)" $(call PNR_GOALS,$(UNIT)) \
+	  NUM_CORES=$(PNR_CORES) $(call PNR_GOALS,$(UNIT)) \
 	  > $(call PNR_DIR,$(UNIT))/flow.log 2>&1; echo $$? > $(call PNR_DIR,$(UNIT))/status
 	@$(PYTHON) syn/layout_report.py $(call PNR_DIR,$(UNIT))
 

@@ -51,6 +51,17 @@ endif
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS         = -noabc
 
+# Lane leaves of each unit. In layout they are placed as hard macros from
+# their own runs, built first with make pnr UNIT=<leaf>.
+LANE_MACROS_ntt   := ntt_bfly mulred
+LANE_MACROS_mmul  := mmul_lane
+LANE_MACROS_bconv := bconv_lane
+LANE_MACROS_sksc  := bconv_lane mulred
+LANE_MACROS_ksw   := ksw_lane
+ifeq ($(LAYOUT),1)
+LEAVES := $(LANE_MACROS_$(UNIT))
+endif
+
 # Lane datapaths
 # Every lane of a unit is the same module, but the slang front end elaborates
 # each instance on its own, which took Yosys past the machine's memory on the
@@ -97,4 +108,14 @@ ifeq ($(LAYOUT),1)
 export PRE_CTS_TCL          = $(SYN_DIR)/reset_timed.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(SYN_DIR)/reset_timed.tcl
 export PRE_FINAL_REPORT_TCL = $(SYN_DIR)/reset_timed.tcl
+export POST_FINAL_REPORT_TCL = $(SYN_DIR)/layout_summary.tcl
+endif
+
+LEAF_LAYOUTS ?= $(REPO_DIR)/build/pnr
+leaf_result   = $(LEAF_LAYOUTS)/full_$(1)/results/$(PLATFORM)/bxm_full_$(1)/base
+ifneq ($(and $(filter 1,$(LAYOUT)),$(LEAVES)),)
+export ADDITIONAL_LEFS += $(foreach leaf,$(LEAVES),$(call leaf_result,$(leaf))/bxm_$(leaf).lef)
+export ADDITIONAL_GDS   = $(foreach leaf,$(LEAVES),$(call leaf_result,$(leaf))/6_final.gds)
+export WC_LIB_FILES    += $(foreach leaf,$(LEAVES),$(call leaf_result,$(leaf))/bxm_$(leaf)_WC.lib)
+export BC_LIB_FILES    += $(foreach leaf,$(LEAVES),$(call leaf_result,$(leaf))/bxm_$(leaf)_BC.lib)
 endif

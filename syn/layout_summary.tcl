@@ -1,0 +1,63 @@
+# ============================================================================
+# layout_summary.tcl : slack, size and routing figures of a finished run
+# ============================================================================
+set summary [open $::env(REPORTS_DIR)/6_layout_summary.rpt w]
+set block   [ord::get_db_block]
+set dbu     [$block getDbUnitsPerMicron]
+
+# ----------------------------------------------------------------------------
+# Worst slack per corner, in ps
+# ----------------------------------------------------------------------------
+foreach corner $::env(CORNERS) {
+  set scene [sta::find_scene $corner]
+  set setup [expr {[sta::worst_slack_scene $scene max] * 1e12}]
+  set hold  [expr {[sta::worst_slack_scene $scene min] * 1e12}]
+  puts $summary [format "slack %-4s setup %10.1f hold %10.1f" $corner $setup $hold]
+}
+
+# ----------------------------------------------------------------------------
+# Cells, macros and area
+# ----------------------------------------------------------------------------
+set physical_only [find_physical_only_masters]
+set cells     0
+set macros    0
+set cell_area 0.0
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
+  if { [lsearch -exact $physical_only [$master getName]] >= 0 } {
+    continue
+  }
+  if { [$master isBlock] } {
+    incr macros
+  } else {
+    incr cells
+  }
+  set cell_area [expr {$cell_area + double([$master getWidth]) * [$master getHeight] / $dbu / $dbu}]
+}
+set core      [$block getCoreArea]
+set core_area [expr {double([$core dx]) * [$core dy] / $dbu / $dbu}]
+set die       [$block getDieArea]
+set die_area  [expr {double([$die dx]) * [$die dy] / $dbu / $dbu}]
+puts $summary [format "cells       %d" $cells]
+puts $summary [format "macros      %d" $macros]
+puts $summary [format "cell_area   %.1f" $cell_area]
+puts $summary [format "die_area    %.1f" $die_area]
+puts $summary [format "utilization %.1f" [expr {100.0 * $cell_area / $core_area}]]
+
+# ----------------------------------------------------------------------------
+# Signal nets without wires
+# ----------------------------------------------------------------------------
+# A net with a single pin needs no wire, so only nets of two or more pins
+# are counted.
+set unrouted 0
+foreach net [$block getNets] {
+  if { [$net isSpecial] || [$net getSigType] in {POWER GROUND} } {
+    continue
+  }
+  set pins [expr {[llength [$net getITerms]] + [llength [$net getBTerms]]}]
+  if { $pins >= 2 && [$net getWire] eq "NULL" } {
+    incr unrouted
+  }
+}
+puts $summary [format "unrouted    %d" $unrouted]
+close $summary
