@@ -22,21 +22,23 @@ export SDC_FILE           = $(SYN_DIR)/bxm.sdc
 # Build parameters, passed only to the ones the unit declares
 PARAMS_large     := LANES=64 AXI_DW=512 LOGN_MAX=14 LMAX=8 MAC_LANES=64
 PARAMS_small     := LANES=16 AXI_DW=256 LOGN_MAX=13 LMAX=4 MAC_LANES=32
-PARAMS_reduced   := LANES=8 AXI_DW=256 LOGN_MAX=12 LMAX=2 MAC_LANES=8
-KEYS_top         := LANES AXI_DW LOGN_MAX LMAX MAC_LANES
-KEYS_regs        := LANES AXI_DW LOGN_MAX LMAX MAC_LANES
-KEYS_cmd         := LANES AXI_DW LOGN_MAX LMAX MAC_LANES
+PARAMS_reduced   := LANES=16 AXI_DW=256 LOGN_MAX=12 LMAX=2 MAC_LANES=8 SPAD_DEPTH=12288
+KEYS_top         := LANES AXI_DW LOGN_MAX LMAX MAC_LANES SPAD_DEPTH
+KEYS_regs        := LANES AXI_DW LOGN_MAX LMAX MAC_LANES SPAD_DEPTH
+KEYS_cmd         := LANES AXI_DW LOGN_MAX LMAX MAC_LANES SPAD_DEPTH
 KEYS_check       := LANES AXI_DW LOGN_MAX LMAX MAC_LANES
 KEYS_dma         := LANES AXI_DW
 KEYS_mmul        := LANES AXI_DW
-KEYS_spad        := LANES
+KEYS_spad        := LANES SPAD_DEPTH
 KEYS_ntt         := LANES LOGN_MAX
 KEYS_auto        := LANES LOGN_MAX
 KEYS_bconv       := LANES MAC_LANES LMAX
 KEYS_sksc        := LANES MAC_LANES LMAX
 KEYS_ksw         := LANES AXI_DW LMAX
+# A key the build does not set keeps the RTL default (SPAD_DEPTH outside the
+# reduced build).
 param_value       = $(patsubst $(1)=%,%,$(filter $(1)=%,$(PARAMS_$(BUILD))))
-export VERILOG_TOP_PARAMS = $(foreach k,$(KEYS_$(UNIT)),$(k) $(call param_value,$(k)))
+export VERILOG_TOP_PARAMS = $(foreach k,$(KEYS_$(UNIT)),$(if $(call param_value,$(k)),$(k) $(call param_value,$(k))))
 
 # ----------------------------------------------------------------------------
 # Synthesis
