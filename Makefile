@@ -278,18 +278,21 @@ PNR_FLOW    = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFI
               WORK_HOME=$(call PNR_DIR,$(1)) BUILD=$(call PNR_SIZE,$(1)) UNIT=$(1) LAYOUT=1 NUM_CORES=$(PNR_CORES)
 PNR_NET     = $(call PNR_DIR,$(1))/results/asap7/bxm_$(call PNR_SIZE,$(1))_$(1)/base/1_2_yosys.v
 
-# The netlist is edited between synthesis and floorplan, so the flow is
-# called twice inside one timed command.
+# The run folder is cleared only once the wrapper has let the run start, so
+# a queued run never deletes the one before it. The netlist is edited between
+# synthesis and floorplan, so the flow is called twice in one timed command.
 pnr:
 	@test -n "$(UNIT)" || (echo "usage: make pnr UNIT=<unit> BUILD=small|large|reduced" && exit 2)
-	@rm -rf $(call PNR_DIR,$(UNIT)) && mkdir -p $(call PNR_DIR,$(UNIT))
-	@echo "pnr $(call PNR_SIZE,$(UNIT)) $(UNIT) on $$(git rev-parse --short HEAD)$$(git diff --quiet HEAD -- rtl syn Makefile || echo ' (modified)')" \
-	  | tee $(call PNR_DIR,$(UNIT))/run.txt
-	@$(PNR_WRAP) /usr/bin/time -v -o $(call PNR_DIR,$(UNIT))/time.txt sh -c \
-	  "$(call PNR_FLOW,$(UNIT)) $(call PNR_NET,$(UNIT)) && \
-	   $(PYTHON) syn/layout_netlist.py $(call PNR_NET,$(UNIT)) && \
-	   $(call PNR_FLOW,$(UNIT)) $(call PNR_GOALS,$(UNIT))" \
-	  > $(call PNR_DIR,$(UNIT))/flow.log 2>&1; echo $$? > $(call PNR_DIR,$(UNIT))/status
+	@echo "pnr $(call PNR_SIZE,$(UNIT)) $(UNIT) queued"
+	@$(PNR_WRAP) sh -c "rm -rf $(call PNR_DIR,$(UNIT)) && mkdir -p $(call PNR_DIR,$(UNIT)) && \
+	  echo pnr $(call PNR_SIZE,$(UNIT)) $(UNIT) on \$$(git rev-parse --short HEAD)\$$(git diff --quiet HEAD -- rtl syn Makefile || echo ' (modified)') \
+	    > $(call PNR_DIR,$(UNIT))/run.txt && \
+	  /usr/bin/time -v -o $(call PNR_DIR,$(UNIT))/time.txt sh -c \
+	    '$(call PNR_FLOW,$(UNIT)) $(call PNR_NET,$(UNIT)) && \
+	     $(PYTHON) syn/layout_netlist.py $(call PNR_NET,$(UNIT)) && \
+	     $(call PNR_FLOW,$(UNIT)) $(call PNR_GOALS,$(UNIT))' \
+	    > $(call PNR_DIR,$(UNIT))/flow.log 2>&1; echo \$$? > $(call PNR_DIR,$(UNIT))/status"
+	@cat $(call PNR_DIR,$(UNIT))/run.txt
 	@$(PYTHON) syn/layout_report.py $(call PNR_DIR,$(UNIT))
 
 pnr-all:
