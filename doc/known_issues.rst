@@ -76,12 +76,12 @@ Figures name the make target that measured them.
        range and a pair sweep at 10 bits. The sweep over all
        147,413,303 residue tuples of three primes below 2^10 takes
        about 18 minutes and runs only with ``make sksc_full``.
-   * - Layout, coverage and formal flows
-     - ``make pnr``, ``make coverage`` and ``make formal`` do not exist
-       yet. Synthesis and slow-corner timing before placement are run by
-       ``make synth``, but no unit has been placed or routed, so wire
-       delay, clock skew and hold timing are unverified. The SymbiYosys
-       proofs of ring ordering and bank exclusivity are not written.
+   * - Coverage and formal flows
+     - ``make coverage`` and ``make formal`` do not exist yet. The
+       SymbiYosys proofs of ring ordering and bank exclusivity are not
+       written.
+   * - Layout sign-off incomplete
+     - LAYOUT_ENTRY
    * - Large-build timing of the lane-heavy units not run
      - ``make synth`` times every unit of the small build, and every unit
        of the large build except bxm_ntt, bxm_bconv and bxm_sksc. Their

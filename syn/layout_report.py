@@ -125,7 +125,9 @@ def print_row(row):
 def main():
     if len(sys.argv) < 2:
         sys.exit("usage: layout_report.py RUN_DIR...")
-    print("verdict size    unit         cells mac   die(um2)  util  WCsetup   WChold  BCsetup   BChold  drc  hold   min    GB  commit")
+    print(f"{'':4} {'size':7} {'unit':10} {'cells':>7} {'mac':>3} {'die um2':>10} {'util':>5}"
+          f" {'WC setup':>8} {'WC hold':>8} {'BC setup':>8} {'BC hold':>8} {'drc':>4} {'hold':>5}"
+          f" {'min':>6} {'GB':>5}  commit")
     rows = [report(run) for run in sys.argv[1:]]
     for row in rows:
         print_row(row)
