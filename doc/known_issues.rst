@@ -81,7 +81,27 @@ Figures name the make target that measured them.
        SymbiYosys proofs of ring ordering and bank exclusivity are not
        written.
    * - Layout sign-off incomplete
-     - LAYOUT_ENTRY
+     - ``make pnr`` has laid out one block to sign-off. bxm_mulred (full
+       size, 24,155 cells) passed with every net routed, no DRC
+       violation, and worst setup and hold slack of +392.4 ps and
+       +57.4 ps at the slow corner and +1,281.1 ps and +40.5 ps at the
+       fast corner (``make pnr UNIT=mulred``). The first run of bxm_check
+       (small build) met timing after global routing but was ended in
+       detailed routing at 5.5 GB by the out-of-memory killer when the
+       shared machine ran out of memory, so it failed, and its rerun
+       (``make pnr UNIT=check BUILD=small``) had not finished when these
+       results were taken. bxm_ntt_bfly, bxm_mmul_lane, bxm_bconv_lane,
+       bxm_ksw_lane and bxm_regs were not started, and neither were
+       bxm_mmul and bxm_ksw, which fit at the reduced size with their
+       lanes as macros (15,539 and 13,426 cells of their own). bxm_spad
+       (47,321), bxm_bconv (69,711), bxm_sksc (85,988), bxm_auto
+       (86,674), bxm_cmd (157,575), bxm_dma (189,267) and bxm_ntt
+       (about 690,000) stay above 40,000 cells at the reduced size
+       without their lanes and need their submodules laid out as
+       macros, which is not built. Cell counts are from the synthesis
+       step of ``make synth`` at the reduced size, and bxm_dma's and
+       bxm_ntt's from the small build, as the README's layout section
+       describes.
    * - Large-build timing of the lane-heavy units not run
      - ``make synth`` times every unit of the small build, and every unit
        of the large build except bxm_ntt, bxm_bconv and bxm_sksc. Their

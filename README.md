@@ -122,9 +122,9 @@ a single simulation of 34.5 minutes.
 
 The figures below come from the simulation of the RTL with the AXI4
 memory model at 200 cycles of read latency and up to 32 reads
-outstanding. Synthesis results follow in the next section. No layout has
-been run, so nothing here says that the design closes at 400 MHz after
-placement and routing.
+outstanding. Synthesis and layout results follow in the next sections.
+Only bxm_mulred has been placed and routed, so nothing here says that the
+design as a whole closes at 400 MHz after placement and routing.
 
 Each operation was run at the largest size of each build, N = 16,384
 with eight limbs on the large build and N = 8,192 with four limbs on the
@@ -258,8 +258,106 @@ large build and 384 (1.29 mm2) in the small one. The composition is
 described in doc/units.rst (section 3.1), and the RAM wrappers and the
 macro shapes they support in section 9 of that document.
 
-Only synthesis and static timing were run. Placement, clock tree
-synthesis, routing and hold timing were not run.
+These are synthesis and static timing results before placement. The
+layout runs are listed in the next section.
+
+## Layout runs
+
+`make pnr UNIT=<unit> BUILD=small|large|reduced` takes one unit from
+RTL to a routed layout with the OpenROAD flow for ASAP7. It uses the
+same syn/config.mk and syn/bxm.sdc as `make synth` and writes the run to
+build/pnr/<size>_<unit>. Timing after routing is taken on extracted
+parasitics at the slow corner (WC) and the fast corner (BC), at the
+2,500 ps clock and with the port delays of syn/bxm.sdc (inputs 500 ps
+maximum and 50 ps minimum, outputs 500 ps and 0 ps). The false path on
+rst holds through synthesis, floorplan and placement only, where the
+reset is still one unbuffered net. From clock tree synthesis on,
+syn/reset_timed.tcl removes it, so the buffered reset tree is timed
+like any other input. Hold repair is left to the flow. A lane leaf has
+no build parameter and is laid out at full size, and its run also
+writes a LEF and a Liberty model per corner for units that place it as
+a hard macro. `make pnr-all` runs the list in PNR_RUNS one after
+another.
+
+A run passes when every signal net of two or more pins has wires, the
+detailed router reports no DRC violation, and the worst setup and hold
+slack are 0 ps or more at both corners. syn/layout_report.py reads the
+summary that syn/layout_summary.tcl writes after the final report, the
+router's metrics and the /usr/bin/time record of the run. It fails the
+run on a missing file or section, a line it cannot parse, a flow exit
+status other than 0, or a run ended by the kernel's out-of-memory
+killer or the memory limit.
+
+### Runs
+
+The runs are listed below. Each was started with `make pnr` under a
+10 GiB memory limit with NUM_CORES=5, on a machine shared with other
+synthesis and simulation jobs, so the wall times are long for the cell
+counts. Cells are the standard cells of the final netlist without fill
+and tap cells, and slack is in picoseconds.
+
+| Unit | Size | Cells | Die area (um2) | Utilization | WC setup | WC hold | BC setup | BC hold | DRC | Hold buffers | Wall time | Peak memory | Result | Commit | Measured by |
+|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|
+| bxm_mulred (leaf) | full | 24,155 | 7,800 | 40.4% | +392.4 | +57.4 | +1,281.1 | +40.5 | 0 | 414 | 91.0 min | 7.5 GB | pass | 48c3ca7 | `make pnr UNIT=mulred` |
+| bxm_check | small | 15,099 after synthesis | | | | | | | | 2,592 | 63 min | 5.5 GB | failed in detailed routing, machine out of memory | c4a7a2b | `make pnr UNIT=check BUILD=small` |
+| bxm_check | small | | | | | | | | | | | | unfinished | 16cd543 | `make pnr UNIT=check BUILD=small` |
+
+The first bxm_check run met setup and hold at both corners after
+global routing, but the kernel's out-of-memory killer ended its
+detailed router at 5.5 GB, in the first pass at 60%, when the machine
+as a whole ran out of memory. It is a failed run. Its rerun was still
+in progress when these results were taken. bxm_ntt_bfly,
+bxm_mmul_lane, bxm_bconv_lane, bxm_ksw_lane and bxm_regs were not
+started.
+
+Most hold buffers sit on input registers. The 50 ps minimum input delay
+is measured from the clock at the port, while the capturing flops see
+the clock later through the clock tree, so the flow buffers those
+inputs. In bxm_check the worst hold slack before repair was -174.6 ps, at
+`r0_data_reg`, which registers `ing_data`. bxm_mulred needed 414.
+
+### Units and sizes
+
+A unit of fewer than about 40,000 cells is laid out whole from the
+small build. A larger unit is laid out at the reduced size
+(`BUILD=reduced`, PARAMS_reduced in syn/config.mk: LANES=16, AXI_DW=256,
+LOGN_MAX=12, LMAX=2, MAC_LANES=8, SPAD_DEPTH=12288), which changes only
+sizes. A unit that holds lanes places them as hard macros from the leaf
+runs (LANE_MACROS in syn/config.mk), so only its own logic counts
+against the limit. The table below gives the plan for each unit with
+its cell count after the flow's synthesis, lanes not counted.
+
+| Unit | Own cells | Other instances | Size | Layout | Result |
+|---|---|---|---|---|---|
+| bxm_check | 15,099 | | small | whole | see the runs above |
+| bxm_regs | 34,407 | | small | whole | not started |
+| bxm_ntt_bfly, bxm_mmul_lane, bxm_bconv_lane, bxm_ksw_lane, bxm_mulred | 24,292 to 27,383 | | full | whole | bxm_mulred passed, the others not started |
+| bxm_mmul | 15,539 | 16 bxm_mmul_lane, 18 RAM macros | reduced | lanes as macros | not started, needs the bxm_mmul_lane layout |
+| bxm_ksw | 13,426 | 16 bxm_ksw_lane, 21 RAM macros | reduced | lanes as macros | not started, needs the bxm_ksw_lane layout |
+| bxm_spad | 47,321 | 192 RAM macros | reduced | does not fit | |
+| bxm_bconv | 69,711 | 8 bxm_bconv_lane, 28 RAM macros | reduced | does not fit | |
+| bxm_auto | 86,674 | 51 register-file macros | reduced | does not fit | |
+| bxm_sksc | 85,988 | 8 bxm_bconv_lane, 1 bxm_mulred, 33 RAM macros | reduced | does not fit | |
+| bxm_cmd | 157,575 | | reduced | does not fit | |
+| bxm_dma | 189,267 | | small, the same parameters as reduced | does not fit | |
+| bxm_ntt | about 690,000 | 16 bxm_ntt_bfly, 18 bxm_mulred | small | does not fit | |
+
+The counts of bxm_check, bxm_regs, bxm_dma and the leaves are those of
+`make synth BUILD=small` in the Synthesis section. The reduced counts
+were measured by the synthesis step of
+`make synth BUILD=reduced SYN_UNITS=<unit>` (the flow's Yosys run with
+the lanes as black boxes), without its timing step. bxm_ntt was not
+synthesized at the reduced size, and its figure is the small-build
+total of 1,561,930 less 16 bxm_ntt_bfly and 18 bxm_mulred leaves at
+their leaf counts.
+
+The reduced size does not bring bxm_spad, bxm_bconv, bxm_auto,
+bxm_sksc, bxm_cmd, bxm_dma or bxm_ntt under 40,000 cells, because their
+own logic does not scale with the lane and limb counts (bxm_cmd,
+bxm_dma, bxm_auto) or stays above the limit at eight MAC lanes
+(bxm_bconv, bxm_sksc). These units would have to be laid out unit by
+unit, with their submodules placed as macros in the way the lanes are.
+That was not done, so none of them has been placed or routed.
 
 ## Documents
 
