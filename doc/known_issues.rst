@@ -81,17 +81,16 @@ Figures name the make target that measured them.
        SymbiYosys proofs of ring ordering and bank exclusivity are not
        written.
    * - Layout sign-off incomplete
-     - ``make pnr`` has laid out one block to sign-off. bxm_mulred (full
-       size, 24,155 cells) passed with every net routed, no DRC
-       violation, and worst setup and hold slack of +392.4 ps and
-       +57.4 ps at the slow corner and +1,281.1 ps and +40.5 ps at the
-       fast corner (``make pnr UNIT=mulred``). The first run of bxm_check
-       (small build) met timing after global routing but was ended in
-       detailed routing at 5.5 GB by the out-of-memory killer when the
-       shared machine ran out of memory, so it failed, and its rerun
-       (``make pnr UNIT=check BUILD=small``) had not finished when these
-       results were taken. bxm_ntt_bfly, bxm_mmul_lane, bxm_bconv_lane,
-       bxm_ksw_lane and bxm_regs were not started, and neither were
+     - ``make pnr`` has laid out two blocks to sign-off, each with every
+       net routed and no DRC violation. bxm_mulred (full size, 24,155
+       cells) has worst setup and hold slack of +392.4 ps and +57.4 ps
+       at the slow corner and +1,281.1 ps and +40.5 ps at the fast
+       corner (``make pnr UNIT=mulred``), and bxm_check (small build,
+       17,779 cells) +1,123.6 ps and +39.9 ps, and +1,613.1 ps and
+       +28.8 ps (``make pnr UNIT=check BUILD=small``). An earlier
+       bxm_check run was ended in detailed routing by the out-of-memory
+       killer when the shared machine ran out of memory. bxm_ntt_bfly,
+       bxm_mmul_lane, bxm_bconv_lane, bxm_ksw_lane and bxm_regs were not started, and neither were
        bxm_mmul and bxm_ksw, which fit at the reduced size with their
        lanes as macros (15,539 and 13,426 cells of their own). bxm_spad
        (47,321), bxm_bconv (69,711), bxm_sksc (85,988), bxm_auto

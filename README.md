@@ -123,8 +123,8 @@ a single simulation of 34.5 minutes.
 The figures below come from the simulation of the RTL with the AXI4
 memory model at 200 cycles of read latency and up to 32 reads
 outstanding. Synthesis and layout results follow in the next sections.
-Only bxm_mulred has been placed and routed, so nothing here says that the
-design as a whole closes at 400 MHz after placement and routing.
+Only bxm_check and bxm_mulred have been placed and routed, so nothing
+here says that the design as a whole closes at 400 MHz after placement and routing.
 
 Each operation was run at the largest size of each build, N = 16,384
 with eight limbs on the large build and N = 8,192 with four limbs on the
@@ -300,13 +300,13 @@ and tap cells, and slack is in picoseconds.
 |---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|
 | bxm_mulred (leaf) | full | 24,155 | 7,800 | 40.4% | +392.4 | +57.4 | +1,281.1 | +40.5 | 0 | 414 | 91.0 min | 7.5 GB | pass | 48c3ca7 | `make pnr UNIT=mulred` |
 | bxm_check | small | 15,099 after synthesis | | | | | | | | 2,592 | 63 min | 5.5 GB | failed in detailed routing, machine out of memory | c4a7a2b | `make pnr UNIT=check BUILD=small` |
-| bxm_check | small | | | | | | | | | | | | unfinished | 16cd543 | `make pnr UNIT=check BUILD=small` |
+| bxm_check | small | 17,779 | 5,855 | 45.2% | +1,123.6 | +39.9 | +1,613.1 | +28.8 | 0 | 2,592 | 45.0 min | 6.5 GB | pass | 16cd543 | `make pnr UNIT=check BUILD=small` |
 
 The first bxm_check run met setup and hold at both corners after
 global routing, but the kernel's out-of-memory killer ended its
 detailed router at 5.5 GB, in the first pass at 60%, when the machine
-as a whole ran out of memory. It is a failed run. Its rerun was still
-in progress when these results were taken. bxm_ntt_bfly,
+as a whole ran out of memory. It is a failed run. Its rerun passed.
+bxm_ntt_bfly,
 bxm_mmul_lane, bxm_bconv_lane, bxm_ksw_lane and bxm_regs were not
 started.
 
