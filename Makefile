@@ -57,7 +57,7 @@ CASES    := $(shell awk -F'[\#]' '{ split($$1, name, " "); split($$2, note, " ")
 RESULTS  := $(OUT)/results.txt
 
 .PHONY: all lint test test_full elab unit case model results coverage ci mutants sksc_full synth \
-        synth-all stream2000 formal print-params clean FORCE
+        synth-all pnr pnr-all stream2000 formal print-params clean FORCE
 
 all: test
 
@@ -464,6 +464,46 @@ gl-all:
 	done
 	@cat $(foreach run,$(GL_RUNS),build/gl/$(lastword $(subst :, ,$(run)))-$(firstword $(subst :, ,$(run)))/results.txt) \
 	  2> /dev/null; true
+
+# ----------------------------------------------------------------------------
+# Layout: make pnr UNIT=<unit> BUILD=small|large|reduced, or pnr-all
+# ----------------------------------------------------------------------------
+# One run of the flow to the final report, in build/pnr/<size>_<unit>. A lane
+# leaf has no build parameter, so its size is "full" whatever BUILD says, and
+# its LEF and Liberty abstract are written for units that place it as a
+# macro. PNR_WRAP goes in front of the flow (a memory cap, for example), and
+# syn/layout_report.py fails the run on a missing report or any violation.
+PNR_CORES  ?= 5
+PNR_WRAP   ?=
+PNR_SIZE    = $(if $(filter $(1),$(SYN_LEAVES)),full,$(BUILD))
+PNR_DIR     = $(CURDIR)/build/pnr/$(call PNR_SIZE,$(1))_$(1)
+PNR_GOALS   = finish $(if $(filter $(1),$(SYN_LEAVES)),generate_abstract)
+PNR_RUNS   ?= check:small $(addsuffix :small,$(SYN_LEAVES)) regs:small
+PNR_FLOW    = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+              WORK_HOME=$(call PNR_DIR,$(1)) BUILD=$(call PNR_SIZE,$(1)) UNIT=$(1) LAYOUT=1 NUM_CORES=$(PNR_CORES)
+PNR_NET     = $(call PNR_DIR,$(1))/results/asap7/bxm_$(call PNR_SIZE,$(1))_$(1)/base/1_2_yosys.v
+
+# The run folder is cleared only once the wrapper has let the run start, so
+# a queued run never deletes the one before it. The netlist is edited between
+# synthesis and floorplan, so the flow is called twice in one timed command.
+pnr:
+	@test -n "$(UNIT)" || (echo "usage: make pnr UNIT=<unit> BUILD=small|large|reduced" && exit 2)
+	@echo "pnr $(call PNR_SIZE,$(UNIT)) $(UNIT) queued"
+	@$(PNR_WRAP) sh -c "rm -rf $(call PNR_DIR,$(UNIT)) && mkdir -p $(call PNR_DIR,$(UNIT)) && \
+	  echo pnr $(call PNR_SIZE,$(UNIT)) $(UNIT) on \$$(git rev-parse --short HEAD)\$$(git diff --quiet HEAD -- rtl syn Makefile || echo ' (modified)') \
+	    > $(call PNR_DIR,$(UNIT))/run.txt && \
+	  /usr/bin/time -v -o $(call PNR_DIR,$(UNIT))/time.txt sh -c \
+	    '$(call PNR_FLOW,$(UNIT)) $(call PNR_NET,$(UNIT)) && \
+	     $(PYTHON) syn/layout_netlist.py $(call PNR_NET,$(UNIT)) && \
+	     $(call PNR_FLOW,$(UNIT)) $(call PNR_GOALS,$(UNIT))' \
+	    > $(call PNR_DIR,$(UNIT))/flow.log 2>&1; echo \$$? > $(call PNR_DIR,$(UNIT))/status"
+	@cat $(call PNR_DIR,$(UNIT))/run.txt
+	@$(PYTHON) syn/layout_report.py $(call PNR_DIR,$(UNIT))
+
+pnr-all:
+	@status=0; for run in $(PNR_RUNS); do \
+	  $(MAKE) --no-print-directory pnr UNIT=$${run%%:*} BUILD=$${run##*:} || status=1; \
+	done; exit $$status
 
 print-params:
 	@echo $(PARAMS)

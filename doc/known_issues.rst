@@ -84,11 +84,27 @@ Figures name the make target that measured them.
        range and a pair sweep at 10 bits. The sweep over all
        147,413,303 residue tuples of three primes below 2^10 takes
        about 18 minutes and runs only with ``make sksc_full``.
-   * - Layout flow
-     - ``make pnr`` does not exist yet. Synthesis and
-       slow-corner timing before placement are run by ``make synth``, but
-       no unit has been placed or routed, so wire delay, clock skew and
-       hold timing are unverified.
+   * - Layout sign-off incomplete
+     - ``make pnr`` has laid out two blocks to sign-off, each with every
+       net routed and no DRC violation. bxm_mulred (full size, 24,155
+       cells) has worst setup and hold slack of +392.4 ps and +57.4 ps
+       at the slow corner and +1,281.1 ps and +40.5 ps at the fast
+       corner (``make pnr UNIT=mulred``), and bxm_check (small build,
+       17,779 cells) +1,123.6 ps and +39.9 ps, and +1,613.1 ps and
+       +28.8 ps (``make pnr UNIT=check BUILD=small``). An earlier
+       bxm_check run was ended in detailed routing by the out-of-memory
+       killer when the shared machine ran out of memory. bxm_ntt_bfly,
+       bxm_mmul_lane, bxm_bconv_lane, bxm_ksw_lane and bxm_regs were not started, and neither were
+       bxm_mmul and bxm_ksw, which fit at the reduced size with their
+       lanes as macros (15,539 and 13,426 cells of their own). bxm_spad
+       (47,321), bxm_bconv (69,711), bxm_sksc (85,988), bxm_auto
+       (86,674), bxm_cmd (157,575), bxm_dma (189,267) and bxm_ntt
+       (about 690,000) stay above 40,000 cells at the reduced size
+       without their lanes and need their submodules laid out as
+       macros, which is not built. Cell counts are from the synthesis
+       step of ``make synth`` at the reduced size, and bxm_dma's and
+       bxm_ntt's from the small build, as the README's layout section
+       describes.
    * - Formal progress bound proved only to the command verdict
      - ``make formal`` proves that no ring command is lost or duplicated,
        that one writer owns the scratchpad banks per cycle, that no read
