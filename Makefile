@@ -459,11 +459,11 @@ gl: gl-prep
 	  test $$reset -eq 0 && test $$case -eq 0
 
 gl-all:
-	@for run in $(GL_RUNS); do \
-	  $(MAKE) --no-print-directory gl GL_UNIT=$${run%%:*} BUILD=$${run##*:} || true; \
-	done
-	@cat $(foreach run,$(GL_RUNS),build/gl/$(lastword $(subst :, ,$(run)))-$(firstword $(subst :, ,$(run)))/results.txt) \
-	  2> /dev/null; true
+	@status=0; for run in $(GL_RUNS); do \
+	  $(MAKE) --no-print-directory gl GL_UNIT=$${run%%:*} BUILD=$${run##*:} || status=1; \
+	done; \
+	cat $(foreach run,$(GL_RUNS),build/gl/$(lastword $(subst :, ,$(run)))-$(firstword $(subst :, ,$(run)))/results.txt) \
+	  || status=1; exit $$status
 
 # ----------------------------------------------------------------------------
 # Layout: make pnr UNIT=<unit> BUILD=small|large|reduced, or pnr-all
