@@ -205,9 +205,9 @@ module bxm_top_cover #(
       bins range[] = {[16'h0901 : 16'h0907]};
       bins ecc[] = {[16'h0A01 : 16'h0A07]};
     }
-    cp_end: coverpoint status_reg {
-      bins watchdog = {`BXM_ST_WATCHDOG}; bins soft_reset = {`BXM_ST_RESET};
-    }
+    // RESET has no bin, because the engine never writes that code: a job
+    // killed by a software reset ends without a completion.
+    cp_end: coverpoint status_reg {bins watchdog = {`BXM_ST_WATCHDOG};}
   endgroup
 
   // Both phases on every ring, phase 0 only after a wrap

@@ -219,30 +219,29 @@ stage of bxm_bconv_io its constant selects.
 
 ### Coverage
 
-The coverage of the RTL is listed below, merged by
-`make coverage COV_BUILDS=small` from the small build's 15 unit benches
-and 87 per-landing cases, all of which passed, with the six
-constant-function exclusions of dv/coverage_exclude.txt. The large
-build's runs were not part of it. Every unit meets the goal of 90% of
-lines and 90% of branches. The cover points that were missed are listed
-in doc/known_issues.rst.
+The coverage of the RTL is listed below, merged by `make coverage` in
+the `.ci/run` of the merged tree from the unit benches and the
+per-landing cases of both builds, all of which passed, with the six
+constant-function exclusions of dv/coverage_exclude.txt. Every unit
+meets the goal of 90% of lines and 90% of branches. The 51 cover points
+that were missed are listed in doc/known_issues.rst.
 
 | Unit folder | Lines | Branches |
 |---|---|---|
-| auto | 133 of 135 (98.5%) | 173 of 177 (97.7%) |
-| bconv | 366 of 368 (99.5%) | 445 of 449 (99.1%) |
+| auto | 133 of 135 (98.5%) | 175 of 177 (98.9%) |
+| bconv | 375 of 378 (99.2%) | 455 of 461 (98.7%) |
 | check | 313 of 313 (100%) | 388 of 388 (100%) |
-| cmd | 1,225 of 1,236 (99.1%) | 1,444 of 1,464 (98.6%) |
+| cmd | 1,226 of 1,236 (99.2%) | 1,446 of 1,464 (98.8%) |
 | common | 202 of 202 (100%) | 240 of 240 (100%) |
 | dma | 629 of 630 (99.8%) | 780 of 782 (99.7%) |
 | include | 41 of 41 (100%) | 46 of 46 (100%) |
 | ksw | 260 of 263 (98.9%) | 318 of 321 (99.1%) |
 | mmul | 260 of 262 (99.2%) | 284 of 286 (99.3%) |
-| ntt | 498 of 498 (100%) | 612 of 617 (99.2%) |
-| regs | 357 of 358 (99.7%) | 433 of 437 (99.1%) |
+| ntt | 498 of 498 (100%) | 617 of 617 (100%) |
+| regs | 379 of 380 (99.7%) | 458 of 462 (99.1%) |
 | sksc | 260 of 261 (99.6%) | 319 of 320 (99.7%) |
-| spad | 213 of 214 (99.5%) | 245 of 247 (99.2%) |
-| All RTL | 4,757 of 4,781 (99.5%) | 5,727 of 5,774 (99.2%) |
+| spad | 262 of 263 (99.6%) | 303 of 305 (99.3%) |
+| All RTL | 4,838 of 4,862 (99.5%) | 5,829 of 5,869 (99.3%) |
 
 ## Arrays kept in flops
 
