@@ -129,28 +129,29 @@ Figures name the make target that measured them.
        (``make synth BUILD=small SYN_UNITS=ntt``), and its lanes are the
        same leaves in both builds.
    * - Per-landing CI time above its aim
-     - ``.ci/run`` is meant to stay within about 60 CPU-minutes, so that a
-       two-core machine finishes well inside the landing limit. The lists
-       before the coverage counters took 109.0 CPU-minutes
-       (``.ci/run`` stage lines). With the counters, stream2000 moved to
-       ``make stream2000`` and stream_mix added to the large list, the
-       small stage alone took 53.1 CPU-minutes on a heavily loaded
-       machine, summed over the checks of ``make test BUILD=small``, and
-       ``make coverage`` took 5 CPU-seconds. The large, formal and mutant
-       stages were not timed, and the whole per-landing run has not been
-       timed by ``.ci/run`` since.
+     - ``.ci/run`` is meant to take about half an hour on 8 cores and at
+       most about 60 CPU-minutes, so that a two-core machine finishes well
+       inside the landing limit. On a clean clone of the merged tree it
+       took 52.6 minutes and 181.3 CPU-minutes (large 76.5, small 66.2,
+       mutants 37.2, ``.ci/run`` stage lines), on 8 cores that also ran a
+       layout. The coverage counters make every simulation and both
+       testbench builds dearer (2,388 and 1,217 CPU-s for the two builds),
+       and the large and small stages run one after the other, so the
+       wall-clock time is set by the two testbench builds in series.
    * - Cover points missed in the per-landing runs
-     - ``make coverage COV_BUILDS=small`` over the small build's unit
-       benches and 87 per-landing cases missed 51 cover points. In
-       ``bxm_top_cover`` these are 43 pairs of a malformed class and an
-       operation (most classes are run with ADD alone), CTMUL completing at
-       one limb, a completion with WATCHDOG and one with RESET, all 32
-       read IDs in use at once, both job slots busy with a barrier waiting,
-       and a pin or software reset during write-back. No case yet expires a
-       watchdog or resets during write-back. In the bxm_ksw checker
-       ``c_kill_streaming`` (a kill while a key request waits) is missed by
-       ``unit_ksw``. The large build was not run with the counters, so its
-       share of the merged figures is not known.
+     - ``make coverage`` in ``.ci/run``, over the unit benches and the
+       per-landing cases of both builds, missed 51 cover points. In
+       ``bxm_top_cover`` they are 43 pairs of a malformed class and an
+       operation (most classes are run with ADD and ROTATE alone), CTMUL
+       completing at one limb, a completion with WATCHDOG, all 32 read IDs
+       in use at once, both job slots busy with a barrier waiting, and a
+       pin or software reset during write-back. No per-landing case
+       expires a watchdog or resets during write-back, and 32 read IDs
+       cannot be in use at once (see the item on resets with all 32 read
+       IDs). In the bxm_ksw checker ``c_kill_streaming`` (a kill while a
+       key request waits) is missed by ``unit_ksw``. The run also missed
+       a job ending with RESET, a point that was then removed from the
+       plan because the engine never writes that status, so 50 remain.
    * - Oversized programs only reachable in the unit bench
      - The slot load limits the size of B to L + 2, so no loaded slot yields a
        program larger than the scratchpad, and the limb-count rule for

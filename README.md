@@ -118,16 +118,26 @@ list moves to the full list of its build or to a named release target.
 | SymbiYosys proofs of the ring path, the scratchpad arbiter and the read-ID pool (`make formal`, doc/verification.rst, section 6) | once, at small sizes | |
 | Exhaustive Shenoy-Kumaresan sweep | | `make sksc_full` |
 
-The per-landing run time is given below. The first two rows were read
-from the stage lines of `.ci/run` on a clean clone of the merged tree,
-on 8 cores shared with synthesis runs. The present lists, with the
-coverage counters, the coverage and formal stages and stream2000 moved
-out, have not yet been timed by `.ci/run`.
+The per-landing run time is given below, read from the stage lines of
+`.ci/run` on a clean clone of the merged tree, on 8 cores that also ran
+a layout with five threads for most of the run. The last row is the
+present lists, with the coverage counters in every simulation, the
+coverage and formal stages, and stream2000 moved to `make stream2000`
+(commit 3877ce1, which differs from the landed tree only in documents,
+the layout and gate-level targets and one cover bin).
 
 | Run | Wall-clock | CPU time | Aim | Measured by |
 |---|---|---|---|---|
 | Per-landing CI, earlier lists | 51.1 min | 151.5 CPU-min (large 89.0, small 45.7, mutants 16.7) | 60 CPU-min | `.ci/run` (stage lines) |
 | Per-landing CI, lists before coverage | 52.6 min | 109.0 CPU-min (large 60.2, small 27.1, mutants 21.4, setup 0.3) | 60 CPU-min | `.ci/run` (stage lines) |
+| Per-landing CI, present lists | 52.6 min | 181.3 CPU-min (large 76.5, small 66.2, mutants 37.2, formal 0.7, coverage 0.1, setup 0.6) | 30 min, 60 CPU-min | `.ci/run` (stage lines) |
+
+The present run passed 189 checks with 2 known failures and killed or
+accepted all 30 mutants. It misses both aims, and the miss is listed in
+doc/known_issues.rst. The testbench builds with counters took 2,388
+CPU-s (large) and 1,217 CPU-s (small), most of it in the C++ compiler,
+and the longest simulation was stream_mix on the large build at 365
+CPU-s.
 
 The cost of the coverage counters was measured on the small build,
 from the checks of `make test BUILD=small PAR=3` and from single runs of
@@ -145,17 +155,7 @@ below compare builds more reliably than they predict a quiet run.
 
 The lanes, arithmetic leaves and the LP-set decoder of bxm_cmd are
 therefore counted from their unit benches only (doc/verification.rst,
-section 5.4). The large build and the mutant stage have not been timed
-with the counters.
-
-The small stage came to 53.1 CPU-minutes in that run (lint 41 s,
-elaboration 49 s, model 31 s, unit benches 875 s, testbench build 780 s,
-cases 1,413 s), against 27.1 CPU-minutes without the counters on a less
-loaded machine. On its own that is close to the aim of 60 CPU-minutes,
-and the large stage, the mutants and the formal proofs come on top, so
-the per-landing run misses its aim. The miss is listed in
-doc/known_issues.rst. The longest simulation of the small list is
-stream_mix, 328 CPU-s with the counters.
+section 5.4).
 
 ## Measured results
 
@@ -223,7 +223,7 @@ The coverage of the RTL is listed below, merged by `make coverage` in
 the `.ci/run` of the merged tree from the unit benches and the
 per-landing cases of both builds, all of which passed, with the six
 constant-function exclusions of dv/coverage_exclude.txt. Every unit
-meets the goal of 90% of lines and 90% of branches. The 51 cover points
+meets the goal of 90% of lines and 90% of branches. The cover points
 that were missed are listed in doc/known_issues.rst.
 
 | Unit folder | Lines | Branches |
