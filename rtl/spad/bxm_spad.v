@@ -63,8 +63,26 @@ module bxm_spad #(
   localparam integer GROUPS = BANKS / GROUP;
   localparam integer GB = $clog2(GROUP);
 
-  // Word placement of a read, kept for the error log
+  // Word placement of a request, {stride, lane shift, rotation, address},
+  // kept with a read for the error log
   localparam integer PLACE_W = 1 + 4 + LB + AW;
+
+  // Word of one bank
+  // A row request uses one word address in every bank. A stride request also
+  // places the lane served by the bank, (bank - rotate) mod BANKS, at the
+  // lane shift, just above the b / BANKS field.
+  // The function is automatic, because Yosys keeps a static function's
+  // arguments as one copy, which two callers in different blocks would both
+  // drive.
+  function automatic [AW-1:0] bank_word;
+    input [PLACE_W-1:0] place;
+    input [LB-1:0] bank;
+    begin
+      bank_word = place[AW+LB+4] ?
+          (place[AW-1:0] | ({{(AW - LB) {1'b0}}, bank - place[AW+:LB]} << place[AW+LB+:4])) :
+          place[AW-1:0];
+    end
+  endfunction
 
   // Pipeline, grant in cycle 0
   // The banks span several square millimetres, so stages 1, 2, 5 and 6 are
@@ -246,10 +264,8 @@ module bxm_spad #(
   // --------------------------------------------------------------------------
   // Stage 3, bank inputs
   // --------------------------------------------------------------------------
-  // A row request uses one word address in every bank. A stride request also
-  // places the lane served by the bank, (bank - rotate) mod BANKS, just above
-  // the b / BANKS field.
   wire [CDW-1:0] bank_code;
+  wire [PLACE_W-1:0] enc_place = {enc_stride_reg, enc_lane_shift_reg, enc_rotate_reg, enc_addr_reg};
 
   bxm_spad_rotate #(
       .LANES(LANES),
@@ -272,16 +288,12 @@ module bxm_spad #(
   reg     [ PLACE_W-1:0] bank_place_reg;
 
   reg     [BANKS*AW-1:0] bank_addr;
-  reg     [      LB-1:0] bank_lane;
-  reg     [      AW-1:0] bank_lane_field;
 
   integer                b;
 
   always @(*) begin
     for (b = 0; b < BANKS; b = b + 1) begin
-      bank_lane           = b[LB-1:0] - enc_rotate_reg;
-      bank_lane_field     = {{(AW - LB) {1'b0}}, bank_lane} << enc_lane_shift_reg;
-      bank_addr[b*AW+:AW] = enc_stride_reg ? (enc_addr_reg | bank_lane_field) : enc_addr_reg;
+      bank_addr[b*AW+:AW] = bank_word(enc_place, b[LB-1:0]);
     end
   end
 
@@ -303,7 +315,7 @@ module bxm_spad #(
       bank_job_reg      <= enc_job_reg;
       bank_unrotate_reg <= {LB{1'b0}} - enc_rotate_reg;
       bank_addr_reg     <= bank_addr;
-      bank_place_reg    <= {enc_stride_reg, enc_lane_shift_reg, enc_rotate_reg, enc_addr_reg};
+      bank_place_reg    <= enc_place;
     end
   end
 
@@ -589,15 +601,7 @@ module bxm_spad #(
   // --------------------------------------------------------------------------
   // Stage 10, error log event
   // --------------------------------------------------------------------------
-  // A stride read gives each bank its own word, with the lane the bank served
-  // placed at the lane shift, as in stage 3.
   wire              first_any = first_corr_reg || first_uncorr_reg;
-  wire              first_stride = first_place_reg[AW+LB+4];
-  wire [       3:0] first_shift = first_place_reg[AW+LB+:4];
-  wire [    LB-1:0] first_rotate = first_place_reg[AW+:LB];
-  wire [    AW-1:0] first_base = first_place_reg[AW-1:0];
-  wire [    LB-1:0] first_lane = first_bank_reg[LB-1:0] - first_rotate;
-  wire [    AW-1:0] first_lane_field = {{(AW - LB) {1'b0}}, first_lane} << first_shift;
 
   reg               ecc_corr_reg;
   reg               ecc_uncorr_reg;
@@ -619,7 +623,7 @@ module bxm_spad #(
   always @(posedge clk) begin
     if (first_any) begin
       ecc_bank_reg <= first_bank_reg;
-      ecc_word_reg <= first_stride ? (first_base | first_lane_field) : first_base;
+      ecc_word_reg <= bank_word(first_place_reg, first_bank_reg[LB-1:0]);
       ecc_req_reg  <= first_client_reg;
       ecc_job_reg  <= first_job_reg;
     end
