@@ -1519,6 +1519,23 @@ module bxm_tb #(
         $display("cycle %0d: %0d read bursts outstanding", now(), reads_open);
       end
 
+      "wait_wb_body": begin
+        int w;
+        need(words, 2);
+        w = wb_find(words[1]);
+        if (w < 0) fail($sformatf("no write-back watch named %s", words[1]));
+        limit = dec(words[2]);
+        start = now();
+        forever begin
+          @(negedge clk);
+          if (wb_watches[w].body_open != 0) break;
+          if (now() - start > limit)
+            fail($sformatf("no body write of %s unanswered within %0d cycles", words[1], limit));
+        end
+        $display("cycle %0d: %0d body writes of %s unanswered, %0d write bursts outstanding",
+                 now(), wb_watches[w].body_open, words[1], writes_open);
+      end
+
       "expect_reset_reads": begin
         need(words, 1);
         $display("%0d read bursts outstanding at the last reset", reset_reads);
