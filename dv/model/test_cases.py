@@ -71,3 +71,16 @@ def test_list_names():
     large = cases.names("large")
     assert "add_n8192_l4" in small and "add_n16384_l8" not in small
     assert "add_n16384_l8" in large and "stream" in large
+
+
+def test_class_ops_covers_every_pair():
+    from bxm_model import classes
+    case = cases.generate("mal_class_ops", "small", 1)
+    pairs = set()
+    for job in case.jobs:
+        words = case.rings[job.ring]["commands"][job.index]
+        pairs.add((words[0] & 0xFF, job.status))
+    wanted = {(cases.OPCODE[op], cls) for op in classes.OPS
+              for cls in classes.CLASSES + ("ecc",)}
+    wanted.add((cases.OPCODE["rotate"], "galois"))
+    assert wanted <= pairs

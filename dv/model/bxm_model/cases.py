@@ -1308,19 +1308,20 @@ def names(build):
         for logn in range(12, cfg["logn_max"] + 1):
             for limbs in range(1 if op != "moddrop" else 2, cfg["lmax"] + 1):
                 out.append("%s_n%d_l%d" % (op, 1 << logn, limbs))
-    from . import corners
-    return out + corners.names(build)
+    from . import classes, corners
+    return out + corners.names(build) + classes.names(build)
 
 
 def generate(name, build, seed):
-    from . import corners
+    from . import classes, corners
     if name in stream.CASES:
         return stream.generate(name, build, seed)
     case = Case(name, build, seed)
     cfg = case.cfg
-    if name in corners.GENERATORS:
-        corners.GENERATORS[name](case)
-        return case
+    for generators in (corners.GENERATORS, classes.GENERATORS):
+        if name in generators:
+            generators[name](case)
+            return case
     # An optional _t<t> picks the plaintext modulus. A small t leaves noise
     # budget for a multiply at two limbs.
     match = re.match(r"^(add|sub|ptadd|ptmul|ctmul|rotate|moddrop)_n(\d+)_l(\d+)(?:_g(\d+))?"
