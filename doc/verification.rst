@@ -322,6 +322,8 @@ Command                                        Action
 ``order NAME1 NAME2``                          watched read NAME2 seen after watched read NAME1
 ``wait_watch NAME TIMEOUT``                    waits until the event of watch NAME is seen, decimal cycles
 ``wait_reads MIN TIMEOUT``                     waits until at least MIN read bursts are outstanding, decimal
+``wait_wb_body NAME TIMEOUT``                  waits until a body write followed by ``wb_watch`` NAME is
+                                               unanswered, decimal
 ``expect_reset_reads MIN``                     at least MIN read bursts outstanding at the last reset, decimal
 ``abort_watch NAME``                           records the bursts outstanding at the event of watch NAME
                                                and every write after it
@@ -666,6 +668,22 @@ listed below.
      - barrier
      - barrier flag makes a job wait for all older jobs
      - existing
+   * - top_barrier_both_busy
+     - barrier_both_busy
+     - three adds of two limbs at N = 4,096 posted together, the second
+       and third with the barrier flag, so the third is accepted while
+       both in-flight indices are busy. Each barrier job's first operand
+       header is read after the last body word of every older job, and
+       all three results are exact.
+     - existing
+   * - top_watchdog_expiry
+     - watchdog_expiry
+     - WATCHDOG at 0 ends an add with WATCHDOG as its compute starts, and
+       WATCHDOG at 1,000 ends a rotation at N = 4,096 with WATCHDOG within
+       21,000 cycles of the last beat of its operand. Neither writes a
+       result header or body, ERR[0x0B] reads 2, and the rotation is
+       exact once WATCHDOG holds its reset value again.
+     - existing
    * - top_slot_load
      - slot_load_good, slot_load_bad_crc, slot_load_bad_field,
        slot_load_bad_field_l, slot_load_bad_barrett
@@ -725,6 +743,15 @@ listed below.
        started. SLOT_STATUS reads 0 after each reset, the registers
        written during the software reset read 0, and the slot then loads
        and runs an add that is exact.
+     - existing
+   * - top_reset_write_back
+     - reset_write_back, soft_reset_write_back
+     - each reset while a body write of an add's result waits for its
+       response (``wait_wb_body``), with a valid older header in the
+       result buffer. A ring base write and an ID read in the first cycle
+       after the reset, reset values read back, no completion and an
+       all-zero result header, then the same add into the same buffer is
+       exact.
      - existing
    * - top_galois_after_grow
      - galois_after_grow
@@ -895,6 +922,22 @@ malformed command             mal_cmd_opcode, mal_cmd_reserved, mal_cmd_word5,  
                               mal_cmd_align, mal_cmd_high, mal_cmd_unused_key,
                               mal_cmd_galois, mal_cmd_key_overlap
 ============================= ========================================================= ==========
+
+``mal_class_ops`` raises every class of the table except GALOIS once with
+each of the seven operations, and GALOIS once with ROTATE. It runs at
+N = 4,096 on a slot of two limbs with t = 257, so a multiply of two limbs
+keeps its budget and reaches the body checks, and its NOISE job is a
+multiply of one limb. Operand A carries the fault of every class that is
+found in a header or a body (a wrong PSID, zero limbs in every
+ciphertext and key, a noise estimate of 0xFF00, a wrong CRC, a word at
+q_0 + 5 and a read error on its first body beat). The 57 jobs of the command, header and body
+classes are posted together on four rings. The ECC jobs then run one at a
+time, each with bits 3 and 17 flipped in the word that lane LANES / 2 + 3
+of the first read of its program's first scratchpad reader fetches. That
+reader is bxm_mmul for ADD, SUB and PTADD, bxm_ntt for PTMUL, bxm_bconv
+for CTMUL, bxm_auto for ROTATE and bxm_ksw for MODDROP. ECC_ULOG must
+name each flipped word, ERR of each class must count its jobs, and an add
+afterwards must be exact.
 
 4.3 Review findings
 -------------------
@@ -1122,7 +1165,7 @@ cg_classes, cp_class_op      bxm_top_cover   each malformed class with each of t
 (65 bins)                                    operations, except GALOIS, which only ROTATE can
                                              raise, and MALFORMED also with an opcode that
                                              names no operation
-cg_classes, cp_end (2 bins)  bxm_top_cover   a completion with WATCHDOG and one with RESET
+cg_classes, cp_end (1 bin)   bxm_top_cover   a completion with WATCHDOG
 cg_rings (8 bins)            bxm_top_cover   a completion on each ring with phase 1 and with
                                              phase 0, the latter only after the ring wrapped
 c_read_reordered             bxm_top_cover   first R beat of a burst that overtakes an older one
@@ -1298,8 +1341,10 @@ mal_range_pt_last_nmax, reset_idle, reset_in_soft_reset,
 reset_slot_load, galois_after_grow, galois_bad_reload and stream_all.
 ring_wrap_min, ecc_single, reset_key_stream and soft_reset_key_stream
 run in each landing on the small build, for the cover points of section
-4.5, and are in the full list of the large build. The split is given
-below.
+4.5, and are in the full list of the large build. So do mal_class_ops,
+watchdog_expiry, barrier_both_busy, reset_write_back and
+soft_reset_write_back, which hit the points that no other per-landing
+case reaches. The split is given below.
 
 ============================== ============================================= =====================================
 Cases                          Per-landing list                              Full list

@@ -21,7 +21,8 @@ WATCHDOG_LIMIT = 1000
 WATCHDOG_RESET = D["BXM_WATCHDOG_RESET"]
 REG_WATCHDOG = D["BXM_REG_WATCHDOG"]
 
-# First scratchpad reader of each program (unit interfaces, section 3)
+# Requester that makes the first scratchpad read of each operation
+# (Brixham-FHE Unit Interfaces and Micro-ops, section 3)
 FIRST_READER = {"add": 3, "sub": 3, "ptadd": 3, "ptmul": 0, "ctmul": 4,
                 "rotate": 7, "moddrop": 6}
 
@@ -151,7 +152,7 @@ def class_job(case, ps, sk, keys, op, cls, ring, tag):
                    reserved=reserved)
     case.expect_zero_header(job)
 
-    # Detection events of the bound (verification plan, section 1.5)
+    # Detection events of the bound (Brixham-FHE Verification, section 1.5)
     state = case.rings[ring]
     command_end = state["base"] + 64 * (job.index % state["size"]) + 56
     if cls in ("slot", "malformed", "galois"):
@@ -178,7 +179,7 @@ def class_job(case, ps, sk, keys, op, cls, ring, tag):
 # Every malformed class with every operation
 # ----------------------------------------------------------------------------
 def case_class_ops(case):
-    """Each class of section 7.1 raised once by each operation.
+    """Every malformed class raised once by each operation that can raise it.
 
     The slot holds two limbs and t = 257, so a multiply of two limbs keeps
     its budget and reaches the body checks, while a multiply of one limb
