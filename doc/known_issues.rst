@@ -139,19 +139,23 @@ Figures name the make target that measured them.
        and the large and small stages run one after the other, so the
        wall-clock time is set by the two testbench builds in series.
    * - Cover points missed in the per-landing runs
-     - ``make coverage`` in ``.ci/run``, over the unit benches and the
-       per-landing cases of both builds, missed 51 cover points. In
-       ``bxm_top_cover`` they are 43 pairs of a malformed class and an
-       operation (most classes are run with ADD and ROTATE alone), CTMUL
-       completing at one limb, a completion with WATCHDOG, all 32 read IDs
-       in use at once, both job slots busy with a barrier waiting, and a
-       pin or software reset during write-back. No per-landing case
-       expires a watchdog or resets during write-back, and 32 read IDs
-       cannot be in use at once (see the item on resets with all 32 read
-       IDs). In the bxm_ksw checker ``c_kill_streaming`` (a kill while a
-       key request waits) is missed by ``unit_ksw``. The run also missed
-       a job ending with RESET, a point that was then removed from the
-       plan because the engine never writes that status, so 50 remain.
+     - Two cover points of the test plan are missed by the per-landing
+       runs. ``c_read_ids_all`` of ``bxm_top_cover`` (all 32 read IDs in
+       use at once) cannot be hit, because at most 31 read bursts can be
+       outstanding (see the item on resets with all 32 read IDs). In the
+       bxm_ksw checker ``c_kill_streaming`` (a kill while a key request
+       waits) is missed by ``unit_ksw``. The other 48 points that the
+       ``.ci/run`` of the merged tree missed (43 pairs of a malformed class
+       and an operation, CTMUL completing at one limb, a completion with
+       WATCHDOG, both job slots busy with a barrier waiting, and a pin and
+       a software reset during write-back) are hit by ``mal_class_ops``,
+       ``watchdog_expiry``, ``barrier_both_busy``, ``reset_write_back`` and
+       ``soft_reset_write_back`` on the small build. With the small
+       build's per-landing runs alone (``make test BUILD=small``, then
+       ``make coverage COV_BUILDS=small``) these two are the only points
+       missed, and the RTL as a whole reaches 99.5% of lines and 99.2% of
+       branches. The large build's per-landing runs were not repeated
+       with the new cases.
    * - Oversized programs only reachable in the unit bench
      - The slot load limits the size of B to L + 2, so no loaded slot yields a
        program larger than the scratchpad, and the limb-count rule for

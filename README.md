@@ -107,7 +107,7 @@ list moves to the full list of its build or to a named release target.
 | Unit benches | small build | large build (`make test_full BUILD=large`) |
 | Every operation at the smallest and largest N and limb count, every malformed class, slot loads, ordering and resets | both builds | rest of the size cross (`make test_full`) |
 | Interrupts, barrier, ring_wrap_max, rejected commands beside other jobs, rotations by g other than 2N - 1 at N = 4,096 | | both builds (`make test_full`) |
-| ring_wrap_min, ecc_single, reset_key_stream and soft_reset_key_stream, for their cover points | small build | large build (`make test_full BUILD=large`) |
+| ring_wrap_min, ecc_single, reset_key_stream, soft_reset_key_stream, mal_class_ops, watchdog_expiry, barrier_both_busy, reset_write_back and soft_reset_write_back, for their cover points | small build | large build (`make test_full BUILD=large`) |
 | Multiply cycle targets and lane-use floors | both builds | |
 | Review-table cases | both builds at N = 4,096, small build at its largest size and with reordering | large build at its largest size and with reordering (`make test_full BUILD=large`) |
 | 200-job stream with every operation and malformed class (stream_mix) | both builds | |
