@@ -326,6 +326,10 @@ SYN_FLOW       = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
                  BUILD=$(BUILD) NUM_CORES=$(SYN_CORES) UNIT=$$unit LEAVES="$(SYN_LEAVES)" \
                  LEAF_VIEW=$(SYN_LEAF_VIEW)
 
+# Netlist of one unit or leaf, as the flow's synthesis step writes it
+SYN_NET        = $(if $(filter $(1),$(SYN_LEAVES)),$(SYN_LEAF_OUT)/results/asap7/bxm_$(1),$\
+                 $(SYN_OUT)/results/asap7/bxm_$(BUILD)_$(1))/base/1_2_yosys.v
+
 synth:
 	@mkdir -p $(SYN_OUT) $(SYN_LEAF_OUT)
 	@for unit in $(SYN_UNITS); do \
@@ -349,23 +353,35 @@ synth-all:
 	@$(MAKE) --no-print-directory BUILD=large synth
 
 # ----------------------------------------------------------------------------
-# Gate level: make gl GL_UNIT=<unit>, one unit's netlist in the top level
+# Gate level: make gl GL_UNIT=<unit>, the unit's netlist in the top level
 # ----------------------------------------------------------------------------
-# The unit's netlist (make synth, or a layout's final netlist in GL_NETLIST)
-# and its lane leaves' netlists replace their RTL. gl-reset starts the top
-# level from X in Icarus and checks that the control outputs are known after
-# reset. gl-build builds the top-level testbench with Verilator, and gl-case
-# runs one case on it. gl-all runs the units of GL_RUNS, each at its own
-# build. GL_WRAP prefixes the Verilator build, for a job queue.
+# The netlists of the units in GL_UNIT (make synth, or a layout's final
+# netlists in GL_NETLIST, in the same order) and of their lane leaves replace
+# their RTL. gl-reset starts the top level from X in Icarus and checks that
+# the control outputs are known after reset. gl-build builds the top-level
+# testbench with Verilator, and gl-case runs each case of GL_CASE on it.
+# gl-all runs the groups of GL_RUNS, each at its own build, with the units
+# of a group joined by +. GL_WRAP prefixes the Verilator build, for a job
+# queue.
 .PHONY: gl gl-reset gl-build gl-case gl-prep gl-all
 
 ASAP7_CELLS := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GL_UNIT     ?= check
-GL_NETLIST  ?= $(call SYN_NET,$(GL_UNIT))
-GL_OUT      := $(CURDIR)/build/gl/$(BUILD)-$(GL_UNIT)
-GL_RUNS     ?= check:small regs:small cmd:reduced dma:reduced ntt:reduced mmul:reduced \
-               bconv:reduced sksc:reduced ksw:reduced auto:reduced spad:reduced
+GL_NAME      = $(subst $(eval) ,+,$(strip $(GL_UNIT)))
+GL_NETLIST  ?= $(foreach unit,$(GL_UNIT),$(call SYN_NET,$(unit)))
+GL_OUT       = $(CURDIR)/build/gl/$(BUILD)-$(GL_NAME)
+GL_RUNS     ?= check+regs:small cmd+dma+auto:reduced spad+mmul+bconv+sksc+ksw:reduced ntt:reduced
 GL_WRAP     ?=
+GL_JOBS     ?= 4
+GL_OPT      ?= -O1
+
+# The gate-level testbench is built without coverage counters, which would
+# count every cell instance, and with the generated C++ split into small
+# files at GL_OPT, because the netlist's code is large and runs briefly.
+# Flops and undriven bits start random, so reset has to clear them.
+GL_VFLAGS   := --binary --timing --assert -j $(GL_JOBS) -Irtl/include -Wno-fatal \
+               --x-assign unique --x-initial unique --output-split 20000 --output-split-cfuncs 2000 \
+               $(foreach opt,OPT_FAST OPT_SLOW OPT_GLOBAL,-MAKEFLAGS $(opt)=$(GL_OPT))
 
 # Lane leaves, black boxes in their units' netlists
 GL_LEAVES_ntt   := ntt_bfly mulred
@@ -373,7 +389,8 @@ GL_LEAVES_mmul  := mmul_lane
 GL_LEAVES_bconv := bconv_lane
 GL_LEAVES_sksc  := bconv_lane mulred
 GL_LEAVES_ksw   := ksw_lane
-GL_LEAF_NETLISTS ?= $(foreach leaf,$(GL_LEAVES_$(GL_UNIT)),$(call SYN_NET,$(leaf)))
+GL_LEAVES        = $(sort $(foreach unit,$(GL_UNIT),$(GL_LEAVES_$(unit))))
+GL_LEAF_NETLISTS ?= $(foreach leaf,$(GL_LEAVES),$(call SYN_NET,$(leaf)))
 
 # A case in which the unit does work
 GL_CASE_regs  := stream
@@ -382,7 +399,7 @@ GL_CASE_dma   := stream
 GL_CASE_check := stream
 GL_CASE_auto  := rotate_n4096_l2
 GL_CASE_ksw   := rotate_n4096_l2
-GL_CASE       ?= $(or $(GL_CASE_$(GL_UNIT)),ctmul_n4096_l2_t257)
+GL_CASE       ?= $(sort $(foreach unit,$(GL_UNIT),$(or $(GL_CASE_$(unit)),ctmul_n4096_l2_t257)))
 
 # The platform's flip-flops are sequential UDPs, so Verilator reads the
 # combinational cell files with their UDPs defined away and takes its
@@ -394,19 +411,32 @@ GL_UDP_OFF  := $(foreach udp,$(GL_UDPS),+define+_udp_def_$(udp)$(if $(filter %_0
 GL_COMB     := $(filter-out %SEQ_RVT_TT_220101.v,$(wildcard $(ASAP7_CELLS)/*RVT*.v))
 GL_MACROS   := $(sort $(wildcard dv/macro/*.v))
 
-# The unit's netlist gets its parameter names declared, so the top level's
+# Each unit's netlist gets its parameter names declared, so the top level's
 # overrides find them, and its RTL file is left out. The leaf netlists are
-# renamed with a _gl suffix, and so are the unit's leaf instances, whose
+# renamed with a _gl suffix, and so are the units' leaf instances, whose
 # parameter lists are dropped because each leaf was synthesized at its
 # defaults. Other units keep their RTL lanes.
-GL_LEAF_MODULES = $(addprefix bxm_,$(GL_LEAVES_$(GL_UNIT)))
+GL_LEAF_MODULES = $(addprefix bxm_,$(GL_LEAVES))
+
+# The units' bound checkers are left out, and so are the top level's cover
+# points, which read bxm_cmd's internal state and are not counted here.
+# The scratchpad hooks of the testbench reach into the RTL bank wrappers,
+# which the bxm_spad netlist has flattened, so its build leaves them out.
+GL_DEFINES   = $(if $(filter spad,$(GL_UNIT)),+define+BXM_GL_SPAD)
+
+# CPU seconds, wall-clock time and largest process of one step
+GL_TIME      = awk -F': ' -v step="$(1)" '/User time/ { cpu += $$2 } /System time/ { cpu += $$2 } \
+                 /Elapsed/ { wall = $$2 } /Maximum resident/ { mem = $$2 / 1048576 } \
+                 END { printf "gl_%s $(GL_NAME) $(BUILD): %.0f CPU-s, %s wall, %.2f GB\n", step, cpu, wall, mem }' \
+                 $(2) | tee -a $(GL_OUT)/times.txt
 
 gl-prep:
-	@test -n "$(GL_NETLIST)" && test -f $(GL_NETLIST) || { echo "FAIL no netlist $(GL_NETLIST)"; exit 1; }
-	@for net in $(GL_LEAF_NETLISTS); do test -f $$net || { echo "FAIL no leaf netlist $$net"; exit 1; }; done
+	@test $(words $(GL_UNIT)) -eq $(words $(GL_NETLIST)) || { echo "FAIL one netlist per unit: $(GL_NETLIST)"; exit 1; }
+	@for net in $(GL_NETLIST) $(GL_LEAF_NETLISTS); do test -f $$net || { echo "FAIL no netlist $$net"; exit 1; }; done
 	@test -d $(ASAP7_CELLS) || { echo "FAIL no ASAP7 cell models in $(ASAP7_CELLS)"; exit 1; }
-	@mkdir -p $(GL_OUT) && cd $(GL_OUT) && rm -rf netlist.v netlists.txt results.txt case
-	@params=$$(grep -ho 'parameter [A-Z_0-9]*' rtl/*/bxm_$(GL_UNIT).v | cut -d' ' -f2 | sort -u | tr '\n' ' '); \
+	@mkdir -p $(GL_OUT) && cd $(GL_OUT) && rm -rf netlist.v netlists.txt results.txt times.txt case-*
+	@set -- $(GL_NETLIST); for unit in $(GL_UNIT); do \
+	  params=$$(grep -ho 'parameter [A-Z_0-9]*' rtl/*/bxm_$$unit.v | cut -d' ' -f2 | sort -u | tr '\n' ' '); \
 	  awk -v params="$$params" -v leaves="$(GL_LEAF_MODULES)" ' \
 	    BEGIN { count = split(leaves, name, " "); for (i = 1; i <= count; i++) leaf[name[i]] = 1 } \
 	    skip { if ($$0 ~ /^ *\) /) { sub(/^ *\) /, "  " type "_gl "); print; skip = 0 }; next } \
@@ -416,15 +446,17 @@ gl-prep:
 	    !done && /^module / { header = 1 } \
 	    header && /\);[ \t]*$$/ { count = split(params, name, " "); \
 	      for (i = 1; i <= count; i++) print "  parameter " name[i] " = 0;"; header = 0; done = 1 }' \
-	    $(GL_NETLIST) > $(GL_OUT)/netlist.v
+	    $$1 >> $(GL_OUT)/netlist.v; shift; done
 	@! grep -E '^ +bxm_[a-z_0-9]+ ' $(GL_OUT)/netlist.v | grep -v '_gl ' | sort -u | sed 's/^ */FAIL leaf without a netlist: /' | grep .
 	@for net in $(GL_LEAF_NETLISTS); do \
 	  sed 's/^module \(bxm_[a-z_0-9]*\)(/module \1_gl(/' $$net >> $(GL_OUT)/netlist.v; done
 	@for net in $(GL_NETLIST) $(GL_LEAF_NETLISTS); do \
 	  echo "$$(sed -n 's/^module \([A-Za-z0-9_]*\).*/\1/p' $$net | head -1) $$net"; done | tee $(GL_OUT)/netlists.txt
-	@grep -v "/bxm_$(GL_UNIT)\.v$$" rtl/bxm.f > $(GL_OUT)/rtl.f
-	@grep -v -F "dv/sva/bxm_$(GL_UNIT)_sva.sv" dv/tb/files.f > $(GL_OUT)/tb.f
-	@echo "$$(git rev-parse --short HEAD)$$(git diff --quiet HEAD -- rtl dv || echo -modified)" > $(GL_OUT)/commit.txt
+	@grep -v -E "/bxm_($(subst +,|,$(GL_NAME)))\.v$$" rtl/bxm.f > $(GL_OUT)/rtl.f
+	@grep -v -F $(foreach unit,$(GL_UNIT),-e dv/sva/bxm_$(unit)_sva.sv) -e dv/sva/bxm_top_cover.sv \
+	  dv/tb/files.f > $(GL_OUT)/tb.f
+	@echo "$$(git rev-parse --short HEAD)$$(git diff --quiet HEAD -- rtl dv Makefile || echo -modified)" \
+	  > $(GL_OUT)/commit.txt
 
 gl-reset: $(if $(GL_PREPARED),,gl-prep)
 	@iverilog -g2012 -Irtl/include -o $(GL_OUT)/reset.vvp -s bxm_gl_reset_tb \
@@ -432,26 +464,33 @@ gl-reset: $(if $(GL_PREPARED),,gl-prep)
 	  $(wildcard $(ASAP7_CELLS)/*RVT*.v) $(ASAP7_CELLS)/empty.v $(GL_MACROS) dv/gl/bxm_gl_reset_tb.v \
 	  > $(GL_OUT)/reset.build.log 2>&1 || (tail -20 $(GL_OUT)/reset.build.log; exit 1)
 	@vvp -n $(GL_OUT)/reset.vvp > $(GL_OUT)/reset.log 2>&1; grep -v "^reads" $(GL_OUT)/reset.log | tail -4; \
-	  if grep -q "TEST PASSED" $(GL_OUT)/reset.log; then echo "PASS gl_reset $(GL_UNIT) $(BUILD)"; \
-	  else echo "FAIL gl_reset $(GL_UNIT) $(BUILD)"; fi | tee -a $(GL_OUT)/results.txt; \
+	  if grep -q "TEST PASSED" $(GL_OUT)/reset.log; then echo "PASS gl_reset $(GL_NAME) $(BUILD)"; \
+	  else echo "FAIL gl_reset $(GL_NAME) $(BUILD)"; fi | tee -a $(GL_OUT)/results.txt; \
 	  grep -q "TEST PASSED" $(GL_OUT)/reset.log
 
 gl-build: $(if $(GL_PREPARED),,gl-prep)
-	@$(GL_WRAP) verilator $(VFLAGS) $(GPARAMS) --timescale 1ns/1ps -Wno-SPECIFYIGN $(GL_UDP_OFF) \
+	@rm -rf $(GL_OUT)/tb
+	@$(GL_WRAP) /usr/bin/time -v -o $(GL_OUT)/tb.build.time \
+	  verilator $(GL_VFLAGS) $(GPARAMS) $(GL_DEFINES) --timescale 1ns/1ps -Wno-SPECIFYIGN $(GL_UDP_OFF) \
 	  -f $(GL_OUT)/rtl.f $(GL_OUT)/netlist.v $(GL_COMB) $(ASAP7_CELLS)/empty.v dv/gl/bxm_gl_cells.v \
 	  $(GL_MACROS) -f $(GL_OUT)/tb.f --top-module bxm_tb -Mdir $(GL_OUT)/tb -o sim \
-	  > $(GL_OUT)/tb.build.log 2>&1 || (tail -30 $(GL_OUT)/tb.build.log; echo "FAIL gl_case $(GL_UNIT) $(BUILD)" \
+	  > $(GL_OUT)/tb.build.log 2>&1 || (tail -30 $(GL_OUT)/tb.build.log; echo "FAIL gl_build $(GL_NAME) $(BUILD)" \
 	  | tee -a $(GL_OUT)/results.txt; exit 1)
+	@$(call GL_TIME,build,$(GL_OUT)/tb.build.time)
 
 gl-case: $(if $(GL_BUILT),,gl-build)
-	@rm -rf $(GL_OUT)/case && mkdir -p $(GL_OUT)/case
-	@PYTHONPATH=dv/model $(PYTHON) -m bxm_model.cases $(GL_CASE) --build $(BUILD) --seed $(SEED) \
-	  --out $(GL_OUT)/case > $(GL_OUT)/case/gen.log 2>&1 || (tail -20 $(GL_OUT)/case/gen.log; exit 1)
-	@$(GL_OUT)/tb/sim +case=$(GL_OUT)/case +seed=$(SEED) +verilator+seed+$(SEED) +verilator+rand+reset+2 \
-	  > $(GL_OUT)/case/sim.log 2>&1; rc=$$?; tail -3 $(GL_OUT)/case/sim.log; \
-	  if grep -q "TEST PASSED" $(GL_OUT)/case/sim.log && test $$rc -eq 0; \
-	  then echo "PASS gl_case $(GL_UNIT) $(BUILD) $(GL_CASE)"; else echo "FAIL gl_case $(GL_UNIT) $(BUILD) $(GL_CASE)"; fi \
-	  | tee -a $(GL_OUT)/results.txt; grep -q "PASS gl_case" $(GL_OUT)/results.txt
+	@status=0; for case in $(GL_CASE); do \
+	  dir=$(GL_OUT)/case-$$case; rm -rf $$dir && mkdir -p $$dir; \
+	  PYTHONPATH=dv/model $(PYTHON) -m bxm_model.cases $$case --build $(BUILD) --seed $(SEED) \
+	    --out $$dir > $$dir/gen.log 2>&1 || { tail -20 $$dir/gen.log; echo "FAIL gl_case $(GL_NAME) $(BUILD) $$case" \
+	    | tee -a $(GL_OUT)/results.txt; status=1; continue; }; \
+	  /usr/bin/time -v -o $$dir/sim.time $(GL_OUT)/tb/sim +case=$$dir +seed=$(SEED) \
+	    +verilator+seed+$(SEED) +verilator+rand+reset+2 > $$dir/sim.log 2>&1; rc=$$?; \
+	  tail -3 $$dir/sim.log; $(call GL_TIME,case_$$case,$$dir/sim.time); \
+	  if grep -q "TEST PASSED" $$dir/sim.log && test $$rc -eq 0; \
+	  then echo "PASS gl_case $(GL_NAME) $(BUILD) $$case"; else echo "FAIL gl_case $(GL_NAME) $(BUILD) $$case"; fi \
+	    | tee -a $(GL_OUT)/results.txt; \
+	done; ! grep -q "^FAIL gl_case" $(GL_OUT)/results.txt && test $$status -eq 0
 
 gl: gl-prep
 	@$(MAKE) --no-print-directory gl-reset GL_PREPARED=1; reset=$$?; \
@@ -460,7 +499,7 @@ gl: gl-prep
 
 gl-all:
 	@status=0; for run in $(GL_RUNS); do \
-	  $(MAKE) --no-print-directory gl GL_UNIT=$${run%%:*} BUILD=$${run##*:} || status=1; \
+	  $(MAKE) --no-print-directory gl GL_UNIT="$$(echo $${run%%:*} | tr + ' ')" BUILD=$${run##*:} || status=1; \
 	done; \
 	cat $(foreach run,$(GL_RUNS),build/gl/$(lastword $(subst :, ,$(run)))-$(firstword $(subst :, ,$(run)))/results.txt) \
 	  || status=1; exit $$status

@@ -221,11 +221,15 @@ module bxm_tb #(
   int   flip_bit;
   event flip_event;
 
+`ifndef BXM_GL_SPAD
   for (genvar bank = 0; bank < LANES; bank++) begin : g_flip
     always @(flip_event) begin
       if (flip_bank == bank) dut.u_spad.g_bank[bank].u_ram.flip_bit(flip_word, flip_bit);
     end
   end
+`else
+  always @(flip_event) fail("no scratchpad bank wrappers in the bxm_spad netlist");
+`endif
 
   // Double-bit flips over a run of words of one bank, all in one step
   int   span_bank = -1;
@@ -234,6 +238,7 @@ module bxm_tb #(
   int   span_bit;
   event span_event;
 
+`ifndef BXM_GL_SPAD
   for (genvar bank = 0; bank < LANES; bank++) begin : g_flip_span
     always @(span_event) begin
       if (span_bank == bank)
@@ -241,6 +246,9 @@ module bxm_tb #(
           dut.u_spad.g_bank[bank].u_ram.flip_bit(w, span_bit);
     end
   end
+`else
+  always @(span_event) fail("no scratchpad bank wrappers in the bxm_spad netlist");
+`endif
 
   // ==========================================================================
   // Bit flips ahead of a watched scratchpad read
@@ -270,6 +278,7 @@ module bxm_tb #(
   int         read_flip_bits  [$];
   event       read_flip_event;
 
+`ifndef BXM_GL_SPAD
   for (genvar bank = 0; bank < LANES; bank++) begin : g_read_flip
     always @(read_flip_event) begin
       if (read_flip_bank == bank)
@@ -277,6 +286,9 @@ module bxm_tb #(
           dut.u_spad.g_bank[bank].u_ram.flip_bit(read_flip_word, read_flip_bits[k]);
     end
   end
+`else
+  always @(read_flip_event) fail("no scratchpad bank wrappers in the bxm_spad netlist");
+`endif
 
   // Bank and word that hold one lane of a request
   function automatic void lane_place(input int lp, input int row, input bit mode,
@@ -1307,6 +1319,7 @@ module bxm_tb #(
   event                        spad_flip_event;
   event                        spad_scan_event;
 
+`ifndef BXM_GL_SPAD
   for (genvar bank = 0; bank < LANES; bank++) begin : g_spad_scan
     always @(spad_snap_event) begin
       for (int w = 0; w < SPAD_DEPTH; w++) begin
@@ -1351,6 +1364,11 @@ module bxm_tb #(
       end
     end
   end
+`else
+  always @(spad_snap_event) fail("no scratchpad bank wrappers in the bxm_spad netlist");
+  always @(spad_flip_event) fail("no scratchpad bank wrappers in the bxm_spad netlist");
+  always @(spad_scan_event) fail("no scratchpad bank wrappers in the bxm_spad netlist");
+`endif
 
   // Check bits of the (43,36) code, bit k the parity of the residue under
   // row k of the check matrix, stored above the residue
