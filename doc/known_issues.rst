@@ -157,21 +157,25 @@ Figures name the make target that measured them.
        program larger than the scratchpad, and the limb-count rule for
        such jobs is tested only in ``unit_cmd``.
    * - Gate-level cases of bxm_cmd, bxm_dma and the datapath units not run
-     - ``make gl`` has run the reset check from X on the netlists of
-       every unit but bxm_ntt, and the top-level case on the netlists of
-       bxm_check and bxm_regs (small build), both passing. The
-       testbench build with the bxm_cmd netlist (157,575 cells) had not
-       finished after 22 minutes and was stopped, and the bxm_dma build
-       was not started. The cases of bxm_spad, bxm_auto, bxm_mmul,
-       bxm_ksw, bxm_bconv and bxm_sksc were not run, because each
-       gate-level testbench build takes the one shared slot for large
-       Verilator builds and the queue did not reach them. bxm_spad would also need the testbench's
-       scratchpad commands (``spad_snapshot``, ``spad_flip_written``,
-       ``ecc_flip_span``) kept out of its build, because they reach into
-       the RTL bank wrappers, which its netlist does not have. bxm_ntt
-       has no reduced netlist yet, because its synthesis did not get a
-       turn on the machine. No layout had finished, so every run used a
-       synthesis netlist.
+     - The requirement is one passing top-level case per unit netlist,
+       at the size of its layout. On the present RTL, ``make gl-reset``
+       passes with the netlists of bxm_check and bxm_regs together
+       (small build) and of bxm_spad (reduced build), and no
+       gate-level case has been run. Every gate-level testbench build
+       and every synthesis waits for the one shared slot of its kind,
+       and both slots were taken by other long builds, so the reduced
+       netlists of bxm_cmd, bxm_dma, bxm_auto, bxm_mmul, bxm_bconv,
+       bxm_sksc and bxm_ksw were not made again.
+       The best earlier results are the stream on the netlists of
+       bxm_check and bxm_regs (small build, passing, on earlier RTL for
+       bxm_regs) and the reset check on every unit but bxm_ntt. An
+       earlier testbench build with the bxm_cmd netlist and coverage
+       counters had not finished after 22 minutes and was stopped. The
+       groups to run are listed in ``GL_RUNS`` (``make gl-all``). The
+       bxm_spad netlist cannot run the 200-job stream, because its
+       scratchpad bit flips reach into the RTL bank wrappers, so it
+       runs the multiply only. bxm_ntt has no reduced netlist, because
+       its synthesis did not get a turn on the machine.
    * - bxm_cmd and bxm_dma are not smaller in the reduced build
      - Synthesized at the reduced size (``make synth BUILD=reduced``),
        bxm_cmd has 157,575 cells against 157,578 in the small build, and

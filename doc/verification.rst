@@ -1503,13 +1503,14 @@ the large and small builds.
 5.7 Gate level
 --------------
 
-``make gl GL_UNIT=<unit> BUILD=<build>`` puts one unit's netlist into
-the top level in place of its RTL. The netlist is taken from
-``make synth`` by default, and ``GL_NETLIST`` names another one, such as
-the final netlist of a layout. The lane leaves of bxm_ntt, bxm_mmul,
-bxm_bconv, bxm_sksc and bxm_ksw are black boxes in their units'
-netlists, and their own netlists are read with them. A netlist has no
-parameters, so the target declares the unit's parameter names in a copy
+``make gl GL_UNIT=<units> BUILD=<build>`` puts the netlists of one or
+more units into the top level in place of their RTL. The netlists are
+taken from ``make synth`` by default, and ``GL_NETLIST`` names others in
+the order of ``GL_UNIT``, such as the final netlists of a layout. The
+lane leaves of bxm_ntt, bxm_mmul, bxm_bconv, bxm_sksc and bxm_ksw are
+black boxes in their units' netlists, and their own netlists are read
+with them, once for all the units that place them. A netlist has no
+parameters, so the target declares each unit's parameter names in a copy
 of it, which the top level's overrides then find. Two runs follow.
 
 - ``gl-reset`` builds the top level with Icarus, the platform's ASAP7
@@ -1520,28 +1521,50 @@ of it, which the top level's overrides then find. Two runs follow.
   names every output read. The qualifiers that only have meaning with
   their valid (``m_wlast``, ``f_rsp_err`` and ``sl_rsp_err`` of bxm_dma)
   are not read, because they are not reset in the RTL either.
-- ``gl-case`` builds the top-level testbench with Verilator and runs one
-  case, with its result checked against the reference model as in
-  ``make case``. The platform's flip-flop models are sequential UDPs,
-  which Verilator cannot compile, so the combinational cell models are
-  read with their UDPs defined away and the flip-flops come from
-  ``dv/gl/bxm_gl_cells.v``. Their specify blocks are ignored.
+- ``gl-case`` builds the top-level testbench with Verilator and runs each
+  case of ``GL_CASE``, with its result checked against the reference
+  model as in ``make case``. The platform's flip-flop models are
+  sequential UDPs, which Verilator cannot compile, so the combinational
+  cell models are read with their UDPs defined away and the flip-flops
+  come from ``dv/gl/bxm_gl_cells.v``. Their specify blocks are ignored.
 
-The unit's bound checker, where the top-level testbench binds one, is
-left out. ``make gl-all`` runs every unit of ``GL_RUNS`` in turn. The
-units, their builds and their cases are listed below.
+The gate-level testbench is built without coverage counters and without
+the top-level cover points, which read internal state of bxm_cmd. The
+generated C++ is split into files of about 20,000 statements and
+compiled at ``-O1`` (``GL_OPT``) with four jobs (``GL_JOBS``).
+``--x-assign unique`` and ``--x-initial unique`` stay set and every case
+runs with ``+verilator+rand+reset+2``, so every flop of a netlist starts
+at a random value and only reset clears it. The bound checkers of the
+units that keep their RTL stay in, and those of the units in
+``GL_UNIT`` are left out. The CPU seconds, wall-clock time and largest
+process of the build and of each case are written to ``times.txt`` in
+the run folder.
 
-================================= ========= ============================
-Units                             Build     Case
-================================= ========= ============================
+The testbench commands that reach into the scratchpad bank wrappers
+(``ecc_flip``, ``ecc_flip_span``, ``spad_snapshot``,
+``spad_flip_written``, ``spad_expect_scrubbed`` and ``spad_read_flip``)
+fail the case in a build with the bxm_spad netlist, because its banks
+are flattened. The 200-job stream uses ``ecc_flip_span``, so bxm_spad
+runs only the multiply.
+
+``make gl-all`` runs every group of ``GL_RUNS`` in turn, and the units
+of a group share one build and run the cases of all of them. The groups,
+their builds and their cases are listed below.
+
+================================= ========= =============================
+Units                             Build     Cases
+================================= ========= =============================
 bxm_check, bxm_regs               small     stream
-bxm_cmd, bxm_dma                  reduced   stream
-bxm_ntt, bxm_mmul, bxm_bconv,     reduced   ctmul_n4096_l2_t257
-bxm_sksc, bxm_spad
-bxm_ksw, bxm_auto                 reduced   rotate_n4096_l2
-================================= ========= ============================
+bxm_cmd, bxm_dma, bxm_auto        reduced   stream, rotate_n4096_l2
+bxm_spad, bxm_mmul, bxm_bconv,    reduced   ctmul_n4096_l2_t257,
+bxm_sksc, bxm_ksw                           rotate_n4096_l2
+bxm_ntt                           reduced   ctmul_n4096_l2_t257
+================================= ========= =============================
 
-Neither run is part of ``make ci``. The results are kept in the README.
+The multiply at two limbs with t = 257 runs bxm_bconv, bxm_sksc,
+bxm_mmul, bxm_ksw and bxm_ntt, and the rotation runs bxm_auto and
+bxm_ksw. Neither run is part of ``make ci``. The results are kept in the
+README.
 
 6 Formal proofs
 ===============

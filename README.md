@@ -490,31 +490,47 @@ The results of that run are listed below.
 
 ## Gate level
 
-`make gl GL_UNIT=<unit> BUILD=<build>` replaces one unit's RTL in the
-top level by its netlist (doc/verification.rst, section 5.7). It starts
-the top level from X in Icarus with the platform's ASAP7 cell models and
-checks that 120 named control outputs of the pins and of every unit are
-known on each of the 64 cycles after reset (`make gl-reset`), then runs
-one top-level case in Verilator, checked against the reference model
-(`make gl-case`). bxm_check and bxm_regs run on the small build, where
-they are laid out whole, and the other units on the reduced build. By
-default the netlist comes from `make synth`, and `GL_NETLIST` and
-`GL_LEAF_NETLISTS` name others. Neither target is part of `make ci`.
+`make gl GL_UNIT=<units> BUILD=<build>` replaces the RTL of one or more
+units in the top level by their netlists (doc/verification.rst,
+section 5.7). It starts the top level from X in Icarus with the
+platform's ASAP7 cell models and checks that 120 named control outputs
+of the pins and of every unit are known on each of the 64 cycles after
+reset (`make gl-reset`), then runs the units' top-level cases in
+Verilator, checked against the reference model (`make gl-case`).
+bxm_check and bxm_regs run on the small build, where they are laid out
+whole, and the other units on the reduced build. By default the
+netlists come from `make synth`, and `GL_NETLIST` and `GL_LEAF_NETLISTS`
+name others. The gate-level testbench is built without coverage
+counters, at `-O1`, with four compile jobs. Neither target is part of
+`make ci`.
 
-The results are listed below. The reset checks were run on commits
-8b2ebe6 and 035b1ab of this branch and the cases on b464c64, and rtl/
-and dv/ are the same in all three. "flow, reduced" marks a netlist made by
-the synthesis step of the OpenROAD flow with syn/config.mk and
-`BUILD=reduced` on a copy of the same RTL, outside `make synth`. The
-lane leaves come from `make synth BUILD=small`, because the leaves have
-no build parameter, except bxm_mulred, which was synthesized in the
-same way from an identical copy of its RTL. No layout had finished, so
-no final netlist was run. A passing case is bit-exact with the reference
-model for every valid job of the stream, and every malformed job
-reports its own status. A dash marks a run that was not made, for the
-reason given in doc/known_issues.rst.
+The runs on the present RTL are listed below. Each netlist was made by
+the synthesis step of the OpenROAD flow with syn/config.mk, the step
+that `make synth` runs before its timing step, and no layout had
+finished, so no final netlist was run. A dash marks a run that was not
+made, for the reason given in doc/known_issues.rst. No gate-level
+testbench was built with the present settings, so their build and case
+times have not been measured.
 
-| Unit | Build | Netlist | Standard cells (macros) | Reset from X (`make gl-reset`) | Case (`make gl-case`) |
+| Unit | Build | Standard cells (macros) | Reset from X | Case | Build CPU time | Case CPU time | Commit | Measured by |
+|---|---|---|---|---|---|---|---|---|
+| bxm_check, bxm_regs, in one build | small | 14,923 and 34,544 (32) | pass | - | - | - | ab0a9d5 | `make gl-reset GL_UNIT="check regs" BUILD=small` |
+| bxm_spad | reduced | 48,100 (192) | pass | - | - | - | ab0a9d5 | `make gl-reset GL_UNIT=spad BUILD=reduced` |
+| bxm_cmd, bxm_dma, bxm_auto, bxm_mmul, bxm_bconv, bxm_sksc, bxm_ksw | reduced | not synthesized | - | - | - | - | | |
+| bxm_ntt | reduced | no netlist | - | - | - | - | | |
+
+The earlier runs are listed below, one unit per build, with coverage
+counters in the Verilator build. Since they were made, the RTL of
+bxm_spad, bxm_regs, bxm_bconv, bxm_bconv_io, bxm_bconv_lane, bxm_sksc
+and bxm_top has changed. The files of bxm_check, bxm_cmd, bxm_dma,
+bxm_auto, bxm_mmul and bxm_ksw are unchanged, and the shared include
+has only gained definitions. The reset checks were run on commits
+8b2ebe6 and 035b1ab and the cases on b464c64. "flow, reduced" marks a
+netlist made by the flow's synthesis step outside `make synth`. A
+passing case is bit-exact with the reference model for every valid job
+of the stream, and every malformed job reports its own status.
+
+| Unit | Build | Netlist | Standard cells (macros) | Reset from X | Case |
 |---|---|---|---|---|---|
 | bxm_check | small | `make synth` | 14,923 | pass | stream: pass |
 | bxm_regs | small | `make synth` | 34,375 (32) | pass | stream: pass |
@@ -526,7 +542,6 @@ reason given in doc/known_issues.rst.
 | bxm_ksw | reduced | flow, reduced, and 16 bxm_ksw_lane leaves | 13,426 (21) plus 16 x 26,035 | pass | - |
 | bxm_bconv | reduced | flow, reduced, and 8 bxm_bconv_lane leaves | 69,711 (28) plus 8 x 25,221 | pass | - |
 | bxm_sksc | reduced | flow, reduced, 8 bxm_bconv_lane leaves and one bxm_mulred | 85,988 (33) plus 8 x 25,221 and 24,292 | pass | - |
-| bxm_ntt | reduced | none | | - | - |
 
 ## Documents
 
