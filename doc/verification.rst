@@ -1551,15 +1551,14 @@ runs only the multiply.
 of a group share one build and run the cases of all of them. The groups,
 their builds and their cases are listed below.
 
-================================= ========= =============================
-Units                             Build     Cases
-================================= ========= =============================
-bxm_check, bxm_regs               small     stream
-bxm_cmd, bxm_dma, bxm_auto        reduced   stream, rotate_n4096_l2
-bxm_spad, bxm_mmul, bxm_bconv,    reduced   ctmul_n4096_l2_t257,
-bxm_sksc, bxm_ksw                           rotate_n4096_l2
-bxm_ntt                           reduced   ctmul_n4096_l2_t257
-================================= ========= =============================
+================================================ ======= ====================================
+Units                                            Build   Cases
+================================================ ======= ====================================
+bxm_check, bxm_regs                              small   stream
+bxm_cmd, bxm_dma, bxm_auto                       reduced stream, rotate_n4096_l2
+bxm_spad, bxm_mmul, bxm_bconv, bxm_sksc, bxm_ksw reduced ctmul_n4096_l2_t257, rotate_n4096_l2
+bxm_ntt                                          reduced ctmul_n4096_l2_t257
+================================================ ======= ====================================
 
 The multiply at two limbs with t = 257 runs bxm_bconv, bxm_sksc,
 bxm_mmul, bxm_ksw and bxm_ntt, and the rotation runs bxm_auto and
