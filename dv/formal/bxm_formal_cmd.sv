@@ -8,7 +8,8 @@
 module bxm_formal_cmd #(
     parameter AXI_DW  = 256,
     parameter DEPTH   = 2,
-    parameter C_BOUND = 2
+    parameter C_BOUND = 2,
+    parameter V_GAP   = 6
 ) (
     input wire                       clk,
     // Host
@@ -937,6 +938,36 @@ module bxm_formal_cmd #(
 
   a_state_watch :
   assert property (@(posedge clk) rst || watch_ok);
+
+  // ==========================================================================
+  // Spacing of verdicts
+  // ==========================================================================
+  // After a verdict is taken the next command still has to be fetched,
+  // decoded and checked, so verdicts are at least V_GAP cycles apart.
+  reg  [3:0] verdict_since_reg;
+
+  wire       verdict_take = (reject_valid && reject_ready) || (pass_valid && pass_ready);
+  wire       verdict_offer = reject_valid || pass_valid;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      verdict_since_reg <= 4'hF;
+    end else if (verdict_take) begin
+      verdict_since_reg <= 4'd1;
+    end else if (verdict_since_reg != 4'hF) begin
+      verdict_since_reg <= verdict_since_reg + 4'd1;
+    end
+  end
+
+  wire [3:0] since_floor = (c_state != C_IDLE) ? V_GAP :
+      dec_valid ? V_GAP - 1 : (f_state == F_OUT) ? V_GAP - 2 :
+      (f_state == F_RSP) ? V_GAP - 3 : (f_state == F_REQ) ? V_GAP - 4 : 4'd1;
+
+  a_state_verdict_gap :
+  assert property (@(posedge clk) rst || (verdict_since_reg >= since_floor));
+
+  a_verdict_gap :
+  assert property (@(posedge clk) rst || !verdict_offer || (verdict_since_reg >= V_GAP));
 
 `ifdef BXM_FORMAL_PROGRESS
   // ==========================================================================
