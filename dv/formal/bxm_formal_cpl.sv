@@ -1,0 +1,570 @@
+// ============================================================================
+// bxm_formal_cpl.sv : completion writes of rejects and jobs
+// ============================================================================
+`include "bxm_defs.vh"
+`include "bxm_cmd_defs.vh"
+
+module bxm_formal_cpl #(
+    parameter DEPTH       = 4,
+    parameter V_GAP       = 6,
+    parameter REJECT_BASE = 8,
+    parameter HEADER_BASE = 9,
+    parameter KILL_BASE   = 8
+) (
+    input wire                       clk,
+    // Rejected commands
+    input wire                       verdict_in,
+    input wire                       verdict_watch,
+    input wire [  `BXM_ADDR_W-1:0]   verdict_cq,
+    // Jobs
+    input wire [                1:0] run_go,
+    input wire [                1:0] wb_go,
+    input wire [                1:0] fail_go,
+    input wire                       kill_pick,
+    input wire [                1:0] kill_ack_go,
+    input wire [                1:0] body_ready,
+    input wire [                1:0] body_answer,
+    // Control write queue of bxm_dma
+    input wire                       dctl_ready,
+    input wire                       dctl_answer,
+    input wire                       dctl_err_in,
+    input wire                       dma_err_valid,
+    input wire                       dma_err_job
+);
+
+  localparam AW = `BXM_ADDR_W;
+  localparam ADDR_LSB = 14;
+  localparam [2:0] M_IDLE = 3'd0, M_RUN = 3'd1, M_WB = 3'd2, M_KILL = 3'd3, M_CPL = 3'd4;
+
+  // ==========================================================================
+  // Reset in the first cycle
+  // ==========================================================================
+  reg  init_reg = 1'b1;
+  wire rst = init_reg;
+
+  always @(posedge clk) begin
+    init_reg <= 1'b0;
+  end
+
+  integer t;
+
+  // ==========================================================================
+  // Rejected commands
+  // ==========================================================================
+  wire                       rej_push_ready;
+  wire                       rej_ctl_valid;
+  wire                       rej_ctl_ready;
+  wire [    `BXM_DOUT_W-1:0] rej_ctl_uop;
+  wire                       rej_issued;
+  wire                       rej_done;
+  wire [               31:0] rej_t_now;
+  wire [              127:0] rej_cpl_image;
+  wire [`BXM_CMD_RING_W-1:0] rej_done_ring;
+  wire [  `BXM_STATUS_W-1:0] rej_done_status;
+  wire                       rej_idle;
+  wire [               31:0] cpl_t_done;
+
+  bxm_cmd_reject #(
+      .DEPTH(DEPTH)
+  ) u_reject (
+      .clk           (clk),
+      .rst           (rst),
+      .push_valid    (verdict_in),
+      .push_ready    (rej_push_ready),
+      .push_ring     (2'd0),
+      .push_phase    (1'b0),
+      .push_cq_addr  ({{(AW - 1) {1'b0}}, verdict_cq[0]}),
+      .push_tag      (16'd0),
+      .push_status   (8'd0),
+      .ctl_push_valid(rej_ctl_valid),
+      .ctl_push_ready(rej_ctl_ready),
+      .ctl_push_uop  (rej_ctl_uop),
+      .ctl_issued    (rej_issued),
+      .ctl_done      (rej_done),
+      .t_done        (cpl_t_done),
+      .t_now         (rej_t_now),
+      .cpl_image     (rej_cpl_image),
+      .done_ring     (rej_done_ring),
+      .done_status   (rej_done_status),
+      .idle          (rej_idle)
+  );
+
+  // A verdict is held until the queue takes it, as bxm_cmd_check holds it.
+  // Address bit 0 of a completion is free, so it marks the watched command.
+  reg verdict_held_reg;
+  reg verdict_mark_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      verdict_held_reg <= 1'b0;
+    end else begin
+      verdict_held_reg <= verdict_in && !rej_push_ready;
+    end
+    verdict_mark_reg <= verdict_cq[0];
+  end
+
+  always @(*) begin
+    if (!rst && verdict_held_reg) begin
+      assume (verdict_in && (verdict_cq[0] == verdict_mark_reg));
+    end
+  end
+
+  // A new verdict comes at least V_GAP cycles after the previous one was
+  // taken, which the fetch and check of one command at a time guarantee
+  reg [7:0] verdict_gap_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      verdict_gap_reg <= V_GAP;
+    end else if (verdict_in && rej_push_ready) begin
+      verdict_gap_reg <= 8'd1;
+    end else if (verdict_gap_reg != V_GAP) begin
+      verdict_gap_reg <= verdict_gap_reg + 8'd1;
+    end
+  end
+
+  always @(*) begin
+    if (!rst && verdict_in && !verdict_held_reg) begin
+      assume (verdict_gap_reg == V_GAP);
+    end
+  end
+
+  // ==========================================================================
+  // Control writes
+  // ==========================================================================
+  reg  [                1:0] killing_reg;
+  reg  [                1:0] pulsed_reg;
+  reg                        kill_valid_reg;
+  reg                        kill_job_reg;
+  wire [                1:0] job_push_valid;
+  wire [                1:0] job_push_ready;
+  wire [  2*`BXM_DOUT_W-1:0] job_push_uop;
+  wire [                3:0] job_push_cls;
+  wire [             1023:0] job_hdr_image;
+  wire [              255:0] job_cpl_image;
+  wire                       done_valid;
+  wire                       done_job;
+  wire [                1:0] done_cls;
+  wire                       dctl_valid;
+  wire [    `BXM_DOUT_W-1:0] dctl_uop;
+  wire [              511:0] dctl_data;
+  wire                       dctl_done;
+  wire                       dctl_err;
+  wire                       head_job;
+  wire [                1:0] head_cls;
+  wire                       head_free;
+  wire                       cpl_valid;
+  wire [`BXM_CMD_RING_W-1:0] cpl_ring;
+  wire                       err_count_valid;
+  wire [  `BXM_STATUS_W-1:0] err_count_code;
+
+  bxm_cmd_ctl u_ctl (
+      .clk              (clk),
+      .rst              (rst),
+      .kill_valid       (kill_valid_reg),
+      .kill_job         (kill_job_reg),
+      .job_killing      (killing_reg),
+      .job_push_valid   (job_push_valid),
+      .job_push_ready   (job_push_ready),
+      .job_push_uop     (job_push_uop),
+      .job_push_cls     (job_push_cls),
+      .job_hdr_image    (job_hdr_image),
+      .job_cpl_image    (job_cpl_image),
+      .job_t_now        (64'd0),
+      .job_ring         (4'd0),
+      .job_status       (16'd0),
+      .done_valid       (done_valid),
+      .done_job         (done_job),
+      .done_cls         (done_cls),
+      .t_done           (cpl_t_done),
+      .reject_push_valid(rej_ctl_valid),
+      .reject_push_ready(rej_ctl_ready),
+      .reject_push_uop  (rej_ctl_uop),
+      .reject_issued    (rej_issued),
+      .reject_done      (rej_done),
+      .reject_t_now     (rej_t_now),
+      .reject_cpl_image (rej_cpl_image),
+      .reject_ring      (rej_done_ring),
+      .reject_status    (rej_done_status),
+      .dctl_valid       (dctl_valid),
+      .dctl_ready       (dctl_ready),
+      .dctl_uop         (dctl_uop),
+      .dctl_data        (dctl_data),
+      .dctl_done        (dctl_done),
+      .dctl_err         (dctl_err),
+      .dma_err_valid    (dma_err_valid),
+      .dma_err_job      (dma_err_job),
+      .head_job         (head_job),
+      .head_cls         (head_cls),
+      .head_free        (head_free),
+      .cpl_valid        (cpl_valid),
+      .cpl_ring         (cpl_ring),
+      .err_count_valid  (err_count_valid),
+      .err_count_code   (err_count_code)
+  );
+
+  // ==========================================================================
+  // bxm_dma control writes, answered in issue order
+  // ==========================================================================
+  // bxm_dma takes an offered write and answers it after any number of
+  // cycles. A write of a job that is killed before its answer is dropped
+  // with no done, as in bxm_dma.
+  reg  [3:0] t_valid_reg;
+  reg  [3:0] t_free_reg;
+  reg  [3:0] t_job_reg;
+
+  wire       dctl_issue = dctl_valid && dctl_ready;
+  wire       kill_hits      [0:3];
+  wire [3:0] live;
+
+  genvar g;
+  generate
+    for (g = 0; g < 4; g = g + 1) begin : g_track
+      assign kill_hits[g] = kill_valid_reg && !t_free_reg[g] && (t_job_reg[g] == kill_job_reg);
+      assign live[g] = t_valid_reg[g] && !kill_hits[g];
+    end
+  endgenerate
+
+  wire answer_now = live[0] && dctl_answer;
+
+  assign dctl_done = answer_now;
+  assign dctl_err  = answer_now && dctl_err_in;
+
+  reg [3:0] n_valid;
+  reg [3:0] n_free;
+  reg [3:0] n_job;
+  reg [3:0] keep;
+  reg [2:0] fill;
+
+  // Compact the live entries, oldest first, then append the issued write
+  always @(*) begin
+    keep = live;
+    if (answer_now) begin
+      keep[0] = 1'b0;
+    end
+    n_valid = 4'd0;
+    n_free  = 4'd0;
+    n_job   = 4'd0;
+    fill    = 3'd0;
+    for (t = 0; t < 4; t = t + 1) begin
+      if (keep[t]) begin
+        n_valid[fill[1:0]] = 1'b1;
+        n_free[fill[1:0]]  = t_free_reg[t];
+        n_job[fill[1:0]]   = t_job_reg[t];
+        fill               = fill + 3'd1;
+      end
+    end
+    if (dctl_issue && (fill < 3'd4)) begin
+      n_valid[fill[1:0]] = 1'b1;
+      n_free[fill[1:0]]  = head_free;
+      n_job[fill[1:0]]   = head_job;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      t_valid_reg <= 4'd0;
+    end else begin
+      t_valid_reg <= n_valid;
+    end
+    t_free_reg <= n_free;
+    t_job_reg  <= n_job;
+  end
+
+  // The tracker of bxm_cmd_ctl holds four writes, so the model never has to
+  // drop an issued one
+  a_state_track_room :
+  assert property (@(posedge clk) rst || !dctl_issue || (fill < 3'd4));
+
+  // Own cycles leave out those in which the completion path waits for
+  // bxm_dma, and those in which an aborted job still waits for its kill
+  // pulse, because its queued writes are held until the kill drops them
+  wire dma_wait = (dctl_valid && !dctl_ready) || (u_ctl.u_q_dctl.t_count_reg == 3'd4) ||
+      ((killing_reg & ~pulsed_reg) != 2'b00);
+
+  // ==========================================================================
+  // Jobs, from the end of compute to the completion write
+  // ==========================================================================
+  // Each job runs a write-back or fails into a kill, as bxm_cmd_job does.
+  // A failure can come until the header's release. The kill pulse is
+  // sent once per kill, one job at a time, and the acknowledge follows it.
+  reg  [2:0] mode_reg   [0:1];
+  reg  [1:0] cpl_start_reg;
+  wire [1:0] wb_released;
+  wire [1:0] wb_finished;
+  wire [1:0] kill_wanted;
+
+  generate
+    for (g = 0; g < 2; g = g + 1) begin : g_job
+      wire [2:0] mode = mode_reg[g];
+      wire       can_fail = (mode == M_RUN) || ((mode == M_WB) && !wb_released[g]);
+      wire       fail = can_fail && fail_go[g];
+      wire       start_full = (mode == M_RUN) && wb_go[g] && !fail;
+      wire       kill_done = (mode == M_KILL) && pulsed_reg[g] && !kill_valid_reg && kill_ack_go[g];
+      wire       body_push_valid;
+      wire [`BXM_DOUT_W-1:0] body_push_uop;
+
+      assign kill_wanted[g] = (mode == M_KILL) && !pulsed_reg[g];
+
+      // One limb, since the body length does not change the completion path
+      bxm_cmd_wb #(
+          .JOB(g)
+      ) u_wb (
+          .clk            (clk),
+          .rst            (rst),
+          .start_full     (start_full),
+          .start_cpl      (cpl_start_reg[g]),
+          .cancel         (mode == M_KILL),
+          .res_addr       ({AW{1'b0}}),
+          .cq_addr        ({AW{1'b0}}),
+          .tag            (16'd0),
+          .phase          (1'b0),
+          .status         (8'd0),
+          .psid           (8'd0),
+          .logn           (2'd0),
+          .limbs          (4'd1),
+          .level          (8'd0),
+          .noise          (16'd0),
+          .crc            (32'd0),
+          .t_detect       (32'd0),
+          .t_done         (cpl_t_done),
+          .lp_base        ({`BXM_LP_W{1'b0}}),
+          .res_c0         (7'd0),
+          .res_c1         (7'd0),
+          .res_step2      (1'b0),
+          .body_push_valid(body_push_valid),
+          .body_push_ready(body_ready[g]),
+          .body_push_uop  (body_push_uop),
+          .body_done      (body_answer[g]),
+          .ctl_push_valid (job_push_valid[g]),
+          .ctl_push_ready (job_push_ready[g]),
+          .ctl_push_uop   (job_push_uop[g*`BXM_DOUT_W+:`BXM_DOUT_W]),
+          .ctl_push_cls   (job_push_cls[g*2+:2]),
+          .ctl_done_valid (done_valid && (done_job == g)),
+          .ctl_done_cls   (done_cls),
+          .hdr_image      (job_hdr_image[g*512+:512]),
+          .cpl_image      (job_cpl_image[g*128+:128]),
+          .released       (wb_released[g]),
+          .finished       (wb_finished[g])
+      );
+
+      always @(posedge clk) begin
+        if (rst) begin
+          mode_reg[g]      <= M_IDLE;
+          pulsed_reg[g]    <= 1'b0;
+          cpl_start_reg[g] <= 1'b0;
+          killing_reg[g]   <= 1'b0;
+        end else begin
+          cpl_start_reg[g] <= 1'b0;
+          if (fail) begin
+            mode_reg[g]    <= M_KILL;
+            pulsed_reg[g]  <= 1'b0;
+            killing_reg[g] <= 1'b1;
+          end else begin
+            case (mode)
+              M_IDLE: begin
+                if (run_go[g]) begin
+                  mode_reg[g] <= M_RUN;
+                end
+              end
+              M_RUN: begin
+                if (start_full) begin
+                  mode_reg[g] <= M_WB;
+                end
+              end
+              M_WB: begin
+                if (wb_finished[g]) begin
+                  mode_reg[g] <= M_IDLE;
+                end
+              end
+              M_KILL: begin
+                if (kill_valid_reg && (kill_job_reg == g)) begin
+                  pulsed_reg[g] <= 1'b1;
+                end
+                if (kill_done) begin
+                  mode_reg[g]      <= M_CPL;
+                  cpl_start_reg[g] <= 1'b1;
+                  killing_reg[g]   <= 1'b0;
+                end
+              end
+              default: begin
+                if (wb_finished[g]) begin
+                  mode_reg[g] <= M_IDLE;
+                end
+              end
+            endcase
+          end
+        end
+      end
+    end
+  endgenerate
+
+  // One kill at a time as in bxm_cmd_issue, each pulse only after the
+  // previous kill was acknowledged
+  reg kill_busy_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      kill_valid_reg <= 1'b0;
+      kill_job_reg   <= 1'b0;
+      kill_busy_reg  <= 1'b0;
+    end else begin
+      kill_valid_reg <= 1'b0;
+      if (!kill_busy_reg && (kill_wanted != 2'b00)) begin
+        kill_valid_reg <= 1'b1;
+        kill_busy_reg  <= 1'b1;
+        kill_job_reg   <= (kill_wanted == 2'b11) ? kill_pick : kill_wanted[1];
+      end else if (g_job[0].kill_done || g_job[1].kill_done) begin
+        kill_busy_reg <= 1'b0;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Watched completions
+  // ==========================================================================
+  // Each watch counts its own cycles from its event and the control writes
+  // taken into the queue ahead of its completion. Address bit 0 of a
+  // rejected completion marks the watched command.
+  reg        reject_watch_reg;
+  reg        reject_pushed_reg;
+  reg        reject_waited_reg;
+  reg  [7:0] reject_age_reg;
+  reg  [3:0] reject_ahead_reg;
+
+  wire       ctl_push = (rej_ctl_valid && rej_ctl_ready) || ((job_push_valid & job_push_ready) != 2'b00);
+  wire       reject_push = rej_ctl_valid && rej_ctl_ready && rej_ctl_uop[ADDR_LSB];
+  wire       reject_cpl = dctl_issue && head_free && dctl_uop[ADDR_LSB];
+  wire       reject_first = verdict_in && !verdict_held_reg && verdict_watch && !reject_watch_reg;
+
+  always @(*) begin
+    if (!rst && verdict_in && !verdict_held_reg) begin
+      assume (verdict_cq[0] == reject_first);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      reject_watch_reg <= 1'b0;
+    end else if (reject_first) begin
+      reject_watch_reg  <= 1'b1;
+      reject_pushed_reg <= 1'b0;
+      reject_waited_reg <= !rej_push_ready;
+      reject_age_reg    <= 8'd1;
+      reject_ahead_reg  <= 4'd0;
+    end else if (reject_watch_reg) begin
+      reject_watch_reg <= !reject_cpl;
+      if (reject_push) begin
+        reject_pushed_reg <= 1'b1;
+      end
+      if (ctl_push && !reject_push && !reject_pushed_reg && (reject_ahead_reg != 4'hF)) begin
+        reject_ahead_reg <= reject_ahead_reg + 4'd1;
+      end
+      if (!dma_wait && (reject_age_reg != 8'hFF)) begin
+        reject_age_reg <= reject_age_reg + 8'd1;
+      end
+    end
+  end
+
+  wire [7:0] reject_limit = REJECT_BASE + {3'd0, reject_ahead_reg, 1'b0};
+
+  wire [1:0] job_cpl;
+  wire [1:0] header_late;
+  wire [1:0] kill_late;
+  wire [1:0] header_done;
+  wire [1:0] kill_done_cpl;
+
+  generate
+    for (g = 0; g < 2; g = g + 1) begin : g_watch
+      wire header_in = done_valid && (done_job == g) && (done_cls == `BXM_WCLS_HDR);
+      wire kill_in = g_job[g].kill_done;
+      wire own_push = job_push_valid[g] && job_push_ready[g] && (job_push_cls[g*2+:2] == `BXM_WCLS_CPL);
+      reg       header_watch_reg;
+      reg       kill_watch_reg;
+      reg       pushed_reg;
+      reg [7:0] header_age_reg;
+      reg [7:0] kill_age_reg;
+      reg [3:0] ahead_reg;
+      wire [7:0] header_limit = HEADER_BASE + {3'd0, ahead_reg, 1'b0};
+      wire [7:0] kill_limit = KILL_BASE + {3'd0, ahead_reg, 1'b0};
+
+      assign job_cpl[g] = dctl_issue && !head_free && (head_job == g) && (head_cls == `BXM_WCLS_CPL);
+      assign header_late[g] = header_watch_reg && (header_age_reg >= header_limit);
+      assign kill_late[g] = kill_watch_reg && (kill_age_reg >= kill_limit);
+      assign header_done[g] = header_watch_reg && job_cpl[g];
+      assign kill_done_cpl[g] = kill_watch_reg && job_cpl[g] && (ahead_reg != 4'd0);
+
+      always @(posedge clk) begin
+        if (rst) begin
+          header_watch_reg <= 1'b0;
+          kill_watch_reg   <= 1'b0;
+        end else begin
+          if (header_in || kill_in) begin
+            header_watch_reg <= header_in;
+            kill_watch_reg   <= kill_in;
+            pushed_reg       <= 1'b0;
+            header_age_reg   <= 8'd1;
+            kill_age_reg     <= 8'd1;
+            ahead_reg        <= 4'd0;
+          end else begin
+            if (job_cpl[g] || (mode_reg[g] == M_KILL)) begin
+              header_watch_reg <= 1'b0;
+            end
+            if (job_cpl[g]) begin
+              kill_watch_reg <= 1'b0;
+            end
+            if (own_push) begin
+              pushed_reg <= 1'b1;
+            end
+            if (ctl_push && !own_push && !pushed_reg && (ahead_reg != 4'hF)) begin
+              ahead_reg <= ahead_reg + 4'd1;
+            end
+            if (!dma_wait && (header_age_reg != 8'hFF)) begin
+              header_age_reg <= header_age_reg + 8'd1;
+            end
+            if (!dma_wait && (kill_age_reg != 8'hFF)) begin
+              kill_age_reg <= kill_age_reg + 8'd1;
+            end
+          end
+        end
+      end
+    end
+  endgenerate
+
+  // ==========================================================================
+  // Properties
+  // ==========================================================================
+  // The age counts the cycle of the event as 1, so the completion is issued
+  // by the own cycle numbered BASE + 2 x ahead.
+  a_reject_cpl_bound :
+  assert property (@(posedge clk) rst || !reject_watch_reg || (reject_age_reg < reject_limit));
+
+  // A rejected command that finds room in the reject queue is passed only
+  // by the rejected commands ahead of it
+  a_reject_ahead :
+  assert property (@(posedge clk) rst || !reject_watch_reg || reject_waited_reg || (reject_ahead_reg <= 4'd3));
+
+  a_header_cpl_bound :
+  assert property (@(posedge clk) rst || (header_late == 2'b00));
+
+  a_kill_cpl_bound :
+  assert property (@(posedge clk) rst || (kill_late == 2'b00));
+
+  // ==========================================================================
+  // Cover points
+  // ==========================================================================
+  c_reject_behind :
+  cover property (@(posedge clk) !rst && reject_watch_reg && reject_cpl && (reject_ahead_reg != 4'd0));
+
+  c_header_cpl :
+  cover property (@(posedge clk) !rst && (header_done != 2'b00));
+
+  c_kill_behind :
+  cover property (@(posedge clk) !rst && (kill_done_cpl != 2'b00));
+
+  wire unused_ports = ^{
+    rej_idle, dctl_data, cpl_valid, cpl_ring, err_count_valid, err_count_code, verdict_cq[AW-1:1],
+    g_job[0].body_push_valid, g_job[0].body_push_uop, g_job[1].body_push_valid, g_job[1].body_push_uop
+  };
+
+endmodule
