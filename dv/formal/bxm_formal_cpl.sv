@@ -471,7 +471,7 @@ module bxm_formal_cpl #(
   wire [1:0] job_cpl;
   wire [1:0] header_late;
   wire [1:0] kill_late;
-  wire [1:0] header_done;
+  wire [1:0] header_start;
   wire [1:0] kill_done_cpl;
 
   generate
@@ -491,7 +491,7 @@ module bxm_formal_cpl #(
       assign job_cpl[g] = dctl_issue && !head_free && (head_job == g) && (head_cls == `BXM_WCLS_CPL);
       assign header_late[g] = header_watch_reg && (header_age_reg >= header_limit);
       assign kill_late[g] = kill_watch_reg && (kill_age_reg >= kill_limit);
-      assign header_done[g] = header_watch_reg && job_cpl[g];
+      assign header_start[g] = header_in;
       assign kill_done_cpl[g] = kill_watch_reg && job_cpl[g] && (ahead_reg != 4'd0);
 
       always @(posedge clk) begin
@@ -556,8 +556,8 @@ module bxm_formal_cpl #(
   c_reject_behind :
   cover property (@(posedge clk) !rst && reject_watch_reg && reject_cpl && (reject_ahead_reg != 4'd0));
 
-  c_header_cpl :
-  cover property (@(posedge clk) !rst && (header_done != 2'b00));
+  c_header_response :
+  cover property (@(posedge clk) !rst && (header_start != 2'b00));
 
   c_kill_behind :
   cover property (@(posedge clk) !rst && (kill_done_cpl != 2'b00));

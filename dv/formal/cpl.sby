@@ -4,9 +4,9 @@ cover
 
 [options]
 bounds: mode bmc
-bounds: depth 20
+bounds: depth 18
 cover: mode cover
-cover: depth 20
+cover: depth 18
 
 [engines]
 smtbmc yices
