@@ -285,6 +285,15 @@ Command verdict                 7 + 2C cycles      from the cycle in which the l
                                                    fetched command reaches bxm_cmd, or the
                                                    end of a load of its slot, to its verdict
                                                    (accepted or rejected)
+Verdict spacing                 at least 6 cycles  from a verdict taken by the reject queue or
+                                                   by dispatch to the next verdict
+Rejected command completion     8 + 2A own cycles  from the verdict of a rejected command to
+                                                   the issue of its completion write to
+                                                   bxm_dma
+Job completion after write-back 9 + 2A own cycles  from the write response of the result
+                                                   header to the issue of the completion write
+Job completion after abort      8 + 2A own cycles  from the kill acknowledge of an aborted job
+                                                   to the issue of its completion write
 =============================== ================== ==========================================
 
 The CTMUL targets are measured with 32 reads outstanding.
@@ -296,6 +305,38 @@ waits of the slot constant port. C is the longest of these waits, for
 the request to be taken and for its answer. A rejected command is then
 held only by the completion writes ahead of it, within the 20,000-cycle
 bound above.
+
+The three completion bounds count own cycles, which include the cycles
+of both events and leave out the cycles in which the control write queue
+of bxm_cmd waits. These are the cycles in which an offered control write
+is not taken by bxm_dma, those in which four control writes are tracked,
+and those in which an aborted job waits for its kill to be sent. A
+control write is tracked from its issue until its write response, and a
+write of a killed job until every write issued before it has left. A
+kill is sent only after the previous kill has been acknowledged, and
+bxm_dma acknowledges a kill once none of the job's transactions is
+outstanding (Brixham-FHE Units, section 5.6). A is the number of other
+control writes taken into the queue after the event and before the
+completion itself.
+
+The bounds follow from the structure of the control queue (Brixham-FHE
+Units, sections 5.4 and 7.1). A write is offered in the cycle after it
+reaches the head of the queue, so each write that leaves ahead of a
+completion costs at most two own cycles and a write of a killed job one.
+The queue holds two writes, which account for four cycles, and the
+completion's own offer and issue take two more. A rejected command needs
+at most two cycles to pass the reject queue, a job's completion after
+write-back three cycles for the header's settling time, and a job's
+completion after an abort two cycles to start. The reject queue holds
+four commands and its completions are taken ahead of a job's writes, so
+a rejected command that finds room in it has A of at most three. Its
+completion write is then issued within 14 own cycles of its verdict, or
+20 + 2C cycles of its last fetch beat with the waits of both bounds left
+out. A rejected command that waits
+for room, and a job's completion, can be passed by writes of both kinds,
+and job 0 is taken ahead of job 1. For these A has no limit of its own
+while rejected commands keep arriving (Brixham-FHE Known Issues,
+section 1).
 
 The watchdog starts at the job's first compute micro-op, so a job that
 waits behind another job is not aborted for waiting. A job whose

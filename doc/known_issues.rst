@@ -105,16 +105,46 @@ Figures name the make target that measured them.
        step of ``make synth`` at the reduced size, and bxm_dma's and
        bxm_ntt's from the small build, as the README's layout section
        describes.
-   * - Formal progress bound proved only to the command verdict
-     - ``make formal`` proves that no ring command is lost or duplicated,
-       that one writer owns the scratchpad banks per cycle, that no read
-       ID is reused while a burst on it is open and that a fetched
-       command has its verdict within its bound. No bound from the
-       verdict to the completion write is proved. A bounded model check
-       of the whole path reached 15 cycles from reset in the time it was
-       given, which says nothing about the 20,000-cycle guarantee. The
-       proof of the ring path models bxm_cmd_dispatch and bxm_cmd_job by
-       its harness (Brixham-FHE Verification, section 6.3).
+   * - Completion bounds checked to a depth of 18 cycles only
+     - ``make formal`` proves unbounded that no ring command is lost or
+       duplicated, that one writer owns the scratchpad banks per cycle,
+       that no read ID is reused while a burst on it is open, that a
+       fetched command has its verdict within its bound and that verdicts
+       are at least 6 cycles apart. The completion bounds of the interface
+       specification (section 3.5), from a rejected command's verdict, a
+       job's header response or an aborted job's kill acknowledge to the
+       completion write, are checked by the cpl proof only as a bounded
+       model check of depth 18 from reset, which does not reach the worst
+       case of any bound and cannot reach a failure of the bound after a
+       header response. abc pdr, run on an earlier form of the model with
+       fixed bounds in place of the own-cycle formulas, gave no verdict in
+       15 minutes, and k-induction needs helper assertions on the
+       control-write tracker that are not written. Beyond the depth the
+       bounds rest on the assertions of ``bxm_cmd_cpl_sva`` in the cmd
+       unit bench. No bound from a kill to the end of the job's DMA
+       traffic is proved. The cmd proof models bxm_cmd_dispatch and
+       bxm_cmd_job by its harness, and the cpl proof models bxm_cmd_job
+       and bxm_cmd_issue by their kill and write-back sequence
+       (Brixham-FHE Verification, section 6.3).
+   * - A job's completion has no fixed bound behind rejected commands
+     - The control queue of bxm_cmd takes a rejected command's completion
+       ahead of a job's control write, and job 0's write ahead of job 1's
+       (Brixham-FHE Units, section 7.1). The completion bounds therefore
+       grow by two own cycles for every write that passes (A in the
+       interface specification, section 3.5). The design sets no limit on
+       A for a job's completion, so rejected commands that keep arriving
+       while bxm_dma takes or answers control writes slowly can hold it
+       back.
+       An earlier form of the cpl harness, with a verdict possible in
+       every cycle, bxm_dma taking each control write within 2 cycles and
+       answering within 3, found a kill-acknowledged job whose completion
+       was still not issued 20 cycles later, passed by rejected
+       completions. With verdicts 6 cycles apart, as the fetch guarantees,
+       no such trace was sought beyond the 18 cycles of
+       the check. At the memory model's 200-cycle latency a command
+       fetch takes longer than the control queue needs per write, so the
+       measured detection-to-completion times stay far inside 20,000
+       cycles.
    * - Large-build timing of bxm_ntt not run
      - ``make synth BUILD=large`` times every unit of the large build
        except bxm_ntt, whose synthesis has not completed on the shared

@@ -1557,18 +1557,21 @@ and each is also written as a concurrent assertion in the bound
 checkers, which the unit benches and the top-level cases run in
 Verilator.
 
-Every proof is unbounded. The cmd and dma proofs use k-induction
-(smtbmc with yices) at depth 4. Their harnesses hold helper assertions,
-named ``a_state_*``, that tie the registers of the design to the model
-of the harness by hierarchical reference, which makes the properties
-inductive at that depth. A helper assertion is proved like any other.
-The spad proof uses abc pdr.
+The cmd, dma and spad proofs are unbounded. The cmd and dma proofs use
+k-induction (smtbmc with yices) at depth 4. Their harnesses hold helper
+assertions, named ``a_state_*``, that tie the registers of the design to
+the model of the harness by hierarchical reference, which makes the
+properties inductive at that depth. A helper assertion is proved like
+any other. The spad proof uses abc pdr. The cpl proof is a bounded model
+check of depth 18 from reset (smtbmc with yices), so it covers only
+completions whose events fall in the first 18 cycles.
 
 6.1 Runs
 --------
 
-Each ``.sby`` file has a prove task and a cover task, and the cmd proof
-has a second prove task for its progress bound. A proof passes only when
+Each ``.sby`` file has a prove task and a cover task, the cmd proof has
+a second prove task for its verdict bound, and the cpl proof has a
+bounded task in place of the prove task. A proof passes only when
 all its tasks report PASS within ``FORMAL_LIMIT`` seconds of
 wall-clock time (600 by default). An error, a failed base case, a failed
 or undecided induction step, an unreached cover point, a missing tool or
@@ -1581,18 +1584,21 @@ non-zero when any proof fails.
 
 The proofs are listed below with their model sizes. The CPU times are
 the process times that SymbiYosys reports for all tasks of each proof,
-measured by ``make formal`` on the shared machine, where the three
-proofs took 12 s to 46 s of wall-clock time side by side.
+measured by ``make formal`` on the shared machine, where the four
+proofs took 11 s to 62 s of wall-clock time side by side.
 
 ========= ================================== ================================ ================ ===== ===============
 Proof     Design under proof                 Model size                       Engine           Depth CPU time
 ========= ================================== ================================ ================ ===== ===============
-cmd       bxm_cmd_fetch, bxm_cmd_decode,     four rings of 4, 2, 1 and 4      smtbmc yices     4     82 s
+cmd       bxm_cmd_fetch, bxm_cmd_decode,     four rings of 4, 2, 1 and 4      smtbmc yices     4     76 s
           bxm_cmd_check, bxm_cmd_reject,     entries, AXI_DW 256, reject
           bxm_cmd_queue, bxm_cmd_ctl         queue DEPTH 2, two job indices
-dma       bxm_dma_pool, beat RAM cut         IDS 4, SHARE 2, FLOOR 1, bursts  smtbmc yices     4     20 s
+dma       bxm_dma_pool, beat RAM cut         IDS 4, SHARE 2, FLOOR 1, bursts  smtbmc yices     4     25 s
                                              of 1 to 16 beats, two jobs
-spad      bxm_spad_arb                       NREQ 8, LANES 2                  abc pdr          none  9 s
+spad      bxm_spad_arb                       NREQ 8, LANES 2                  abc pdr          none  8 s
+cpl       bxm_cmd_reject, bxm_cmd_ctl with   reject queue DEPTH 4, two jobs   smtbmc yices     18    36 s
+          bxm_cmd_queue, two bxm_cmd_wb      of one limb, verdicts 6 cycles   (bounded)
+                                             apart
 ========= ================================== ================================ ================ ===== ===============
 
 6.2 Properties
@@ -1622,6 +1628,16 @@ a_verdict_bound              cmd   a fetched command has its verdict at most    
                                    6 + 2C cycles after it leaves the fetch, with
                                    C = 2 waiting cycles allowed for the request
                                    and for the answer of the constant port
+a_verdict_gap                cmd   a verdict comes at least 6 cycles after the      a_verdict_gap
+                                   previous verdict was taken
+a_reject_cpl_bound           cpl   a rejected command's completion write is issued  a_reject_cpl_bound
+                                   within 8 + 2A own cycles of its verdict
+a_reject_ahead               cpl   a rejected command that finds room in the        a_reject_ahead
+                                   reject queue has A of at most 3
+a_header_cpl_bound           cpl   a job's completion write is issued within        a_header_cpl_bound
+                                   9 + 2A own cycles of the header's write response
+a_kill_cpl_bound             cpl   an aborted job's completion write is issued      a_kill_cpl_bound
+                                   within 8 + 2A own cycles of its kill acknowledge
 a_id_free                    dma   a read ID is granted only when no burst on it    a_pool_id_free, a_ar_unique
                                    is open on the bus and none of its beats is
                                    still unread
@@ -1651,13 +1667,17 @@ at the index and with the phase that the interface specification fixes
 (sections 3.1, 3.2, 5.5 and 7.5), across ring wrap and for rejected
 commands. The spad properties say that at most one writer reaches the
 banks in any cycle. In simulation the bank-stage assertions check the
-same owner four cycles after the grant, at the bank inputs.
+same owner four cycles after the grant, at the bank inputs. The cpl
+properties bound the own cycles from a rejected command's verdict or a
+job's end to its completion write, within the depth of the check.
 
 The ring checker ``bxm_cmd_ring_sva`` is bound to ``bxm_cmd`` and runs in
 the cmd unit bench only, because the top-level testbench does not read
 ``dv/sva/bxm_cmd_sva.sv``. It follows every entry of every ring, and
 stops following a ring whose TAIL is written backwards, which the unit
-bench does ahead of a reset, until that reset. The pool checker ``bxm_dma_pool_sva`` is bound
+bench does ahead of a reset, until that reset. The completion checker ``bxm_cmd_cpl_sva`` is bound to
+``bxm_cmd`` in the same way and follows every rejected command and both
+job indices. The pool checker ``bxm_dma_pool_sva`` is bound
 to ``bxm_dma_pool`` and runs in the dma unit bench and in every
 top-level case.
 
@@ -1689,6 +1709,15 @@ dma       Grants come one at a time to a client whose share has room, with
           burst, in order within each ID, with the pending flags and both
           output readies free.
 spad      Every request, the scrub and the reset are free in every cycle.
+cpl       Verdicts of rejected commands are free, held until the reject
+          queue takes them, and at least 6 cycles apart (a_verdict_gap). One
+          of them, chosen freely, is watched. Each job starts a write-back
+          or fails at any time until its header is released, and an aborted
+          job gets one kill pulse, sent only after the previous kill was
+          acknowledged, and an acknowledge at any time after it. Body writes
+          and their answers are free. bxm_dma takes control writes and
+          answers them in issue order after any number of cycles, and gives
+          no answer for a write of a killed job.
 ========= ===================================================================
 
 The limits of the proofs are these. The cmd proof covers the hand-off of
@@ -1708,18 +1737,39 @@ The progress task proves the command verdict bound of the interface
 specification (section 3.5) for C = 2, with cycles in which the
 command's slot is being loaded left out. In simulation a_verdict_bound
 counts the cycles of the check that are not waits, and allows five of
-them before the verdict. No bound from the verdict to the completion
-write is proved. A bounded model check of the whole path reached only
-15 cycles from reset in the time it was given, so the time to the
-completion of a rejected command rests on the 20,000-cycle guarantee as
-measured by the ``bound`` lines of the cases and by a_ring_reject_bound
-in simulation.
+them before the verdict. a_verdict_gap is proved at AXI_DW 256, where a
+command takes two fetch beats, and its bound of 6 cycles allows for the
+single beat of the large build.
+
+The cpl proof checks the completion bounds of the interface
+specification (section 3.5), from a rejected command's verdict, from a
+job's header response and from an aborted job's kill acknowledge to the
+issue of the completion write. It counts own cycles and the number A of
+control writes that pass the completion as the specification defines
+them, with the control-queue waits read from the tracker count of
+bxm_cmd_ctl. The check is bounded at 18 cycles from reset, and no
+unbounded proof was reached. abc pdr on an earlier form of the model,
+with fixed bounds in place of the own-cycle formulas, gave no verdict in
+15 minutes, and k-induction at depth 24 on that form failed on
+unreachable states of the tracker, for want of helper assertions. At
+depth 20, with any one own-cycle base lowered by one,
+the check still passed, so the depth does not reach the worst case of
+any bound, and the check shows only that no completion found within it
+breaks its bound. A job's first header response comes 14 cycles after
+reset at the earliest (c_header_response), so a_header_cpl_bound cannot
+fail within 18 cycles and is checked in simulation only. Beyond the depth
+the bounds rest on the concurrent assertions of ``bxm_cmd_cpl_sva``,
+which count the same own cycles in the cmd unit bench. The harness
+models bxm_cmd_job and bxm_cmd_issue by their kill and write-back
+sequence, uses one limb for the body, and does not drive the software
+reset. The bound from a kill to the end of the job's DMA traffic, which
+bxm_dma signals with its kill acknowledge, is not proved.
 
 6.4 Cover points
 ----------------
 
 The cover task of each proof must reach every cover point below within
-its depth (18 cycles for cmd, 16 for dma and 8 for spad).
+its depth (18 cycles for cmd, 16 for dma, 8 for spad and 18 for cpl).
 
 ================== ===== ======================================================
 Cover point        Proof Event
@@ -1733,10 +1783,20 @@ c_both_read        dma   a key read while an ingest burst is part read
 c_skip             dma   a key burst skipped while beats of it are still due
 c_all_requesting   spad  every requester valid and a write selected
 c_scrub_write      spad  a scrub row selected
+c_reject_behind    cpl   completion write of the watched rejected command with
+                         another write taken into the queue ahead of it
+c_header_response  cpl   write response of a job's result header
+c_kill_behind      cpl   completion write of an aborted job with another write
+                         taken into the queue ahead of it
 ================== ===== ======================================================
 
 The checkers gain the cover points c_ring_reject_cpl, c_ring_job_cpl and
 c_ring_second_pass (bxm_cmd ring checker) and c_pool_skip_open (bxm_dma
 pool checker). They count under ``--coverage``, which has not been run
-with them.
+with them. The completion checker adds c_reject_cpl_behind (a rejected
+completion passed by another write) and c_kill_cpl (an aborted job's
+completion). In the coverage data of one ``make unit T=cmd BUILD=small``
+run, c_kill_cpl was reached 20 times and c_reject_cpl_behind not at all,
+so no rejected completion with A above 0 has been checked in
+simulation.
 
