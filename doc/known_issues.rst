@@ -109,23 +109,22 @@ Figures name the make target that measured them.
      - ``make formal`` proves unbounded that no ring command is lost or
        duplicated, that one writer owns the scratchpad banks per cycle,
        that no read ID is reused while a burst on it is open, that a
-       fetched command has its verdict within its bound and that verdicts
-       are at least 6 cycles apart. The completion bounds of the interface
-       specification (section 3.5), from a rejected command's verdict, a
-       job's header response or an aborted job's kill acknowledge to the
-       completion write, are checked by the cpl proof only as a bounded
-       model check of depth 18 from reset, which does not reach the worst
-       case of any bound and cannot reach a failure of the bound after a
-       header response. abc pdr, run on an earlier form of the model with
-       fixed bounds in place of the own-cycle formulas, gave no verdict in
-       15 minutes, and k-induction needs helper assertions on the
-       control-write tracker that are not written. Beyond the depth the
-       bounds rest on the assertions of ``bxm_cmd_cpl_sva`` in the cmd
-       unit bench. No bound from a kill to the end of the job's DMA
-       traffic is proved. The cmd proof models bxm_cmd_dispatch and
-       bxm_cmd_job by its harness, and the cpl proof models bxm_cmd_job
-       and bxm_cmd_issue by their kill and write-back sequence
-       (Brixham-FHE Verification, section 6.3).
+       fetched command has its verdict within its bound and that
+       verdicts are at least 6 cycles apart. The completion bounds of
+       the interface specification (section 3.5), from a rejected
+       command's verdict, a job's header response or an aborted job's
+       kill acknowledge to the completion write, are checked by the cpl
+       proof only as a bounded model check of depth 18 from reset, which
+       does not reach the worst case of any bound and cannot reach a
+       failure of the bound after a header response. abc pdr proved none
+       of its properties in 11 minutes, and k-induction needs helper
+       assertions on the control-write tracker that are not written.
+       Beyond the depth the bounds rest on the assertions of
+       ``bxm_cmd_cpl_sva`` in the cmd unit bench. No bound from a kill
+       to the end of the job's DMA traffic is proved. The cmd proof
+       models bxm_cmd_dispatch and bxm_cmd_job by its harness, and the
+       cpl proof models bxm_cmd_job and bxm_cmd_issue by their kill and
+       write-back sequence (Brixham-FHE Verification, section 6.3).
    * - A job's completion has no fixed bound behind rejected commands
      - The control queue of bxm_cmd takes a rejected command's completion
        ahead of a job's control write, and job 0's write ahead of job 1's

@@ -1748,22 +1748,23 @@ issue of the completion write. It counts own cycles and the number A of
 control writes that pass the completion as the specification defines
 them, with the control-queue waits read from the tracker count of
 bxm_cmd_ctl. The check is bounded at 18 cycles from reset, and no
-unbounded proof was reached. abc pdr on an earlier form of the model,
-with fixed bounds in place of the own-cycle formulas, gave no verdict in
-15 minutes, and k-induction at depth 24 on that form failed on
-unreachable states of the tracker, for want of helper assertions. At
-depth 20, with any one own-cycle base lowered by one,
-the check still passed, so the depth does not reach the worst case of
-any bound, and the check shows only that no completion found within it
-breaks its bound. A job's first header response comes 14 cycles after
+unbounded proof was reached. abc pdr on the committed model proved none
+of its properties in 11 minutes of wall-clock time on the shared
+machine, and on an earlier form, with fixed bounds in place of the own-
+cycle formulas, gave no verdict in 15 minutes. k-induction at depth 24
+on that form failed on unreachable states of the tracker, for want of
+helper assertions. At depth 20, with any one own-cycle base lowered by
+one, the check still passed, so the depth does not reach the worst case
+of any bound, and the check shows only that no completion found within
+it breaks its bound. A job's first header response comes 14 cycles after
 reset at the earliest (c_header_response), so a_header_cpl_bound cannot
-fail within 18 cycles and is checked in simulation only. Beyond the depth
-the bounds rest on the concurrent assertions of ``bxm_cmd_cpl_sva``,
-which count the same own cycles in the cmd unit bench. The harness
-models bxm_cmd_job and bxm_cmd_issue by their kill and write-back
-sequence, uses one limb for the body, and does not drive the software
-reset. The bound from a kill to the end of the job's DMA traffic, which
-bxm_dma signals with its kill acknowledge, is not proved.
+fail within 18 cycles and is checked in simulation only. Beyond the
+depth the bounds rest on the concurrent assertions of
+``bxm_cmd_cpl_sva``, which count the same own cycles in the cmd unit
+bench. The harness models bxm_cmd_job and bxm_cmd_issue by their kill
+and write-back sequence, uses one limb for the body, and does not drive
+the software reset. The bound from a kill to the end of the job's DMA
+traffic, which bxm_dma signals with its kill acknowledge, is not proved.
 
 6.4 Cover points
 ----------------
