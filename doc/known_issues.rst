@@ -148,10 +148,12 @@ Figures name the make target that measured them.
        pin or software reset during write-back. No per-landing case
        expires a watchdog or resets during write-back, and 32 read IDs
        cannot be in use at once (see the item on resets with all 32 read
-       IDs). In the bxm_ksw checker ``c_kill_streaming`` (a kill while a
-       key request waits) is missed by ``unit_ksw``. The run also missed
-       a job ending with RESET, a point that was then removed from the
-       plan because the engine never writes that status, so 50 remain.
+       IDs). The run also missed a job ending with RESET, a point that
+       was then removed from the plan because the engine never writes
+       that status, and ``c_kill_streaming`` of the bxm_ksw checker (a
+       kill while a key request waits), which ``unit_ksw`` has hit since
+       in a directed step (``make unit T=ksw BUILD=small``), so 49
+       remain. ``make coverage`` has not been run again since.
    * - Oversized programs only reachable in the unit bench
      - The slot load limits the size of B to L + 2, so no loaded slot yields a
        program larger than the scratchpad, and the limb-count rule for

@@ -529,7 +529,10 @@ key_data        out AXI_DW    beat (``ks_data`` at bxm_mmul)
 
 bxm_ksw requests key rows only while it holds a KSTREAM micro-op, and
 the scoreboard issues that micro-op only after the digits of its target
-limb are written.
+limb are written. A kill of the job withdraws a waiting key request in
+the kill cycle. From that cycle on bxm_ksw takes no key beat and offers
+no key row, and it acknowledges the kill without waiting for the data of
+requests already taken.
 
 5.6 CRC, errors and kill
 ------------------------

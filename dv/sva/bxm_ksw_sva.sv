@@ -130,7 +130,9 @@ module bxm_ksw_sva #(
     end
   end
 
-  c_kill_streaming: cover property (own_kill && stream_reg && ks_req_valid);
+  // The kill withdraws the request in its own cycle (a_ks_stop_now), so the
+  // request is seen waiting in the cycle before
+  c_kill_streaming: cover property (ks_req_valid && !ks_req_ready ##1 own_kill && stream_reg);
   c_kill_mod_down: cover property (own_kill && !stream_reg && state_reg == ST_RUN);
   c_first_request: cover property (ks_req_valid && ks_req_ready && ks_req_first);
 

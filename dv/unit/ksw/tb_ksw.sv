@@ -178,6 +178,7 @@ module tb_ksw;
   int        short_requests;
   int        head_beat;
   int        ks_percent = 85;
+  int        request_percent = 80;
   bit        drop_keys;
 
   function automatic logic [MW-1:0] key_word(input longint index);
@@ -188,7 +189,7 @@ module tb_ksw;
 
   // Requests are checked as they are taken
   always @(posedge clk) begin
-    ks_req_ready <= ($urandom_range(99) < 80);
+    ks_req_ready <= ($urandom_range(99) < request_percent);
     if (!rst && ks_req_valid && !stream_open) $fatal(1, "key request without a key-stream micro-op");
     if (!rst && ks_req_valid && ks_req_ready) begin
       longint addr;
@@ -549,6 +550,36 @@ module tb_ksw;
     if (done_count != 0) $fatal(1, "uop_done after a kill");
     ks_percent = 85;
     run_stream(0, 40'h00_0000_1000, 2, 2, 0);
+
+    // Kill while a key request waits, with earlier reads still outstanding
+    open_stream(1, 40'h01_0000_2F80, 2, LMAX, 0);
+    while (key_requests < 6) @(posedge clk);
+    request_percent = 0;
+    while (!(ks_req_valid && !ks_req_ready)) @(posedge clk);
+    repeat (4) @(posedge clk);
+    if (!ks_req_valid) $fatal(1, "key request withdrawn before the kill");
+    if (pending.size() == 0) $fatal(1, "no key reads outstanding at the kill");
+    seen = ack_count;
+    kill_cycle = cycle;
+    kill_valid <= 1'b1;
+    kill_job   <= 1'b1;
+    @(negedge clk);
+    if (ks_req_valid || ks_ready || key_valid)
+      $fatal(1, "key request, key beat or key row still offered in the kill cycle");
+    @(posedge clk);
+    kill_valid <= 1'b0;
+    stream_open = 1'b0;
+    key_closed  = 1'b1;
+    drop_keys   = 1'b1;
+    @(posedge clk);
+    drop_keys = 1'b0;
+    wait_ack(seen);
+    $display("key stream killed with a request waiting after %0d requests, answered in %0d cycles",
+             key_requests, cycle - kill_cycle);
+    request_percent = 80;
+    repeat (30) @(posedge clk);
+    if (done_count != 0) $fatal(1, "uop_done after a kill with a request waiting");
+    run_stream(0, 40'h00_0004_0000, 1, 2, 0);
 
     // Mod-down and modulus drop against the model
     for (int c = 0; c < cases; c++) begin
