@@ -26,6 +26,7 @@ module bxm_dma_sva #(
     input logic        din_job,
     input logic        ks_job,
     input logic [ 1:0] kill_pending,
+    input logic        srst_req,
     input logic [31:0] wr_id_busy,
     input logic [31:0] wr_id_job,
     input logic [31:0] wr_id_free,
@@ -242,6 +243,13 @@ module bxm_dma_sva #(
   a_kill_stops :
   assert property (kill_pending[0] && grant[0] |-> din_job != 1'b0);
 
+  // Under a software reset only the command fetch is granted a read burst,
+  // and no body write starts
+  a_srst_reads :
+  assert property (srst_req |-> (grant & 4'b1011) == 4'b0000);
+  a_srst_writes :
+  assert property (srst_req |-> !body_take);
+
   c_kill_full :
   cover property (kill_valid && outstanding == 32'hFFFF_FFFF);
   c_kill_job :
@@ -274,6 +282,7 @@ bind bxm_dma bxm_dma_sva #(
     .din_job         (din_job_reg),
     .ks_job          (ks_job_reg),
     .kill_pending    (kill_pending_reg),
+    .srst_req        (srst_req),
     .wr_id_busy      (u_wr.id_busy_reg),
     .wr_id_job       (u_wr.id_job_reg),
     .wr_id_free      (u_wr.id_free_reg),

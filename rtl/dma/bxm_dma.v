@@ -98,6 +98,7 @@ module bxm_dma #(
     input  wire                   kill_valid,
     input  wire                   kill_job,
     output reg                    kill_ack,
+    input  wire                   srst_req,
     output wire                   dma_idle,
     // AXI4 master
     output wire                   m_awvalid,
@@ -161,6 +162,10 @@ module bxm_dma #(
   reg  [1:0] kill_pending_reg;
   wire [1:0] kill_now = {kill_valid && kill_job, kill_valid && !kill_job};
   wire [1:0] kill_mask = kill_pending_reg | kill_now;
+
+  // A software reset holds back the new bursts of both jobs at once, because
+  // their kills are sent one at a time
+  wire [1:0] stop_mask = kill_mask | {2{srst_req}};
   wire [1:0] job_busy;
   wire [1:0] ack_ready = kill_pending_reg & ~job_busy;
   wire [1:0] ack_now = ack_ready[0] ? 2'b01 : ack_ready;
@@ -197,10 +202,10 @@ module bxm_dma #(
 
   wire               din_job_in = din_uop[`BXM_DIN_JOB];
   assign din_ready = split_req_ready[INGEST] && din_uop_ready && !rst;
-  wire din_take = din_valid && din_ready && !kill_mask[din_job_in];
+  wire din_take = din_valid && din_ready && !stop_mask[din_job_in];
 
   assign ks_req_ready = split_req_ready[KEYS] && ks_request_ready && !rst;
-  wire ks_take = ks_req_valid && ks_req_ready && !kill_mask[ks_req_job];
+  wire ks_take = ks_req_valid && ks_req_ready && !stop_mask[ks_req_job];
 
   always @(posedge clk) begin
     if (din_take) begin
@@ -214,12 +219,12 @@ module bxm_dma #(
   assign split_req_valid[INGEST]    = din_take;
   assign split_req_addr[INGEST]     = din_uop[`BXM_DIN_ADDR];
   assign split_req_bytes[INGEST]    = din_uop[`BXM_DIN_BYTES];
-  assign split_abort[INGEST]        = kill_mask[din_job_reg];
+  assign split_abort[INGEST]        = stop_mask[din_job_reg];
 
   assign split_req_valid[KEYS]      = ks_take;
   assign split_req_addr[KEYS]       = ks_req_addr;
   assign split_req_bytes[KEYS]      = ks_req_bytes;
-  assign split_abort[KEYS]          = kill_mask[ks_job_reg];
+  assign split_abort[KEYS]          = stop_mask[ks_job_reg];
 
   assign split_req_valid[FETCH]     = f_req_valid;
   assign split_req_addr[FETCH]      = f_req_addr;
@@ -230,7 +235,7 @@ module bxm_dma #(
   assign split_req_valid[SLOT_LOAD] = sl_req_valid;
   assign split_req_addr[SLOT_LOAD]  = sl_req_addr;
   assign split_req_bytes[SLOT_LOAD] = sl_req_bytes;
-  assign split_abort[SLOT_LOAD]     = 1'b0;
+  assign split_abort[SLOT_LOAD]     = srst_req;
   assign sl_req_ready               = split_req_ready[SLOT_LOAD] && !rst;
 
   genvar client;
@@ -267,7 +272,7 @@ module bxm_dma #(
   reg  [CLIENTS-1:0] grant;
   reg  [        1:0] turn_reg;
 
-  assign request = split_valid & rob_alloc_ready & ~{1'b0, 1'b0, kill_mask[ks_job_reg], kill_mask[din_job_reg]};
+  assign request = split_valid & rob_alloc_ready & ~{srst_req, 1'b0, stop_mask[ks_job_reg], stop_mask[din_job_reg]};
 
   wire ar_free = !m_arvalid || m_arready;
 
@@ -408,8 +413,8 @@ module bxm_dma #(
   assign rob_alloc_id[SLOT_LOAD] = SLOT_BASE + {4'd0, slot_load_slot};
 
   // A client counts as pending while its splitter holds a live burst
-  assign pool_pending[0]         = split_valid[INGEST] && !kill_mask[din_job_reg];
-  assign pool_pending[1]         = split_valid[KEYS] && !kill_mask[ks_job_reg];
+  assign pool_pending[0]         = split_valid[INGEST] && !stop_mask[din_job_reg];
+  assign pool_pending[1]         = split_valid[KEYS] && !stop_mask[ks_job_reg];
 
   bxm_dma_pool #(
       .DW   (AXI_DW),
@@ -610,7 +615,7 @@ module bxm_dma #(
   ) u_wr (
       .clk           (clk),
       .rst           (rst),
-      .kill_mask     (kill_mask),
+      .kill_mask     (stop_mask),
       .kill_pending  (kill_pending_reg),
       .dout_valid    (dout_valid),
       .dout_ready    (dout_ready),

@@ -553,6 +553,7 @@ module bxm_top #(
       .kill_valid   (kill_valid),
       .kill_job     (kill_job),
       .kill_ack     (dma_kill_ack),
+      .srst_req     (srst_req),
       .dma_idle     (dma_idle),
       .m_awvalid    (m_awvalid),
       .m_awready    (m_awready),

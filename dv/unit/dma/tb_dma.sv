@@ -116,6 +116,7 @@ module tb_dma #(
   logic                   kill_valid;
   logic                   kill_job;
   logic                   kill_ack;
+  logic                   srst_req;
   logic                   dma_idle;
 
   logic                   awvalid;
@@ -233,6 +234,7 @@ module tb_dma #(
       .kill_valid   (kill_valid),
       .kill_job     (kill_job),
       .kill_ack     (kill_ack),
+      .srst_req     (srst_req),
       .dma_idle     (dma_idle),
       .m_awvalid    (awvalid),
       .m_awready    (awready),
@@ -1721,6 +1723,111 @@ module tb_dma #(
              victim, drain, survivor);
   endtask
 
+  // Software reset: no new burst from two cycles on, drain, kills, clear
+  longint stop_cycle = -1;
+  longint ar_first = -1;
+  longint aw_first = -1;
+  int     stop_late = 0;
+  int     acks_seen = 0;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      ar_first = -1;
+      aw_first = -1;
+    end else begin
+      if (kill_ack) acks_seen++;
+      if (arvalid && ar_first < 0) ar_first = cycle;
+      if (awvalid && aw_first < 0) aw_first = cycle;
+      if (arvalid && arready) begin
+        if (stop_cycle >= 0 && ar_first > stop_cycle + 2) stop_late++;
+        ar_first = -1;
+      end
+      if (awvalid && awready) begin
+        if (stop_cycle >= 0 && aw_first > stop_cycle + 2) stop_late++;
+        aw_first = -1;
+      end
+    end
+  end
+
+  task automatic test_soft_stop();
+    int bytes = (1 << LOGN_MAX) * 8;
+    longint unsigned base = REGION + 560 * MIB;
+    longint start;
+    longint drain;
+
+    u_mem.set_latency(200, 200);
+    clear_crc();
+    fill_memory(base, bytes);
+    fill_memory(base + 4 * MIB, bytes);
+    fill_memory(base + 8 * MIB, 65536);
+    fill_memory(base + 12 * MIB, 65536);
+
+    din_job_of[din_next_id] = 1;
+    push_din(1'b1, `BXM_DIN_BODYLP, `BXM_BODY_A, 140, LOGN_MAX, base, bytes, 0, 1'b1, 1'b0);
+    din_job_of[din_next_id] = 0;
+    push_din(1'b0, `BXM_DIN_BODYLP, `BXM_BODY_A, 141, LOGN_MAX, base + 4 * MIB, bytes, 0, 1'b1, 1'b0);
+    push_ks(1'b1, base + 8 * MIB, 65536, 0, 1'b1, 1'b0);
+    dout_job_of[dout_next_id] = 0;
+    void'(push_dout(1'b0, `BXM_DOUT_BODYLP, 142, LOGN_MAX, base + 16 * MIB, bytes, 0, 1'b1, '0));
+    simple_request(1'b1, base + 12 * MIB, 65536, 1'b0);
+
+    start = cycle;
+    while (outstanding_reads < 24) begin
+      @(posedge clk);
+      if (cycle - start > 2000) $fatal(1, "soft stop: only %0d reads outstanding", outstanding_reads);
+    end
+
+    @(posedge clk);
+    srst_req   <= 1'b1;
+    stop_cycle = cycle;
+    stop_late  = 0;
+    $display("soft stop: %0d reads outstanding at the request", outstanding_reads);
+
+    // Data of the bursts in flight still arrives and drains
+    while (outstanding_reads != 0) begin
+      @(posedge clk);
+      if (cycle - stop_cycle > 2000)
+        $fatal(1, "soft stop: %0d reads still outstanding", outstanding_reads);
+    end
+    drain = cycle - stop_cycle;
+
+    acks_seen = 0;
+    kill(1'b0);
+    kill(1'b1);
+    start = cycle;
+    while (!dma_idle || acks_seen < 2) begin
+      @(posedge clk);
+      if (cycle - start > 2000) $fatal(1, "soft stop: not idle after the kills");
+    end
+    if (stop_late != 0) $fatal(1, "soft stop: %0d bursts offered after the request", stop_late);
+    $display("soft stop: reads drained %0d cycles after the request, no burst offered after it",
+             drain);
+
+    // The one-cycle clear that ends a software reset
+    rst <= 1'b1;
+    @(posedge clk);
+    srst_req <= 1'b0;
+    stop_cycle = -1;
+    din_q.delete();
+    ks_q.delete();
+    dout_q.delete();
+    exp_ing.delete();
+    exp_key.delete();
+    exp_ks.delete();
+    din_order.delete();
+    dout_order.delete();
+    dctl_q.delete();
+    dctl_order.delete();
+    f_exp.delete();
+    sl_exp.delete();
+    rst <= 1'b0;
+    killed[0] = 1'b0;
+    killed[1] = 1'b0;
+    wait_cycles(4);
+    clear_crc();
+    u_mem.set_latency(20, 200);
+  endtask
+
   task automatic test_reset();
     longint unsigned base = REGION + 600 * MIB;
     longint start;
@@ -1791,6 +1898,7 @@ module tb_dma #(
     sl_req_valid = 1'b0;
     kill_valid   = 1'b0;
     kill_job     = 1'b0;
+    srst_req     = 1'b0;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     u_mem.set_seed(seed);
     u_mem.set_latency(20, 200);
@@ -1813,6 +1921,7 @@ module tb_dma #(
     test_throughput();
     test_control();
     for (int round = 0; round < 8; round++) test_kill_random(round);
+    test_soft_stop();
     test_reset();
 
     if (u_mem.interleave_seen == 0 || u_mem.reorder_seen == 0)
