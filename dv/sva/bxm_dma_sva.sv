@@ -170,8 +170,9 @@ module bxm_dma_sva #(
   assert property (body_done |-> !crc_busy[body_done_job]);
 
   // Handshakes held until taken; a key beat may only be dropped by a kill
+  // or a software reset
   a_ks_stable :
-  assert property (ks_valid && !ks_ready && !kill_valid && kill_pending == 2'b00 |=>
+  assert property (ks_valid && !ks_ready && !kill_valid && kill_pending == 2'b00 && !srst_req |=>
       ks_valid && $stable(
       ks_last
   ) && $stable(

@@ -164,8 +164,11 @@ module bxm_dma #(
   wire [1:0] kill_mask = kill_pending_reg | kill_now;
 
   // A software reset holds back the new bursts of both jobs at once, because
-  // their kills are sent one at a time
+  // their kills are sent one at a time. The ingest queue also drops both
+  // jobs, since an entry of the job killed second can head it and wait for
+  // beats that are no longer read, which would hold up the first kill.
   wire [1:0] stop_mask = kill_mask | {2{srst_req}};
+  wire [1:0] ingest_drop = kill_pending_reg | {2{srst_req}};
   wire [1:0] job_busy;
   wire [1:0] ack_ready = kill_pending_reg & ~job_busy;
   wire [1:0] ack_now = ack_ready[0] ? 2'b01 : ack_ready;
@@ -538,7 +541,7 @@ module bxm_dma #(
   ) u_ingest (
       .clk             (clk),
       .rst             (rst),
-      .kill_pending    (kill_pending_reg),
+      .kill_pending    (ingest_drop),
       .din_uop_push    (din_take),
       .din_uop_in      (din_uop),
       .din_uop_ready   (din_uop_ready),

@@ -1791,8 +1791,15 @@ module tb_dma #(
     end
     drain = cycle - stop_cycle;
 
+    // Kills one at a time as bxm_cmd sends them, job 0 first while an entry
+    // of job 1 heads the ingest queue
     acks_seen = 0;
     kill(1'b0);
+    start = cycle;
+    while (acks_seen < 1) begin
+      @(posedge clk);
+      if (cycle - start > 2000) $fatal(1, "soft stop: no kill_ack for job 0");
+    end
     kill(1'b1);
     start = cycle;
     while (!dma_idle || acks_seen < 2) begin
