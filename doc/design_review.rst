@@ -135,7 +135,10 @@ The findings of the first review are listed below.
        ``reset_key_stream`` and ``soft_reset_key_stream`` reset the block
        during key streaming with reordered responses and 18 to 20 reads
        outstanding, and ``reset_in_soft_reset`` applies the pin reset
-       inside a software reset (existing, full lists).
+       inside a software reset (existing, full lists). In every software
+       reset that reaches its clear the testbench checks that no new
+       burst starts and bounds the clear after the last response, as the
+       interface specification requires (section 9.2).
    * - R8
      - Slot 2 is reloaded from N = 16,384 to 4,096 while a rotation with
        g = 9,001 naming it is decoded. The job runs with g mod 8,192 and

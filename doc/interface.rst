@@ -1140,10 +1140,26 @@ in the steps below:
 
 1. STATUS.SRST is set, fetch stops and slot load starts are ignored.
 2. Jobs in flight are killed without completions and without counting,
-   and a slot load in progress is abandoned.
+   and a slot load in progress is abandoned. Neither starts another
+   burst.
 3. The engine waits until no AXI4 transaction is outstanding.
 4. For one cycle all registers and units are cleared to their reset
    values.
+
+From the third cycle after the cycle in which the SOFT_RESET write is
+accepted, the master offers no new address on AR or AW except for the
+bursts below. An address offered earlier may still wait for its ready.
+
+* The read of a command whose fetch was already requested, which is at
+  most one burst on ID 28 or 29.
+* The completion writes of rejected commands whose verdict is in
+  (section 8).
+
+The clear comes at most 500 cycles after the last R or B response to a
+transaction that was outstanding at the request or was started under
+these rules, or 500 cycles after the request if there is none. The time
+from request to clear is thus set by how fast the memory answers the
+transactions already in flight.
 
 The AXI4-Lite channel logic is reset by ``rst`` only, so the slave keeps
 serving requests throughout and does not drop a response. A value written

@@ -45,20 +45,6 @@ Figures name the make target that measured them.
        ``C=soft_reset_ids_full``, ``BUILD=large`` and ``BUILD=small``).
        ``reset_key_stream``, ``soft_reset_key_stream`` and
        ``reset_in_soft_reset`` still reset with 18 to 22 outstanding.
-   * - A software reset lets a slot load and a killed ingest go on
-     - After the software reset request of ``soft_reset_ids_full``, with
-       31 read bursts outstanding, the slot load issues every remaining
-       burst of its object (63 more on the small build) and the ingest of
-       the killed add issues 22 new bursts about 1,600 cycles after the
-       request, once the key stream's IDs return. The interface
-       specification (section 9.2) has the load abandoned and the jobs
-       killed before the engine waits for the bus, so the clear comes
-       66,055 cycles after the request on the small build and 33,761 on
-       the large build instead of within a few read latencies of 2,000
-       cycles. The case passes, because no check bounds the wait, and
-       the bursts were read from the ``+axi_trace`` output of the
-       testbench on the case folder of
-       ``make case C=soft_reset_ids_full BUILD=small``.
    * - Scratchpad commands read a copy under the macro models
      - With ``RAM=macro`` the testbench's scratchpad commands
        (``spad_snapshot``, ``spad_flip_written``, ``spad_expect_scrubbed``)

@@ -614,8 +614,17 @@ A software reset raises ``srst_req``. bxm_cmd stops fetch, drops the
 command in its check unless it was rejected, drops an accepted command
 waiting for an index, kills its jobs without writing completions,
 writes the completions of rejected commands already queued, waits for
-``dma_idle`` and pulses ``srst_quiet``. bxm_regs then pulses ``soft_clear`` for one cycle, and the
-top turns it into the units' reset.
+``dma_idle`` and pulses ``srst_quiet``. bxm_regs then pulses
+``soft_clear`` for one cycle, and the top turns it into the units'
+reset. bxm_dma also takes ``srst_req``. From the cycle in which it
+rises, bxm_dma starts no read burst of ingest, the key stream or the
+slot load and no write of a job, and its ingest queue drops the
+micro-ops, key requests and read data of both jobs. Both jobs are thus
+treated as killed at once, because bxm_cmd sends the two kills one
+after the other and the second job must not read on, or hold the
+ingest queue, while the first kill drains. Only a command fetch already
+requested and FREE control writes still start. The slot load keeps its
+state until the clear.
 
 7.1 Command path inside bxm_cmd
 -------------------------------

@@ -261,6 +261,18 @@ write-back issues no header or body write, and n write-backs of one
 result issue 2n header writes, at least n body writes and, before the
 watched completion, 2n header responses.
 
+Every write of CTRL.SOFT_RESET arms a drain check, which runs when the
+units' reset next falls and is dropped by a pin reset. The bench stamps
+each AR and AW burst with the first cycle in which its address was
+offered. A burst offered from the third cycle after the write was
+accepted up to the clear stops the run, unless it is one read on ID 28
+or 29 or a write into a completion queue that was set up before the
+request. The run also stops if the time from the last R or B response
+to the clear exceeds the bound of the interface specification (section
+9.2). When no response came after the request, the time is counted from
+the request. The check prints the time from the request and from the
+last response, and the count of bursts that were let through.
+
 ``expect_reads`` counts read bursts from AR to the RLAST beat on the
 port. The units' reset is seen through a probe bound to ``bxm_cmd``,
 whose ``rst`` input is driven by the top's reset register, so
@@ -788,7 +800,8 @@ listed below.
      -
      - ingest, key stream, writes, bus errors, kill with 32 reads
        outstanding, throughput at 200 cycles, read rate inside streams
-       with interleaved returns
+       with interleaved returns, no new burst under a software reset
+       with ingest, key stream, write-back and slot load in flight
      - existing
    * - unit_dma_crc_order
      - unit_dma

@@ -434,16 +434,24 @@ module bxm_tb #(
   // ==========================================================================
   // Host register access
   // ==========================================================================
+  // Software reset request, its cycle once the write is accepted
+  bit     srst_armed = 1'b0;
+  longint srst_request = -1;
+
   // Note the ring registers on the way, so completions can be matched to doorbells
   task automatic host_write(input longint unsigned addr, input longint unsigned data);
     int ring;
     int offset;
     int advance;
 
+    if (addr == `BXM_REG_CTRL && data[`BXM_CTRL_SOFT_RESET]) arm_soft_reset();
     u_lite.write(LITE_AW'(addr), LITE_DW'(data));
 
     // Jobs killed by a software reset never complete
-    if (addr == `BXM_REG_CTRL && data[`BXM_CTRL_SOFT_RESET]) clear_rings();
+    if (addr == `BXM_REG_CTRL && data[`BXM_CTRL_SOFT_RESET]) begin
+      if (srst_request < 0) srst_request = u_lite.write_accept_cycle;
+      clear_rings();
+    end
 
     if (addr >= `BXM_REG_RING_BASE && addr < `BXM_REG_RING_BASE + RINGS * `BXM_REG_RING_STRIDE) begin
       ring   = int'((addr - `BXM_REG_RING_BASE) / `BXM_REG_RING_STRIDE);
@@ -705,6 +713,100 @@ module bxm_tb #(
   always @(negedge unit_rst) unit_rst_falls++;
 
   bind bxm_cmd bxm_tb_reset_probe u_tb_reset_probe (.rst(rst));
+
+  // ==========================================================================
+  // Software reset drain
+  // ==========================================================================
+  // Clear after the last response, interface specification section 9.2
+  localparam int SOFT_RESET_SETTLE = 500;
+  // A burst granted before SOFT_RESET reaches bxm_dma shows by this cycle
+  localparam int SOFT_RESET_STOP = 2;
+
+  typedef struct {
+    longint          shown;
+    bit              write;
+    int              id;
+    longint unsigned addr;
+  } burst_t;
+
+  longint unsigned srst_cq_lo                      [RINGS];
+  longint unsigned srst_cq_hi                      [RINGS];
+  burst_t          srst_bursts                     [$];
+  longint          ar_shown = -1;
+  longint          aw_shown = -1;
+  longint          last_response = -1;
+
+  // The completion queues are kept before clear_rings drops them
+  function automatic void arm_soft_reset();
+    for (int r = 0; r < RINGS; r++) begin
+      srst_cq_lo[r] = ring_cq[r] & ~longint'(BEAT_BYTES - 1);
+      srst_cq_hi[r] = ring_cq[r] == 0 ? 0 : ring_cq[r] + 16 * (64'd1 << ring_size_log2[r]);
+    end
+    srst_bursts.delete();
+    srst_request = -1;
+    srst_armed   = 1'b1;
+  endfunction
+
+  function automatic bit in_cq(input longint unsigned addr);
+    for (int r = 0; r < RINGS; r++) if (addr >= srst_cq_lo[r] && addr < srst_cq_hi[r]) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // Each burst is stamped with the first cycle its address was offered
+  always @(posedge clk) begin
+    if (rst) begin
+      srst_armed = 1'b0;
+      ar_shown   = -1;
+      aw_shown   = -1;
+      srst_bursts.delete();
+    end else begin
+      if (m_arvalid && ar_shown < 0) ar_shown = now();
+      if (m_awvalid && aw_shown < 0) aw_shown = now();
+      if (m_arvalid && m_arready) begin
+        if (srst_armed) srst_bursts.push_back('{ar_shown, 1'b0, int'(m_arid), longint'(m_araddr)});
+        ar_shown = -1;
+      end
+      if (m_awvalid && m_awready) begin
+        if (srst_armed) srst_bursts.push_back('{aw_shown, 1'b1, int'(m_awid), longint'(m_awaddr)});
+        aw_shown = -1;
+      end
+      if ((m_rvalid && m_rready && m_rlast) || (m_bvalid && m_bready)) last_response = now();
+    end
+  end
+
+  task automatic check_soft_reset(input longint clear);
+    int     fetches = 0;
+    int     completions = 0;
+    longint settle;
+
+    wait (srst_request >= 0);
+    foreach (srst_bursts[b]) begin
+      if (srst_bursts[b].shown <= srst_request + SOFT_RESET_STOP || srst_bursts[b].shown >= clear)
+        continue;
+      if (!srst_bursts[b].write && srst_bursts[b].id >= 28 && srst_bursts[b].id <= 29) fetches++;
+      else if (srst_bursts[b].write && in_cq(srst_bursts[b].addr)) completions++;
+      else
+        fail($sformatf(
+             "%s burst ID %0d at %010h offered %0d cycles after the software reset request",
+             srst_bursts[b].write ? "write" : "read", srst_bursts[b].id, srst_bursts[b].addr,
+             srst_bursts[b].shown - srst_request));
+    end
+    if (fetches > 1) fail($sformatf("%0d command fetches after the software reset request", fetches));
+
+    settle = clear - (last_response > srst_request ? last_response : srst_request);
+    $display(
+        "software reset: clear %0d cycles after the request and %0d after the last response, then %0d fetch and %0d completion bursts",
+        clear - srst_request, settle, fetches, completions);
+    if (settle > SOFT_RESET_SETTLE)
+      fail($sformatf(
+           "software reset cleared %0d cycles after the last response, limit %0d",
+           settle,
+           SOFT_RESET_SETTLE
+           ));
+    srst_armed = 1'b0;
+  endtask
+
+  always @(negedge unit_rst) if (srst_armed && !rst) check_soft_reset(now());
 
   // Write, and optionally read, with no master delay so that both are
   // presented in the current cycle
