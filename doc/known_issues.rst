@@ -45,20 +45,6 @@ Figures name the make target that measured them.
        ``C=soft_reset_ids_full``, ``BUILD=large`` and ``BUILD=small``).
        ``reset_key_stream``, ``soft_reset_key_stream`` and
        ``reset_in_soft_reset`` still reset with 18 to 22 outstanding.
-   * - A software reset lets a slot load and a killed ingest go on
-     - After the software reset request of ``soft_reset_ids_full``, with
-       31 read bursts outstanding, the slot load issues every remaining
-       burst of its object (63 more on the small build) and the ingest of
-       the killed add issues 22 new bursts about 1,600 cycles after the
-       request, once the key stream's IDs return. The interface
-       specification (section 9.2) has the load abandoned and the jobs
-       killed before the engine waits for the bus, so the clear comes
-       66,055 cycles after the request on the small build and 33,761 on
-       the large build instead of within a few read latencies of 2,000
-       cycles. The case passes, because no check bounds the wait, and
-       the bursts were read from the ``+axi_trace`` output of the
-       testbench on the case folder of
-       ``make case C=soft_reset_ids_full BUILD=small``.
    * - Scratchpad commands read a copy under the macro models
      - With ``RAM=macro`` the testbench's scratchpad commands
        (``spad_snapshot``, ``spad_flip_written``, ``spad_expect_scrubbed``)
@@ -168,23 +154,18 @@ Figures name the make target that measured them.
        and the large and small stages run one after the other, so the
        wall-clock time is set by the two testbench builds in series.
    * - Cover points missed in the per-landing runs
-     - Two cover points of the test plan are missed by the per-landing
+     - One cover point of the test plan is missed by the per-landing
        runs. ``c_read_ids_all`` of ``bxm_top_cover`` (all 32 read IDs in
        use at once) cannot be hit, because at most 31 read bursts can be
-       outstanding (see the item on resets with all 32 read IDs). In the
-       bxm_ksw checker ``c_kill_streaming`` (a kill while a key request
-       waits) is missed by ``unit_ksw``. The other 48 points that the
-       ``.ci/run`` of the merged tree missed (43 pairs of a malformed class
-       and an operation, CTMUL completing at one limb, a completion with
-       WATCHDOG, both job slots busy with a barrier waiting, and a pin and
-       a software reset during write-back) are hit by ``mal_class_ops``,
-       ``watchdog_expiry``, ``barrier_both_busy``, ``reset_write_back`` and
-       ``soft_reset_write_back`` on the small build. With the small
-       build's per-landing runs alone (``make test BUILD=small``, then
-       ``make coverage COV_BUILDS=small``) these two are the only points
-       missed, and the RTL as a whole reaches 99.5% of lines and 99.2% of
-       branches. The large build's per-landing runs were not repeated
-       with the new cases.
+       outstanding (see the item on resets with all 32 read IDs). The
+       other 49 points that the ``.ci/run`` of the earlier tree missed
+       (43 pairs of a malformed class and an operation, CTMUL completing
+       at one limb, a completion with WATCHDOG, both job slots busy with a
+       barrier waiting, a pin and a software reset during write-back, and
+       ``c_kill_streaming`` of the bxm_ksw checker) are hit by
+       ``mal_class_ops``, ``watchdog_expiry``, ``barrier_both_busy``,
+       ``reset_write_back`` and ``soft_reset_write_back`` on the small
+       build and by a directed step of ``unit_ksw``.
    * - Oversized programs only reachable in the unit bench
      - The slot load limits the size of B to L + 2, so no loaded slot yields a
        program larger than the scratchpad, and the limb-count rule for
