@@ -145,8 +145,16 @@ def row_build(test, build):
 
 def run_one(row, place, build, accepted, quick):
     started = time.monotonic()
-    ident, unit, kind, verdict = run_row(row, place, build, accepted, quick)
-    return ident, unit, kind, verdict, time.monotonic() - started
+    ident, unit, kind, verdict, cpu = run_row(row, place, build, accepted, quick)
+    return ident, unit, kind, verdict, time.monotonic() - started, cpu
+
+
+def test_cpu(target):
+    try:
+        user, system = (target / "test.time").read_text().split("\n")[-2].split()
+        return float(user) + float(system)
+    except (OSError, ValueError, IndexError):
+        return 0.0
 
 
 def run_row(row, place, build, accepted, quick):
@@ -156,11 +164,14 @@ def run_row(row, place, build, accepted, quick):
     apply(target, place[0], place[1], new)
     if ident in accepted:
         shutil.rmtree(target, ignore_errors=True)
-        return ident, unit, kind, "waived"
+        return ident, unit, kind, "waived", 0.0
 
-    # A row's test may name its own build
+    # Mutant builds carry no coverage counters, because no report reads
+    # their data and the counters slow both the compile and the run
     test_build = row_build(test, build)
-    command = ["make", "--no-print-directory", "-C", str(target), f"BUILD={build}", "JOBS=2"] + test.split()
+    command = ["/usr/bin/time", "-f", "%U %S", "-o", str(target / "test.time"),
+               "make", "--no-print-directory", "-C", str(target), f"BUILD={build}", "JOBS=2",
+               "COVERAGE=0"] + test.split()
     if test.split()[0] == "unit" and any(f"T={bench}" in test.split() for bench in quick):
         command += ["OPT_FAST=-O0", "OPT_GLOBAL=-O0"]
     try:
@@ -172,6 +183,7 @@ def run_row(row, place, build, accepted, quick):
             verdict = "killed" if result.returncode != 0 else "survived"
     except subprocess.TimeoutExpired:
         verdict = "timeout"
+    cpu = test_cpu(target)
 
     # Verilator drops an out-of-range constant select that slang refuses
     if verdict == "survived" and not elaborates(target, test_build):
@@ -179,7 +191,7 @@ def run_row(row, place, build, accepted, quick):
     if verdict == "survived" and (PROOFS / ident).is_dir():
         verdict = "proved" if prove(ident, target) else "unproved"
     shutil.rmtree(target, ignore_errors=True)
-    return ident, unit, kind, verdict
+    return ident, unit, kind, verdict, cpu
 
 
 # ----------------------------------------------------------------------------
@@ -205,7 +217,7 @@ def main():
             place = locate(row[2], int(row[3]), row[5])
         except Unplaced as reason:
             print(f"{row[0]}: {row[2]}:{row[3]} not found: {reason}", file=sys.stderr)
-            verdicts.append((row[0], row[1], row[4], "unplaced", 0.0))
+            verdicts.append((row[0], row[1], row[4], "unplaced", 0.0, 0.0))
             continue
         if place != (row[2], int(row[3])):
             print(f"{row[0]}: line found at {place[0]}:{place[1]}")
@@ -226,10 +238,10 @@ def main():
     with concurrent.futures.ThreadPoolExecutor(args.workers) as pool:
         verdicts += list(pool.map(lambda item: run_one(item[0], item[1], args.build, accepted, quick), placed))
     verdicts.sort()
-    for ident, unit, kind, verdict, seconds in verdicts:
-        print(f"{ident} {unit} {kind} {verdict} {seconds:.0f} s")
+    for ident, unit, kind, verdict, seconds, cpu in verdicts:
+        print(f"{ident} {unit} {kind} {verdict} {seconds:.0f} s wall, {cpu:.0f} s CPU of the test")
 
-    survivors = [ident for ident, _, _, verdict, _ in verdicts
+    survivors = [ident for ident, _, _, verdict, _, _ in verdicts
                  if verdict not in ("killed", "proved", "waived")]
     print(f"mutants: {len(verdicts) - len(survivors)} killed or accepted of {len(verdicts)}; "
           f"not killed: {' '.join(survivors) or 'none'}")
