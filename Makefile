@@ -56,7 +56,8 @@ CASES    := $(shell awk -F'[\#]' '{ split($$1, name, " "); split($$2, note, " ")
               $(CASE_LISTS) | sort -g -r -s -k1,1 | cut -d" " -f2)
 RESULTS  := $(OUT)/results.txt
 
-.PHONY: all lint test test_full elab unit case model results coverage ci mutants sksc_full synth \
+.PHONY: all lint test test_full elab unit case model results coverage ci ci-large ci-small ci-formal \
+        ci-mutants mutants sksc_full synth \
         synth-all pnr pnr-all stream2000 formal print-params clean FORCE
 
 all: test
@@ -77,9 +78,13 @@ lint:
 # boxes with the ports of their models.
 MACROS   := $(basename $(notdir $(sort $(wildcard dv/macro/fake*.v))))
 
+# ELAB_WRAP_<build> goes in front of Yosys, for a memory cap or job queue,
+# because the large build takes about 4 GB
+ELAB_WRAP ?= $(ELAB_WRAP_$(BUILD))
+
 elab:
 	@mkdir -p $(OUT)
-	yosys -q -l $(OUT)/elab.log -p "read_slang -Irtl/include $(SPARAMS) -f rtl/bxm.f \
+	$(ELAB_WRAP) yosys -q -l $(OUT)/elab.log -p "read_slang -Irtl/include $(SPARAMS) -f rtl/bxm.f \
 	  $(sort $(wildcard dv/macro/*.v)) $(addprefix --blackboxed-module ,$(MACROS)) --top $(TOP); \
 	  hierarchy -check -top $(TOP); proc; select -assert-none t:\$$dlatch t:\$$adlatch t:\$$sr; \
 	  check -assert"
@@ -123,13 +128,16 @@ LANE_FLOOR := $(if $(filter $(LANE_CASES),$(C)),+min_lane_use=75)
 CASE_SEED = $(or $(patsubst seed%,%,$(filter seed%,$(lastword $(subst _, ,$(C))))),$(SEED))
 
 # A testbench without counters has its own folder, so COVERAGE=0 never
-# leaves a binary that make coverage would take for a counted one
+# leaves a binary that make coverage would take for a counted one.
+# TB_WRAP_<build> goes in front of that build's testbench build, for a job
+# queue or a memory cap.
 TB       := $(OUT)/tb$(if $(COVFLAGS),,-plain)
+TB_WRAP  ?= $(TB_WRAP_$(BUILD))
 
 $(TB)/sim: $(wildcard rtl/*/*.v rtl/include/*.vh dv/tb/*.sv dv/tb/*.vlt dv/sva/*.sv dv/macro/*.v) rtl/bxm.f \
            dv/tb/files.f
 	@mkdir -p $(TB) $(TIMES)
-	$(call TIMED_CHECK,tb_build) verilator $(VFLAGS) $(GPARAMS) $(RAMFLAGS) $(TB_COVFLAGS) -f rtl/bxm.f -f dv/tb/files.f --top-module bxm_tb \
+	$(call TIMED_CHECK,tb_build) $(TB_WRAP) verilator $(VFLAGS) $(GPARAMS) $(RAMFLAGS) $(TB_COVFLAGS) -f rtl/bxm.f -f dv/tb/files.f --top-module bxm_tb \
 	  -Mdir $(TB) -o sim > $(OUT)/tb.build.log 2>&1 || (tail -30 $(OUT)/tb.build.log; exit 1)
 
 case: $(TB)/sim
@@ -170,7 +178,7 @@ VERDICT   = then echo "PASS $(1) $(BUILD)"; else echo "FAIL $(1) $(BUILD)"; fi >
 # Wall-clock and CPU seconds of one check, children included, kept in
 # $(OUT)/times and listed costliest first in $(OUT)/times.txt
 TIMES    := $(OUT)/times
-TIMED_CHECK = mkdir -p $(TIMES) && /usr/bin/time -f "%e %U %S" -o $(TIMES)/$(1)
+TIMED_CHECK = mkdir -p $(TIMES) && /usr/bin/time -f "%e %U %S %M" -o $(TIMES)/$(1)
 
 $(RESDIR)/lint: FORCE
 	@mkdir -p $(RESDIR); if $(call TIMED_CHECK,lint) $(MAKE) --no-print-directory lint > $(OUT)/lint.log 2>&1; $(call VERDICT,lint)
@@ -206,15 +214,18 @@ MODEL_CHECK  := $(if $(filter small,$(BUILD)),$(RESDIR)/model)
 
 # Every check of one build, PAR at a time, gathered into one file. The
 # testbench build is started first because it is the longest single job.
+# make ci clears RESULTS_JOBS, so both builds draw on its one job pool.
+RESULTS_JOBS ?= -j $(PAR)
+
 results:
 	@rm -rf $(RESDIR) $(TIMES) && mkdir -p $(RESDIR) $(TIMES)
 	@for list in $(CASE_LISTS); do test -f $$list || echo "FAIL $$list $(BUILD)" >> $(RESDIR)/case_lists; done
-	@$(MAKE) --no-print-directory -k -j $(PAR) $(TB)/sim $(RESDIR)/lint $(RESDIR)/elab $(MODEL_CHECK) \
+	@$(MAKE) --no-print-directory -k $(RESULTS_JOBS) $(TB)/sim $(RESDIR)/lint $(RESDIR)/elab $(MODEL_CHECK) \
 	  $(UNIT_CHECKS) $(addprefix $(RESDIR)/top_,$(CASES)) > /dev/null 2>&1 || true
 	@test -f $(RESDIR)/top_$(firstword $(CASES)) || echo "FAIL tb_build $(BUILD)" > $(RESDIR)/tb_build
 	@cat $(RESDIR)/* > $(RESULTS)
 	@for check in $(TIMES)/*; do tail -1 $$check | awk -v name=$${check##*/} \
-	  '{ printf "%-36s %8.1f s wall %8.1f s CPU\n", name, $$1, $$2 + $$3 }'; done | sort -k5 -g -r > $(OUT)/times.txt
+	  '{ printf "%-36s %8.1f s wall %8.1f s CPU %6.0f MB\n", name, $$1, $$2 + $$3, $$4 / 1024 }'; done | sort -k5 -g -r > $(OUT)/times.txt
 
 test: results
 	@$(PYTHON) dv/summary.py dv/known_fail.txt $(RESULTS)
@@ -243,25 +254,40 @@ coverage:
 TIMED = /usr/bin/time -f "%e %U %S" -o build/stage-$(1).time $(2); rc=$$?; \
   tail -1 build/stage-$(1).time | awk '{ printf "stage $(1): %.0f s wall, %.0f s CPU\n", $$1, $$2 + $$3 }'
 
+# Both builds, formal and the mutant table share one pool of PAR jobs, so
+# the two testbench builds overlap and the stages run side by side. Each
+# stage is timed on its own sub-make, which waits for all of its checks, so
+# its line holds that stage's own CPU time. Coverage reads both builds and
+# runs after them.
+#
 # A stage that ends without its results file, or fails without a FAIL
 # line, adds one, so a missing target or a crash never reads as a pass.
+CI_STAGES := large small formal mutants
+
 ci:
 	@mkdir -p build $(COV_OUT) build/formal
-	@$(call TIMED,large,$(MAKE) --no-print-directory BUILD=large results)
-	@$(call TIMED,small,$(MAKE) --no-print-directory BUILD=small results)
+	@rm -f build/formal/results.txt build/mutants.txt
+	@$(call TIMED,checks,$(MAKE) --no-print-directory -k -j $(PAR) $(addprefix ci-,$(CI_STAGES)))
 	@$(call TIMED,coverage,$(MAKE) --no-print-directory coverage > build/coverage.log 2>&1); \
 	  if [ ! -s $(COV_OUT)/results.txt ]; then echo "FAIL coverage_data coverage" > $(COV_OUT)/results.txt; fi
-	@rm -f build/formal/results.txt
-	@$(call TIMED,formal,$(MAKE) --no-print-directory formal > build/formal.log 2>&1); \
-	  if [ $$rc -ne 0 -o ! -s build/formal/results.txt ] && ! grep -qs '^FAIL' build/formal/results.txt; then \
-	    echo "FAIL formal formal" >> build/formal/results.txt; fi
-	@$(call TIMED,mutants,$(MAKE) --no-print-directory mutants > build/mutants.log 2>&1); \
-	  if [ $$rc -eq 0 ]; then echo "PASS mutants small"; else echo "FAIL mutants small"; fi > build/mutants.txt
 	@tail -1 build/mutants.log
 	@for build in large small; do echo "costliest checks, $$build build:"; \
 	  head -5 build/$$build/times.txt 2> /dev/null || echo "no times.txt for the $$build build"; done
 	@$(PYTHON) dv/summary.py dv/known_fail.txt build/large/results.txt build/small/results.txt \
 	  $(COV_OUT)/results.txt build/formal/results.txt build/mutants.txt
+
+# Stages of make ci
+ci-large ci-small: ci-%:
+	@$(call TIMED,$*,$(MAKE) --no-print-directory BUILD=$* results RESULTS_JOBS=)
+
+ci-formal:
+	@$(call TIMED,formal,$(MAKE) --no-print-directory formal > build/formal.log 2>&1); \
+	  if [ $$rc -ne 0 -o ! -s build/formal/results.txt ] && ! grep -qs '^FAIL' build/formal/results.txt; then \
+	    echo "FAIL formal formal" >> build/formal/results.txt; fi
+
+ci-mutants:
+	@$(call TIMED,mutants,$(MAKE) --no-print-directory mutants > build/mutants.log 2>&1); \
+	  if [ $$rc -eq 0 ]; then echo "PASS mutants small"; else echo "FAIL mutants small"; fi > build/mutants.txt
 
 # ----------------------------------------------------------------------------
 # Mutants: deliberate one-line faults, each run against its test on a copy
