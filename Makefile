@@ -134,10 +134,15 @@ CASE_SEED = $(or $(patsubst seed%,%,$(filter seed%,$(lastword $(subst _, ,$(C)))
 TB       := $(OUT)/tb$(if $(COVFLAGS),,-plain)
 TB_WRAP  ?= $(TB_WRAP_$(BUILD))
 
+# Verilator otherwise joins its C++ files into one file per compile job.
+# GCC at -Os takes more CPU time on a joined file than on its parts, and a
+# joined file cannot be spread over several cores.
+TB_VFLAGS := --output-groups 0
+
 $(TB)/sim: $(wildcard rtl/*/*.v rtl/include/*.vh dv/tb/*.sv dv/tb/*.vlt dv/sva/*.sv dv/macro/*.v) rtl/bxm.f \
            dv/tb/files.f
 	@mkdir -p $(TB) $(TIMES)
-	$(call TIMED_CHECK,tb_build) $(TB_WRAP) verilator $(VFLAGS) $(GPARAMS) $(RAMFLAGS) $(TB_COVFLAGS) -f rtl/bxm.f -f dv/tb/files.f --top-module bxm_tb \
+	$(call TIMED_CHECK,tb_build) $(TB_WRAP) verilator $(VFLAGS) $(TB_VFLAGS) $(GPARAMS) $(RAMFLAGS) $(TB_COVFLAGS) -f rtl/bxm.f -f dv/tb/files.f --top-module bxm_tb \
 	  -Mdir $(TB) -o sim > $(OUT)/tb.build.log 2>&1 || (tail -30 $(OUT)/tb.build.log; exit 1)
 
 case: $(TB)/sim
