@@ -79,7 +79,7 @@ lint:
 MACROS   := $(basename $(notdir $(sort $(wildcard dv/macro/fake*.v))))
 
 # ELAB_WRAP_<build> goes in front of Yosys, for a memory cap or job queue,
-# because the large build takes about 4 GB
+# because the large build can pass 2 GB
 ELAB_WRAP ?= $(ELAB_WRAP_$(BUILD))
 
 elab:

@@ -131,13 +131,19 @@ Figures name the make target that measured them.
    * - Per-landing CI time above its aim
      - ``.ci/run`` is meant to take about half an hour on 8 cores and at
        most about 60 CPU-minutes, so that a two-core machine finishes well
-       inside the landing limit. On a clean clone of the merged tree it
-       took 52.6 minutes and 181.3 CPU-minutes (large 76.5, small 66.2,
-       mutants 37.2, ``.ci/run`` stage lines), on 8 cores that also ran a
-       layout. The coverage counters make every simulation and both
-       testbench builds dearer (2,388 and 1,217 CPU-s for the two builds),
-       and the large and small stages run one after the other, so the
-       wall-clock time is set by the two testbench builds in series.
+       inside the landing limit. The last complete run, on a clean clone
+       of the merged tree, took 52.6 minutes and 181.3 CPU-minutes (large
+       76.5, small 66.2, mutants 37.2, ``.ci/run`` stage lines), on 8 cores
+       that also ran a layout. The stages now run side by side on one job
+       pool, and the testbench builds no longer join their C++ files.
+       The small testbench build then took 990 CPU-s against 1,217
+       before, both on a loaded machine (tb_build of the small build).
+       No complete ``make ci`` has been run since,
+       so the present total is not known. The testbench builds with
+       coverage counters remain the largest item, nearly all of it GCC at
+       ``-Os`` on the per-cycle code. The mutant stage took 2,141 CPU-s
+       without counters against 2,229 with them, and in that run the
+       equivalence proof of M24 ran out of its wall-clock limit.
    * - Cover points missed in the per-landing runs
      - ``make coverage`` in ``.ci/run``, over the unit benches and the
        per-landing cases of both builds, missed 51 cover points. In

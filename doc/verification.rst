@@ -1375,15 +1375,17 @@ process of a proof may use 600 s of CPU time, and the proof 1,800 s of
 wall-clock time, so that load on the machine does not decide the
 outcome. A proof that runs out of either counts as unproved.
 
-Every copy compiles through the ccache folder of the repository, with
-the optimization that ``make test`` uses for the same bench. The C++ of
-each unit bench is then compiled once, by ``make test`` or by the first
-row of that bench, and a mutant build compiles only the files that its
-fault changes. The large build's benches are not built in a landing,
-so the large sksc bench of row M20 starts from an empty cache. One row
-of each bench runs ahead of the others to fill the cache. ``MUTANT_WORKERS`` rows run at a time, by default half
-of ``PAR`` rounded up, each with two compile jobs. The verdict line of
-each row gives its wall-clock seconds, build and test together.
+A mutant copy is built without coverage counters (``COVERAGE=0``),
+because no report reads its data and the counters slow both its
+compile and its run. It keeps the optimization that ``make test`` uses
+for the same bench. Every copy compiles through the ccache folder of
+the repository, so the C++ of each unit bench is compiled in full once,
+by the first row of that bench, and a later mutant build compiles only
+the files that its fault changes. One row of each bench runs ahead of
+the others to fill the cache. ``MUTANT_WORKERS`` rows run at a time, by
+default half of ``PAR`` rounded up, each with two compile jobs. The
+verdict line of each row gives its wall-clock seconds, build and test
+together, and the CPU seconds of its build and test.
 
 5.4 Coverage
 ------------
@@ -1419,10 +1421,18 @@ was hit in any instance.
 In the testbench build, ``dv/tb/coverage.vlt`` turns the counters off in
 the lane leaves (bxm_barrett, bxm_mul, bxm_modadd, bxm_modsub,
 bxm_mulred, the NTT butterfly and the lanes of bxm_bconv, bxm_mmul and
-bxm_ksw), in ``bxm_ntt_defs.vh`` and in bxm_cmd_set, whose loop bodies
-run in every cycle. With them counted, a top-level case took twice the
-CPU time. The figures of these files come from the unit benches, which
-instantiate them.
+bxm_ksw), in bxm_ntt_lanes and ``bxm_ntt_defs.vh`` and in bxm_cmd_set,
+whose loop bodies run in every cycle. With them counted, a top-level
+case took twice the CPU time. The figures of these files come from the
+unit benches, which instantiate them. Note that the functions of
+``bxm_ntt_defs.vh`` are counted in the module that includes them,
+whatever the exclusion of the include says. Excluding the include alone
+left 70 counters in the NTT lanes of the small build, so bxm_ntt_lanes
+is excluded as a whole. The include's 56 counters in bxm_ntt_port,
+bxm_ntt_table and bxm_ntt_twiddle remain. The testbench files
+that hold no cover point (``bxm_tb``, the memory model, the AXI4-Lite
+master and the checkers ``bxm_axil_checker`` and ``bxm_top_sva``) carry
+no counters either, because no report reads their lines.
 
 An exclusion is allowed only for code that no input can reach, such as
 the default arm of a complete case. Each one is a line of
@@ -1435,13 +1445,41 @@ elaborated, because only localparams call them.
 5.5 CI
 ------
 
-``make ci`` runs five stages in order: the per-landing checks of the
-large build, those of the small build, ``make coverage``,
-``make formal`` and ``make mutants``. It prints one line per stage with
-the stage's wall-clock and CPU seconds, children included, the five
-costliest checks of each build from ``times.txt``, then each failure and
-the totals. ``.ci/run`` prints the same line for its package
-installation. The measured results are kept in the README.
+``make ci`` runs five stages: the per-landing checks of the large
+build, those of the small build, ``make formal``, ``make mutants`` and
+``make coverage``. The first four run side by side and draw on one pool
+of ``PAR`` jobs, so the two testbench builds overlap and a core left
+idle by one stage is taken by another. Coverage reads the data of both
+builds and runs after them. Each stage is timed on its own sub-make,
+which waits for every check of that stage, so its line gives the
+stage's own wall-clock span and CPU seconds, children included, even
+though the spans overlap. A ``checks`` line gives the four together.
+The run then prints the five costliest checks of each build from
+``times.txt``, each failure and the totals. ``.ci/run`` prints the same
+line for its package installation. The measured results are kept in
+the README.
+
+Every make and Verilator build below ``make ci`` takes its compile jobs
+from that pool, the testbench builds included, so ``JOBS`` sets only
+Verilator's own threads there. Only the first job of each mutant worker
+runs beside the pool, which puts about ``MUTANT_WORKERS`` - 1 jobs more
+than ``PAR`` on the machine while the mutant stage runs. Each check of
+``times.txt`` also gives its peak memory, that of its largest process.
+``TB_WRAP_<build>`` and ``ELAB_WRAP_<build>`` are put in front of the
+testbench build and of Yosys in ``make elab``, to pass a build through
+a job queue or a memory cap, because the elaboration of the large build
+can pass 2 GB.
+
+The testbench build passes ``--output-groups 0`` to Verilator. By
+default Verilator joins its C++ files into one file per compile job,
+and GCC then compiles each joined file of per-cycle code at ``-Os`` as
+one process. With three compile jobs such a file held about 9 MB of
+C++ on the small build and 22 MB on the large one, took more CPU time
+than its parts compiled one by one, and left the other cores idle while
+it ran. The files of constructors and coverage registration compile at
+``-O0`` and cost little, so the per-cycle code at ``-Os`` is nearly all
+of a testbench build. A case runs at the same speed with the files
+compiled apart. The figures are in the README.
 
 Each stage leaves a results file of ``PASS name build`` and
 ``FAIL name build`` lines, which ``dv/summary.py`` reads with the
@@ -1456,9 +1494,9 @@ seconds of generation and simulation on one core. A listed time orders
 the run and nothing else, and a case without one runs first. A case
 adds its own CPU time to its build's stage and about a second of
 coverage merging, and it adds no testbench build. A third build joins
-``make ci`` as one more stage line and one more results file given to
-``dv/summary.py`` and ``COV_BUILDS``, and it adds a testbench build of
-its own.
+``make ci`` as one more entry of ``CI_STAGES`` and one more results file
+given to ``dv/summary.py`` and ``COV_BUILDS``, and it adds a testbench
+build of its own.
 
 
 5.6 Reduced build

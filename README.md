@@ -72,9 +72,11 @@ make ci
 ```
 
 `make ci` runs five stages: the per-landing checks of the large build,
-those of the small build, coverage, formal and the mutant table on the
-small build. It prints the wall-clock and CPU seconds of each stage, the
-five costliest checks of each build and one line with the totals. Tests
+those of the small build, formal, the mutant table on the small build
+and coverage. The first four run side by side on one pool of `PAR`
+jobs, and coverage follows them. It prints the wall-clock and CPU
+seconds of each stage and of the four together, the five costliest
+checks of each build and one line with the totals. Tests
 listed in dv/known_fail.txt are reported but do not fail the run; each
 is explained in doc/known_issues.rst. A release also runs
 `make test_full BUILD=large`, `make test_full BUILD=small` and
@@ -84,7 +86,7 @@ is explained in doc/known_issues.rst. A release also runs
 `make formal`, whose proof models have their own small sizes and take
 no `BUILD`. Checks run one per core by default, and `PAR=<n>` sets
 another count. Every run of `make test` writes the wall-clock and CPU
-seconds of each check to `build/<build>/times.txt`.
+seconds and the peak memory of each check to `build/<build>/times.txt`.
 
 Every simulation is built with Verilator's line, branch and cover-point
 counters, so the runs of `make test` are also the coverage runs.
@@ -138,6 +140,42 @@ doc/known_issues.rst. The testbench builds with counters took 2,388
 CPU-s (large) and 1,217 CPU-s (small), most of it in the C++ compiler,
 and the longest simulation was stream_mix on the large build at 365
 CPU-s.
+
+The stages of `make ci` now run side by side on one job pool, the
+testbench builds compile each generated C++ file on its own rather than
+joined into one file per compile job, mutant copies are built without
+coverage counters, and the NTT lanes and the testbench files without
+cover points carry no counters (doc/verification.rst, section 5.5). No
+complete `make ci` has been run since these changes. The figures
+measured on them are given below. They were taken with `PAR=4` and
+`JOBS=3` on 8 cores that carried 19 to 42 runnable jobs of other work,
+with the large build's testbench and elaboration behind shared job
+queues, so the wall-clock times are long and the CPU times are
+inflated. The large stage did not complete, because its elaboration
+waited more than an hour for the queue, and its testbench build was
+stopped (see below).
+
+| Check | Before | After | Measured by |
+|---|---|---|---|
+| Small testbench build | 1,217 CPU-s, joined files | 990 CPU-s, 2,223 s wall, 850 MB | `make build/<out>/tb/sim BUILD=small JOBS=3` (tb_build) |
+| The nine C++ files of one joined file, small build | 491 CPU-s or more, joined, in 36 min wall | 307 CPU-s for eight of the nine, each on its own | CPU time of each compiler process, sampled every 10 to 15 s |
+| ctmul_n4096_l4, simulation, same case folder, run side by side | 28.1 CPU-s | 27.6 CPU-s | the testbench binary run on one case folder |
+| Coverage points of the small testbench (increments in the per-cycle code) | 10,080 (15,739) | 8,750 (11,779) | the generated C++ |
+| Unit benches, all 15 | 1,100 CPU-s | 956 CPU-s | `make ci` (small stage, unit_*) |
+| Mutant stage | 2,229 CPU-s, 582 s wall | 2,141 CPU-s, 5,140 s wall, two workers | `make ci` (stage mutants) |
+| Formal stage | 44 CPU-s, 16 s wall | 68 CPU-s, 144 s wall | `make ci` (stage formal) |
+
+In the joined testbench build with `JOBS=3`, each of the three joined
+files of per-cycle code held about 9 MB of C++ on the small build and
+22 MB on the large one, and each was one compiler process at `-Os`. The
+first such file of the small build took 36 minutes, and the first of the
+large build had used 474 CPU-s and was still compiling when the run was
+stopped. The files of the constructors and coverage registration
+(`__Slow`) compile at `-O0` and took 1 to 10 CPU-s each, so the per-cycle
+code at `-Os` is nearly all of the compile time. The costliest file
+compiled on its own took 148 CPU-s. The mutant rows were all killed or
+accepted except M24, whose equivalence proof passed in the last clean
+run but ran out of its 1,800 s of wall-clock time under this load.
 
 The cost of the coverage counters was measured on the small build,
 from the checks of `make test BUILD=small PAR=3` and from single runs of
