@@ -1475,11 +1475,11 @@ default Verilator joins its C++ files into one file per compile job,
 and GCC then compiles each joined file of per-cycle code at ``-Os`` as
 one process. With three compile jobs such a file held about 9 MB of
 C++ on the small build and 22 MB on the large one, took more CPU time
-than its parts compiled one by one, and left the other cores idle while
-it ran. The files of constructors and coverage registration compile at
-``-O0`` and cost little, so the per-cycle code at ``-Os`` is nearly all
-of a testbench build. A case runs at the same speed with the files
-compiled apart. The figures are in the README.
+than its parts compiled one by one, and could not be spread over more
+than one core. The files of constructors and coverage registration
+compile at ``-O0`` and cost little, so the per-cycle code at ``-Os`` is
+nearly all of a testbench build. The case measured on both testbenches
+ran at the same speed. The figures are in the README.
 
 Each stage leaves a results file of ``PASS name build`` and
 ``FAIL name build`` lines, which ``dv/summary.py`` reads with the
