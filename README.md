@@ -147,7 +147,8 @@ joined into one file per compile job, mutant copies are built without
 coverage counters, and the NTT lanes and the testbench files without
 cover points carry no counters (doc/verification.rst, section 5.5). No
 complete `make ci` has been run since these changes. The figures
-measured on them are given below. They were taken with `PAR=4` and
+measured on them are given below, beside those of the last clean run
+(`.ci/run`, its stage lines and `times.txt`) where one exists. They were taken with `PAR=4` and
 `JOBS=3` on 8 cores that carried 19 to 42 runnable jobs of other work,
 with the large build's testbench and elaboration behind shared job
 queues, so the wall-clock times are long and the CPU times are
