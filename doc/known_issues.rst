@@ -142,8 +142,9 @@ Figures name the make target that measured them.
        so the present total is not known. The testbench builds with
        coverage counters remain the largest item, nearly all of it GCC at
        ``-Os`` on the per-cycle code. The mutant stage took 2,141 CPU-s
-       without counters against 2,229 with them, and in that run the
-       equivalence proof of M24 ran out of its wall-clock limit.
+       without counters against 2,229 with them. In that run the
+       equivalence proof of M24 ran out of its wall-clock limit, and it
+       passed when M24 was run again alone.
    * - Cover points missed in the per-landing runs
      - ``make coverage`` in ``.ci/run``, over the unit benches and the
        per-landing cases of both builds, missed 51 cover points. In

@@ -175,8 +175,9 @@ stopped. The files of the constructors and coverage registration
 (`__Slow`) compile at `-O0` and took 1 to 10 CPU-s each, so the per-cycle
 code at `-Os` is nearly all of the compile time. The costliest file
 compiled on its own took 148 CPU-s. The mutant rows were all killed or
-accepted except M24, whose equivalence proof passed in the last clean
-run but ran out of its 1,800 s of wall-clock time under this load.
+accepted except M24, whose equivalence proof ran out of its 1,800 s of
+wall-clock time under this load. Run again alone
+(`dv/mutants/run.py small M24`), M24 was proved in 418 s.
 
 The cost of the coverage counters was measured on the small build,
 from the checks of `make test BUILD=small PAR=3` and from single runs of
