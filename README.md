@@ -159,7 +159,7 @@ stopped (see below).
 | Check | Before | After | Measured by |
 |---|---|---|---|
 | Small testbench build | 1,217 CPU-s, joined files | 990 CPU-s, 2,223 s wall, 850 MB | `make build/<out>/tb/sim BUILD=small JOBS=3` (tb_build) |
-| The nine C++ files of one joined file, small build | 491 CPU-s or more, joined, in 36 min wall | 307 CPU-s for eight of the nine, each on its own | CPU time of each compiler process, sampled every 10 to 15 s |
+| The nine C++ files of one joined file, small build | 491 CPU-s or more, joined, in 36 min wall | 307 CPU-s for eight of the nine, each on its own, six of them as generated with the earlier counter exclusions | CPU time of each compiler process, sampled every 10 to 15 s |
 | ctmul_n4096_l4, simulation, same case folder, run side by side | 28.1 CPU-s | 27.6 CPU-s | the testbench binary run on one case folder |
 | Coverage points of the small testbench (increments in the per-cycle code) | 10,080 (15,739) | 8,750 (11,779) | the generated C++ |
 | Unit benches, all 15 | 1,100 CPU-s | 956 CPU-s | `make ci` (small stage, unit_*) |
