@@ -95,6 +95,40 @@ Code Name     Operation
 FWD_RED takes key-switch digits, which are below 2^36 but not yet
 reduced modulo the target prime. FWD_LIFT reads t from the slot.
 
+Each pass moves batches of 32 rows from the scratchpad into a local
+buffer, runs its stages there and writes the batch back. There are two
+buffers, one for the butterflies and one for the scratchpad port, and
+each holds two copies of a batch. A stage reads one copy and writes the
+other. The two rows of a butterfly beat always fall in different banks,
+so every buffer is built from two ``bxm_ram_tp`` register files of 32
+words, and each bank sees at most one read and one write per cycle.
+
+Every stage reads the pair (k, k + E/2) of its group and writes the pair
+(2k, 2k + 1), for groups of E elements. Operands and results therefore
+move between lanes by one of the fixed patterns below, chosen per beat,
+and no crossbar is needed.
+
+======================== ============================ ==========================
+Beat                     Operands of lane j           Result slot j of rows a, b
+======================== ============================ ==========================
+Forward, E >= 2 LANES    a[j], b[j]                   pairs
+Forward, E = LANES       split                        pairs
+Inverse, E >= 2 LANES    pairs                        u[j], v[j]
+Inverse, E = LANES       pairs                        split
+N^-1 scaling             a[j]                         u[j]
+======================== ============================ ==========================
+
+In a pairs pattern, lane j of the lower half uses slots 2j and 2j + 1 of
+row a and lane j of the upper half those of row b. In a split pattern
+the lower half of the lanes works on row a and the upper half on row b,
+each half with its own group of LANES elements. E = LANES occurs only in
+the large build at N = 4,096.
+
+The twiddle of lane j in stage s uses base-table entry k mod 2^s. Up to
+stage log2 LANES this is a fixed entry of each lane, and above it the
+beat selects one of at most four, so a twiddle lane picks its entry by
+stage and never from the whole table.
+
 2.2 bxm_mmul
 ------------
 

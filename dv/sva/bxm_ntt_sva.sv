@@ -104,65 +104,97 @@ bind bxm_ntt bxm_ntt_sva #(
 );
 
 // ----------------------------------------------------------------------------
-// Batch buffer: one access per RAM and cycle
+// Batch buffer: one read and one write per bank, never of the same row
 // ----------------------------------------------------------------------------
 module bxm_ntt_buffer_sva (
     input logic       clk,
     input logic       load_valid,
+    input logic       load_buffer,
+    input logic [4:0] load_row,
+    input logic [1:0] load_logc,
     input logic       store_valid,
+    input logic       store_buffer,
+    input logic       store_copy,
+    input logic [4:0] store_row,
     input logic       read_valid,
     input logic       read_two,
+    input logic       read_buffer,
+    input logic       read_copy,
+    input logic [1:0] read_logc,
+    input logic [4:0] read_row_a,
+    input logic [4:0] read_row_b,
     input logic       write_valid,
     input logic       write_two,
-    input logic [4:0] load_ram,
-    input logic [4:0] store_ram,
-    input logic [4:0] read_ram_a,
-    input logic [4:0] read_ram_b,
-    input logic [4:0] write_ram_a,
-    input logic [4:0] write_ram_b
+    input logic       write_buffer,
+    input logic       write_copy,
+    input logic [1:0] write_logc,
+    input logic [4:0] write_row_a,
+    input logic [4:0] write_row_b
 );
 
-  function automatic bit clash;
-    input logic [5:0] active;
-    input logic [4:0] ram[6];
-    clash = 1'b0;
-    for (int i = 0; i < 6; i++) begin
-      for (int j = i + 1; j < 6; j++) begin
-        if (active[i] && active[j] && (ram[i] == ram[j])) clash = 1'b1;
-      end
-    end
+  // Bank of a row, written out again so that each row is checked on its own
+  function automatic logic bank_of;
+    input logic [4:0] row;
+    input logic [1:0] logc;
+    bank_of = row[0] ^ ((logc == 2'd2) ? row[2] : (logc == 2'd1) ? row[1] : 1'b0);
   endfunction
 
-  logic [5:0] active;
-  logic [4:0] ram    [6];
+  // Rows of a beat in both banks
+  a_read_banks: assert property (@(posedge clk)
+    read_valid && read_two |-> bank_of(read_row_a, read_logc) != bank_of(read_row_b, read_logc));
+  a_write_banks: assert property (@(posedge clk)
+    write_valid && write_two |-> bank_of(write_row_a, write_logc) != bank_of(write_row_b, write_logc));
 
-  assign active = {store_valid, read_valid && read_two, read_valid, load_valid,
-                   write_valid && write_two, write_valid};
-  assign ram[0] = write_ram_a;
-  assign ram[1] = write_ram_b;
-  assign ram[2] = load_ram;
-  assign ram[3] = read_ram_a;
-  assign ram[4] = read_ram_b;
-  assign ram[5] = store_ram;
+  // The port and the butterflies work on different buffers
+  a_one_writer: assert property (@(posedge clk)
+    !(load_valid && write_valid && (load_buffer == write_buffer)));
+  a_one_reader: assert property (@(posedge clk)
+    !(store_valid && read_valid && (store_buffer == read_buffer)));
 
-  a_one_access: assert property (@(posedge clk) !clash(active, ram));
+  // No row is read in the cycle it is written
+  logic [6:0] read_a;
+  logic [6:0] read_b;
+  logic [6:0] write_a;
+  logic [6:0] write_b;
+
+  assign read_a  = {read_buffer, read_copy, read_row_a};
+  assign read_b  = {read_buffer, read_copy, read_row_b};
+  assign write_a = {write_buffer, write_copy, write_row_a};
+  assign write_b = {write_buffer, write_copy, write_row_b};
+
+  a_read_not_written: assert property (@(posedge clk)
+    read_valid && write_valid |->
+      (read_a != write_a) && !(write_two && (read_a == write_b)) &&
+      !(read_two && ((read_b == write_a) || (write_two && (read_b == write_b)))));
+  a_store_not_written: assert property (@(posedge clk)
+    store_valid && load_valid |-> {store_buffer, store_copy, store_row} != {load_buffer, 1'b0, load_row});
 
 endmodule
 
 bind bxm_ntt_buffer bxm_ntt_buffer_sva u_bxm_ntt_buffer_sva (
-    .clk        (clk),
-    .load_valid (load_valid),
-    .store_valid(store_valid),
-    .read_valid (read_valid),
-    .read_two   (read_two),
-    .write_valid(write_valid),
-    .write_two  (write_two),
-    .load_ram   (load_ram),
-    .store_ram  (store_ram),
-    .read_ram_a (read_ram_a),
-    .read_ram_b (read_ram_b),
-    .write_ram_a(write_ram_a),
-    .write_ram_b(write_ram_b)
+    .clk         (clk),
+    .load_valid  (load_valid),
+    .load_buffer (load_buffer),
+    .load_row    (load_row),
+    .load_logc   (load_logc),
+    .store_valid (store_valid),
+    .store_buffer(store_buffer),
+    .store_copy  (store_copy),
+    .store_row   (store_row),
+    .read_valid  (read_valid),
+    .read_two    (read_two),
+    .read_buffer (read_buffer),
+    .read_copy   (read_copy),
+    .read_logc   (read_logc),
+    .read_row_a  (read_row_a),
+    .read_row_b  (read_row_b),
+    .write_valid (write_valid),
+    .write_two   (write_two),
+    .write_buffer(write_buffer),
+    .write_copy  (write_copy),
+    .write_logc  (write_logc),
+    .write_row_a (write_row_a),
+    .write_row_b (write_row_b)
 );
 
 // ----------------------------------------------------------------------------

@@ -1,5 +1,5 @@
 // ============================================================================
-// bxm_ntt_buffer.v : banked batch buffers between scratchpad and butterflies
+// bxm_ntt_buffer.v : batch buffers between scratchpad and butterflies
 // ============================================================================
 `include "bxm_defs.vh"
 
@@ -43,45 +43,47 @@ module bxm_ntt_buffer #(
 );
 
   localparam integer ROW_W = LANES * `BXM_MW;
-  localparam integer RAMS = 32;
+  localparam integer RAMS = 4;
+  localparam integer DEPTH = 32;
 
   // --------------------------------------------------------------------------
   // Row placement
   // --------------------------------------------------------------------------
-  // A batch of 32 rows has two copies, written and read on alternate stages.
-  // Each copy is split into four partitions of four beats, and each partition
-  // into two banks, so the two rows of one butterfly beat sit in different
-  // banks and a beat read never meets the write of the beat issued 11 cycles
-  // earlier. Every RAM therefore sees at most one access per cycle.
-  function automatic [4:0] ram_of;
-    input buffer;
-    input copy;
-    input [4:0] row;
+  // Each buffer holds two copies of a 32-row batch in two register-file
+  // banks, one per row of a butterfly beat. A stage reads one copy and
+  // writes the other, so a bank sees at most one read and one write per
+  // cycle, and the port only reaches the buffer the butterflies leave free.
+  function automatic bank_of;
+    input [2:0] row;
     input [1:0] logc;
-    reg bank;
     begin
-      bank   = row[0] ^ ((logc == 2'd2) ? row[2] : (logc == 2'd1) ? row[1] : 1'b0);
-      ram_of = {buffer, copy, row[4:3], bank};
+      bank_of = row[0] ^ ((logc == 2'd2) ? row[2] : (logc == 2'd1) ? row[1] : 1'b0);
     end
   endfunction
 
-  wire [4:0] load_ram = ram_of(load_buffer, 1'b0, load_row, load_logc);
-  wire [4:0] store_ram = ram_of(store_buffer, store_copy, store_row, store_logc);
-  wire [4:0] read_ram_a = ram_of(read_buffer, read_copy, read_row_a, read_logc);
-  wire [4:0] read_ram_b = ram_of(read_buffer, read_copy, read_row_b, read_logc);
-  wire [4:0] write_ram_a = ram_of(write_buffer, write_copy, write_row_a, write_logc);
-  wire [4:0] write_ram_b = ram_of(write_buffer, write_copy, write_row_b, write_logc);
+  wire load_bank = bank_of(load_row[2:0], load_logc);
+  wire store_bank = bank_of(store_row[2:0], store_logc);
+  wire read_bank_a = bank_of(read_row_a[2:0], read_logc);
+  wire write_bank_a = bank_of(write_row_a[2:0], write_logc);
 
-  reg  [4:0] store_ram_reg;
-  reg  [4:0] read_ram_a_reg;
-  reg  [4:0] read_ram_b_reg;
+  // Words of each bank
+  wire [4:0] write_word_0 = write_bank_a ? {write_copy, write_row_b[4:1]} :
+                                           {write_copy, write_row_a[4:1]};
+  wire [4:0] write_word_1 = write_bank_a ? {write_copy, write_row_a[4:1]} :
+                                           {write_copy, write_row_b[4:1]};
+  wire [4:0] read_word_0 = read_bank_a ? {read_copy, read_row_b[4:1]} : {read_copy, read_row_a[4:1]};
+  wire [4:0] read_word_1 = read_bank_a ? {read_copy, read_row_a[4:1]} : {read_copy, read_row_b[4:1]};
+  wire [ROW_W-1:0] write_data_0 = write_bank_a ? write_data_b : write_data_a;
+  wire [ROW_W-1:0] write_data_1 = write_bank_a ? write_data_a : write_data_b;
+
+  reg [1:0] store_ram_reg;
+  reg [1:0] read_ram_reg;
 
   // The store row is held until the next store read, the operands are used
   // in the cycle after their read only
   always @(posedge clk) begin
-    if (store_valid) store_ram_reg <= store_ram;
-    read_ram_a_reg <= read_ram_a;
-    read_ram_b_reg <= read_ram_b;
+    if (store_valid) store_ram_reg <= {store_buffer, store_bank};
+    read_ram_reg <= {read_buffer, read_bank_a};
   end
 
   // --------------------------------------------------------------------------
@@ -92,33 +94,43 @@ module bxm_ntt_buffer #(
   genvar ram;
   generate
     for (ram = 0; ram < RAMS; ram = ram + 1) begin : g_ram
-      wire hit_write_a = write_valid && (write_ram_a == ram);
-      wire hit_write_b = write_valid && write_two && (write_ram_b == ram);
-      wire hit_load = load_valid && (load_ram == ram);
-      wire hit_read_a = read_valid && (read_ram_a == ram);
-      wire hit_read_b = read_valid && read_two && (read_ram_b == ram);
-      wire hit_store = store_valid && (store_ram == ram);
-      wire [1:0] address = hit_write_a ? write_row_a[2:1] : hit_write_b ? write_row_b[2:1] :
-                           hit_load ? load_row[2:1] : hit_read_a ? read_row_a[2:1] :
-                           hit_read_b ? read_row_b[2:1] : store_row[2:1];
-      wire [ROW_W-1:0] data = hit_write_a ? write_data_a : hit_write_b ? write_data_b : load_data;
+      localparam [0:0] BUFFER = (ram / 2 == 1);
+      localparam [0:0] BANK = (ram % 2 == 1);
 
-      bxm_ram_sp #(
+      wire beat_write = write_valid && (write_buffer == BUFFER) &&
+                        (write_two || (write_bank_a == BANK));
+      wire beat_read = read_valid && (read_buffer == BUFFER) && (read_two || (read_bank_a == BANK));
+      wire load_write = load_valid && (load_buffer == BUFFER) && (load_bank == BANK);
+      wire store_read = store_valid && (store_buffer == BUFFER) && (store_bank == BANK);
+      wire [4:0] beat_write_word = BANK ? write_word_1 : write_word_0;
+      wire [4:0] beat_read_word = BANK ? read_word_1 : read_word_0;
+      wire [ROW_W-1:0] beat_write_data = BANK ? write_data_1 : write_data_0;
+
+      bxm_ram_tp #(
           .WIDTH(ROW_W),
-          .DEPTH(4)
+          .DEPTH(DEPTH)
       ) u_ram (
-          .clk  (clk),
-          .en   (hit_write_a || hit_write_b || hit_load || hit_read_a || hit_read_b || hit_store),
-          .we   (hit_write_a || hit_write_b || hit_load),
-          .addr (address),
-          .wdata(data),
-          .rdata(ram_data[ram])
+          .clk    (clk),
+          .wr_en  (beat_write || load_write),
+          .wr_addr(beat_write ? beat_write_word : {1'b0, load_row[4:1]}),
+          .wr_data(beat_write ? beat_write_data : load_data),
+          .rd_en  (beat_read || store_read),
+          .rd_addr(beat_read ? beat_read_word : {store_copy, store_row[4:1]}),
+          .rd_data(ram_data[ram])
       );
     end
   endgenerate
 
+  // --------------------------------------------------------------------------
+  // Read data
+  // --------------------------------------------------------------------------
   assign store_data  = ram_data[store_ram_reg];
-  assign read_data_a = ram_data[read_ram_a_reg];
-  assign read_data_b = ram_data[read_ram_b_reg];
+  assign read_data_a = ram_data[read_ram_reg];
+  assign read_data_b = ram_data[{read_ram_reg[1], !read_ram_reg[0]}];
+
+  // Row b of a beat sits in the other bank
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire unused_ok = &{1'b0, read_row_b[0], write_row_b[0]};
+  /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

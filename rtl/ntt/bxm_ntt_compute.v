@@ -188,7 +188,6 @@ module bxm_ntt_compute #(
 
   // Pipeline taps
   wire       lanes_valid = op_valid_pipe_reg[TW_LAT-1];
-  wire [4:0] lanes_index = op_index_pipe_reg[TW_LAT-1];
   wire [1:0] lanes_mode = op_mode_pipe_reg[TW_LAT-1];
   wire [2:0] lanes_loge = op_loge_pipe_reg[TW_LAT-1];
   wire       write_valid_any = op_valid_pipe_reg[WB_LAT-1];
@@ -380,16 +379,13 @@ module bxm_ntt_compute #(
       .p           (lane_p_reg),
       .mu          (lane_mu_reg),
       .read_valid  (lanes_valid),
-      .read_index  (lanes_index),
       .read_mode   (lanes_mode),
       .read_loge   (lanes_loge),
       .read_data_a (read_data_a),
       .read_data_b (read_data_b),
       .twiddle     (twiddle),
-      .write_index (write_index),
       .write_mode  (write_mode),
       .write_loge  (write_loge),
-      .write_row_a (write_row_a),
       .write_data_a(write_data_a),
       .write_data_b(write_data_b)
   );

@@ -37,26 +37,6 @@ module bxm_ntt_twiddle #(
 
   `include "bxm_ntt_defs.vh"
 
-  // Function temporaries are plain integers holding narrow values
-  /* verilator lint_off UNUSEDSIGNAL */
-
-  // Index r = k mod 2^s into the base table
-  function automatic [5:0] twiddle_index;
-    input [4:0] op_index;
-    input [2:0] loge;
-    input [2:0] stage;
-    input integer lane;
-    integer e;
-    integer index;
-    begin
-      e = {29'd0, loge};
-      index = kappa_of({27'd0, op_index}, e, lane) & ((1 << (e - 1)) - 1) & ((1 << stage) - 1);
-      twiddle_index = index[5:0];
-    end
-  endfunction
-
-  /* verilator lint_on UNUSEDSIGNAL */
-
   wire [MW-1:0] seed_reg[0:SEEDS-1];
   wire [MW-1:0] base_reg[0:63];
 
@@ -80,14 +60,40 @@ module bxm_ntt_twiddle #(
   wire [MW-1:0] stride_scale = seed_reg[logn-4'd1-{1'b0, issue_stage}];
   wire          two_groups = (issue_gpb_log != 3'd0);
 
+  wire [   2:0] entry_stage = issue_scale ? 3'd7 : issue_stage;
+
   genvar lane;
+  genvar stage;
+  genvar beat;
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
-      wire [5:0] base_index = twiddle_index(issue_index, issue_loge, issue_stage, lane);
       wire high = two_groups && (lane >= LANES / 2);
       wire [MW-1:0] scale = issue_scale ? ninv : issue_stride ? stride_scale :
                             high ? group_scale_high : group_scale_low;
       wire unused_valid;
+
+      // Base entry k mod 2^s of pair k = c LANES + lane. Up to stage
+      // LOG_LANES it is a fixed entry of the lane, above it the beat c picks
+      // one of 2^(s - LOG_LANES). Stage 7 marks a scale beat, whose factor is
+      // one.
+      wire [MW-1:0] stage_entry[0:7];
+
+      for (stage = 0; stage < 8; stage = stage + 1) begin : g_stage
+        if (stage == 7) begin : g_scale
+          assign stage_entry[stage] = {{(MW - 1) {1'b0}}, 1'b1};
+        end else if (stage <= LOG_LANES) begin : g_fixed
+          assign stage_entry[stage] = base_reg[lane%(1<<stage)];
+        end else begin : g_beat
+          localparam integer BEATS = 1 << (stage - LOG_LANES);
+          wire [MW-1:0] beat_entry[0:BEATS-1];
+
+          for (beat = 0; beat < BEATS; beat = beat + 1) begin : g_entry
+            assign beat_entry[beat] = base_reg[beat*LANES+lane];
+          end
+
+          assign stage_entry[stage] = beat_entry[issue_index[stage-LOG_LANES-1:0]];
+        end
+      end
 
       bxm_mulred #(
           .MW(MW)
@@ -98,7 +104,7 @@ module bxm_ntt_twiddle #(
           .p        (p),
           .mu       (mu),
           .in_valid (1'b0),
-          .in_a     (issue_scale ? {{(MW - 1) {1'b0}}, 1'b1} : base_reg[base_index]),
+          .in_a     (stage_entry[entry_stage]),
           .in_b     (scale),
           .out_valid(unused_valid),
           .out_r    (twiddle[lane*MW+:MW])
@@ -106,9 +112,10 @@ module bxm_ntt_twiddle #(
     end
   endgenerate
 
-  // Lane timing is tracked by the caller
+  // Lane timing is tracked by the caller, and the beat bits above the base
+  // table are not needed
   /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_ok = &{1'b0, g_lane[0].unused_valid, MODE_CT, MODE_GS, MODE_SCALE};
+  wire unused_ok = &{1'b0, g_lane[0].unused_valid, issue_index, MODE_CT, MODE_GS, MODE_SCALE};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule
