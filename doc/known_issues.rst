@@ -117,17 +117,16 @@ Figures name the make target that measured them.
        its harness (Brixham-FHE Verification, section 6.3).
    * - Large-build timing of bxm_ntt not run
      - ``make synth BUILD=large`` times every unit of the large build
-       except bxm_ntt, whose synthesis has not completed on the shared
-       machine. The last run reached technology mapping in Yosys at
-       2.6 GB after 14 minutes and was stopped at 3.8 GB a few seconds
-       later, and an earlier run was stopped after 30 minutes at 4.6 GB.
-       The result rows of ``bxm_ntt_lanes`` are an AND-OR crossbar that
-       grows with the square of the lane count (about 590,000 AND terms
-       at 64 lanes against 37,000 at 16), which is the likely bulk, but
-       it has not been measured on its own. The small bxm_ntt (16 lanes)
-       meets the clock by +611 ps with its lane netlists linked
-       (``make synth BUILD=small SYN_UNITS=ntt``), and its lanes are the
-       same leaves in both builds.
+       except bxm_ntt. Its earlier synthesis never completed (stopped
+       after 30 minutes at 4.6 GB), because the operand selects and
+       result rows of ``bxm_ntt_lanes`` were crossbars that grew with the
+       square of the lane count. The lanes now use fixed wiring, the
+       twiddle lanes pick their base entry by stage and the batch buffer
+       is four register files (Brixham-FHE Unit Interfaces and Micro-ops,
+       section 2.1), so no part of the unit grows faster than the lane
+       count. ``make synth BUILD=large SYN_UNITS=ntt`` has not yet been
+       run to completion on this design, because the shared synthesis
+       slot did not reach it.
    * - Per-landing CI time above its aim
      - ``.ci/run`` is meant to take about half an hour on 8 cores and at
        most about 60 CPU-minutes, so that a two-core machine finishes well

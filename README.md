@@ -335,9 +335,9 @@ from `make synth SYN_UNITS="regs dma"` and `SYN_UNITS=cmd` on their own,
 and the large bxm_check and bxm_auto rows from the flat flow before the
 lane leaves and the shared RAM-wrapper include were added. These units
 hold no lane, so the leaf models do not change their timing, and the
-include leaves every macro choice unchanged. The small
-bxm_ntt row was timed with the lane netlists linked. A dash marks the
-large bxm_ntt, whose synthesis did not complete (doc/known_issues.rst).
+include leaves every macro choice unchanged. A dash marks the large
+bxm_ntt, which has not been synthesized to completion
+(doc/known_issues.rst).
 
 The input stage of bxm_bconv and bxm_sksc (bxm_bconv_io) used to pick
 each MAC lane's residue from the read row with a part-select indexed by
@@ -349,6 +349,19 @@ and compares. Synthesis of the small bxm_bconv then fell from 3.4 GB to
 0.8 GB, and the large bxm_bconv and bxm_sksc took 1.4 GB in Yosys and
 2.5 GB in timing. The 4,608-bit matrices that stay in flops were not
 the cause, because each unit reads them through one select per cycle.
+
+bxm_ntt used to route operands and results through crossbars in
+bxm_ntt_lanes, which grew with the square of the lane count, and kept
+its batch buffer in 32 one-port RAMs of four rows. Those RAMs stayed in
+flops in the small build and would take 288 fakeram7_64x256 macros in
+the large one. Every stage reads the pair (k, k + E/2) and writes the
+pair (2k, 2k + 1), so the lanes now use fixed wiring with a three-way
+select per lane, the twiddle lanes pick their base-table entry by
+stage, and the buffer is four register files of 32 words, tiled from
+36 fakeregfile_64x64 macros in the small build and 204
+fakeregfile_32x46 in the large one (doc/units.rst, section 2.1). The
+unit bench of the small build gives the same cycle counts and lane use
+as before (`make unit T=ntt BUILD=small`).
 
 Each MAC lane of bxm_bconv and bxm_sksc registers the reduction modulus
 and mu that the constant tables broadcast across the lane array, and the
