@@ -99,12 +99,11 @@ Figures name the make target that measured them.
        lanes as macros (15,539 and 13,426 cells of their own). bxm_spad
        (47,321), bxm_bconv (69,711), bxm_sksc (85,988), bxm_auto
        (86,674), bxm_cmd (157,575), bxm_dma (189,267) and bxm_ntt
-       (about 690,000) stay above 40,000 cells at the reduced size
+       (130,096) stay above 40,000 cells at the reduced size
        without their lanes and need their submodules laid out as
        macros, which is not built. Cell counts are from the synthesis
-       step of ``make synth`` at the reduced size, and bxm_dma's and
-       bxm_ntt's from the small build, as the README's layout section
-       describes.
+       step of ``make synth`` at the reduced size, and bxm_dma's from
+       the small build, as the README's layout section describes.
    * - Formal progress bound proved only to the command verdict
      - ``make formal`` proves that no ring command is lost or duplicated,
        that one writer owns the scratchpad banks per cycle, that no read
@@ -168,8 +167,8 @@ Figures name the make target that measured them.
        scratchpad commands (``spad_snapshot``, ``spad_flip_written``,
        ``ecc_flip_span``) kept out of its build, because they reach into
        the RTL bank wrappers, which its netlist does not have. bxm_ntt
-       has no reduced netlist yet, because its synthesis did not get a
-       turn on the machine. No layout had finished, so every run used a
+       now has a reduced netlist from ``make synth BUILD=reduced
+       SYN_UNITS=ntt``, which has not been run at gate level. No layout had finished, so every run used a
        synthesis netlist.
    * - bxm_cmd and bxm_dma are not smaller in the reduced build
      - Synthesized at the reduced size (``make synth BUILD=reduced``),

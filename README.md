@@ -314,7 +314,7 @@ or accumulate input, which inside a unit comes from a register.
 | bxm_dma | 189,267 | 37,432 | +1,044 | 152,178 | 87,617 | +1,036 | `kill_job` to `g_split.u_split.beats_reg` |
 | bxm_check | 15,099 | 2,221 | +1,469 | 19,561 | 2,887 | +1,450 | `chk_start_valid` to `g_job.u_job.bytes_reg` |
 | bxm_spad | 57,684 | 1,308,632 | +1,134 | 250,073 | 5,236,015 | +1,111 | `req_valid` to `req_ready` |
-| bxm_ntt | 1,561,930 | 203,909 | +611 | - | - | - | `rd_data` to the NTT buffer |
+| bxm_ntt | 1,054,153 | 139,187 | +684 | - | - | - | `u_compute.lane_p_reg` into the twiddle lanes |
 | bxm_mmul | 421,589 | 57,504 | +825 | 1,677,024 | 222,515 | +783 | `p_reg` into a lane's `p` |
 | bxm_bconv | 1,046,109 | 155,667 | +961 | 2,072,006 | 303,344 | +960 | `pipe_reg` into a lane's `acc_first` |
 | bxm_sksc | 1,066,836 | 162,585 | +751 | 2,079,352 | 326,125 | +751 | `u_const.fold_mu_reg` into the `mu` of `u_const.u_fold` |
@@ -335,8 +335,10 @@ from `make synth SYN_UNITS="regs dma"` and `SYN_UNITS=cmd` on their own,
 and the large bxm_check and bxm_auto rows from the flat flow before the
 lane leaves and the shared RAM-wrapper include were added. These units
 hold no lane, so the leaf models do not change their timing, and the
-include leaves every macro choice unchanged. A dash marks the large
-bxm_ntt, which has not been synthesized to completion
+include leaves every macro choice unchanged. The bxm_ntt row was
+measured on the present design by `make synth BUILD=small SYN_UNITS=ntt`,
+and 130,221 of its cells are its own (36 of them RAM macros). A dash
+marks the large bxm_ntt, which has not been synthesized to completion
 (doc/known_issues.rst).
 
 The input stage of bxm_bconv and bxm_sksc (bxm_bconv_io) used to pick
@@ -461,16 +463,13 @@ its cell count after the flow's synthesis, lanes not counted.
 | bxm_sksc | 85,988 | 8 bxm_bconv_lane, 1 bxm_mulred, 33 RAM macros | reduced | does not fit | |
 | bxm_cmd | 157,575 | | reduced | does not fit | |
 | bxm_dma | 189,267 | | small, the same parameters as reduced | does not fit | |
-| bxm_ntt | about 690,000 | 16 bxm_ntt_bfly, 18 bxm_mulred | small | does not fit | |
+| bxm_ntt | 130,096 | 16 bxm_ntt_bfly, 20 bxm_mulred, 36 RAM macros | reduced | does not fit | |
 
 The counts of bxm_check, bxm_regs, bxm_dma and the leaves are those of
 `make synth BUILD=small` in the Synthesis section. The reduced counts
 were measured by the synthesis step of
 `make synth BUILD=reduced SYN_UNITS=<unit>` (the flow's Yosys run with
-the lanes as black boxes), without its timing step. bxm_ntt was not
-synthesized at the reduced size, and its figure is the small-build
-total of 1,561,930 less 16 bxm_ntt_bfly and 18 bxm_mulred leaves at
-their leaf counts.
+the lanes as black boxes), without its timing step.
 
 The reduced size does not bring bxm_spad, bxm_bconv, bxm_auto,
 bxm_sksc, bxm_cmd, bxm_dma or bxm_ntt under 40,000 cells, because their
@@ -540,7 +539,7 @@ reason given in doc/known_issues.rst.
 | bxm_ksw | reduced | flow, reduced, and 16 bxm_ksw_lane leaves | 13,426 (21) plus 16 x 26,035 | pass | - |
 | bxm_bconv | reduced | flow, reduced, and 8 bxm_bconv_lane leaves | 69,711 (28) plus 8 x 25,221 | pass | - |
 | bxm_sksc | reduced | flow, reduced, 8 bxm_bconv_lane leaves and one bxm_mulred | 85,988 (33) plus 8 x 25,221 and 24,292 | pass | - |
-| bxm_ntt | reduced | none | | - | - |
+| bxm_ntt | reduced | `make synth` | 130,024 (36) plus 16 x 27,383 and 20 x 24,292 | - | - |
 
 ## Documents
 
