@@ -337,7 +337,10 @@ lane leaves and the shared RAM-wrapper include were added. These units
 hold no lane, so the leaf models do not change their timing, and the
 include leaves every macro choice unchanged. The bxm_ntt row was
 measured on the present design by `make synth BUILD=small SYN_UNITS=ntt`,
-and 130,221 of its cells are its own (36 of them RAM macros). A dash
+and 130,221 of its cells are its own (36 of them RAM macros). The
+reduced bxm_ntt has 1,054,028 cells and 139,219 um2 and meets by
++651 ps (`make synth BUILD=reduced SYN_UNITS=ntt`), its worst path
+running from `rd_data` into the buffer macros. A dash
 marks the large bxm_ntt, which has not been synthesized to completion
 (doc/known_issues.rst).
 
