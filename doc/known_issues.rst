@@ -85,12 +85,11 @@ Figures name the make target that measured them.
        lanes as macros (15,539 and 13,426 cells of their own). bxm_spad
        (47,321), bxm_bconv (69,711), bxm_sksc (85,988), bxm_auto
        (86,674), bxm_cmd (157,575), bxm_dma (189,267) and bxm_ntt
-       (about 690,000) stay above 40,000 cells at the reduced size
+       (130,096) stay above 40,000 cells at the reduced size
        without their lanes and need their submodules laid out as
        macros, which is not built. Cell counts are from the synthesis
-       step of ``make synth`` at the reduced size, and bxm_dma's and
-       bxm_ntt's from the small build, as the README's layout section
-       describes.
+       step of ``make synth`` at the reduced size, and bxm_dma's from
+       the small build, as the README's layout section describes.
    * - Completion bounds checked to a depth of 18 cycles only
      - ``make formal`` proves unbounded that no ring command is lost or
        duplicated, that one writer owns the scratchpad banks per cycle,
@@ -132,17 +131,16 @@ Figures name the make target that measured them.
        cycles.
    * - Large-build timing of bxm_ntt not run
      - ``make synth BUILD=large`` times every unit of the large build
-       except bxm_ntt, whose synthesis has not completed on the shared
-       machine. The last run reached technology mapping in Yosys at
-       2.6 GB after 14 minutes and was stopped at 3.8 GB a few seconds
-       later, and an earlier run was stopped after 30 minutes at 4.6 GB.
-       The result rows of ``bxm_ntt_lanes`` are an AND-OR crossbar that
-       grows with the square of the lane count (about 590,000 AND terms
-       at 64 lanes against 37,000 at 16), which is the likely bulk, but
-       it has not been measured on its own. The small bxm_ntt (16 lanes)
-       meets the clock by +611 ps with its lane netlists linked
-       (``make synth BUILD=small SYN_UNITS=ntt``), and its lanes are the
-       same leaves in both builds.
+       except bxm_ntt. Its earlier synthesis never completed (stopped
+       after 30 minutes at 4.6 GB), because the operand selects and
+       result rows of ``bxm_ntt_lanes`` were crossbars that grew with the
+       square of the lane count. The lanes now use fixed wiring, the
+       twiddle lanes pick their base entry by stage and the batch buffer
+       is four register files (Brixham-FHE Unit Interfaces and Micro-ops,
+       section 2.1), so no part of the unit grows faster than the lane
+       count. ``make synth BUILD=large SYN_UNITS=ntt`` has not yet been
+       run to completion on this design, because the shared synthesis
+       slot did not reach it.
    * - Per-landing CI time above its aim
      - ``.ci/run`` is meant to take about half an hour on 8 cores and at
        most about 60 CPU-minutes, so that a two-core machine finishes well
@@ -195,8 +193,9 @@ Figures name the make target that measured them.
        groups to run are listed in ``GL_RUNS`` (``make gl-all``). The
        bxm_spad netlist cannot run the 200-job stream, because its
        scratchpad bit flips reach into the RTL bank wrappers, so it
-       runs the multiply only. bxm_ntt has no reduced netlist, because
-       its synthesis did not get a turn on the machine.
+       runs the multiply only. bxm_ntt has a reduced netlist from
+       ``make synth BUILD=reduced SYN_UNITS=ntt``, which has not been run
+       at gate level.
    * - bxm_cmd and bxm_dma are not smaller in the reduced build
      - Synthesized at the reduced size (``make synth BUILD=reduced``),
        bxm_cmd has 157,575 cells against 157,578 in the small build, and
