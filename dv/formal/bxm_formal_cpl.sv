@@ -11,25 +11,25 @@ module bxm_formal_cpl #(
     parameter HEADER_BASE = 9,
     parameter KILL_BASE   = 8
 ) (
-    input wire                       clk,
+    input wire                   clk,
     // Rejected commands
-    input wire                       verdict_in,
-    input wire                       verdict_watch,
-    input wire [  `BXM_ADDR_W-1:0]   verdict_cq,
+    input wire                   verdict_in,
+    input wire                   verdict_watch,
+    input wire [`BXM_ADDR_W-1:0] verdict_cq,
     // Jobs
-    input wire [                1:0] run_go,
-    input wire [                1:0] wb_go,
-    input wire [                1:0] fail_go,
-    input wire                       kill_pick,
-    input wire [                1:0] kill_ack_go,
-    input wire [                1:0] body_ready,
-    input wire [                1:0] body_answer,
+    input wire [            1:0] run_go,
+    input wire [            1:0] wb_go,
+    input wire [            1:0] fail_go,
+    input wire                   kill_pick,
+    input wire [            1:0] kill_ack_go,
+    input wire [            1:0] body_ready,
+    input wire [            1:0] body_answer,
     // Control write queue of bxm_dma
-    input wire                       dctl_ready,
-    input wire                       dctl_answer,
-    input wire                       dctl_err_in,
-    input wire                       dma_err_valid,
-    input wire                       dma_err_job
+    input wire                   dctl_ready,
+    input wire                   dctl_answer,
+    input wire                   dctl_err_in,
+    input wire                   dma_err_valid,
+    input wire                   dma_err_job
 );
 
   localparam AW = `BXM_ADDR_W;
@@ -46,23 +46,23 @@ module bxm_formal_cpl #(
     init_reg <= 1'b0;
   end
 
-  integer t;
+  integer                       t;
 
   // ==========================================================================
   // Rejected commands
   // ==========================================================================
-  wire                       rej_push_ready;
-  wire                       rej_ctl_valid;
-  wire                       rej_ctl_ready;
-  wire [    `BXM_DOUT_W-1:0] rej_ctl_uop;
-  wire                       rej_issued;
-  wire                       rej_done;
-  wire [               31:0] rej_t_now;
-  wire [              127:0] rej_cpl_image;
-  wire [`BXM_CMD_RING_W-1:0] rej_done_ring;
-  wire [  `BXM_STATUS_W-1:0] rej_done_status;
-  wire                       rej_idle;
-  wire [               31:0] cpl_t_done;
+  wire                          rej_push_ready;
+  wire                          rej_ctl_valid;
+  wire                          rej_ctl_ready;
+  wire    [    `BXM_DOUT_W-1:0] rej_ctl_uop;
+  wire                          rej_issued;
+  wire                          rej_done;
+  wire    [               31:0] rej_t_now;
+  wire    [              127:0] rej_cpl_image;
+  wire    [`BXM_CMD_RING_W-1:0] rej_done_ring;
+  wire    [  `BXM_STATUS_W-1:0] rej_done_status;
+  wire                          rej_idle;
+  wire    [               31:0] cpl_t_done;
 
   bxm_cmd_reject #(
       .DEPTH(DEPTH)
@@ -214,7 +214,7 @@ module bxm_formal_cpl #(
   reg  [3:0] t_job_reg;
 
   wire       dctl_issue = dctl_valid && dctl_ready;
-  wire       kill_hits      [0:3];
+  wire       kill_hits                             [0:3];
   wire [3:0] live;
 
   genvar g;
@@ -288,8 +288,8 @@ module bxm_formal_cpl #(
   // Each job runs a write-back or fails into a kill, as bxm_cmd_job does.
   // A failure can come until the header's release. The kill pulse is
   // sent once per kill, one job at a time, and the acknowledge follows it.
-  reg  [2:0] mode_reg   [0:1];
-  reg  [1:0] cpl_start_reg;
+  reg [2:0] mode_reg[0:1];
+  reg [1:0] cpl_start_reg;
   wire [1:0] wb_released;
   wire [1:0] wb_finished;
   wire [1:0] kill_wanted;
@@ -297,11 +297,11 @@ module bxm_formal_cpl #(
   generate
     for (g = 0; g < 2; g = g + 1) begin : g_job
       wire [2:0] mode = mode_reg[g];
-      wire       can_fail = (mode == M_RUN) || ((mode == M_WB) && !wb_released[g]);
-      wire       fail = can_fail && fail_go[g];
-      wire       start_full = (mode == M_RUN) && wb_go[g] && !fail;
-      wire       kill_done = (mode == M_KILL) && pulsed_reg[g] && !kill_valid_reg && kill_ack_go[g];
-      wire       body_push_valid;
+      wire can_fail = (mode == M_RUN) || ((mode == M_WB) && !wb_released[g]);
+      wire fail = can_fail && fail_go[g];
+      wire start_full = (mode == M_RUN) && wb_go[g] && !fail;
+      wire kill_done = (mode == M_KILL) && pulsed_reg[g] && !kill_valid_reg && kill_ack_go[g];
+      wire body_push_valid;
       wire [`BXM_DOUT_W-1:0] body_push_uop;
 
       assign kill_wanted[g] = (mode == M_KILL) && !pulsed_reg[g];
@@ -423,25 +423,35 @@ module bxm_formal_cpl #(
   // ==========================================================================
   // Watched completions
   // ==========================================================================
-  // Each watch counts its own cycles from its event and the control writes
-  // taken into the queue ahead of its completion. Address bit 0 of a
-  // rejected completion marks the watched command.
-  reg        reject_watch_reg;
-  reg        reject_pushed_reg;
-  reg        reject_waited_reg;
-  reg  [7:0] reject_age_reg;
-  reg  [3:0] reject_ahead_reg;
+  // Each watch holds a credit of own cycles, BASE - 1 at the event. An own
+  // cycle takes one and a control write taken into the queue ahead of the
+  // completion adds two, so a credit of zero means BASE + 2A is passed.
+  // Address bit 0 of a rejected completion marks the watched command.
+  reg reject_watch_reg;
+  reg reject_pushed_reg;
+  reg reject_waited_reg;
+  reg [7:0] reject_credit_reg;
+  reg [3:0] reject_ahead_reg;
 
-  wire       ctl_push = (rej_ctl_valid && rej_ctl_ready) || ((job_push_valid & job_push_ready) != 2'b00);
-  wire       reject_push = rej_ctl_valid && rej_ctl_ready && rej_ctl_uop[ADDR_LSB];
-  wire       reject_cpl = dctl_issue && head_free && dctl_uop[ADDR_LSB];
-  wire       reject_first = verdict_in && !verdict_held_reg && verdict_watch && !reject_watch_reg;
+  wire ctl_push = (rej_ctl_valid && rej_ctl_ready) || ((job_push_valid & job_push_ready) != 2'b00);
+  wire reject_push = rej_ctl_valid && rej_ctl_ready && rej_ctl_uop[ADDR_LSB];
+  wire reject_cpl = dctl_issue && head_free && dctl_uop[ADDR_LSB];
+  wire reject_first = verdict_in && !verdict_held_reg && verdict_watch && !reject_watch_reg;
+  wire reject_pass = ctl_push && !reject_push && !reject_pushed_reg;
 
   always @(*) begin
     if (!rst && verdict_in && !verdict_held_reg) begin
       assume (verdict_cq[0] == reject_first);
     end
   end
+
+  function automatic [7:0] credit_step(input [7:0] credit, input own, input pass);
+    reg [8:0] sum;
+    begin
+      sum = {1'b0, credit} - {8'd0, own} + (pass ? 9'd2 : 9'd0);
+      credit_step = sum[8] ? 8'hFF : sum[7:0];
+    end
+  endfunction
 
   always @(posedge clk) begin
     if (rst) begin
@@ -450,23 +460,19 @@ module bxm_formal_cpl #(
       reject_watch_reg  <= 1'b1;
       reject_pushed_reg <= 1'b0;
       reject_waited_reg <= !rej_push_ready;
-      reject_age_reg    <= 8'd1;
+      reject_credit_reg <= REJECT_BASE - 1;
       reject_ahead_reg  <= 4'd0;
     end else if (reject_watch_reg) begin
       reject_watch_reg <= !reject_cpl;
       if (reject_push) begin
         reject_pushed_reg <= 1'b1;
       end
-      if (ctl_push && !reject_push && !reject_pushed_reg && (reject_ahead_reg != 4'hF)) begin
+      if (reject_pass && (reject_ahead_reg != 4'hF)) begin
         reject_ahead_reg <= reject_ahead_reg + 4'd1;
       end
-      if (!dma_wait && (reject_age_reg != 8'hFF)) begin
-        reject_age_reg <= reject_age_reg + 8'd1;
-      end
+      reject_credit_reg <= credit_step(reject_credit_reg, !dma_wait, reject_pass);
     end
   end
-
-  wire [7:0] reject_limit = REJECT_BASE + {3'd0, reject_ahead_reg, 1'b0};
 
   wire [1:0] job_cpl;
   wire [1:0] header_late;
@@ -479,20 +485,18 @@ module bxm_formal_cpl #(
       wire header_in = done_valid && (done_job == g) && (done_cls == `BXM_WCLS_HDR);
       wire kill_in = g_job[g].kill_done;
       wire own_push = job_push_valid[g] && job_push_ready[g] && (job_push_cls[g*2+:2] == `BXM_WCLS_CPL);
-      reg       header_watch_reg;
-      reg       kill_watch_reg;
-      reg       pushed_reg;
-      reg [7:0] header_age_reg;
-      reg [7:0] kill_age_reg;
-      reg [3:0] ahead_reg;
-      wire [7:0] header_limit = HEADER_BASE + {3'd0, ahead_reg, 1'b0};
-      wire [7:0] kill_limit = KILL_BASE + {3'd0, ahead_reg, 1'b0};
+      reg header_watch_reg;
+      reg kill_watch_reg;
+      reg pushed_reg;
+      reg passed_reg;
+      reg [7:0] credit_reg;
+      wire pass = ctl_push && !own_push && !pushed_reg;
 
       assign job_cpl[g] = dctl_issue && !head_free && (head_job == g) && (head_cls == `BXM_WCLS_CPL);
-      assign header_late[g] = header_watch_reg && (header_age_reg >= header_limit);
-      assign kill_late[g] = kill_watch_reg && (kill_age_reg >= kill_limit);
+      assign header_late[g] = header_watch_reg && (credit_reg == 8'd0);
+      assign kill_late[g] = kill_watch_reg && (credit_reg == 8'd0);
       assign header_start[g] = header_in;
-      assign kill_done_cpl[g] = kill_watch_reg && job_cpl[g] && (ahead_reg != 4'd0);
+      assign kill_done_cpl[g] = kill_watch_reg && job_cpl[g] && passed_reg;
 
       always @(posedge clk) begin
         if (rst) begin
@@ -500,14 +504,13 @@ module bxm_formal_cpl #(
           kill_watch_reg   <= 1'b0;
         end else begin
           if (header_in || kill_in) begin
-            header_watch_reg <= header_in;
+            header_watch_reg <= header_in && (mode_reg[g] == M_WB) && !g_job[g].fail;
             kill_watch_reg   <= kill_in;
             pushed_reg       <= 1'b0;
-            header_age_reg   <= 8'd1;
-            kill_age_reg     <= 8'd1;
-            ahead_reg        <= 4'd0;
+            passed_reg       <= 1'b0;
+            credit_reg       <= header_in ? HEADER_BASE - 1 : KILL_BASE - 1;
           end else begin
-            if (job_cpl[g] || (mode_reg[g] == M_KILL)) begin
+            if (job_cpl[g] || g_job[g].fail) begin
               header_watch_reg <= 1'b0;
             end
             if (job_cpl[g]) begin
@@ -516,15 +519,10 @@ module bxm_formal_cpl #(
             if (own_push) begin
               pushed_reg <= 1'b1;
             end
-            if (ctl_push && !own_push && !pushed_reg && (ahead_reg != 4'hF)) begin
-              ahead_reg <= ahead_reg + 4'd1;
+            if (pass) begin
+              passed_reg <= 1'b1;
             end
-            if (!dma_wait && (header_age_reg != 8'hFF)) begin
-              header_age_reg <= header_age_reg + 8'd1;
-            end
-            if (!dma_wait && (kill_age_reg != 8'hFF)) begin
-              kill_age_reg <= kill_age_reg + 8'd1;
-            end
+            credit_reg <= credit_step(credit_reg, !dma_wait, pass);
           end
         end
       end
@@ -534,10 +532,8 @@ module bxm_formal_cpl #(
   // ==========================================================================
   // Properties
   // ==========================================================================
-  // The age counts the cycle of the event as 1, so the completion is issued
-  // by the own cycle numbered BASE + 2 x ahead.
   a_reject_cpl_bound :
-  assert property (@(posedge clk) rst || !reject_watch_reg || (reject_age_reg < reject_limit));
+  assert property (@(posedge clk) rst || !reject_watch_reg || (reject_credit_reg != 8'd0));
 
   // A rejected command that finds room in the reject queue is passed only
   // by the rejected commands ahead of it
@@ -549,6 +545,311 @@ module bxm_formal_cpl #(
 
   a_kill_cpl_bound :
   assert property (@(posedge clk) rst || (kill_late == 2'b00));
+
+  // ==========================================================================
+  // Induction invariants
+  // ==========================================================================
+  // Each watch keeps a credit above the own cycles its completion can still
+  // need, and the models of bxm_dma and of the jobs agree with the queue.
+  localparam [3:0] WB_IDLE = 4'd0, WB_ZHDR = 4'd1, WB_ZWAIT = 4'd2, WB_BODY = 4'd3, WB_BWAIT = 4'd4,
+      WB_HDR = 4'd5, WB_HWAIT = 4'd6, WB_HSETTLE = 4'd7, WB_CPL = 4'd8, WB_CWAIT = 4'd9;
+
+  wire [1:0] pending_count = u_ctl.u_q_dctl.count_reg;
+  wire       pending_rd = u_ctl.u_q_dctl.rd_ptr_reg;
+  wire       pending_wr = u_ctl.u_q_dctl.wr_ptr_reg;
+  wire       head_seen = u_ctl.u_q_dctl.seen_reg;
+  wire [1:0] pending_killed = u_ctl.u_q_dctl.killed_reg;
+  wire [1:0] pending_job = u_ctl.u_q_dctl.job_reg;
+  wire [1:0] pending_free = u_ctl.u_q_dctl.free_reg;
+  wire [1:0] pending_cls                                [0:1];
+  wire [1:0] pending_mark;
+  wire [1:0] pending_valid;
+  wire [2:0] tracked_count = u_ctl.u_q_dctl.t_count_reg;
+  wire [3:0] tracked_dead = u_ctl.u_q_dctl.t_dead_reg;
+  wire [3:0] tracked_done = u_ctl.u_q_dctl.t_done_reg;
+  wire [3:0] tracked_job = u_ctl.u_q_dctl.t_job_reg;
+  wire [3:0] tracked_free = u_ctl.u_q_dctl.t_free_reg;
+  wire [1:0] tracked_cls                                [0:3];
+  wire [2:0] reject_wr = u_reject.wr_ptr_reg;
+  wire [2:0] reject_sent = u_reject.sent_ptr_reg;
+  wire [2:0] reject_issue = u_reject.issue_ptr_reg;
+  wire [2:0] reject_rd = u_reject.rd_ptr_reg;
+  wire [3:0] reject_mark;
+  wire [3:0] wb_state                                   [0:1];
+  wire [1:0] wb_settle                                  [0:1];
+
+  assign pending_cls[0] = u_ctl.u_q_dctl.cls_reg[0];
+  assign pending_cls[1] = u_ctl.u_q_dctl.cls_reg[1];
+  assign pending_mark[0] = u_ctl.u_q_dctl.data_reg[0][ADDR_LSB];
+  assign pending_mark[1] = u_ctl.u_q_dctl.data_reg[1][ADDR_LSB];
+  assign pending_valid[0] = (pending_count == 2'd2) || ((pending_count == 2'd1) && (pending_rd == 1'b0));
+  assign pending_valid[1] = (pending_count == 2'd2) || ((pending_count == 2'd1) && (pending_rd == 1'b1));
+  assign tracked_cls[0] = u_ctl.u_q_dctl.t_cls_reg[0];
+  assign tracked_cls[1] = u_ctl.u_q_dctl.t_cls_reg[1];
+  assign tracked_cls[2] = u_ctl.u_q_dctl.t_cls_reg[2];
+  assign tracked_cls[3] = u_ctl.u_q_dctl.t_cls_reg[3];
+  assign reject_mark[0] = u_reject.cq_addr_reg[0][0];
+  assign reject_mark[1] = u_reject.cq_addr_reg[1][0];
+  assign reject_mark[2] = u_reject.cq_addr_reg[2][0];
+  assign reject_mark[3] = u_reject.cq_addr_reg[3][0];
+  assign wb_state[0] = g_job[0].u_wb.state_reg;
+  assign wb_state[1] = g_job[1].u_wb.state_reg;
+  assign wb_settle[0] = g_job[0].u_wb.settle_reg;
+  assign wb_settle[1] = g_job[1].u_wb.settle_reg;
+
+  // Live tracker entries, compacted
+  reg [3:0] live_valid;
+  reg [3:0] live_job;
+  reg [3:0] live_free;
+  reg [1:0] live_cls[0:3];
+  reg [2:0] live_fill;
+  integer ci;
+
+  always @(*) begin
+    live_valid = 4'd0;
+    live_job   = 4'd0;
+    live_free  = 4'd0;
+    live_fill  = 3'd0;
+    for (ci = 0; ci < 4; ci = ci + 1) begin
+      live_cls[ci] = 2'd0;
+    end
+    for (ci = 0; ci < 4; ci = ci + 1) begin
+      if ((ci < tracked_count) && !tracked_dead[ci]) begin
+        live_valid[live_fill[1:0]] = 1'b1;
+        live_job[live_fill[1:0]]   = tracked_job[ci];
+        live_free[live_fill[1:0]]  = tracked_free[ci];
+        live_cls[live_fill[1:0]]   = tracked_cls[ci];
+        live_fill                  = live_fill + 3'd1;
+      end
+    end
+  end
+
+  // Entries per owner in the pending queue and the model tracker
+  reg     [2:0] pending_free_count;
+  reg     [2:0] model_free_count;
+  reg     [2:0] own_count          [0:1];
+  reg     [2:0] own_pending        [0:1];
+  reg           own_cpl_pending    [0:1];
+  reg           own_cpl_place      [0:1];
+  reg           own_wrong_class    [0:1];
+  reg     [1:0] own_class          [0:1];
+  reg     [1:0] mark_pending;
+  reg           mark_place;
+  reg     [2:0] mark_unsent;
+  reg     [1:0] mark_offset;
+  reg     [2:0] unsent;
+  reg     [2:0] unissued;
+  reg     [2:0] unanswered;
+  integer       oi;
+  integer       oj;
+
+  always @(*) begin
+    pending_free_count = 3'd0;
+    model_free_count = 3'd0;
+    mark_pending = 2'd0;
+    mark_place = 1'b0;
+    for (oi = 0; oi < 2; oi = oi + 1) begin
+      if (pending_valid[oi] && pending_free[oi]) begin
+        pending_free_count = pending_free_count + 3'd1;
+        if (pending_mark[oi]) begin
+          mark_pending = mark_pending + 2'd1;
+          mark_place   = (oi[0] != pending_rd);
+        end
+      end
+    end
+    for (oi = 0; oi < 4; oi = oi + 1) begin
+      if (t_valid_reg[oi] && t_free_reg[oi]) begin
+        model_free_count = model_free_count + 3'd1;
+      end
+    end
+    for (oj = 0; oj < 2; oj = oj + 1) begin
+      own_count[oj] = 3'd0;
+      own_pending[oj] = 3'd0;
+      own_cpl_pending[oj] = 1'b0;
+      own_cpl_place[oj] = 1'b0;
+      own_wrong_class[oj] = 1'b0;
+      own_class[oj]       = (wb_state[oj] == WB_ZWAIT) ? `BXM_WCLS_ZHDR :
+          (wb_state[oj] == WB_HWAIT) ? `BXM_WCLS_HDR : `BXM_WCLS_CPL;
+      for (oi = 0; oi < 2; oi = oi + 1) begin
+        if (pending_valid[oi] && !pending_free[oi] && !pending_killed[oi] && (pending_job[oi] == oj[0])) begin
+          own_count[oj]       = own_count[oj] + 3'd1;
+          own_pending[oj]     = own_pending[oj] + 3'd1;
+          own_wrong_class[oj] = own_wrong_class[oj] || (pending_cls[oi] != own_class[oj]);
+          if (pending_cls[oi] == `BXM_WCLS_CPL) begin
+            own_cpl_pending[oj] = 1'b1;
+            own_cpl_place[oj]   = (oi[0] != pending_rd);
+          end
+        end
+      end
+      for (oi = 0; oi < 4; oi = oi + 1) begin
+        if (t_valid_reg[oi] && !t_free_reg[oi] && (t_job_reg[oi] == oj[0])) begin
+          own_count[oj] = own_count[oj] + 3'd1;
+          own_wrong_class[oj] = own_wrong_class[oj] || (live_cls[oi] != own_class[oj]);
+        end
+      end
+    end
+    unsent      = reject_wr - reject_sent;
+    unissued    = reject_sent - reject_issue;
+    unanswered  = reject_issue - reject_rd;
+    mark_unsent = 3'd0;
+    mark_offset = 2'd0;
+    for (oi = 0; oi < 4; oi = oi + 1) begin
+      if (({1'b0, oi[1:0] - reject_sent[1:0]} < unsent) && reject_mark[oi]) begin
+        mark_unsent = mark_unsent + 3'd1;
+        mark_offset = oi[1:0] - reject_sent[1:0];
+      end
+    end
+  end
+
+  // Own cycles left to the issue of a completion, by where it stands. The
+  // head is offered once seen, and each write ahead costs two cycles. A held
+  // verdict needs one more cycle to enter the reject queue, and a second one
+  // while a write is pending, because that write can leave in the same cycle.
+  wire [4:0] left_queued_head = head_seen ? 5'd0 : 5'd1;
+  wire [4:0] left_queued_back = head_seen ? 5'd2 : 5'd3;
+  wire [4:0] left_unqueued = (pending_count == 2'd0) ? 5'd2 : {2'd0, pending_count, 1'b0} + 5'd1 - {4'd0, head_seen};
+
+  // Control queue and tracker
+  a_inv_queue_count :
+  assert property (@(posedge clk) rst || ((pending_count <= 2'd2) && (pending_wr == (pending_rd ^ pending_count[0]))));
+
+  a_inv_queue_seen :
+  assert property (@(posedge clk) rst || (pending_count != 2'd0) || !head_seen);
+
+  a_inv_track_count :
+  assert property (@(posedge clk) rst || ((tracked_count <= 3'd4) && (tracked_done == 4'd0)));
+
+  a_inv_track_model :
+  assert property (@(posedge clk) rst || ((live_valid == t_valid_reg) &&
+      ((live_job & live_valid) == (t_job_reg & t_valid_reg)) && ((live_free & live_valid) == (t_free_reg & t_valid_reg))));
+
+  a_inv_model_compact :
+  assert property (@(posedge clk) rst || (t_valid_reg == 4'b0000) || (t_valid_reg == 4'b0001) ||
+      (t_valid_reg == 4'b0011) || (t_valid_reg == 4'b0111) || (t_valid_reg == 4'b1111));
+
+  a_inv_free_pending :
+  assert property (@(posedge clk) rst ||
+      ((!pending_valid[0] || !pending_free[0] || (!pending_killed[0] && (pending_cls[0] == `BXM_WCLS_CPL) && !pending_job[0])) &&
+       (!pending_valid[1] || !pending_free[1] || (!pending_killed[1] && (pending_cls[1] == `BXM_WCLS_CPL) && !pending_job[1]))));
+
+  // Reject queue against the control queue
+  a_inv_reject_pointers :
+  assert property (@(posedge clk) rst || ({1'b0, unsent} + {1'b0, unissued} + {1'b0, unanswered} <= 4'd4));
+
+  a_inv_reject_pending :
+  assert property (@(posedge clk) rst || ((unissued == pending_free_count) && (unanswered == model_free_count)));
+
+  // Job model against its write-back unit
+  generate
+    for (g = 0; g < 2; g = g + 1) begin : g_inv
+      wire [2:0] mode = mode_reg[g];
+      wire [3:0] state = wb_state[g];
+      wire waiting = (state == WB_ZWAIT) || (state == WB_HWAIT) || (state == WB_CWAIT);
+      wire idle = (state == WB_IDLE);
+      wire done = g_job[g].u_wb.finished_reg;
+      wire released = g_job[g].u_wb.released_reg;
+      wire pulse_here = kill_valid_reg && (kill_job_reg == g);
+      wire [4:0] left_own = own_cpl_place[g] ? left_queued_back : left_queued_head;
+      wire [4:0] left = ((state == WB_HSETTLE) ? {3'd0, wb_settle[g]} + left_unqueued :
+          (state == WB_CPL) ? left_unqueued : (state == WB_CWAIT) ? left_own : 5'd1 + left_unqueued);
+
+      a_inv_mode :
+      assert property (@(posedge clk) rst || ((mode <= M_CPL) && (killing_reg[g] == (mode == M_KILL)) &&
+          (state <= WB_CWAIT)));
+
+      a_inv_mode_idle :
+      assert property (@(posedge clk) rst || !((mode == M_IDLE) || (mode == M_RUN)) ||
+          (idle && !done && !cpl_start_reg[g]));
+
+      a_inv_mode_wb :
+      assert property (@(posedge clk) rst || (mode != M_WB) || ((!idle || done) && !cpl_start_reg[g] &&
+          (released == ((state == WB_CPL) || (state == WB_CWAIT) || done))));
+
+      a_inv_mode_cpl :
+      assert property (@(posedge clk) rst || (mode != M_CPL) ||
+          ((idle && (cpl_start_reg[g] || done)) || (state == WB_CPL) || (state == WB_CWAIT)));
+
+      a_inv_start :
+      assert property (@(posedge clk) rst || !cpl_start_reg[g] || ((mode == M_CPL) && idle && !done));
+
+      a_inv_done :
+      assert property (@(posedge clk) rst || !done || idle);
+
+      a_inv_settle :
+      assert property (@(posedge clk) rst || (state != WB_HSETTLE) || (wb_settle[g] == 2'd1) ||
+          (wb_settle[g] == 2'd2));
+
+      a_inv_kill_mode :
+      assert property (@(posedge clk) rst || (mode != M_KILL) || !(pulsed_reg[g] || pulse_here) ||
+          (idle && !done && (own_count[g] == 3'd0 || !pulsed_reg[g])));
+
+      a_inv_kill_pulse :
+      assert property (@(posedge clk) rst || !pulse_here || ((mode == M_KILL) && !pulsed_reg[g]));
+
+      a_inv_entries :
+      assert property (@(posedge clk) rst || (mode == M_KILL) ||
+          (own_count[g] == (waiting ? 3'd1 : 3'd0)));
+
+      a_inv_entry_class :
+      assert property (@(posedge clk) rst || (mode == M_KILL) || !own_wrong_class[g]);
+
+      a_inv_entries_kill :
+      assert property (@(posedge clk) rst || (mode != M_KILL) || (own_count[g] <= 3'd1));
+
+      a_inv_cwait :
+      assert property (@(posedge clk) rst || (mode == M_KILL) || (state != WB_CWAIT) ||
+          (own_pending[g] == 3'd0) || own_cpl_pending[g]);
+
+      a_inv_watch :
+      assert property (@(posedge clk) rst || !(g_watch[g].header_watch_reg && g_watch[g].kill_watch_reg));
+
+      a_inv_header_watch :
+      assert property (@(posedge clk) rst || !g_watch[g].header_watch_reg || ((mode == M_WB) &&
+          ((state == WB_HSETTLE) || (state == WB_CPL) || ((state == WB_CWAIT) && own_cpl_pending[g]))));
+
+      a_inv_kill_watch :
+      assert property (@(posedge clk) rst || !g_watch[g].kill_watch_reg || ((mode == M_CPL) &&
+          ((idle && cpl_start_reg[g]) || (state == WB_CPL) || ((state == WB_CWAIT) && own_cpl_pending[g]))));
+
+      a_inv_pushed :
+      assert property (@(posedge clk) rst || !(g_watch[g].header_watch_reg || g_watch[g].kill_watch_reg) ||
+          (g_watch[g].pushed_reg == (state == WB_CWAIT)));
+
+      a_inv_credit :
+      assert property (@(posedge clk) rst || !(g_watch[g].header_watch_reg || g_watch[g].kill_watch_reg) ||
+          ({3'd0, g_watch[g].credit_reg} > {6'd0, left}));
+    end
+  endgenerate
+
+  // One kill at a time
+  a_inv_kill_busy :
+  assert property (@(posedge clk) rst || (kill_busy_reg == (kill_valid_reg ||
+      ((g_job[0].mode == M_KILL) && pulsed_reg[0]) || ((g_job[1].mode == M_KILL) && pulsed_reg[1]))));
+
+  a_inv_kill_one :
+  assert property (@(posedge clk) rst || !(((g_job[0].mode == M_KILL) && (pulsed_reg[0] || (kill_valid_reg && !kill_job_reg))) &&
+      ((g_job[1].mode == M_KILL) && (pulsed_reg[1] || (kill_valid_reg && kill_job_reg)))));
+
+  // Watched rejected command
+  wire mark_held = verdict_held_reg && verdict_mark_reg;
+  wire [4:0] reject_left = (mark_pending != 2'd0) ? (mark_place ? left_queued_back : left_queued_head) :
+      mark_held ? left_unqueued + ((pending_count == 2'd0) ? 5'd1 : 5'd2) : left_unqueued;
+
+  a_inv_reject_marks :
+  assert property (@(posedge clk) rst || (reject_watch_reg ?
+      ({1'b0, mark_held} + {1'b0, mark_pending} + mark_unsent == 3'd1) :
+      (!mark_held && (mark_pending == 2'd0) && (mark_unsent == 3'd0))));
+
+  a_inv_reject_pushed :
+  assert property (@(posedge clk) rst || !reject_watch_reg || (reject_pushed_reg == (mark_pending != 2'd0)));
+
+  a_inv_reject_room :
+  assert property (@(posedge clk) rst || !reject_watch_reg || reject_waited_reg ||
+      (!mark_held && ((mark_pending != 2'd0) || ({2'd0, reject_ahead_reg} + {4'd0, mark_offset} <= 6'd3))));
+
+  a_inv_reject_credit :
+  assert property (@(posedge clk) rst || !reject_watch_reg ||
+      ({3'd0, reject_credit_reg} > {6'd0, reject_left}));
 
   // ==========================================================================
   // Cover points

@@ -3,8 +3,8 @@ bounds
 cover
 
 [options]
-bounds: mode bmc
-bounds: depth 18
+bounds: mode prove
+bounds: depth 4
 cover: mode cover
 cover: depth 18
 
