@@ -105,26 +105,22 @@ Figures name the make target that measured them.
        step of ``make synth`` at the reduced size, and bxm_dma's and
        bxm_ntt's from the small build, as the README's layout section
        describes.
-   * - Completion bounds checked to a depth of 18 cycles only
+   * - Completion bounds proved on a model of the jobs and of bxm_dma
      - ``make formal`` proves unbounded that no ring command is lost or
        duplicated, that one writer owns the scratchpad banks per cycle,
        that no read ID is reused while a burst on it is open, that a
-       fetched command has its verdict within its bound and that
-       verdicts are at least 6 cycles apart. The completion bounds of
-       the interface specification (section 3.5), from a rejected
+       fetched command has its verdict within its bound, that verdicts
+       are at least 6 cycles apart, and that the completion bounds of
+       the interface specification (section 3.5) hold from a rejected
        command's verdict, a job's header response or an aborted job's
-       kill acknowledge to the completion write, are checked by the cpl
-       proof only as a bounded model check of depth 18 from reset, which
-       does not reach the worst case of any bound and cannot reach a
-       failure of the bound after a header response. abc pdr proved none
-       of its properties in 11 minutes, and k-induction needs helper
-       assertions on the control-write tracker that are not written.
-       Beyond the depth the bounds rest on the assertions of
-       ``bxm_cmd_cpl_sva`` in the cmd unit bench. No bound from a kill
-       to the end of the job's DMA traffic is proved. The cmd proof
-       models bxm_cmd_dispatch and bxm_cmd_job by its harness, and the
-       cpl proof models bxm_cmd_job and bxm_cmd_issue by their kill and
-       write-back sequence (Brixham-FHE Verification, section 6.3).
+       kill acknowledge to the completion write. The cpl proof models
+       bxm_cmd_job and bxm_cmd_issue by their kill and write-back
+       sequence and bxm_dma by a queue that answers control writes in
+       issue order, and the cmd proof models bxm_cmd_dispatch and
+       bxm_cmd_job (Brixham-FHE Verification, section 6.3). No bound from
+       a kill to the end of the job's DMA traffic is proved. The
+       completion checker ``bxm_cmd_cpl_sva`` runs in the cmd unit bench
+       only.
    * - A job's completion has no fixed bound behind rejected commands
      - The control queue of bxm_cmd takes a rejected command's completion
        ahead of a job's control write, and job 0's write ahead of job 1's
@@ -138,12 +134,11 @@ Figures name the make target that measured them.
        every cycle, bxm_dma taking each control write within 2 cycles and
        answering within 3, found a kill-acknowledged job whose completion
        was still not issued 20 cycles later, passed by rejected
-       completions. With verdicts 6 cycles apart, as the fetch guarantees,
-       no such trace was sought beyond the 18 cycles of
-       the check. At the memory model's 200-cycle latency a command
-       fetch takes longer than the control queue needs per write, so the
-       measured detection-to-completion times stay far inside 20,000
-       cycles.
+       completions. Whether A has a limit with verdicts 6 cycles apart,
+       as the fetch guarantees, has not been checked. At the memory
+       model's 200-cycle latency a command fetch takes longer than the
+       control queue needs per write, so the measured detection-to-
+       completion times stay far inside 20,000 cycles.
    * - Large-build timing of bxm_ntt not run
      - ``make synth BUILD=large`` times every unit of the large build
        except bxm_ntt, whose synthesis has not completed on the shared

@@ -1557,21 +1557,18 @@ and each is also written as a concurrent assertion in the bound
 checkers, which the unit benches and the top-level cases run in
 Verilator.
 
-The cmd, dma and spad proofs are unbounded. The cmd and dma proofs use
-k-induction (smtbmc with yices) at depth 4. Their harnesses hold helper
-assertions, named ``a_state_*``, that tie the registers of the design to
-the model of the harness by hierarchical reference, which makes the
-properties inductive at that depth. A helper assertion is proved like
-any other. The spad proof uses abc pdr. The cpl proof is a bounded model
-check of depth 18 from reset (smtbmc with yices), so it covers only
-completions whose events fall in the first 18 cycles.
+Every proof is unbounded. The cmd, dma and cpl proofs use k-induction
+(smtbmc with yices) at depth 4. Their harnesses hold helper assertions,
+named ``a_state_*``, that tie the registers of the design to the model
+of the harness by hierarchical reference, which makes the properties
+inductive at that depth. A helper assertion is proved like any other.
+The spad proof uses abc pdr.
 
 6.1 Runs
 --------
 
-Each ``.sby`` file has a prove task and a cover task, the cmd proof has
-a second prove task for its verdict bound, and the cpl proof has a
-bounded task in place of the prove task. A proof passes only when
+Each ``.sby`` file has a prove task and a cover task, and the cmd proof
+has a second prove task for its verdict bound. A proof passes only when
 all its tasks report PASS within ``FORMAL_LIMIT`` seconds of
 wall-clock time (600 by default). An error, a failed base case, a failed
 or undecided induction step, an unreached cover point, a missing tool or
@@ -1585,19 +1582,19 @@ non-zero when any proof fails.
 The proofs are listed below with their model sizes. The CPU times are
 the process times that SymbiYosys reports for all tasks of each proof,
 measured by ``make formal`` on the shared machine, where the four
-proofs took 11 s to 62 s of wall-clock time side by side.
+proofs took 8 s to 40 s of wall-clock time side by side.
 
 ========= ================================== ================================ ================ ===== ===============
 Proof     Design under proof                 Model size                       Engine           Depth CPU time
 ========= ================================== ================================ ================ ===== ===============
-cmd       bxm_cmd_fetch, bxm_cmd_decode,     four rings of 4, 2, 1 and 4      smtbmc yices     4     76 s
+cmd       bxm_cmd_fetch, bxm_cmd_decode,     four rings of 4, 2, 1 and 4      smtbmc yices     4     64 s
           bxm_cmd_check, bxm_cmd_reject,     entries, AXI_DW 256, reject
           bxm_cmd_queue, bxm_cmd_ctl         queue DEPTH 2, two job indices
-dma       bxm_dma_pool, beat RAM cut         IDS 4, SHARE 2, FLOOR 1, bursts  smtbmc yices     4     25 s
+dma       bxm_dma_pool, beat RAM cut         IDS 4, SHARE 2, FLOOR 1, bursts  smtbmc yices     4     21 s
                                              of 1 to 16 beats, two jobs
-spad      bxm_spad_arb                       NREQ 8, LANES 2                  abc pdr          none  8 s
-cpl       bxm_cmd_reject, bxm_cmd_ctl with   reject queue DEPTH 4, two jobs   smtbmc yices     18    36 s
-          bxm_cmd_queue, two bxm_cmd_wb      of one limb, verdicts 6 cycles   (bounded)
+spad      bxm_spad_arb                       NREQ 8, LANES 2                  abc pdr          none  6 s
+cpl       bxm_cmd_reject, bxm_cmd_ctl with   reject queue DEPTH 4, two jobs   smtbmc yices     4     22 s
+          bxm_cmd_queue, two bxm_cmd_wb      of one limb, verdicts 6 cycles
                                              apart
 ========= ================================== ================================ ================ ===== ===============
 
@@ -1669,7 +1666,7 @@ commands. The spad properties say that at most one writer reaches the
 banks in any cycle. In simulation the bank-stage assertions check the
 same owner four cycles after the grant, at the bank inputs. The cpl
 properties bound the own cycles from a rejected command's verdict or a
-job's end to its completion write, within the depth of the check.
+job's end to its completion write.
 
 The ring checker ``bxm_cmd_ring_sva`` is bound to ``bxm_cmd`` and runs in
 the cmd unit bench only, because the top-level testbench does not read
@@ -1744,27 +1741,30 @@ single beat of the large build.
 The cpl proof checks the completion bounds of the interface
 specification (section 3.5), from a rejected command's verdict, from a
 job's header response and from an aborted job's kill acknowledge to the
-issue of the completion write. It counts own cycles and the number A of
-control writes that pass the completion as the specification defines
-them, with the control-queue waits read from the tracker count of
-bxm_cmd_ctl. The check is bounded at 18 cycles from reset, and no
-unbounded proof was reached. abc pdr on the committed model proved none
-of its properties in 11 minutes of wall-clock time on the shared
-machine, and on an earlier form, with fixed bounds in place of the own-
-cycle formulas, gave no verdict in 15 minutes. k-induction at depth 24
-on that form failed on unreachable states of the tracker, for want of
-helper assertions. At depth 20, with any one own-cycle base lowered by
-one, the check still passed, so the depth does not reach the worst case
-of any bound, and the check shows only that no completion found within
-it breaks its bound. A job's first header response comes 14 cycles after
-reset at the earliest (c_header_response), so a_header_cpl_bound cannot
-fail within 18 cycles and is checked in simulation only. Beyond the
-depth the bounds rest on the concurrent assertions of
-``bxm_cmd_cpl_sva``, which count the same own cycles in the cmd unit
-bench. The harness models bxm_cmd_job and bxm_cmd_issue by their kill
-and write-back sequence, uses one limb for the body, and does not drive
-the software reset. The bound from a kill to the end of the job's DMA
-traffic, which bxm_dma signals with its kill acknowledge, is not proved.
+issue of the completion write. Each watch holds a credit that starts at
+the base of its bound less one, loses one in each own cycle and gains
+two for each control write that passes the completion, and a bound is
+broken when the credit reaches zero. The control-queue waits are read
+from the tracker count of bxm_cmd_ctl. The helper assertions tie the
+bxm_dma model to the live entries of the control-queue tracker, the
+pointers of the reject queue to the rejected completions pending and
+tracked in the control queue, and the job model to the state and the
+queued writes of its write-back unit. The helper that makes the bounds
+inductive keeps each credit above the own cycles that its completion can
+still need from where it stands. These are two for each write ahead of
+it in the control queue, one less once the head has been seen, the
+header's settling cycles or the start cycle of an aborted job, and one
+or two more while a verdict waits for room in the reject queue.
+
+With the header base lowered to 8 or the kill base to 7 the proof still
+passes, so these two bounds carry at least one cycle of margin. With the
+reject base lowered to 7 the credit helper is no longer inductive, which
+leaves that case undecided. The harness models bxm_cmd_job and
+bxm_cmd_issue by their kill and write-back sequence, uses one limb for
+the body, and does not drive the software reset. The bound from a kill
+to the end of the job's DMA traffic, which bxm_dma signals with its kill
+acknowledge, is not proved. In simulation the same bounds are checked by
+``bxm_cmd_cpl_sva``, which counts the own cycles in the cmd unit bench.
 
 6.4 Cover points
 ----------------

@@ -710,33 +710,33 @@ module bxm_formal_cpl #(
   wire [4:0] left_unqueued = (pending_count == 2'd0) ? 5'd2 : {2'd0, pending_count, 1'b0} + 5'd1 - {4'd0, head_seen};
 
   // Control queue and tracker
-  a_inv_queue_count :
+  a_state_queue_count :
   assert property (@(posedge clk) rst || ((pending_count <= 2'd2) && (pending_wr == (pending_rd ^ pending_count[0]))));
 
-  a_inv_queue_seen :
+  a_state_queue_seen :
   assert property (@(posedge clk) rst || (pending_count != 2'd0) || !head_seen);
 
-  a_inv_track_count :
+  a_state_track_count :
   assert property (@(posedge clk) rst || ((tracked_count <= 3'd4) && (tracked_done == 4'd0)));
 
-  a_inv_track_model :
+  a_state_track_model :
   assert property (@(posedge clk) rst || ((live_valid == t_valid_reg) &&
       ((live_job & live_valid) == (t_job_reg & t_valid_reg)) && ((live_free & live_valid) == (t_free_reg & t_valid_reg))));
 
-  a_inv_model_compact :
+  a_state_model_compact :
   assert property (@(posedge clk) rst || (t_valid_reg == 4'b0000) || (t_valid_reg == 4'b0001) ||
       (t_valid_reg == 4'b0011) || (t_valid_reg == 4'b0111) || (t_valid_reg == 4'b1111));
 
-  a_inv_free_pending :
+  a_state_free_pending :
   assert property (@(posedge clk) rst ||
       ((!pending_valid[0] || !pending_free[0] || (!pending_killed[0] && (pending_cls[0] == `BXM_WCLS_CPL) && !pending_job[0])) &&
        (!pending_valid[1] || !pending_free[1] || (!pending_killed[1] && (pending_cls[1] == `BXM_WCLS_CPL) && !pending_job[1]))));
 
   // Reject queue against the control queue
-  a_inv_reject_pointers :
+  a_state_reject_pointers :
   assert property (@(posedge clk) rst || ({1'b0, unsent} + {1'b0, unissued} + {1'b0, unanswered} <= 4'd4));
 
-  a_inv_reject_pending :
+  a_state_reject_pending :
   assert property (@(posedge clk) rst || ((unissued == pending_free_count) && (unanswered == model_free_count)));
 
   // Job model against its write-back unit
@@ -753,80 +753,80 @@ module bxm_formal_cpl #(
       wire [4:0] left = ((state == WB_HSETTLE) ? {3'd0, wb_settle[g]} + left_unqueued :
           (state == WB_CPL) ? left_unqueued : (state == WB_CWAIT) ? left_own : 5'd1 + left_unqueued);
 
-      a_inv_mode :
+      a_state_mode :
       assert property (@(posedge clk) rst || ((mode <= M_CPL) && (killing_reg[g] == (mode == M_KILL)) &&
           (state <= WB_CWAIT)));
 
-      a_inv_mode_idle :
+      a_state_mode_idle :
       assert property (@(posedge clk) rst || !((mode == M_IDLE) || (mode == M_RUN)) ||
           (idle && !done && !cpl_start_reg[g]));
 
-      a_inv_mode_wb :
+      a_state_mode_wb :
       assert property (@(posedge clk) rst || (mode != M_WB) || ((!idle || done) && !cpl_start_reg[g] &&
           (released == ((state == WB_CPL) || (state == WB_CWAIT) || done))));
 
-      a_inv_mode_cpl :
+      a_state_mode_cpl :
       assert property (@(posedge clk) rst || (mode != M_CPL) ||
           ((idle && (cpl_start_reg[g] || done)) || (state == WB_CPL) || (state == WB_CWAIT)));
 
-      a_inv_start :
+      a_state_start :
       assert property (@(posedge clk) rst || !cpl_start_reg[g] || ((mode == M_CPL) && idle && !done));
 
-      a_inv_done :
+      a_state_done :
       assert property (@(posedge clk) rst || !done || idle);
 
-      a_inv_settle :
+      a_state_settle :
       assert property (@(posedge clk) rst || (state != WB_HSETTLE) || (wb_settle[g] == 2'd1) ||
           (wb_settle[g] == 2'd2));
 
-      a_inv_kill_mode :
+      a_state_kill_mode :
       assert property (@(posedge clk) rst || (mode != M_KILL) || !(pulsed_reg[g] || pulse_here) ||
           (idle && !done && (own_count[g] == 3'd0 || !pulsed_reg[g])));
 
-      a_inv_kill_pulse :
+      a_state_kill_pulse :
       assert property (@(posedge clk) rst || !pulse_here || ((mode == M_KILL) && !pulsed_reg[g]));
 
-      a_inv_entries :
+      a_state_entries :
       assert property (@(posedge clk) rst || (mode == M_KILL) ||
           (own_count[g] == (waiting ? 3'd1 : 3'd0)));
 
-      a_inv_entry_class :
+      a_state_entry_class :
       assert property (@(posedge clk) rst || (mode == M_KILL) || !own_wrong_class[g]);
 
-      a_inv_entries_kill :
+      a_state_entries_kill :
       assert property (@(posedge clk) rst || (mode != M_KILL) || (own_count[g] <= 3'd1));
 
-      a_inv_cwait :
+      a_state_cwait :
       assert property (@(posedge clk) rst || (mode == M_KILL) || (state != WB_CWAIT) ||
           (own_pending[g] == 3'd0) || own_cpl_pending[g]);
 
-      a_inv_watch :
+      a_state_watch :
       assert property (@(posedge clk) rst || !(g_watch[g].header_watch_reg && g_watch[g].kill_watch_reg));
 
-      a_inv_header_watch :
+      a_state_header_watch :
       assert property (@(posedge clk) rst || !g_watch[g].header_watch_reg || ((mode == M_WB) &&
           ((state == WB_HSETTLE) || (state == WB_CPL) || ((state == WB_CWAIT) && own_cpl_pending[g]))));
 
-      a_inv_kill_watch :
+      a_state_kill_watch :
       assert property (@(posedge clk) rst || !g_watch[g].kill_watch_reg || ((mode == M_CPL) &&
           ((idle && cpl_start_reg[g]) || (state == WB_CPL) || ((state == WB_CWAIT) && own_cpl_pending[g]))));
 
-      a_inv_pushed :
+      a_state_pushed :
       assert property (@(posedge clk) rst || !(g_watch[g].header_watch_reg || g_watch[g].kill_watch_reg) ||
           (g_watch[g].pushed_reg == (state == WB_CWAIT)));
 
-      a_inv_credit :
+      a_state_credit :
       assert property (@(posedge clk) rst || !(g_watch[g].header_watch_reg || g_watch[g].kill_watch_reg) ||
           ({3'd0, g_watch[g].credit_reg} > {6'd0, left}));
     end
   endgenerate
 
   // One kill at a time
-  a_inv_kill_busy :
+  a_state_kill_busy :
   assert property (@(posedge clk) rst || (kill_busy_reg == (kill_valid_reg ||
       ((g_job[0].mode == M_KILL) && pulsed_reg[0]) || ((g_job[1].mode == M_KILL) && pulsed_reg[1]))));
 
-  a_inv_kill_one :
+  a_state_kill_one :
   assert property (@(posedge clk) rst || !(((g_job[0].mode == M_KILL) && (pulsed_reg[0] || (kill_valid_reg && !kill_job_reg))) &&
       ((g_job[1].mode == M_KILL) && (pulsed_reg[1] || (kill_valid_reg && kill_job_reg)))));
 
@@ -835,19 +835,19 @@ module bxm_formal_cpl #(
   wire [4:0] reject_left = (mark_pending != 2'd0) ? (mark_place ? left_queued_back : left_queued_head) :
       mark_held ? left_unqueued + ((pending_count == 2'd0) ? 5'd1 : 5'd2) : left_unqueued;
 
-  a_inv_reject_marks :
+  a_state_reject_marks :
   assert property (@(posedge clk) rst || (reject_watch_reg ?
       ({1'b0, mark_held} + {1'b0, mark_pending} + mark_unsent == 3'd1) :
       (!mark_held && (mark_pending == 2'd0) && (mark_unsent == 3'd0))));
 
-  a_inv_reject_pushed :
+  a_state_reject_pushed :
   assert property (@(posedge clk) rst || !reject_watch_reg || (reject_pushed_reg == (mark_pending != 2'd0)));
 
-  a_inv_reject_room :
+  a_state_reject_room :
   assert property (@(posedge clk) rst || !reject_watch_reg || reject_waited_reg ||
       (!mark_held && ((mark_pending != 2'd0) || ({2'd0, reject_ahead_reg} + {4'd0, mark_offset} <= 6'd3))));
 
-  a_inv_reject_credit :
+  a_state_reject_credit :
   assert property (@(posedge clk) rst || !reject_watch_reg ||
       ({3'd0, reject_credit_reg} > {6'd0, reject_left}));
 
