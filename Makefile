@@ -423,7 +423,7 @@ gl-prep:
 	@for net in $(GL_NETLIST) $(GL_LEAF_NETLISTS); do \
 	  echo "$$(sed -n 's/^module \([A-Za-z0-9_]*\).*/\1/p' $$net | head -1) $$net"; done | tee $(GL_OUT)/netlists.txt
 	@grep -v "/bxm_$(GL_UNIT)\.v$$" rtl/bxm.f > $(GL_OUT)/rtl.f
-	@grep -v -F "dv/sva/bxm_$(GL_UNIT)_sva.sv" dv/tb/files.f > $(GL_OUT)/tb.f
+	@grep -v -E "dv/sva/bxm_$(GL_UNIT)(_[a-z]+)?_sva\.sv" dv/tb/files.f > $(GL_OUT)/tb.f
 	@echo "$$(git rev-parse --short HEAD)$$(git diff --quiet HEAD -- rtl dv || echo -modified)" > $(GL_OUT)/commit.txt
 
 gl-reset: $(if $(GL_PREPARED),,gl-prep)

@@ -445,6 +445,8 @@ module bxm_formal_cpl #(
     end
   end
 
+  // The credit saturates at 255. A step below zero is never reached
+  // unchecked, because the bound fails at zero.
   function automatic [7:0] credit_step(input [7:0] credit, input own, input pass);
     reg [8:0] sum;
     begin

@@ -555,14 +555,14 @@ module bxm_cmd_ring_sva (
   endclocking
   default disable iff (rst);
 
-  entry_t            state   [RINGS][ENTRIES];
-  logic              phase   [RINGS][ENTRIES];
-  logic              rejected[RINGS][ENTRIES];
-  logic   [    15:0] tag     [RINGS][ENTRIES];
-  logic   [    63:0] stamp   [RINGS][ENTRIES];
-  logic   [  IW-1:0] last_tail[RINGS];
-  logic              lost    [RINGS];
-  logic   [    63:0] cycle;
+  entry_t          state    [RINGS] [ENTRIES];
+  logic            phase    [RINGS] [ENTRIES];
+  logic            rejected [RINGS] [ENTRIES];
+  logic   [  15:0] tag      [RINGS] [ENTRIES];
+  logic   [  63:0] stamp    [RINGS] [ENTRIES];
+  logic   [IW-1:0] last_tail[RINGS];
+  logic            lost     [RINGS];
+  logic   [  63:0] cycle;
 
   function automatic int entry_of(int ring, logic [AW-1:0] addr);
     logic [AW-1:0] offset;
@@ -625,8 +625,11 @@ module bxm_cmd_ring_sva (
             ((last_tail[r] - ring_head[r*IW+:IW]) & mask)) begin
           lost[r] <= 1'b1;
         end else begin
-          for (logic [IW-1:0] k = last_tail[r] & mask; k != (ring_tail[r*IW+:IW] & mask);
-               k = (k + 1'b1) & mask) begin
+          for (
+              logic [IW-1:0] k = last_tail[r] & mask;
+              k != (ring_tail[r*IW+:IW] & mask);
+              k = (k + 1'b1) & mask
+          ) begin
             state[r][k] <= POSTED;
             phase[r][k] <= !phase[r][k];
           end
@@ -664,14 +667,14 @@ module bxm_cmd_ring_sva (
     end
   end
 
-  wire          cpl_known = cpl_issue && (cpl_ring >= 0) && !lost[cpl_ring];
-  wire          fetch_known = fetch_take && !lost[fetch_ring];
-  entry_t       cpl_state;
+  wire    cpl_known = cpl_issue && (cpl_ring >= 0) && !lost[cpl_ring];
+  wire    fetch_known = fetch_take && !lost[fetch_ring];
+  entry_t cpl_state;
   assign cpl_state = cpl_known ? state[cpl_ring][cpl_entry] : FREE;
-  wire          cpl_phase = cpl_known ? phase[cpl_ring][cpl_entry] : 1'b0;
-  wire [  15:0] cpl_tag = cpl_known ? tag[cpl_ring][cpl_entry] : 16'd0;
-  wire          cpl_rejected = cpl_known && rejected[cpl_ring][cpl_entry];
-  wire [  63:0] cpl_age = cpl_known ? cycle - stamp[cpl_ring][cpl_entry] : 0;
+  wire        cpl_phase = cpl_known ? phase[cpl_ring][cpl_entry] : 1'b0;
+  wire [15:0] cpl_tag = cpl_known ? tag[cpl_ring][cpl_entry] : 16'd0;
+  wire        cpl_rejected = cpl_known && rejected[cpl_ring][cpl_entry];
+  wire [63:0] cpl_age = cpl_known ? cycle - stamp[cpl_ring][cpl_entry] : 0;
 
   // Each posted command is fetched once and gets one completion, at its own
   // index, with the phase of its pass and its own tag
@@ -704,206 +707,3 @@ module bxm_cmd_ring_sva (
 endmodule
 
 bind bxm_cmd bxm_cmd_ring_sva u_ring_sva (.*);
-
-// ============================================================================
-// Completion writes, verdict or job end to the control queue of bxm_dma
-// ============================================================================
-module bxm_cmd_cpl_sva #(
-    parameter int REJECT_BASE = 8,
-    parameter int HEADER_BASE = 9,
-    parameter int KILL_BASE   = 8
-) (
-    input logic       clk,
-    input logic       rst,
-    input logic       srst_req,
-    input logic       reject_valid,
-    input logic       reject_ready,
-    input logic       rej_push_valid,
-    input logic       rej_push_ready,
-    input logic [1:0] ctl_push_valid,
-    input logic [1:0] ctl_push_ready,
-    input logic [1:0] ctl_push_cls   [2],
-    input logic       dctl_valid,
-    input logic       dctl_ready,
-    input logic       dctl_done,
-    input logic       dctl_head_free,
-    input logic       dctl_head_job,
-    input logic [1:0] dctl_head_cls,
-    input logic       ctl_done_valid,
-    input logic       ctl_done_job,
-    input logic [1:0] ctl_done_cls,
-    input logic       kill_valid,
-    input logic       kill_job,
-    input logic [1:0] job_killing,
-    input logic [1:0] kill_done
-);
-
-  default clocking cb @(posedge clk);
-  endclocking
-  default disable iff (rst);
-
-  typedef struct {
-    int own;
-    int ahead;
-    bit pushed;
-    bit waited;
-  } watch_t;
-
-  // Control writes tracked by the queue, as its tracker keeps them: a done
-  // removes the oldest live write, and a killed write leaves once it is oldest
-  logic [3:0] t_valid;
-  logic [3:0] t_free;
-  logic [3:0] t_job;
-  logic [3:0] t_dead;
-  wire        issue = dctl_valid && dctl_ready;
-
-  always_ff @(posedge clk) begin
-    logic [3:0] valid;
-    logic [3:0] free;
-    logic [3:0] job;
-    logic [3:0] dead;
-    int         count;
-    int         live;
-    if (rst) begin
-      t_valid <= '0;
-      t_dead  <= '0;
-    end else begin
-      valid = t_valid;
-      free  = t_free;
-      job   = t_job;
-      dead  = t_dead;
-      live  = -1;
-      for (int i = 3; i >= 0; i--) begin
-        if (valid[i] && !dead[i]) live = i;
-      end
-      if (dctl_done && live >= 0) begin
-        for (int i = live; i < 3; i++) begin
-          valid[i] = valid[i+1];
-          free[i]  = free[i+1];
-          job[i]   = job[i+1];
-          dead[i]  = dead[i+1];
-        end
-        valid[3] = 1'b0;
-      end else if (valid[0] && dead[0]) begin
-        valid = valid >> 1;
-        free  = free >> 1;
-        job   = job >> 1;
-        dead  = dead >> 1;
-      end
-      count = 0;
-      for (int i = 0; i < 4; i++) count += valid[i];
-      if (issue && count < 4) begin
-        valid[count] = 1'b1;
-        free[count]  = dctl_head_free;
-        job[count]   = dctl_head_job;
-        dead[count]  = 1'b0;
-      end
-      for (int i = 0; i < 4; i++) begin
-        if (kill_valid && valid[i] && !free[i] && job[i] == kill_job) dead[i] = 1'b1;
-      end
-      t_valid <= valid;
-      t_free  <= free;
-      t_job   <= job;
-      t_dead  <= dead;
-    end
-  end
-
-  // An aborted job's queued writes are held until its kill pulse drops them
-  logic [1:0] pulsed;
-
-  always_ff @(posedge clk) begin
-    for (int j = 0; j < 2; j++) begin
-      if (rst || !job_killing[j]) pulsed[j] <= 1'b0;
-      else if (kill_valid && kill_job == j) pulsed[j] <= 1'b1;
-    end
-  end
-
-  // Cycles in which the path waits for bxm_dma or for a kill pulse are not
-  // counted
-  wire dma_wait = (dctl_valid && !dctl_ready) || (t_valid == 4'hF) || ((job_killing & ~pulsed) != 2'b00);
-  wire reject_push = rej_push_valid && rej_push_ready;
-  wire [1:0] job_push = ctl_push_valid & ctl_push_ready;
-  wire any_push = reject_push || (job_push != 2'b00);
-  wire reject_cpl = issue && dctl_head_free;
-
-  // Rejected commands in verdict order
-  logic   verdict_held;
-  watch_t reject_q[$];
-
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      verdict_held <= 1'b0;
-      reject_q.delete();
-    end else begin
-      int first;
-      verdict_held <= reject_valid && !reject_ready;
-      first = -1;
-      foreach (reject_q[i]) begin
-        if (first < 0 && !reject_q[i].pushed) first = i;
-      end
-      foreach (reject_q[i]) begin
-        if (!dma_wait) reject_q[i].own++;
-        if (reject_push && i == first) reject_q[i].pushed = 1'b1;
-        else if (any_push && !reject_q[i].pushed) reject_q[i].ahead++;
-      end
-      if (reject_cpl && reject_q.size() != 0) void'(reject_q.pop_front());
-      if (reject_valid && !verdict_held) begin
-        reject_q.push_back('{own: 1, ahead: 0, pushed: 1'b0, waited: !reject_ready});
-      end
-    end
-  end
-
-  // The oldest rejected command is checked, since the queue issues in order
-  wire reject_late = reject_q.size() != 0 && reject_q[0].own >= REJECT_BASE + 2 * reject_q[0].ahead;
-
-  a_reject_cpl_bound :
-  assert property (!reject_late);
-  a_reject_cpl_known :
-  assert property (reject_cpl |-> reject_q.size() != 0);
-  // One that found room in the reject queue is passed only by the rejected
-  // commands ahead of it
-  a_reject_ahead :
-  assert property (reject_q.size() != 0 && !reject_q[0].waited |-> reject_q[0].ahead <= 3);
-
-  // Jobs, from the header's response or the kill acknowledge
-  wire [1:0] job_cpl;
-
-  for (genvar j = 0; j < 2; j++) begin : g_job
-    logic header_watch;
-    logic kill_watch;
-    watch_t w;
-    wire own_push = job_push[j] && ctl_push_cls[j] == `BXM_WCLS_CPL;
-
-    assign job_cpl[j] = issue && !dctl_head_free && dctl_head_job == j && dctl_head_cls == `BXM_WCLS_CPL;
-
-    always_ff @(posedge clk) begin
-      if (rst || srst_req) begin
-        header_watch <= 1'b0;
-        kill_watch   <= 1'b0;
-      end else if (ctl_done_valid && ctl_done_job == j && ctl_done_cls == `BXM_WCLS_HDR || kill_done[j]) begin
-        header_watch <= !kill_done[j];
-        kill_watch   <= kill_done[j];
-        w = '{own: 1, ahead: 0, pushed: 1'b0, waited: 1'b0};
-      end else begin
-        if (job_cpl[j] || job_killing[j]) header_watch <= 1'b0;
-        if (job_cpl[j]) kill_watch <= 1'b0;
-        if (!dma_wait) w.own++;
-        if (own_push) w.pushed = 1'b1;
-        else if (any_push && !w.pushed) w.ahead++;
-      end
-    end
-
-    a_header_cpl_bound :
-    assert property (header_watch |-> w.own < HEADER_BASE + 2 * w.ahead);
-    a_kill_cpl_bound :
-    assert property (kill_watch |-> w.own < KILL_BASE + 2 * w.ahead);
-  end
-
-  c_reject_cpl_behind :
-  cover property (reject_cpl && reject_q.size() != 0 && reject_q[0].ahead != 0);
-  c_kill_cpl :
-  cover property (g_job[0].kill_watch && job_cpl[0]);
-
-endmodule
-
-bind bxm_cmd bxm_cmd_cpl_sva u_cpl_sva (.*);

@@ -15,4 +15,5 @@ rtl/cmd/bxm_cmd_issue.v
 rtl/cmd/bxm_cmd_ctl.v
 rtl/cmd/bxm_cmd.v
 dv/sva/bxm_cmd_sva.sv
+dv/sva/bxm_cmd_cpl_sva.sv
 dv/unit/cmd/tb_cmd.sv
