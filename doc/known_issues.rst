@@ -118,9 +118,7 @@ Figures name the make target that measured them.
        sequence and bxm_dma by a queue that answers control writes in
        issue order, and the cmd proof models bxm_cmd_dispatch and
        bxm_cmd_job (Brixham-FHE Verification, section 6.3). No bound from
-       a kill to the end of the job's DMA traffic is proved. The
-       completion checker ``bxm_cmd_cpl_sva`` runs in the cmd unit bench
-       only.
+       a kill to the end of the job's DMA traffic is proved.
    * - A job's completion has no fixed bound behind rejected commands
      - The control queue of bxm_cmd takes a rejected command's completion
        ahead of a job's control write, and job 0's write ahead of job 1's

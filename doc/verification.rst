@@ -32,6 +32,7 @@ dv/tb/bxm_axi_mem.sv       bxm_axi_mem        AXI4 slave memory model
 dv/tb/bxm_axil_master.sv   bxm_axil_master    AXI4-Lite master
 dv/sva/bxm_axi4_checker.sv bxm_axi4_checker   AXI4 protocol checker
 dv/sva/bxm_axil_checker.sv bxm_axil_checker   AXI4-Lite protocol checker
+dv/sva/bxm_cmd_cpl_sva.sv  bxm_cmd_cpl_sva    bxm_cmd completion and queue checkers
 dv/sva/bxm_dma_sva.sv      bxm_dma_sva        bxm_dma checker, bound in the same file
 dv/sva/bxm_top_sva.sv      (bind statements)  both checkers bound to ``bxm_top``
 dv/tb/bxm_tb.sv            bxm_tb             top level and case script runner
@@ -1673,8 +1674,17 @@ the cmd unit bench only, because the top-level testbench does not read
 ``dv/sva/bxm_cmd_sva.sv``. It follows every entry of every ring, and
 stops following a ring whose TAIL is written backwards, which the unit
 bench does ahead of a reset, until that reset. The completion checker ``bxm_cmd_cpl_sva`` is bound to
-``bxm_cmd`` in the same way and follows every rejected command and both
-job indices. The pool checker ``bxm_dma_pool_sva`` is bound
+``bxm_cmd`` from its own file, ``dv/sva/bxm_cmd_cpl_sva.sv``, which the
+cmd unit bench and the top-level testbench both read. It follows every
+rejected command and both job indices, and holds the helper assertions
+of the cpl proof that concern the design alone (a_state_track_model and
+a_state_reject_pending). ``bxm_cmd_queue_sva`` in the same file holds
+those on every instance of bxm_cmd_queue (a_state_queue_count,
+a_state_queue_seen, a_state_track_count and a_state_free_live). The
+helpers on the job model, the kill sequence and the credits concern the
+harness's own state and have no counterpart in simulation, where the
+counters of the checker test the bounds directly. A gate-level run of
+bxm_cmd leaves both checkers out with the unit's own checker file. The pool checker ``bxm_dma_pool_sva`` is bound
 to ``bxm_dma_pool`` and runs in the dma unit bench and in every
 top-level case.
 
@@ -1764,7 +1774,8 @@ bxm_cmd_issue by their kill and write-back sequence, uses one limb for
 the body, and does not drive the software reset. The bound from a kill
 to the end of the job's DMA traffic, which bxm_dma signals with its kill
 acknowledge, is not proved. In simulation the same bounds are checked by
-``bxm_cmd_cpl_sva``, which counts the own cycles in the cmd unit bench.
+``bxm_cmd_cpl_sva``, which counts the own cycles in the cmd unit bench
+and in the top-level cases.
 
 6.4 Cover points
 ----------------
@@ -1799,5 +1810,8 @@ completion passed by another write) and c_kill_cpl (an aborted job's
 completion). In the coverage data of one ``make unit T=cmd BUILD=small``
 run, c_kill_cpl was reached 20 times and c_reject_cpl_behind not at all,
 so no rejected completion with A above 0 has been checked in
-simulation.
+simulation. With the checker bound in the top-level testbench, the
+small-build cases malformed_behind_long_job, mal_bus_write_slverr and
+abort_key_slverr passed, and c_kill_cpl was reached once in each of the
+last two. The other top-level cases have not been run with it.
 

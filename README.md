@@ -115,7 +115,7 @@ list moves to the full list of its build or to a named release target.
 | 2,000-job stream (stream2000) | | both builds (`make stream2000`) |
 | Coverage of lines, branches and cover points | both builds, merged | |
 | Mutant table | small build | |
-| SymbiYosys proofs of the ring path, the scratchpad arbiter and the read-ID pool, and a bounded check of the completion path (`make formal`, doc/verification.rst, section 6) | once, at small sizes | |
+| SymbiYosys proofs of the ring path, the scratchpad arbiter, the read-ID pool and the completion bounds (`make formal`, doc/verification.rst, section 6) | once, at small sizes | |
 | Exhaustive Shenoy-Kumaresan sweep | | `make sksc_full` |
 
 The per-landing run time is given below, read from the stage lines of
