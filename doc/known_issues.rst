@@ -174,6 +174,19 @@ Figures name the make target that measured them.
        key request waits) is missed by ``unit_ksw``. The run also missed
        a job ending with RESET, a point that was then removed from the
        plan because the engine never writes that status, so 50 remain.
+   * - Rejected completion passed by another write not reached in simulation
+     - The cover point ``c_reject_cpl_behind`` of ``bxm_cmd_cpl_sva`` (a
+       rejected command's completion passed by a control write taken
+       after its verdict) was reached neither by a ``make unit T=cmd
+       BUILD=small`` run nor by the small-build cases
+       malformed_behind_long_job, mal_bus_write_slverr and
+       abort_key_slverr, so ``cover_bxm_cmd_cpl_sva`` is listed as a
+       known failure of ``make coverage``, which has not been run with
+       the checker bound in every case. A rejected completion is passed
+       only while the control queue of bxm_cmd stays full for longer than
+       the 6 cycles between verdicts, which needs bxm_dma to hold back
+       control writes. The cpl proof reaches the same event
+       (c_reject_behind) and proves the bound for it.
    * - Oversized programs only reachable in the unit bench
      - The slot load limits the size of B to L + 2, so no loaded slot yields a
        program larger than the scratchpad, and the limb-count rule for
