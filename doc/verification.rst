@@ -1669,24 +1669,25 @@ same owner four cycles after the grant, at the bank inputs. The cpl
 properties bound the own cycles from a rejected command's verdict or a
 job's end to its completion write.
 
-The ring checker ``bxm_cmd_ring_sva`` is bound to ``bxm_cmd`` and runs in
-the cmd unit bench only, because the top-level testbench does not read
-``dv/sva/bxm_cmd_sva.sv``. It follows every entry of every ring, and
-stops following a ring whose TAIL is written backwards, which the unit
-bench does ahead of a reset, until that reset. The completion checker ``bxm_cmd_cpl_sva`` is bound to
-``bxm_cmd`` from its own file, ``dv/sva/bxm_cmd_cpl_sva.sv``, which the
-cmd unit bench and the top-level testbench both read. It follows every
-rejected command and both job indices, and holds the helper assertions
-of the cpl proof that concern the design alone (a_state_track_model and
+The ring checker ``bxm_cmd_ring_sva`` is bound to ``bxm_cmd`` and runs
+in the cmd unit bench only, because the top-level testbench does not
+read ``dv/sva/bxm_cmd_sva.sv``. It follows every entry of every ring,
+and stops following a ring whose TAIL is written backwards, which the
+unit bench does ahead of a reset, until that reset. The completion
+checker ``bxm_cmd_cpl_sva`` is bound to ``bxm_cmd`` from its own file,
+``dv/sva/bxm_cmd_cpl_sva.sv``, which the cmd unit bench and the
+top-level testbench both read. It follows every rejected command and
+both job indices, and holds the helper assertions of the cpl proof that
+concern the design alone (a_state_track_model and
 a_state_reject_pending). ``bxm_cmd_queue_sva`` in the same file holds
 those on every instance of bxm_cmd_queue (a_state_queue_count,
 a_state_queue_seen, a_state_track_count and a_state_free_live). The
 helpers on the job model, the kill sequence and the credits concern the
 harness's own state and have no counterpart in simulation, where the
 counters of the checker test the bounds directly. A gate-level run of
-bxm_cmd leaves both checkers out with the unit's own checker file. The pool checker ``bxm_dma_pool_sva`` is bound
-to ``bxm_dma_pool`` and runs in the dma unit bench and in every
-top-level case.
+bxm_cmd leaves both checkers out with the unit's own checker file. The
+pool checker ``bxm_dma_pool_sva`` is bound to ``bxm_dma_pool`` and runs
+in the dma unit bench and in every top-level case.
 
 6.3 Models and limits
 ---------------------
