@@ -484,7 +484,7 @@ gl-prep:
 	@for net in $(GL_NETLIST) $(GL_LEAF_NETLISTS); do \
 	  echo "$$(sed -n 's/^module \([A-Za-z0-9_]*\).*/\1/p' $$net | head -1) $$net"; done | tee $(GL_OUT)/netlists.txt
 	@grep -v -E "/bxm_($(subst +,|,$(GL_NAME)))\.v$$" rtl/bxm.f > $(GL_OUT)/rtl.f
-	@grep -v -F $(foreach unit,$(GL_UNIT),-e dv/sva/bxm_$(unit)_sva.sv) -e dv/sva/bxm_top_cover.sv \
+	@grep -v -E -e "dv/sva/bxm_($(subst +,|,$(GL_NAME)))(_[a-z]+)?_sva\.sv" -e dv/sva/bxm_top_cover.sv \
 	  dv/tb/files.f > $(GL_OUT)/tb.f
 	@echo "$$(git rev-parse --short HEAD)$$(git diff --quiet HEAD -- rtl dv Makefile || echo -modified)" \
 	  > $(GL_OUT)/commit.txt
