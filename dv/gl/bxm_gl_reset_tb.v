@@ -12,6 +12,9 @@ module bxm_gl_reset_tb;
   parameter LMAX = 8;
   parameter MAC_LANES = 64;
   parameter SPAD_DEPTH = `BXM_SPAD_DEPTH;
+  parameter CMD_LPS = 128;
+  parameter UOP_DEPTH = 4;
+  parameter UOP_TRACK = 8;
   parameter RESET_CYCLES = 16;
   parameter CHECK_CYCLES = 64;
 
@@ -62,7 +65,10 @@ module bxm_gl_reset_tb;
       .LOGN_MAX  (LOGN_MAX),
       .LMAX      (LMAX),
       .MAC_LANES (MAC_LANES),
-      .SPAD_DEPTH(SPAD_DEPTH)
+      .SPAD_DEPTH(SPAD_DEPTH),
+      .CMD_LPS   (CMD_LPS),
+      .UOP_DEPTH (UOP_DEPTH),
+      .UOP_TRACK (UOP_TRACK)
   ) dut (
       .clk      (clk),
       .rst      (rst),

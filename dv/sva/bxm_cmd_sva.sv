@@ -275,14 +275,16 @@ bind bxm_cmd bxm_cmd_sva u_sva (.*);
 // ============================================================================
 // Program generator set versions
 // ============================================================================
-module bxm_cmd_prog_sva (
+module bxm_cmd_prog_sva #(
+    parameter LLPS = 128
+) (
     input logic                       clk,
     input logic                       rst,
     input logic                       emit,
     input logic [     `BXM_TGT_W-1:0] target_reg,
-    input logic [  `BXM_CMD_LLPS-1:0] s0_mask,
-    input logic [  `BXM_CMD_LLPS-1:0] s1_mask,
-    input logic [  `BXM_CMD_LLPS-1:0] d_mask,
+    input logic [           LLPS-1:0] s0_mask,
+    input logic [           LLPS-1:0] s1_mask,
+    input logic [           LLPS-1:0] d_mask,
     input logic [ `BXM_CMD_LLP_W-1:0] s0_lp_reg,
     input logic [ `BXM_CMD_LLP_W-1:0] s1_lp_reg,
     input logic [ `BXM_CMD_LLP_W-1:0] d_lp_reg,
@@ -292,8 +294,8 @@ module bxm_cmd_prog_sva (
     input logic [`BXM_CMD_SETS_W-1:0] s1_st_reg,
     input logic [`BXM_CMD_SETN_W-1:0] d_n_reg,
     input logic [`BXM_CMD_SETS_W-1:0] d_st_reg,
-    input logic [ `BXM_CMD_CNT_W-1:0] ew_reg    [`BXM_CMD_LLPS],
-    input logic [ `BXM_CMD_CNT_W-1:0] er_reg    [`BXM_CMD_LLPS]
+    input logic [ `BXM_CMD_CNT_W-1:0] ew_reg    [LLPS],
+    input logic [ `BXM_CMD_CNT_W-1:0] er_reg    [LLPS]
 );
 
   default clocking cb @(posedge clk);
@@ -304,7 +306,7 @@ module bxm_cmd_prog_sva (
 
   always_comb begin
     mixed = 1'b0;
-    for (int e = 0; e < `BXM_CMD_LLPS; e++) begin
+    for (int e = 0; e < LLPS; e++) begin
       if (s0_mask[e] && ew_reg[e] != ew_reg[s0_lp_reg]) mixed = 1'b1;
       if (s1_mask[e] && ew_reg[e] != ew_reg[s1_lp_reg]) mixed = 1'b1;
       if (d_mask[e] && (ew_reg[e] != ew_reg[d_lp_reg] || er_reg[e] != er_reg[d_lp_reg]))
@@ -323,8 +325,9 @@ module bxm_cmd_prog_sva (
 
   // Sets never wrap past the last local LP
   a_set_bounds :
-  assert property (emit |-> int'(s0_lp_reg) + int'(s0_n_reg) * int'(s0_st_reg) <= `BXM_CMD_LLPS + int'(s0_st_reg) &&
-                   int'(d_lp_reg) + int'(d_n_reg) * int'(d_st_reg) <= `BXM_CMD_LLPS + int'(d_st_reg));
+  assert property (emit |-> int'(s0_lp_reg) + int'(s0_n_reg) * int'(s0_st_reg) <= LLPS + int'(s0_st_reg) &&
+                   (s1_mask == '0 || int'(s1_lp_reg) + int'(s1_n_reg) * int'(s1_st_reg) <= LLPS + int'(s1_st_reg)) &&
+                   int'(d_lp_reg) + int'(d_n_reg) * int'(d_st_reg) <= LLPS + int'(d_st_reg));
 
   c_tensor :
   cover property (emit && target_reg == `BXM_TGT_MMUL && d_n_reg == 4'd3);
@@ -333,7 +336,7 @@ module bxm_cmd_prog_sva (
 
 endmodule
 
-bind bxm_cmd_prog bxm_cmd_prog_sva u_prog_sva (.*);
+bind bxm_cmd_prog bxm_cmd_prog_sva #(.LLPS(LLPS)) u_prog_sva (.*);
 
 // ============================================================================
 // Result range against the key range

@@ -9,7 +9,10 @@ module bxm_tb #(
     parameter int LOGN_MAX   = 14,
     parameter int LMAX       = 8,
     parameter int MAC_LANES  = 64,
-    parameter int SPAD_DEPTH = `BXM_SPAD_DEPTH
+    parameter int SPAD_DEPTH = `BXM_SPAD_DEPTH,
+    parameter int CMD_LPS    = 128,
+    parameter int UOP_DEPTH  = 4,
+    parameter int UOP_TRACK  = 8
 );
 
   // --------------------------------------------------------------------------
@@ -94,7 +97,10 @@ module bxm_tb #(
       .LOGN_MAX  (LOGN_MAX),
       .LMAX      (LMAX),
       .MAC_LANES (MAC_LANES),
-      .SPAD_DEPTH(SPAD_DEPTH)
+      .SPAD_DEPTH(SPAD_DEPTH),
+      .CMD_LPS   (CMD_LPS),
+      .UOP_DEPTH (UOP_DEPTH),
+      .UOP_TRACK (UOP_TRACK)
   ) dut (
       .clk      (clk),
       .rst      (rst),

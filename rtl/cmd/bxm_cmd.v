@@ -13,7 +13,10 @@ module bxm_cmd #(
     parameter LOGN_MAX   = 14,
     parameter LMAX       = 8,
     parameter MAC_LANES  = 64,
-    parameter SPAD_DEPTH = `BXM_SPAD_DEPTH
+    parameter SPAD_DEPTH = `BXM_SPAD_DEPTH,
+    parameter CMD_LPS    = 128,
+    parameter UOP_DEPTH  = 4,
+    parameter UOP_TRACK  = 8
 ) (
     /* verilator lint_on UNUSEDPARAM */
     input  wire                                   clk,
@@ -449,7 +452,11 @@ module bxm_cmd #(
   wire [             5:0] cq_uop_valid;
   wire [6*`BXM_UOP_W-1:0] cq_uop;
 
-  bxm_cmd_issue u_issue (
+  bxm_cmd_issue #(
+      .LLPS  (CMD_LPS),
+      .DEPTH (UOP_DEPTH),
+      .TDEPTH(UOP_TRACK)
+  ) u_issue (
       .clk(clk),
       .rst(rst),
       .prog_push_valid(prog_push_valid),
@@ -657,7 +664,9 @@ module bxm_cmd #(
   assign prog_offer[0] = prog_req[0] && (!younger[0] || job_prog_clear[1]);
   assign prog_offer[1] = prog_req[1] && (!younger[1] || job_prog_clear[0]);
 
-  bxm_cmd_prog u_prog (
+  bxm_cmd_prog #(
+      .LLPS(CMD_LPS)
+  ) u_prog (
       .clk         (clk),
       .rst         (rst),
       .req         (prog_offer),

@@ -4,7 +4,11 @@
 `include "bxm_defs.vh"
 `include "bxm_cmd_defs.vh"
 
-module bxm_cmd_issue (
+module bxm_cmd_issue #(
+    parameter LLPS   = 128,
+    parameter DEPTH  = 4,
+    parameter TDEPTH = 8
+) (
     input  wire                     clk,
     input  wire                     rst,
     // Program generator
@@ -91,8 +95,8 @@ module bxm_cmd_issue (
 
   bxm_cmd_queue #(
       .PW    (`BXM_DIN_W),
-      .DEPTH (4),
-      .TDEPTH(8)
+      .DEPTH (DEPTH),
+      .TDEPTH(TDEPTH)
   ) u_q_din (
       .clk         (clk),
       .rst         (rst),
@@ -142,8 +146,8 @@ module bxm_cmd_issue (
 
   bxm_cmd_queue #(
       .PW    (`BXM_DOUT_W),
-      .DEPTH (4),
-      .TDEPTH(8)
+      .DEPTH (DEPTH),
+      .TDEPTH(TDEPTH)
   ) u_q_dout (
       .clk         (clk),
       .rst         (rst),
@@ -195,8 +199,8 @@ module bxm_cmd_issue (
 
       bxm_cmd_queue #(
           .PW    (`BXM_UOP_W),
-          .DEPTH (4),
-          .TDEPTH(8)
+          .DEPTH (DEPTH),
+          .TDEPTH(TDEPTH)
       ) u_q (
           .clk         (clk),
           .rst         (rst),
@@ -253,7 +257,8 @@ module bxm_cmd_issue (
   assign prog_push_ready = prog_ready_w;
 
   bxm_cmd_sb #(
-      .NQ(NQ)
+      .NQ  (NQ),
+      .LLPS(LLPS)
   ) u_sb (
       .clk        (clk),
       .rst        (rst),

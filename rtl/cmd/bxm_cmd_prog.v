@@ -6,7 +6,9 @@
 `include "bxm_auto_defs.vh"
 `include "bxm_cmd_defs.vh"
 
-module bxm_cmd_prog (
+module bxm_cmd_prog #(
+    parameter LLPS = 128
+) (
     input  wire                          clk,
     input  wire                          rst,
     // Jobs, eligible requests only
@@ -37,8 +39,9 @@ module bxm_cmd_prog (
   localparam [1:0] ST_IDLE = 2'd0, ST_CLEAR = 2'd1, ST_RUN = 2'd2;
   localparam LW = `BXM_CMD_LLP_W;
   localparam CW = `BXM_CMD_CNT_W;
-  localparam LLPS = `BXM_CMD_LLPS;
-  localparam [LW:0] LLPS_V = `BXM_CMD_LLPS;
+  localparam LB = $clog2(LLPS);
+  localparam integer LLPS_I = LLPS;
+  localparam [LW:0] LLPS_V = LLPS_I[LW:0];
 
   reg [1:0] state_reg;
   reg job_reg;
@@ -219,21 +222,21 @@ module bxm_cmd_prog (
     push_sbt[`BXM_SBT_S0LP] = s0_lp_reg;
     push_sbt[`BXM_SBT_S0N]  = s0_n_reg;
     push_sbt[`BXM_SBT_S0ST] = s0_st_reg;
-    push_sbt[`BXM_SBT_S0W]  = ew_reg[s0_lp_reg];
+    push_sbt[`BXM_SBT_S0W]  = ew_reg[s0_lp_reg[LB-1:0]];
     push_sbt[`BXM_SBT_S1V]  = s1_v_reg;
     push_sbt[`BXM_SBT_S1LP] = s1_lp_reg;
     push_sbt[`BXM_SBT_S1N]  = s1_n_reg;
     push_sbt[`BXM_SBT_S1ST] = s1_st_reg;
-    push_sbt[`BXM_SBT_S1W]  = ew_reg[s1_lp_reg];
+    push_sbt[`BXM_SBT_S1W]  = ew_reg[s1_lp_reg[LB-1:0]];
     push_sbt[`BXM_SBT_S2V]  = s2_v_reg;
     push_sbt[`BXM_SBT_S2LP] = s2_lp_reg;
-    push_sbt[`BXM_SBT_S2W]  = ew_reg[s2_lp_reg];
+    push_sbt[`BXM_SBT_S2W]  = ew_reg[s2_lp_reg[LB-1:0]];
     push_sbt[`BXM_SBT_DV]   = d_v_reg;
     push_sbt[`BXM_SBT_DLP]  = d_lp_reg;
     push_sbt[`BXM_SBT_DN]   = d_n_reg;
     push_sbt[`BXM_SBT_DST]  = d_st_reg;
-    push_sbt[`BXM_SBT_DR]   = er_reg[d_lp_reg];
-    push_sbt[`BXM_SBT_DW]   = ew_reg[d_lp_reg];
+    push_sbt[`BXM_SBT_DR]   = er_reg[d_lp_reg[LB-1:0]];
+    push_sbt[`BXM_SBT_DW]   = ew_reg[d_lp_reg[LB-1:0]];
   end
 
   // ==========================================================================
@@ -352,28 +355,36 @@ module bxm_cmd_prog (
   wire [LLPS-1:0] s2_mask;
   wire [LLPS-1:0] d_mask;
 
-  bxm_cmd_set u_s0_set (
+  bxm_cmd_set #(
+      .LLPS(LLPS)
+  ) u_s0_set (
       .valid (s0_v_reg),
       .first (s0_lp_reg),
       .count (s0_n_reg),
       .stride(s0_st_reg),
       .mask  (s0_mask)
   );
-  bxm_cmd_set u_s1_set (
+  bxm_cmd_set #(
+      .LLPS(LLPS)
+  ) u_s1_set (
       .valid (s1_v_reg),
       .first (s1_lp_reg),
       .count (s1_n_reg),
       .stride(s1_st_reg),
       .mask  (s1_mask)
   );
-  bxm_cmd_set u_s2_set (
+  bxm_cmd_set #(
+      .LLPS(LLPS)
+  ) u_s2_set (
       .valid (s2_v_reg),
       .first (s2_lp_reg),
       .count (4'd1),
       .stride(5'd1),
       .mask  (s2_mask)
   );
-  bxm_cmd_set u_d_set (
+  bxm_cmd_set #(
+      .LLPS(LLPS)
+  ) u_d_set (
       .valid (d_v_reg),
       .first (d_lp_reg),
       .count (d_n_reg),
@@ -385,8 +396,8 @@ module bxm_cmd_prog (
 
   always @(posedge clk) begin
     if (state_reg == ST_CLEAR) begin
-      ew_reg[clear_reg[LW-1:0]] <= {CW{1'b0}};
-      er_reg[clear_reg[LW-1:0]] <= {CW{1'b0}};
+      ew_reg[clear_reg[LB-1:0]] <= {CW{1'b0}};
+      er_reg[clear_reg[LB-1:0]] <= {CW{1'b0}};
     end else if (emit) begin
       for (e = 0; e < LLPS; e = e + 1) begin
         ew_reg[e] <= ew_reg[e] + {{(CW - 1) {1'b0}}, d_mask[e]};

@@ -56,8 +56,10 @@ module bxm_cmd_queue #(
   localparam IW = $clog2(TDEPTH);
   localparam integer LAST_I = DEPTH - 1;
   localparam [AW-1:0] LAST_V = LAST_I[AW-1:0];
-  localparam [AW:0] DEPTH_V = DEPTH;
-  localparam [TW-1:0] TDEPTH_V = TDEPTH;
+  localparam integer DEPTH_I = DEPTH;
+  localparam integer TDEPTH_I = TDEPTH;
+  localparam [AW:0] DEPTH_V = DEPTH_I[AW:0];
+  localparam [TW-1:0] TDEPTH_V = TDEPTH_I[TW-1:0];
 
   // ==========================================================================
   // Pending entries

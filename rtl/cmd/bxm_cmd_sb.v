@@ -5,7 +5,8 @@
 `include "bxm_cmd_defs.vh"
 
 module bxm_cmd_sb #(
-    parameter NQ = 8
+    parameter NQ   = 8,
+    parameter LLPS = 128
 ) (
     input  wire                     clk,
     input  wire                     rst,
@@ -25,10 +26,10 @@ module bxm_cmd_sb #(
 );
 
   localparam SW = `BXM_SBT_W;
-  localparam LLPS = `BXM_CMD_LLPS;
   localparam ENTRIES = 2 * LLPS;
   localparam LW = `BXM_CMD_LLP_W;
-  localparam EW = LW + 1;
+  localparam LB = $clog2(LLPS);
+  localparam EW = LB + 1;
   localparam CW = `BXM_CMD_CNT_W;
   localparam NW = `BXM_CMD_SETN_W;
   localparam STW = `BXM_CMD_SETS_W;
@@ -87,28 +88,36 @@ module bxm_cmd_sb #(
   wire [LLPS-1:0] s2_mask;
   wire [LLPS-1:0] d_mask;
 
-  bxm_cmd_set u_s0 (
+  bxm_cmd_set #(
+      .LLPS(LLPS)
+  ) u_s0 (
       .valid (pick_sbt_reg[`BXM_SBT_S0V]),
       .first (pick_sbt_reg[`BXM_SBT_S0LP]),
       .count (pick_sbt_reg[`BXM_SBT_S0N]),
       .stride(pick_sbt_reg[`BXM_SBT_S0ST]),
       .mask  (s0_mask)
   );
-  bxm_cmd_set u_s1 (
+  bxm_cmd_set #(
+      .LLPS(LLPS)
+  ) u_s1 (
       .valid (pick_sbt_reg[`BXM_SBT_S1V]),
       .first (pick_sbt_reg[`BXM_SBT_S1LP]),
       .count (pick_sbt_reg[`BXM_SBT_S1N]),
       .stride(pick_sbt_reg[`BXM_SBT_S1ST]),
       .mask  (s1_mask)
   );
-  bxm_cmd_set u_s2 (
+  bxm_cmd_set #(
+      .LLPS(LLPS)
+  ) u_s2 (
       .valid (pick_sbt_reg[`BXM_SBT_S2V]),
       .first (pick_sbt_reg[`BXM_SBT_S2LP]),
       .count (4'd1),
       .stride(5'd1),
       .mask  (s2_mask)
   );
-  bxm_cmd_set u_d (
+  bxm_cmd_set #(
+      .LLPS(LLPS)
+  ) u_d (
       .valid (pick_sbt_reg[`BXM_SBT_DV]),
       .first (pick_sbt_reg[`BXM_SBT_DLP]),
       .count (pick_sbt_reg[`BXM_SBT_DN]),
@@ -255,7 +264,11 @@ module bxm_cmd_sb #(
       end
 
       // Counts of the member being walked
-      wire [EW-1:0] entry = {chk_job[h], lp_reg};
+      wire [EW-1:0] entry = {chk_job[h], lp_reg[LB-1:0]};
+
+      if (LB < LW) begin : g_high
+        wire unused_high = ^lp_reg[LW-1:LB];
+      end
       wire [CW-1:0] wcnt = wcnt_reg[entry*CW+:CW];
       wire [CW-1:0] rcnt = rcnt_reg[entry*CW+:CW];
       wire member_ok = reached(

@@ -3,16 +3,18 @@
 // ============================================================================
 `include "bxm_cmd_defs.vh"
 
-module bxm_cmd_set (
+module bxm_cmd_set #(
+    parameter LLPS = 128
+) (
     input  wire                       valid,
     input  wire [ `BXM_CMD_LLP_W-1:0] first,
     input  wire [`BXM_CMD_SETN_W-1:0] count,
     input  wire [`BXM_CMD_SETS_W-1:0] stride,
-    output wire [  `BXM_CMD_LLPS-1:0] mask
+    output wire [           LLPS-1:0] mask
 );
 
   localparam LW = `BXM_CMD_LLP_W;
-  localparam LLPS = `BXM_CMD_LLPS;
+  localparam LB = $clog2(LLPS);
   localparam STW = `BXM_CMD_SETS_W;
 
   wire [LW-1:0] step1 = {{(LW - STW) {1'b0}}, stride};
@@ -23,7 +25,8 @@ module bxm_cmd_set (
   // ==========================================================================
   // Members relative to the first LP
   // ==========================================================================
-  // Three strided members reach at most offset 93, so the offsets never wrap.
+  // Every program keeps its last member below LLPS, so an offset that does
+  // not fit is never a member and the rotation never wraps one.
   reg [LLPS-1:0] pattern;
   integer k;
 
@@ -43,19 +46,26 @@ module bxm_cmd_set (
   // ==========================================================================
   // Rotation to the first LP
   // ==========================================================================
-  wire [LLPS-1:0] rotated[0:LW];
+  wire [LLPS-1:0] rotated[0:LB];
 
   assign rotated[0] = pattern;
 
   genvar s;
   generate
-    for (s = 0; s < LW; s = s + 1) begin : g_rotate
+    for (s = 0; s < LB; s = s + 1) begin : g_rotate
       localparam integer SHIFT = 1 << s;
       assign rotated[s+1] = first[s] ?
           {rotated[s][LLPS-SHIFT-1:0], rotated[s][LLPS-1:LLPS-SHIFT]} : rotated[s];
     end
   endgenerate
 
-  assign mask = rotated[LW];
+  assign mask = rotated[LB];
+
+  // A region of fewer than 128 LPs leaves the top bits of the first LP zero
+  generate
+    if (LB < LW) begin : g_high
+      wire unused_high = ^first[LW-1:LB];
+    end
+  endgenerate
 
 endmodule

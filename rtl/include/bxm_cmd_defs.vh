@@ -8,7 +8,6 @@
 // Job-local LP slots and scoreboard counts
 // ----------------------------------------------------------------------------
 `define BXM_CMD_LLP_W 7       // local LP index inside a job region
-`define BXM_CMD_LLPS 128
 `define BXM_CMD_CNT_W 6       // versions compare modulo 64
 `define BXM_CMD_SETN_W 4      // members of an LP set
 `define BXM_CMD_SETS_W 5      // stride between members

@@ -11,7 +11,10 @@ module bxm_top #(
     parameter LOGN_MAX   = 14,
     parameter LMAX       = 8,
     parameter MAC_LANES  = 64,
-    parameter SPAD_DEPTH = `BXM_SPAD_DEPTH
+    parameter SPAD_DEPTH = `BXM_SPAD_DEPTH,
+    parameter CMD_LPS    = 128,
+    parameter UOP_DEPTH  = 4,
+    parameter UOP_TRACK  = 8
 ) (
     input  wire                         clk,
     input  wire                         rst,
@@ -350,7 +353,10 @@ module bxm_top #(
       .LOGN_MAX  (LOGN_MAX),
       .LMAX      (LMAX),
       .MAC_LANES (MAC_LANES),
-      .SPAD_DEPTH(SPAD_DEPTH)
+      .SPAD_DEPTH(SPAD_DEPTH),
+      .CMD_LPS   (CMD_LPS),
+      .UOP_DEPTH (UOP_DEPTH),
+      .UOP_TRACK (UOP_TRACK)
   ) u_cmd (
       .clk             (clk),
       .rst             (engine_rst),
