@@ -31,9 +31,8 @@ module bxm_dma_rob #(
     output wire              idle
 );
 
-  localparam integer BANKS = 4;
-  localparam integer BANK_DEPTH = SLOTS * 4;
-  localparam integer BANK_AW = SLOT_W + 2;
+  localparam integer BEATS = 16;
+  localparam integer DEPTH = SLOTS * BEATS;
   localparam integer RAM_W = DW + 1;
   localparam integer QUEUE = 4;
   localparam integer ENTRY_W = DW + 3 + USER_W;
@@ -43,32 +42,26 @@ module bxm_dma_rob #(
   // --------------------------------------------------------------------------
   // Slot state
   // --------------------------------------------------------------------------
-  reg  [  SLOTS-1:0] busy_reg;
-  reg  [  SLOTS-1:0] drained_reg;
-  reg  [  SLOTS-1:0] job_reg;
-  reg  [        3:0] len_reg         [0:SLOTS-1];
-  reg  [        4:0] arrived_reg     [0:SLOTS-1];
-  reg  [ USER_W-1:0] user_reg        [0:SLOTS-1];
-  reg  [ SLOT_W-1:0] alloc_ptr_reg;
-  reg  [ SLOT_W-1:0] head_reg;
-  reg  [        3:0] beat_reg;
+  reg [  SLOTS-1:0] busy_reg;
+  reg [  SLOTS-1:0] drained_reg;
+  reg [  SLOTS-1:0] job_reg;
+  reg [        3:0] len_reg         [0:SLOTS-1];
+  reg [        4:0] arrived_reg     [0:SLOTS-1];
+  reg [ USER_W-1:0] user_reg        [0:SLOTS-1];
+  reg [ SLOT_W-1:0] alloc_ptr_reg;
+  reg [ SLOT_W-1:0] head_reg;
+  reg [        3:0] beat_reg;
 
   // Read pipeline and output queue
-  reg  [        1:0] fetch_valid_reg;
-  reg  [        1:0] fetch_bank_reg  [      0:1];
-  reg  [        1:0] fetch_last_reg;
-  reg                fetch_job_reg;
-  reg  [ USER_W-1:0] fetch_user_reg;
-  reg  [ENTRY_W-1:0] queue_reg       [0:QUEUE-1];
-  reg  [  QUEUE-1:0] queue_job_reg;
-  reg  [        1:0] queue_rd_reg;
-  reg  [        1:0] queue_wr_reg;
-  reg  [        2:0] queue_count_reg;
-
-  wire [  BANKS-1:0] bank_en;
-  wire [  BANKS-1:0] bank_we;
-  wire [BANK_AW-1:0] bank_addr       [0:BANKS-1];
-  wire [  RAM_W-1:0] bank_rdata      [0:BANKS-1];
+  reg               fetch_valid_reg;
+  reg               fetch_last_reg;
+  reg               fetch_job_reg;
+  reg [ USER_W-1:0] fetch_user_reg;
+  reg [ENTRY_W-1:0] queue_reg       [0:QUEUE-1];
+  reg [  QUEUE-1:0] queue_job_reg;
+  reg [        1:0] queue_rd_reg;
+  reg [        1:0] queue_wr_reg;
+  reg [        2:0] queue_count_reg;
 
   // --------------------------------------------------------------------------
   // Allocation
@@ -81,53 +74,37 @@ module bxm_dma_rob #(
   // --------------------------------------------------------------------------
   wire [4:0] wr_beat = arrived_reg[wr_slot];
   wire wr_take = wr_valid && busy_reg[wr_slot];
-  wire [1:0] wr_bank = wr_beat[1:0];
 
   // --------------------------------------------------------------------------
-  // Drain, up to two beats per cycle from banks the write leaves free
+  // Drain, one beat per cycle in slot order
   // --------------------------------------------------------------------------
-  // Beat b of a slot sits in bank b mod 4. The arriving beat always wins its
-  // bank because RREADY never drops, and the drain catches up by reading two
-  // beats at once. A slot of a killed job is skipped without reading.
+  // A slot of a killed job is skipped without reading.
   wire head_live = busy_reg[head_reg] && !drained_reg[head_reg];
   wire head_skip = head_live && discard_job[job_reg[head_reg]];
   wire [3:0] head_len = len_reg[head_reg];
   wire [4:0] head_arrived = arrived_reg[head_reg];
-  wire [3:0] beat_next = beat_reg + 4'd1;
-  wire [2:0] queue_room = QUEUE[2:0] - queue_count_reg - {2'd0, fetch_valid_reg[0]} - {2'd0, fetch_valid_reg[1]};
+  wire [2:0] queue_room = QUEUE[2:0] - queue_count_reg - {2'd0, fetch_valid_reg};
 
-  wire read0 = head_live && !head_skip && ({1'b0, beat_reg} < head_arrived) && !(wr_take && (wr_bank == beat_reg[1:0]))
-      && (queue_room != 3'd0);
-  wire read1 = read0 && (beat_reg != head_len) && ({1'b0, beat_next} < head_arrived)
-      && !(wr_take && (wr_bank == beat_next[1:0])) && (queue_room >= 3'd2);
-  wire head_done = (read0 && !read1 && (beat_reg == head_len)) || (read1 && (beat_next == head_len)) || head_skip;
+  wire read = head_live && !head_skip && ({1'b0, beat_reg} < head_arrived) && (queue_room != 3'd0);
+  wire head_done = (read && (beat_reg == head_len)) || head_skip;
 
-  // Bank ports
-  genvar bank;
-  generate
-    for (bank = 0; bank < BANKS; bank = bank + 1) begin : g_bank
-      wire write_here = wr_take && (wr_bank == bank);
-      wire read0_here = read0 && (beat_reg[1:0] == bank);
-      wire read1_here = read1 && (beat_next[1:0] == bank);
+  // Beats of all slots in one register file. A beat is read at the earliest
+  // one cycle after its write, so the macros never see a read of the address
+  // being written.
+  wire [RAM_W-1:0] ram_rd_data;
 
-      assign bank_we[bank] = write_here;
-      assign bank_en[bank] = write_here || read0_here || read1_here;
-      assign bank_addr[bank] = write_here ? {wr_slot, wr_beat[3:2]} :
-                               read0_here ? {head_reg, beat_reg[3:2]} : {head_reg, beat_next[3:2]};
-
-      bxm_ram_sp #(
-          .WIDTH(RAM_W),
-          .DEPTH(BANK_DEPTH)
-      ) u_ram (
-          .clk  (clk),
-          .en   (bank_en[bank]),
-          .we   (bank_we[bank]),
-          .addr (bank_addr[bank]),
-          .wdata({wr_err, wr_data}),
-          .rdata(bank_rdata[bank])
-      );
-    end
-  endgenerate
+  bxm_ram_tp #(
+      .WIDTH(RAM_W),
+      .DEPTH(DEPTH)
+  ) u_ram (
+      .clk    (clk),
+      .wr_en  (wr_take),
+      .wr_addr({wr_slot, wr_beat[3:0]}),
+      .wr_data({wr_err, wr_data}),
+      .rd_en  (read),
+      .rd_addr({head_reg, beat_reg}),
+      .rd_data(ram_rd_data)
+  );
 
   // --------------------------------------------------------------------------
   // Slot updates
@@ -159,10 +136,8 @@ module bxm_dma_rob #(
         drained_reg[head_reg] <= 1'b1;
         head_reg              <= (head_reg == LAST_SLOT) ? {SLOT_W{1'b0}} : head_reg + 1'b1;
         beat_reg              <= 4'd0;
-      end else if (read1) begin
-        beat_reg <= beat_reg + 4'd2;
-      end else if (read0) begin
-        beat_reg <= beat_next;
+      end else if (read) begin
+        beat_reg <= beat_reg + 4'd1;
       end
     end
   end
@@ -184,30 +159,24 @@ module bxm_dma_rob #(
   // --------------------------------------------------------------------------
   always @(posedge clk) begin
     if (rst) begin
-      fetch_valid_reg <= 2'b00;
+      fetch_valid_reg <= 1'b0;
     end else begin
-      fetch_valid_reg <= {read1, read0};
+      fetch_valid_reg <= read;
     end
   end
 
   always @(posedge clk) begin
-    fetch_bank_reg[0] <= beat_reg[1:0];
-    fetch_bank_reg[1] <= beat_next[1:0];
-    fetch_last_reg <= {read1 && (beat_next == head_len), read0 && !read1 && (beat_reg == head_len)};
-    fetch_job_reg <= job_reg[head_reg];
+    fetch_last_reg <= read && (beat_reg == head_len);
+    fetch_job_reg  <= job_reg[head_reg];
     fetch_user_reg <= user_reg[head_reg];
   end
 
-  wire [RAM_W-1:0] fetch_data0 = bank_rdata[fetch_bank_reg[0]];
-  wire [RAM_W-1:0] fetch_data1 = bank_rdata[fetch_bank_reg[1]];
-  wire [ENTRY_W-1:0] fetch_entry0 = {fetch_user_reg, fetch_job_reg, fetch_last_reg[0], fetch_data0};
-  wire [ENTRY_W-1:0] fetch_entry1 = {fetch_user_reg, fetch_job_reg, fetch_last_reg[1], fetch_data1};
+  wire [ENTRY_W-1:0] fetch_entry = {fetch_user_reg, fetch_job_reg, fetch_last_reg, ram_rd_data};
 
   // --------------------------------------------------------------------------
-  // Output queue, two pushes and one pop per cycle
+  // Output queue
   // --------------------------------------------------------------------------
   wire queue_pop = out_valid && out_ready;
-  wire [1:0] queue_wr_next = queue_wr_reg + 2'd1;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -216,24 +185,18 @@ module bxm_dma_rob #(
       queue_count_reg <= 3'd0;
       queue_job_reg   <= {QUEUE{1'b0}};
     end else begin
-      if (fetch_valid_reg[0]) begin
+      if (fetch_valid_reg) begin
         queue_job_reg[queue_wr_reg] <= fetch_job_reg;
       end
-      if (fetch_valid_reg[1]) begin
-        queue_job_reg[queue_wr_next] <= fetch_job_reg;
-      end
-      queue_wr_reg <= queue_wr_reg + {1'b0, fetch_valid_reg[0]} + {1'b0, fetch_valid_reg[1]};
+      queue_wr_reg <= queue_wr_reg + {1'b0, fetch_valid_reg};
       queue_rd_reg <= queue_rd_reg + {1'b0, queue_pop};
-      queue_count_reg <= queue_count_reg + {2'd0, fetch_valid_reg[0]} + {2'd0, fetch_valid_reg[1]} - {2'd0, queue_pop};
+      queue_count_reg <= queue_count_reg + {2'd0, fetch_valid_reg} - {2'd0, queue_pop};
     end
   end
 
   always @(posedge clk) begin
-    if (fetch_valid_reg[0]) begin
-      queue_reg[queue_wr_reg] <= fetch_entry0;
-    end
-    if (fetch_valid_reg[1]) begin
-      queue_reg[queue_wr_next] <= fetch_entry1;
+    if (fetch_valid_reg) begin
+      queue_reg[queue_wr_reg] <= fetch_entry;
     end
   end
 
@@ -265,7 +228,7 @@ module bxm_dma_rob #(
         queue_job_busy[queue_job_reg[index]] = 1'b1;
       end
     end
-    if (fetch_valid_reg != 2'b00) begin
+    if (fetch_valid_reg) begin
       queue_job_busy[fetch_job_reg] = 1'b1;
     end
   end
