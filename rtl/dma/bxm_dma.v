@@ -4,8 +4,10 @@
 `include "bxm_defs.vh"
 
 module bxm_dma #(
-    parameter LANES  = 64,
-    parameter AXI_DW = 512
+    parameter LANES    = 64,
+    parameter AXI_DW   = 512,
+    parameter LOGN_MAX = 14,
+    parameter LMAX     = 8
 ) (
     input  wire                   clk,
     input  wire                   rst,
@@ -154,6 +156,11 @@ module bxm_dma #(
 
   localparam integer BEAT_LOG = $clog2(AXI_DW / 8);
   localparam integer CRC_DEPTH = 4;
+
+  // A key at the largest N and limb count is the longest body, so every
+  // byte count after a transfer fits in CRC_COUNT_W bits
+  localparam integer KEY_BYTES = (LMAX + 1) * LMAX * 16 * (1 << LOGN_MAX);
+  localparam integer CRC_COUNT_W = $clog2(KEY_BYTES);
 
   // ==========================================================================
   // Kill tracking
@@ -727,7 +734,8 @@ module bxm_dma #(
   end
 
   bxm_crc32c_shift #(
-      .TAG_W(3)
+      .TAG_W  (3),
+      .COUNT_W(CRC_COUNT_W)
   ) u_crc_shift (
       .clk      (clk),
       .rst      (rst),

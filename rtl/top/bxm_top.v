@@ -474,8 +474,10 @@ module bxm_top #(
   // AXI4 master
   // ==========================================================================
   bxm_dma #(
-      .LANES (LANES),
-      .AXI_DW(AXI_DW)
+      .LANES   (LANES),
+      .AXI_DW  (AXI_DW),
+      .LOGN_MAX(LOGN_MAX),
+      .LMAX    (LMAX)
   ) u_dma (
       .clk          (clk),
       .rst          (engine_rst),
