@@ -98,13 +98,12 @@ Figures name the make target that measured them.
        bxm_mmul and bxm_ksw, which fit at the reduced size with their
        lanes as macros (15,539 and 13,426 cells of their own). bxm_spad
        (47,321), bxm_bconv (69,711), bxm_sksc (85,988), bxm_auto
-       (86,674), bxm_cmd (157,575), bxm_dma (189,267) and bxm_ntt
+       (86,674), bxm_cmd (66,296), bxm_dma (84,893) and bxm_ntt
        (about 690,000) stay above 40,000 cells at the reduced size
        without their lanes and need their submodules laid out as
        macros, which is not built. Cell counts are from the synthesis
-       step of ``make synth`` at the reduced size, and bxm_dma's and
-       bxm_ntt's from the small build, as the README's layout section
-       describes.
+       step of ``make synth`` at the reduced size, and bxm_ntt's from the
+       small build, as the README's layout section describes.
    * - Formal progress bound proved only to the command verdict
      - ``make formal`` proves that no ring command is lost or duplicated,
        that one writer owns the scratchpad banks per cycle, that no read
@@ -172,10 +171,20 @@ Figures name the make target that measured them.
        has no reduced netlist yet, because its synthesis did not get a
        turn on the machine. No layout had finished, so every run used a
        synthesis netlist.
-   * - bxm_cmd and bxm_dma are not smaller in the reduced build
-     - Synthesized at the reduced size (``make synth BUILD=reduced``),
-       bxm_cmd has 157,575 cells against 157,578 in the small build, and
-       bxm_dma has 189,267 in both. bxm_dma takes only LANES and AXI_DW, which equal the small
-       build's, and no parameter of the reduced build sets the size of
-       bxm_cmd. Both units stay above 40,000 cells, so a smaller layout of
-       them needs smaller queues or buffers through new parameters.
+   * - bxm_cmd and bxm_dma stay above 40,000 cells in the reduced build
+     - With CMD_LPS=32, UOP_DEPTH=2 and UOP_TRACK=2, bxm_cmd has 66,296
+       cells at the reduced size (``make synth BUILD=reduced
+       SYN_UNITS=cmd``), against 157,575 before. bxm_dma has 84,893
+       standard cells and 35 RAM and register-file macros (the synthesis
+       step of ``make synth BUILD=reduced SYN_UNITS=dma``, run alone),
+       against 189,267 cells before its fetch and slot-load reorder
+       buffers moved into register-file macros and its CRC shift was
+       sized by LOGN_MAX and LMAX. The rest of bxm_cmd is mostly the
+       scoreboard with its set decoders, the eight micro-op queues, the
+       program generator, the range checks of dispatch and the two job
+       controllers. The rest of bxm_dma is mostly the two CRC-32C steps
+       over a 256-bit beat, the CRC shift, the ingest queues and the
+       output queues of the reorder buffers, all below the 4,096 bits
+       that the RAM wrappers place in macros. None of this shrinks
+       further with the reduced parameters, so a layout of either unit
+       needs its submodules placed as macros.

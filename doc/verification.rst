@@ -1478,6 +1478,9 @@ LOGN_MAX                       14               13               12
 LMAX                           8                4                2
 MAC_LANES                      64               32               8
 SPAD_DEPTH (words per bank)    24,576           24,576           12,288
+CMD_LPS (LP slots per job)     128              128              32
+UOP_DEPTH (queued micro-ops)   4                4                2
+UOP_TRACK (issued micro-ops)   8                8                2
 LPs at the largest N           96               48               48
 ============================== ================ ================ ================
 
@@ -1489,6 +1492,17 @@ bxm_top, bxm_regs, bxm_cmd and bxm_spad, and it defaults to the 24,576
 words of the other builds. At 12,288 words the scratchpad holds 48 LPs
 at N = 4,096, which covers the 28 LPs of a multiply at two limbs. In
 the reduced build BUILD reads 0x20082C10 and BANK_DEPTH 0x00003000.
+
+CMD_LPS, UOP_DEPTH and UOP_TRACK are parameters of bxm_top and bxm_cmd,
+and their defaults are the values of the large and small builds.
+CMD_LPS sets the scoreboard entries and expansion counts that bxm_cmd
+keeps for each job. It must be a power of two and at least the LP count
+of the largest program at LMAX limbs, which is the multiply with 84 LPs
+at eight limbs, 48 at four and 30 at two. The bound checker of the
+program generator fails a case whose LP sets reach past CMD_LPS.
+UOP_DEPTH and UOP_TRACK are the pending and issued entries of each
+micro-op queue. bxm_dma takes LOGN_MAX and LMAX for the byte counts of
+its CRC shift, which reach 25, 22 and 19 bits in the three builds.
 
 The cases of ``dv/tb/cases_reduced.txt`` run every operation at
 N = 4,096 with one and two limbs, a multiply with budget, rotations by

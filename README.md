@@ -330,7 +330,10 @@ error log, by `make synth BUILD=small SYN_UNITS="spad regs"`,
 `make synth BUILD=large SYN_UNITS=spad` and
 `make synth BUILD=large SYN_UNITS=regs`, and their worst paths are those
 of the earlier design. The other rows come from earlier runs of
-`make synth` and were not repeated. The bxm_dma and bxm_cmd rows come
+`make synth` and were not repeated. The bxm_dma rows predate the
+reorder buffers of the fetch and slot-load clients in register-file
+macros and the CRC shift sized by LOGN_MAX and LMAX, and were not
+measured again on the small and large builds. The bxm_dma and bxm_cmd rows come
 from `make synth SYN_UNITS="regs dma"` and `SYN_UNITS=cmd` on their own,
 and the large bxm_check and bxm_auto rows from the flat flow before the
 lane leaves and the shared RAM-wrapper include were added. These units
@@ -425,14 +428,15 @@ inputs. In bxm_check the worst hold slack before repair was -174.6 ps, at
 
 ### Units and sizes
 
-A unit of fewer than about 40,000 cells is laid out whole from the
-small build. A larger unit is laid out at the reduced size
-(`BUILD=reduced`, PARAMS_reduced in syn/config.mk: LANES=16, AXI_DW=256,
-LOGN_MAX=12, LMAX=2, MAC_LANES=8, SPAD_DEPTH=12288), which changes only
-sizes. A unit that holds lanes places them as hard macros from the leaf
-runs (LANE_MACROS in syn/config.mk), so only its own logic counts
-against the limit. The table below gives the plan for each unit with
-its cell count after the flow's synthesis, lanes not counted.
+A unit of fewer than about 40,000 cells is laid out whole from the small
+build. A larger unit is laid out at the reduced size (`BUILD=reduced`,
+PARAMS_reduced in syn/config.mk: LANES=16, AXI_DW=256, LOGN_MAX=12,
+LMAX=2, MAC_LANES=8, SPAD_DEPTH=12288, CMD_LPS=32, UOP_DEPTH=2,
+UOP_TRACK=2), which changes only sizes. A unit that holds lanes places
+them as hard macros from the leaf runs (LANE_MACROS in syn/config.mk),
+so only its own logic counts against the limit. The table below gives
+the plan for each unit with its cell count after the flow's synthesis,
+lanes not counted.
 
 | Unit | Own cells | Other instances | Size | Layout | Result |
 |---|---|---|---|---|---|
@@ -445,11 +449,11 @@ its cell count after the flow's synthesis, lanes not counted.
 | bxm_bconv | 69,711 | 8 bxm_bconv_lane, 28 RAM macros | reduced | does not fit | |
 | bxm_auto | 86,674 | 51 register-file macros | reduced | does not fit | |
 | bxm_sksc | 85,988 | 8 bxm_bconv_lane, 1 bxm_mulred, 33 RAM macros | reduced | does not fit | |
-| bxm_cmd | 157,575 | | reduced | does not fit | |
-| bxm_dma | 189,267 | | small, the same parameters as reduced | does not fit | |
+| bxm_cmd | 66,296 | | reduced | does not fit | |
+| bxm_dma | 84,893 | 35 RAM and register-file macros | reduced | does not fit | |
 | bxm_ntt | about 690,000 | 16 bxm_ntt_bfly, 18 bxm_mulred | small | does not fit | |
 
-The counts of bxm_check, bxm_regs, bxm_dma and the leaves are those of
+The counts of bxm_check, bxm_regs and the leaves are those of
 `make synth BUILD=small` in the Synthesis section. The reduced counts
 were measured by the synthesis step of
 `make synth BUILD=reduced SYN_UNITS=<unit>` (the flow's Yosys run with
@@ -458,8 +462,16 @@ synthesized at the reduced size, and its figure is the small-build
 total of 1,561,930 less 16 bxm_ntt_bfly and 18 bxm_mulred leaves at
 their leaf counts.
 
-The reduced size does not bring bxm_spad, bxm_bconv, bxm_auto,
-bxm_sksc, bxm_cmd, bxm_dma or bxm_ntt under 40,000 cells, because their
+The bxm_cmd row was measured by `make synth BUILD=reduced SYN_UNITS=cmd`
+with its timing step, which met the clock by +518.9 ps. Its scoreboard,
+expansion counts and micro-op queues follow CMD_LPS, UOP_DEPTH and
+UOP_TRACK (doc/verification.rst, section 5.6), and before them it had
+157,575 cells at the reduced size. The bxm_dma row is the synthesis step
+of `make synth BUILD=reduced SYN_UNITS=dma` run alone, without timing.
+bxm_dma now takes LOGN_MAX and LMAX, and its fetch and slot-load reorder
+buffers sit in register-file macros, so it fell from 189,267 cells. The
+reduced size does not bring bxm_spad, bxm_bconv, bxm_auto, bxm_sksc,
+bxm_cmd, bxm_dma or bxm_ntt under 40,000 cells, because much of their
 own logic does not scale with the lane and limb counts (bxm_cmd,
 bxm_dma, bxm_auto) or stays above the limit at eight MAC lanes
 (bxm_bconv, bxm_sksc). These units would have to be laid out unit by
@@ -471,10 +483,13 @@ That was not done, so none of them has been placed or routed.
 `BUILD=reduced` is a third parameter set of the same RTL, for the
 layout of the units too large to place whole and for their gate-level
 runs. It has LANES=16, AXI_DW=256, LOGN_MAX=12, LMAX=2, MAC_LANES=8 and
-SPAD_DEPTH=12288 (48 LPs at N = 4,096). Eight lanes were the first
-choice, but the twiddle base table of bxm_ntt needs 16. The scratchpad
-bank depth SPAD_DEPTH is a parameter of bxm_top and defaults to the
-24,576 words of the large and small builds, which are unchanged by it.
+SPAD_DEPTH=12288 (48 LPs at N = 4,096), CMD_LPS=32, UOP_DEPTH=2 and
+UOP_TRACK=2. Eight lanes were the first choice, but the twiddle base
+table of bxm_ntt needs 16. The scratchpad bank depth SPAD_DEPTH, the LP
+slots per job of bxm_cmd (CMD_LPS) and the pending and issued entries of
+each micro-op queue (UOP_DEPTH, UOP_TRACK) are parameters of bxm_top.
+Their defaults (24,576, 128, 4 and 8) are the values of the large and
+small builds, which are unchanged by them.
 `make test BUILD=reduced` runs lint, elaboration and the cases of
 dv/tb/cases_reduced.txt (doc/verification.rst, section 5.6). It is not
 part of `make ci`.
