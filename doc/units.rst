@@ -380,7 +380,7 @@ read client is handed its data in address order, and RREADY stays high.
 Ingest and the key stream share a pool of 28 read IDs (0 to 27) and one
 reorder buffer of 16 beats per ID. The command fetch has IDs 28 and 29
 and the slot load IDs 30 and 31, each with a small reorder buffer of its
-own. A pool ID is taken for one burst and returns when the burst has
+own in a register file, drained one beat per cycle. A pool ID is taken for one burst and returns when the burst has
 arrived and drained, so an ID always has its buffer space. The number
 of pool IDs a client may hold is listed below.
 
@@ -645,15 +645,17 @@ write offered in the same cycle.
 7.2 Scoreboard
 --------------
 
-The scoreboard holds a write count and a read count for each of the 128
-job-local LP slots of each in-flight index. The counts are six bits
+The scoreboard holds a write count and a read count for each of the
+CMD_LPS job-local LP slots of each in-flight index (128 in the large and
+small builds). The counts are six bits
 wide, and a count has reached a version when their difference modulo 64
 is below 32, so counts may wrap inside one program. A micro-op carries
 up to four LP sets (S0, S1, S2 and D), each given as first LP, member
 count and stride, with the version that its members must reach.
 
-Each queue keeps a completed micro-op in its tracker until the
-scoreboard takes its tag. The scoreboard takes one completed micro-op
+Each queue holds UOP_DEPTH pending micro-ops and tracks UOP_TRACK
+issued ones (4 and 8 in the large and small builds). It keeps a
+completed micro-op in its tracker until the scoreboard takes its tag. The scoreboard takes one completed micro-op
 per cycle, DMA-in first, then DMA-out and the compute queues in target
 order. It decodes the four sets into member masks and adds the
 increments to the counts two cycles later. Completions that meet in one
