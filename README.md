@@ -494,14 +494,15 @@ small builds, which are unchanged by them.
 dv/tb/cases_reduced.txt (doc/verification.rst, section 5.6). It is not
 part of `make ci`.
 
-The results of that run are listed below.
+The results of that run with the reduced queue and scoreboard sizes are
+listed below. Before them the multiply took 140,981 cycles.
 
 | Check | Result | CPU time | Measured by |
 |---|---|---|---|
-| Lint, elaboration | pass | 0.7 and 0.7 min | `make test BUILD=reduced` |
-| 13 operation cases at N = 4,096, one and two limbs | all pass | 0.4 min | same run |
-| ctmul_n4096_l2_t257, multiply with relinearization | exact, 140,981 cycles | 0.2 min | same run |
-| stream, 200 jobs, 30% malformed | pass | 2.0 min | same run |
+| Lint, elaboration | pass | 0.5 and 0.6 min | `make test BUILD=reduced` |
+| 13 operation cases at N = 4,096, one and two limbs | all pass | 0.6 min | same run |
+| ctmul_n4096_l2_t257, multiply with relinearization | exact, 141,374 cycles | 0.2 min | same run |
+| stream, 200 jobs, 30% malformed | pass | 2.5 min | same run |
 
 ## Gate level
 
