@@ -122,18 +122,6 @@ Figures name the make target that measured them.
        model's 200-cycle latency a command fetch takes longer than the
        control queue needs per write, so the measured detection-to-
        completion times stay far inside 20,000 cycles.
-   * - Large-build timing of bxm_ntt not run
-     - ``make synth BUILD=large`` times every unit of the large build
-       except bxm_ntt. Its earlier synthesis never completed (stopped
-       after 30 minutes at 4.6 GB), because the operand selects and
-       result rows of ``bxm_ntt_lanes`` were crossbars that grew with the
-       square of the lane count. The lanes now use fixed wiring, the
-       twiddle lanes pick their base entry by stage and the batch buffer
-       is four register files (Brixham-FHE Unit Interfaces and Micro-ops,
-       section 2.1), so no part of the unit grows faster than the lane
-       count. ``make synth BUILD=large SYN_UNITS=ntt`` has not yet been
-       run to completion on this design, because the shared synthesis
-       slot did not reach it.
    * - Per-landing CI time above its aim
      - ``.ci/run`` is meant to take about half an hour on 8 cores and at
        most about 60 CPU-minutes, so that a two-core machine finishes well

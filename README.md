@@ -354,7 +354,7 @@ or accumulate input, which inside a unit comes from a register.
 | bxm_dma | 189,267 | 37,432 | +1,044 | 152,178 | 87,617 | +1,036 | `kill_job` to `g_split.u_split.beats_reg` |
 | bxm_check | 15,099 | 2,221 | +1,469 | 19,561 | 2,887 | +1,450 | `chk_start_valid` to `g_job.u_job.bytes_reg` |
 | bxm_spad | 57,684 | 1,308,632 | +1,134 | 250,073 | 5,236,015 | +1,111 | `req_valid` to `req_ready` |
-| bxm_ntt | 1,054,153 | 139,187 | +684 | - | - | - | `u_compute.lane_p_reg` into the twiddle lanes |
+| bxm_ntt | 1,054,153 | 139,187 | +684 | 3,628,792 | 471,812 | +411 | `u_compute.lane_p_reg` into the twiddle lanes |
 | bxm_mmul | 421,589 | 57,504 | +825 | 1,677,024 | 222,515 | +783 | `p_reg` into a lane's `p` |
 | bxm_bconv | 1,046,109 | 155,667 | +961 | 2,072,006 | 303,344 | +960 | `pipe_reg` into a lane's `acc_first` |
 | bxm_sksc | 1,066,836 | 162,585 | +751 | 2,079,352 | 326,125 | +751 | `u_const.fold_mu_reg` into the `mu` of `u_const.u_fold` |
@@ -383,9 +383,13 @@ measured on the present design by `make synth BUILD=small SYN_UNITS=ntt`,
 and 130,221 of its cells are its own (36 of them RAM macros). The
 reduced bxm_ntt has 1,054,028 cells and 139,219 um2 and meets by
 +651 ps (`make synth BUILD=reduced SYN_UNITS=ntt`), its worst path
-running from `rd_data` into the buffer macros. A dash
-marks the large bxm_ntt, which has not been synthesized to completion
-(doc/known_issues.rst).
+running from `rd_data` into the buffer macros. The large bxm_ntt was
+synthesized and timed against the leaf models by
+`make synth BUILD=large SYN_UNITS="ntt_bfly mulred ntt"` in 14.7 minutes
+at a peak of 1.5 GB, and its worst path also runs from `rd_data` into
+the buffer macros (+410.5 ps). Its 3,628,792 cells include the 64
+bxm_ntt_bfly and 68 bxm_mulred leaves at their leaf counts, which leaves
+about 224,000 of its own.
 
 The input stage of bxm_bconv and bxm_sksc (bxm_bconv_io) used to pick
 each MAC lane's residue from the read row with a part-select indexed by
