@@ -71,25 +71,29 @@ Figures name the make target that measured them.
        147,413,303 residue tuples of three primes below 2^10 takes
        about 18 minutes and runs only with ``make sksc_full``.
    * - Layout sign-off incomplete
-     - ``make pnr`` has laid out two blocks to sign-off, each with every
-       net routed and no DRC violation. bxm_mulred (full size, 24,155
-       cells) has worst setup and hold slack of +392.4 ps and +57.4 ps
-       at the slow corner and +1,281.1 ps and +40.5 ps at the fast
-       corner (``make pnr UNIT=mulred``), and bxm_check (small build,
-       17,779 cells) +1,123.6 ps and +39.9 ps, and +1,613.1 ps and
-       +28.8 ps (``make pnr UNIT=check BUILD=small``). An earlier
-       bxm_check run was ended in detailed routing by the out-of-memory
-       killer when the shared machine ran out of memory. bxm_ntt_bfly,
-       bxm_mmul_lane, bxm_bconv_lane, bxm_ksw_lane and bxm_regs were not started, and neither were
-       bxm_mmul and bxm_ksw, which fit at the reduced size with their
-       lanes as macros (15,539 and 13,426 cells of their own). bxm_spad
-       (47,321), bxm_bconv (69,711), bxm_sksc (85,988), bxm_auto
-       (86,674), bxm_cmd (66,296), bxm_dma (84,893) and bxm_ntt
-       (130,096) stay above 40,000 cells at the reduced size
-       without their lanes and need their submodules laid out as
-       macros, which is not built. Cell counts are from the synthesis
-       step of ``make synth`` at the reduced size, as the README's layout
-       section describes.
+     - ``make pnr`` has laid out four blocks to sign-off, each with every
+       net routed, no DRC violation and no negative setup or hold slack
+       at either corner: bxm_mulred, bxm_mmul_lane and bxm_ksw_lane at
+       full size (worst setup +392.4, +407.6 and +391.0 ps at the slow
+       corner, worst hold +25.1 ps over both corners, ``make pnr
+       UNIT=<leaf>``) and bxm_check on the small build (+1,123.6 ps,
+       ``make pnr UNIT=check BUILD=small``). The first runs of
+       bxm_check, bxm_ksw_lane and bxm_bconv_lane were ended in detailed
+       routing by the out-of-memory killer of the shared machine, and
+       bxm_bconv_lane was not run again. bxm_mmul at the reduced size
+       with its lanes as macros stopped at the power grid (PDN-0006),
+       because the leaf runs place their supply pins on M6 and route up
+       to M7, so the lane abstracts block every layer the unit's grid
+       would use. The leaves need new runs with the platform's block
+       grid before bxm_mmul and bxm_ksw can be laid out that way.
+       bxm_ntt_bfly was started and not finished, and bxm_regs (34,407
+       cells, small build) was not started. bxm_spad (47,321),
+       bxm_bconv (69,711), bxm_sksc (85,988), bxm_auto (86,674), bxm_cmd
+       (66,296), bxm_dma (84,893) and bxm_ntt (130,096) stay above
+       40,000 cells of their own at the reduced size and need their
+       submodules laid out as macros, which is not built. Cell counts are
+       from the synthesis step of ``make synth`` at the reduced size, as
+       the README's layout section describes.
    * - Completion bounds proved on a model of the jobs and of bxm_dma
      - ``make formal`` proves unbounded that no ring command is lost or
        duplicated, that one writer owns the scratchpad banks per cycle,

@@ -202,7 +202,7 @@ section 5.4).
 The figures below come from the simulation of the RTL with the AXI4
 memory model at 200 cycles of read latency and up to 32 reads
 outstanding. Synthesis and layout results follow in the next sections.
-Only bxm_check and bxm_mulred have been placed and routed, so nothing
+Only bxm_check, bxm_mulred, bxm_mmul_lane and bxm_ksw_lane have been placed and routed, so nothing
 here says that the design as a whole closes at 400 MHz after placement and routing.
 
 Each operation was run at the largest size of each build, N = 16,384
@@ -464,9 +464,10 @@ killer or the memory limit.
 ### Runs
 
 The runs are listed below. Each was started with `make pnr` under a
-10 GiB memory limit with NUM_CORES=5, on a machine shared with other
-synthesis and simulation jobs, so the wall times are long for the cell
-counts. Cells are the standard cells of the final netlist without fill
+memory limit of 9 to 12 GiB with NUM_CORES=5 (the first three rows) or
+NUM_CORES=4 (the rest, two runs at a time), on a machine shared with
+other synthesis and simulation jobs, so the wall times are long for the
+cell counts. Cells are the standard cells of the final netlist without fill
 and tap cells, and slack is in picoseconds.
 
 | Unit | Size | Cells | Die area (um2) | Utilization | WC setup | WC hold | BC setup | BC hold | DRC | Hold buffers | Wall time | Peak memory | Result | Commit | Measured by |
@@ -474,14 +475,30 @@ and tap cells, and slack is in picoseconds.
 | bxm_mulred (leaf) | full | 24,155 | 7,800 | 40.4% | +392.4 | +57.4 | +1,281.1 | +40.5 | 0 | 414 | 91.0 min | 7.5 GB | pass | 48c3ca7 | `make pnr UNIT=mulred` |
 | bxm_check | small | 15,099 after synthesis | | | | | | | | 2,592 | 63 min | 5.5 GB | failed in detailed routing, machine out of memory | c4a7a2b | `make pnr UNIT=check BUILD=small` |
 | bxm_check | small | 17,779 | 5,855 | 45.2% | +1,123.6 | +39.9 | +1,613.1 | +28.8 | 0 | 2,592 | 45.0 min | 6.5 GB | pass | 16cd543 | `make pnr UNIT=check BUILD=small` |
+| bxm_mmul_lane (leaf) | full | 25,619 | 8,328 | 40.8% | +407.6 | +57.1 | +1,285.3 | +25.1 | 0 | 737 | 120.0 min | 7.7 GB | pass | 7ba8cfa | `make pnr UNIT=mmul_lane` |
+| bxm_ksw_lane (leaf) | full | 26,035 after synthesis | | | | | | | | | 50.3 min | 6.1 GB | failed in detailed routing, machine out of memory | 7ba8cfa | `make pnr UNIT=ksw_lane` |
+| bxm_ksw_lane (leaf) | full | 26,802 | 8,492 | 41.2% | +391.0 | +45.2 | +1,281.9 | +27.3 | 0 | 1,118 | 86.5 min | 7.9 GB | pass | 7ba8cfa | `make pnr UNIT=ksw_lane` |
+| bxm_bconv_lane (leaf) | full | 25,433 after synthesis | | | | | | | | | 47.5 min | 4.4 GB | failed in detailed routing, machine out of memory | 7ba8cfa | `make pnr UNIT=bconv_lane` |
+| bxm_mmul | reduced | 15,573 after synthesis, 16 bxm_mmul_lane macros | | | | | | | | | 5.4 min | 0.5 GB | failed in floorplan, power grid blocked at the lane macros | 7ba8cfa | `make pnr UNIT=mmul BUILD=reduced` |
 
-The first bxm_check run met setup and hold at both corners after
-global routing, but the kernel's out-of-memory killer ended its
-detailed router at 5.5 GB, in the first pass at 60%, when the machine
-as a whole ran out of memory. It is a failed run. Its rerun passed.
-bxm_ntt_bfly,
-bxm_mmul_lane, bxm_bconv_lane, bxm_ksw_lane and bxm_regs were not
-started.
+The first bxm_check run and the first runs of bxm_ksw_lane and
+bxm_bconv_lane were ended in detailed routing by the kernel's
+out-of-memory killer when the machine as a whole ran out of memory, at
+5.5, 6.1 and 4.4 GB. They are failed runs. The reruns of bxm_check and
+bxm_ksw_lane passed, and bxm_bconv_lane was not run again.
+
+bxm_mmul at the reduced size, with its 16 lanes placed as macros from
+the bxm_mmul_lane run, stopped in floorplanning at the power grid
+(PDN-0006, VSS on M6 blocked by obstructions on M7 at
+`g_lane[0].u_lane`). A leaf run builds its power grid with pins on M6
+and routes signals up to M7, so its abstract blocks M1 to M7 and the
+unit's grid cannot reach the lane's supply pins. The leaves have to be
+laid out with the platform's block grid (power pins on M5, signals
+below the unit's straps) and the unit with the matching grid for
+blocks, which means new leaf runs. bxm_ksw at the reduced size was
+queued behind the same change and was not run past synthesis.
+bxm_ntt_bfly was started and had not finished when these results were
+written, and bxm_regs was not started.
 
 Most hold buffers sit on input registers. The 50 ps minimum input delay
 is measured from the clock at the port, while the capturing flops see
@@ -505,9 +522,9 @@ lanes not counted.
 |---|---|---|---|---|---|
 | bxm_check | 15,099 | | small | whole | see the runs above |
 | bxm_regs | 34,407 | | small | whole | not started |
-| bxm_ntt_bfly, bxm_mmul_lane, bxm_bconv_lane, bxm_ksw_lane, bxm_mulred | 24,292 to 27,383 | | full | whole | bxm_mulred passed, the others not started |
-| bxm_mmul | 15,539 | 16 bxm_mmul_lane, 18 RAM macros | reduced | lanes as macros | not started, needs the bxm_mmul_lane layout |
-| bxm_ksw | 13,426 | 16 bxm_ksw_lane, 21 RAM macros | reduced | lanes as macros | not started, needs the bxm_ksw_lane layout |
+| bxm_ntt_bfly, bxm_mmul_lane, bxm_bconv_lane, bxm_ksw_lane, bxm_mulred | 24,292 to 27,383 | | full | whole | bxm_mulred, bxm_mmul_lane and bxm_ksw_lane passed, bxm_bconv_lane failed (out of memory), bxm_ntt_bfly not finished |
+| bxm_mmul | 15,539 | 16 bxm_mmul_lane, 18 RAM macros | reduced | lanes as macros | failed at the power grid of the lane macros |
+| bxm_ksw | 13,426 | 16 bxm_ksw_lane, 21 RAM macros | reduced | lanes as macros | not run past synthesis, same power grid |
 | bxm_spad | 47,321 | 192 RAM macros | reduced | does not fit | |
 | bxm_bconv | 69,711 | 8 bxm_bconv_lane, 28 RAM macros | reduced | does not fit | |
 | bxm_auto | 86,674 | 51 register-file macros | reduced | does not fit | |
