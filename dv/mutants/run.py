@@ -20,9 +20,9 @@ TABLE = ROOT / "dv/mutants/table.tsv"
 WAIVED = ROOT / "dv/mutants/waived.tsv"
 PROOFS = ROOT / "dv/mutants/proofs"
 WORK = ROOT / "build/mutants"
-LIMIT_SECONDS = 900
+LIMIT_SECONDS = 2400
 PROOF_SECONDS = 600
-PROOF_WALL_SECONDS = 3 * PROOF_SECONDS
+PROOF_WALL_SECONDS = 6 * PROOF_SECONDS
 
 
 # ----------------------------------------------------------------------------

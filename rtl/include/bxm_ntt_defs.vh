@@ -1,7 +1,7 @@
 // ============================================================================
 // bxm_ntt_defs.vh : NTT butterfly geometry shared by bxm_ntt and its twiddles
 // ============================================================================
-// Included inside a module body that defines LOG_LANES, LOG_BEAT and LOG_BUF.
+// Included inside a module body that defines LOG_LANES and LOG_BEAT.
 
   // Butterfly modes
   localparam [1:0] MODE_CT = 2'd0;
@@ -27,31 +27,6 @@
     input integer lane;
     begin
       kappa_of = ((op_index & ((1 << (block_log(loge) - LOG_BEAT)) - 1)) << LOG_LANES) + lane;
-    end
-  endfunction
-
-
-  // Buffer element of a butterfly operand, sel: 0 = k, 1 = k + E/2, 2 = 2k, 3 = 2k + 1
-  function automatic [LOG_BUF-1:0] element;
-    input [4:0] op_index;
-    input [2:0] loge;
-    input integer lane;
-    input [1:0] sel;
-    integer op;
-    integer e;
-    integer kappa;
-    integer k;
-    integer base;
-    integer position;
-    begin
-      op = {27'd0, op_index};
-      e = {29'd0, loge};
-      kappa = kappa_of(op, e, lane);
-      k = kappa & ((1 << (e - 1)) - 1);
-      base = ((op >> (block_log(e) - LOG_BEAT)) << block_log(e)) + ((kappa >> (e - 1)) << e);
-      position = (sel == 2'd0) ? base + k : (sel == 2'd1) ? base + k + (1 << (e - 1)) :
-                 (sel == 2'd2) ? base + 2 * k : base + 2 * k + 1;
-      element = position[LOG_BUF-1:0];
     end
   endfunction
 

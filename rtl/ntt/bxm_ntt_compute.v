@@ -75,7 +75,6 @@ module bxm_ntt_compute #(
   localparam integer ROW_W = LANES * MW;
   localparam integer LOG_LANES = $clog2(LANES);
   localparam integer LOG_BEAT = LOG_LANES + 1;
-  localparam integer LOG_BUF = LOG_BEAT + 4;
   localparam integer SEEDS = 14;
   localparam integer SW = 4;
   localparam [BW-1:0] ONE_BATCH = 1;

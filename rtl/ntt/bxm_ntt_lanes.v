@@ -28,7 +28,6 @@ module bxm_ntt_lanes #(
   localparam integer HALF = LANES / 2;
   localparam integer LOG_LANES = $clog2(LANES);
   localparam integer LOG_BEAT = LOG_LANES + 1;
-  localparam integer LOG_BUF = LOG_BEAT + 4;
 
   `include "bxm_ntt_defs.vh"
 

@@ -33,7 +33,6 @@ module bxm_ntt_twiddle #(
   localparam integer SEEDS = 14;
   localparam integer LOG_LANES = $clog2(LANES);
   localparam integer LOG_BEAT = LOG_LANES + 1;
-  localparam integer LOG_BUF = LOG_BEAT + 4;
 
   `include "bxm_ntt_defs.vh"
 
