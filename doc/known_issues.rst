@@ -45,20 +45,6 @@ Figures name the make target that measured them.
        ``C=soft_reset_ids_full``, ``BUILD=large`` and ``BUILD=small``).
        ``reset_key_stream``, ``soft_reset_key_stream`` and
        ``reset_in_soft_reset`` still reset with 18 to 22 outstanding.
-   * - A software reset lets a slot load and a killed ingest go on
-     - After the software reset request of ``soft_reset_ids_full``, with
-       31 read bursts outstanding, the slot load issues every remaining
-       burst of its object (63 more on the small build) and the ingest of
-       the killed add issues 22 new bursts about 1,600 cycles after the
-       request, once the key stream's IDs return. The interface
-       specification (section 9.2) has the load abandoned and the jobs
-       killed before the engine waits for the bus, so the clear comes
-       66,055 cycles after the request on the small build and 33,761 on
-       the large build instead of within a few read latencies of 2,000
-       cycles. The case passes, because no check bounds the wait, and
-       the bursts were read from the ``+axi_trace`` output of the
-       testbench on the case folder of
-       ``make case C=soft_reset_ids_full BUILD=small``.
    * - Scratchpad commands read a copy under the macro models
      - With ``RAM=macro`` the testbench's scratchpad commands
        (``spad_snapshot``, ``spad_flip_written``, ``spad_expect_scrubbed``)
@@ -98,60 +84,99 @@ Figures name the make target that measured them.
        bxm_mmul and bxm_ksw, which fit at the reduced size with their
        lanes as macros (15,539 and 13,426 cells of their own). bxm_spad
        (47,321), bxm_bconv (69,711), bxm_sksc (85,988), bxm_auto
-       (86,674), bxm_cmd (157,575), bxm_dma (189,267) and bxm_ntt
-       (about 690,000) stay above 40,000 cells at the reduced size
+       (86,674), bxm_cmd (66,296), bxm_dma (84,893) and bxm_ntt
+       (130,096) stay above 40,000 cells at the reduced size
        without their lanes and need their submodules laid out as
        macros, which is not built. Cell counts are from the synthesis
-       step of ``make synth`` at the reduced size, and bxm_dma's and
-       bxm_ntt's from the small build, as the README's layout section
-       describes.
-   * - Formal progress bound proved only to the command verdict
-     - ``make formal`` proves that no ring command is lost or duplicated,
-       that one writer owns the scratchpad banks per cycle, that no read
-       ID is reused while a burst on it is open and that a fetched
-       command has its verdict within its bound. No bound from the
-       verdict to the completion write is proved. A bounded model check
-       of the whole path reached 15 cycles from reset in the time it was
-       given, which says nothing about the 20,000-cycle guarantee. The
-       proof of the ring path models bxm_cmd_dispatch and bxm_cmd_job by
-       its harness (Brixham-FHE Verification, section 6.3).
+       step of ``make synth`` at the reduced size, as the README's layout
+       section describes.
+   * - Completion bounds proved on a model of the jobs and of bxm_dma
+     - ``make formal`` proves unbounded that no ring command is lost or
+       duplicated, that one writer owns the scratchpad banks per cycle,
+       that no read ID is reused while a burst on it is open, that a
+       fetched command has its verdict within its bound, that verdicts
+       are at least 6 cycles apart, and that the completion bounds of
+       the interface specification (section 3.5) hold from a rejected
+       command's verdict, a job's header response or an aborted job's
+       kill acknowledge to the completion write. The cpl proof models
+       bxm_cmd_job and bxm_cmd_issue by their kill and write-back
+       sequence and bxm_dma by a queue that answers control writes in
+       issue order, and the cmd proof models bxm_cmd_dispatch and
+       bxm_cmd_job (Brixham-FHE Verification, section 6.3). No bound from
+       a kill to the end of the job's DMA traffic is proved.
+   * - A job's completion has no fixed bound behind rejected commands
+     - The control queue of bxm_cmd takes a rejected command's completion
+       ahead of a job's control write, and job 0's write ahead of job 1's
+       (Brixham-FHE Units, section 7.1). The completion bounds therefore
+       grow by two own cycles for every write that passes (A in the
+       interface specification, section 3.5). The design sets no limit on
+       A for a job's completion, so rejected commands that keep arriving
+       while bxm_dma takes or answers control writes slowly can hold it
+       back.
+       An earlier form of the cpl harness, with a verdict possible in
+       every cycle, bxm_dma taking each control write within 2 cycles and
+       answering within 3, found a kill-acknowledged job whose completion
+       was still not issued 20 cycles later, passed by rejected
+       completions. Whether A has a limit with verdicts 6 cycles apart,
+       as the fetch guarantees, has not been checked. At the memory
+       model's 200-cycle latency a command fetch takes longer than the
+       control queue needs per write, so the measured detection-to-
+       completion times stay far inside 20,000 cycles.
    * - Large-build timing of bxm_ntt not run
      - ``make synth BUILD=large`` times every unit of the large build
-       except bxm_ntt, whose synthesis has not completed on the shared
-       machine. The last run reached technology mapping in Yosys at
-       2.6 GB after 14 minutes and was stopped at 3.8 GB a few seconds
-       later, and an earlier run was stopped after 30 minutes at 4.6 GB.
-       The result rows of ``bxm_ntt_lanes`` are an AND-OR crossbar that
-       grows with the square of the lane count (about 590,000 AND terms
-       at 64 lanes against 37,000 at 16), which is the likely bulk, but
-       it has not been measured on its own. The small bxm_ntt (16 lanes)
-       meets the clock by +611 ps with its lane netlists linked
-       (``make synth BUILD=small SYN_UNITS=ntt``), and its lanes are the
-       same leaves in both builds.
+       except bxm_ntt. Its earlier synthesis never completed (stopped
+       after 30 minutes at 4.6 GB), because the operand selects and
+       result rows of ``bxm_ntt_lanes`` were crossbars that grew with the
+       square of the lane count. The lanes now use fixed wiring, the
+       twiddle lanes pick their base entry by stage and the batch buffer
+       is four register files (Brixham-FHE Unit Interfaces and Micro-ops,
+       section 2.1), so no part of the unit grows faster than the lane
+       count. ``make synth BUILD=large SYN_UNITS=ntt`` has not yet been
+       run to completion on this design, because the shared synthesis
+       slot did not reach it.
    * - Per-landing CI time above its aim
      - ``.ci/run`` is meant to take about half an hour on 8 cores and at
        most about 60 CPU-minutes, so that a two-core machine finishes well
-       inside the landing limit. On a clean clone of the merged tree it
-       took 52.6 minutes and 181.3 CPU-minutes (large 76.5, small 66.2,
-       mutants 37.2, ``.ci/run`` stage lines), on 8 cores that also ran a
-       layout. The coverage counters make every simulation and both
-       testbench builds dearer (2,388 and 1,217 CPU-s for the two builds),
-       and the large and small stages run one after the other, so the
-       wall-clock time is set by the two testbench builds in series.
+       inside the landing limit. The last complete run, on a clean clone
+       of the merged tree, took 52.6 minutes and 181.3 CPU-minutes (large
+       76.5, small 66.2, mutants 37.2, ``.ci/run`` stage lines), on 8 cores
+       that also ran a layout. The stages now run side by side on one job
+       pool, and the testbench builds no longer join their C++ files.
+       The small testbench build then took 990 CPU-s against 1,217
+       before, both on a loaded machine (tb_build of the small build).
+       No complete ``make ci`` has been run since,
+       so the present total is not known. The testbench builds with
+       coverage counters remain the largest item, nearly all of it GCC at
+       ``-Os`` on the per-cycle code. The mutant stage took 2,141 CPU-s
+       without counters against 2,229 with them. In that run the
+       equivalence proof of M24 ran out of its wall-clock limit, and it
+       passed when M24 was run again alone.
    * - Cover points missed in the per-landing runs
-     - ``make coverage`` in ``.ci/run``, over the unit benches and the
-       per-landing cases of both builds, missed 51 cover points. In
-       ``bxm_top_cover`` they are 43 pairs of a malformed class and an
-       operation (most classes are run with ADD and ROTATE alone), CTMUL
-       completing at one limb, a completion with WATCHDOG, all 32 read IDs
-       in use at once, both job slots busy with a barrier waiting, and a
-       pin or software reset during write-back. No per-landing case
-       expires a watchdog or resets during write-back, and 32 read IDs
-       cannot be in use at once (see the item on resets with all 32 read
-       IDs). In the bxm_ksw checker ``c_kill_streaming`` (a kill while a
-       key request waits) is missed by ``unit_ksw``. The run also missed
-       a job ending with RESET, a point that was then removed from the
-       plan because the engine never writes that status, so 50 remain.
+     - One cover point of the test plan is missed by the per-landing
+       runs. ``c_read_ids_all`` of ``bxm_top_cover`` (all 32 read IDs in
+       use at once) cannot be hit, because at most 31 read bursts can be
+       outstanding (see the item on resets with all 32 read IDs). The
+       other 49 points that the ``.ci/run`` of the earlier tree missed
+       (43 pairs of a malformed class and an operation, CTMUL completing
+       at one limb, a completion with WATCHDOG, both job slots busy with a
+       barrier waiting, a pin and a software reset during write-back, and
+       ``c_kill_streaming`` of the bxm_ksw checker) are hit by
+       ``mal_class_ops``, ``watchdog_expiry``, ``barrier_both_busy``,
+       ``reset_write_back`` and ``soft_reset_write_back`` on the small
+       build and by a directed step of ``unit_ksw``.
+   * - Rejected completion passed by another write not reached in simulation
+     - The cover point ``c_reject_cpl_behind`` of ``bxm_cmd_cpl_sva`` (a
+       rejected command's completion passed by a control write taken
+       after its verdict) was reached neither by a ``make unit T=cmd
+       BUILD=small`` run nor by the small-build cases
+       malformed_behind_long_job, mal_bus_write_slverr and
+       abort_key_slverr, so ``cover_bxm_cmd_cpl_sva`` is listed as a
+       known failure of ``make coverage``, which has not been run with
+       the checker bound in every case. A rejected completion is passed
+       only while the control queue of bxm_cmd stays full for longer than
+       the 6 cycles between verdicts, which needs bxm_dma to hold back
+       control writes. The cpl proof reaches the same event
+       (c_reject_behind) and proves the bound for it.
    * - Oversized programs only reachable in the unit bench
      - The slot load limits the size of B to L + 2, so no loaded slot yields a
        program larger than the scratchpad, and the limb-count rule for
@@ -174,12 +199,23 @@ Figures name the make target that measured them.
        groups to run are listed in ``GL_RUNS`` (``make gl-all``). The
        bxm_spad netlist cannot run the 200-job stream, because its
        scratchpad bit flips reach into the RTL bank wrappers, so it
-       runs the multiply only. bxm_ntt has no reduced netlist, because
-       its synthesis did not get a turn on the machine.
-   * - bxm_cmd and bxm_dma are not smaller in the reduced build
-     - Synthesized at the reduced size (``make synth BUILD=reduced``),
-       bxm_cmd has 157,575 cells against 157,578 in the small build, and
-       bxm_dma has 189,267 in both. bxm_dma takes only LANES and AXI_DW, which equal the small
-       build's, and no parameter of the reduced build sets the size of
-       bxm_cmd. Both units stay above 40,000 cells, so a smaller layout of
-       them needs smaller queues or buffers through new parameters.
+       runs the multiply only. bxm_ntt has a reduced netlist from
+       ``make synth BUILD=reduced SYN_UNITS=ntt``, which has not been run
+       at gate level.
+   * - bxm_cmd and bxm_dma stay above 40,000 cells in the reduced build
+     - With CMD_LPS=32, UOP_DEPTH=2 and UOP_TRACK=2, bxm_cmd has 66,296
+       cells at the reduced size (``make synth BUILD=reduced
+       SYN_UNITS=cmd``), against 157,575 before. bxm_dma has 84,893
+       standard cells and 35 RAM and register-file macros (the synthesis
+       step of ``make synth BUILD=reduced SYN_UNITS=dma``, run alone),
+       against 189,267 cells before its fetch and slot-load reorder
+       buffers moved into register-file macros and its CRC shift was
+       sized by LOGN_MAX and LMAX. The rest of bxm_cmd is mostly the
+       scoreboard with its set decoders, the eight micro-op queues, the
+       program generator, the range checks of dispatch and the two job
+       controllers. The rest of bxm_dma is mostly the two CRC-32C steps
+       over a 256-bit beat, the CRC shift, the ingest queues and the
+       output queues of the reorder buffers, all below the 4,096 bits
+       that the RAM wrappers place in macros. None of this shrinks
+       further with the reduced parameters, so a layout of either unit
+       needs its submodules placed as macros.

@@ -95,6 +95,40 @@ Code Name     Operation
 FWD_RED takes key-switch digits, which are below 2^36 but not yet
 reduced modulo the target prime. FWD_LIFT reads t from the slot.
 
+Each pass moves batches of 32 rows from the scratchpad into a local
+buffer, runs its stages there and writes the batch back. There are two
+buffers, one for the butterflies and one for the scratchpad port, and
+each holds two copies of a batch. A stage reads one copy and writes the
+other. The two rows of a butterfly beat always fall in different banks,
+so every buffer is built from two ``bxm_ram_tp`` register files of 32
+words, and each bank sees at most one read and one write per cycle.
+
+Every stage reads the pair (k, k + E/2) of its group and writes the pair
+(2k, 2k + 1), for groups of E elements. Operands and results therefore
+move between lanes by one of the fixed patterns below, chosen per beat,
+and no crossbar is needed.
+
+======================== ============================ ==========================
+Beat                     Operands of lane j           Result slot j of rows a, b
+======================== ============================ ==========================
+Forward, E >= 2 LANES    a[j], b[j]                   pairs
+Forward, E = LANES       split                        pairs
+Inverse, E >= 2 LANES    pairs                        u[j], v[j]
+Inverse, E = LANES       pairs                        split
+N^-1 scaling             a[j]                         u[j]
+======================== ============================ ==========================
+
+In a pairs pattern, lane j of the lower half uses slots 2j and 2j + 1 of
+row a and lane j of the upper half those of row b. In a split pattern
+the lower half of the lanes works on row a and the upper half on row b,
+each half with its own group of LANES elements. E = LANES occurs only in
+the large build at N = 4,096.
+
+The twiddle of lane j in stage s uses base-table entry k mod 2^s. Up to
+stage log2 LANES this is a fixed entry of each lane, and above it the
+beat selects one of at most four, so a twiddle lane picks its entry by
+stage and never from the whole table.
+
 2.2 bxm_mmul
 ------------
 
@@ -380,7 +414,7 @@ read client is handed its data in address order, and RREADY stays high.
 Ingest and the key stream share a pool of 28 read IDs (0 to 27) and one
 reorder buffer of 16 beats per ID. The command fetch has IDs 28 and 29
 and the slot load IDs 30 and 31, each with a small reorder buffer of its
-own. A pool ID is taken for one burst and returns when the burst has
+own in a register file, drained one beat per cycle. A pool ID is taken for one burst and returns when the burst has
 arrived and drained, so an ID always has its buffer space. The number
 of pool IDs a client may hold is listed below.
 
@@ -529,7 +563,10 @@ key_data        out AXI_DW    beat (``ks_data`` at bxm_mmul)
 
 bxm_ksw requests key rows only while it holds a KSTREAM micro-op, and
 the scoreboard issues that micro-op only after the digits of its target
-limb are written.
+limb are written. A kill of the job withdraws a waiting key request in
+the kill cycle. From that cycle on bxm_ksw takes no key beat and offers
+no key row, and it acknowledges the kill without waiting for the data of
+requests already taken.
 
 5.6 CRC, errors and kill
 ------------------------
@@ -611,8 +648,17 @@ A software reset raises ``srst_req``. bxm_cmd stops fetch, drops the
 command in its check unless it was rejected, drops an accepted command
 waiting for an index, kills its jobs without writing completions,
 writes the completions of rejected commands already queued, waits for
-``dma_idle`` and pulses ``srst_quiet``. bxm_regs then pulses ``soft_clear`` for one cycle, and the
-top turns it into the units' reset.
+``dma_idle`` and pulses ``srst_quiet``. bxm_regs then pulses
+``soft_clear`` for one cycle, and the top turns it into the units'
+reset. bxm_dma also takes ``srst_req``. From the cycle in which it
+rises, bxm_dma starts no read burst of ingest, the key stream or the
+slot load and no write of a job, and its ingest queue drops the
+micro-ops, key requests and read data of both jobs. Both jobs are thus
+treated as killed at once, because bxm_cmd sends the two kills one
+after the other and the second job must not read on, or hold the
+ingest queue, while the first kill drains. Only a command fetch already
+requested and FREE control writes still start. The slot load keeps its
+state until the clear.
 
 7.1 Command path inside bxm_cmd
 -------------------------------
@@ -645,15 +691,17 @@ write offered in the same cycle.
 7.2 Scoreboard
 --------------
 
-The scoreboard holds a write count and a read count for each of the 128
-job-local LP slots of each in-flight index. The counts are six bits
+The scoreboard holds a write count and a read count for each of the
+CMD_LPS job-local LP slots of each in-flight index (128 in the large and
+small builds). The counts are six bits
 wide, and a count has reached a version when their difference modulo 64
 is below 32, so counts may wrap inside one program. A micro-op carries
 up to four LP sets (S0, S1, S2 and D), each given as first LP, member
 count and stride, with the version that its members must reach.
 
-Each queue keeps a completed micro-op in its tracker until the
-scoreboard takes its tag. The scoreboard takes one completed micro-op
+Each queue holds UOP_DEPTH pending micro-ops and tracks UOP_TRACK
+issued ones (4 and 8 in the large and small builds). It keeps a
+completed micro-op in its tracker until the scoreboard takes its tag. The scoreboard takes one completed micro-op
 per cycle, DMA-in first, then DMA-out and the compute queues in target
 order. It decodes the four sets into member masks and adds the
 increments to the counts two cycles later. Completions that meet in one

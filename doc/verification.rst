@@ -32,6 +32,7 @@ dv/tb/bxm_axi_mem.sv       bxm_axi_mem        AXI4 slave memory model
 dv/tb/bxm_axil_master.sv   bxm_axil_master    AXI4-Lite master
 dv/sva/bxm_axi4_checker.sv bxm_axi4_checker   AXI4 protocol checker
 dv/sva/bxm_axil_checker.sv bxm_axil_checker   AXI4-Lite protocol checker
+dv/sva/bxm_cmd_cpl_sva.sv  bxm_cmd_cpl_sva    bxm_cmd completion and queue checkers
 dv/sva/bxm_dma_sva.sv      bxm_dma_sva        bxm_dma checker, bound in the same file
 dv/sva/bxm_top_sva.sv      (bind statements)  both checkers bound to ``bxm_top``
 dv/tb/bxm_tb.sv            bxm_tb             top level and case script runner
@@ -261,6 +262,18 @@ write-back issues no header or body write, and n write-backs of one
 result issue 2n header writes, at least n body writes and, before the
 watched completion, 2n header responses.
 
+Every write of CTRL.SOFT_RESET arms a drain check, which runs when the
+units' reset next falls and is dropped by a pin reset. The bench stamps
+each AR and AW burst with the first cycle in which its address was
+offered. A burst offered from the third cycle after the write was
+accepted up to the clear stops the run, unless it is one read on ID 28
+or 29 or a write into a completion queue that was set up before the
+request. The run also stops if the time from the last R or B response
+to the clear exceeds the bound of the interface specification (section
+9.2). When no response came after the request, the time is counted from
+the request. The check prints the time from the request and from the
+last response, and the count of bursts that were let through.
+
 ``expect_reads`` counts read bursts from AR to the RLAST beat on the
 port. The units' reset is seen through a probe bound to ``bxm_cmd``,
 whose ``rst`` input is driven by the top's reset register, so
@@ -322,6 +335,8 @@ Command                                        Action
 ``order NAME1 NAME2``                          watched read NAME2 seen after watched read NAME1
 ``wait_watch NAME TIMEOUT``                    waits until the event of watch NAME is seen, decimal cycles
 ``wait_reads MIN TIMEOUT``                     waits until at least MIN read bursts are outstanding, decimal
+``wait_wb_body NAME TIMEOUT``                  waits until a body write followed by ``wb_watch`` NAME is
+                                               unanswered, decimal
 ``expect_reset_reads MIN``                     at least MIN read bursts outstanding at the last reset, decimal
 ``abort_watch NAME``                           records the bursts outstanding at the event of watch NAME
                                                and every write after it
@@ -666,6 +681,22 @@ listed below.
      - barrier
      - barrier flag makes a job wait for all older jobs
      - existing
+   * - top_barrier_both_busy
+     - barrier_both_busy
+     - three adds of two limbs at N = 4,096 posted together, the second
+       and third with the barrier flag, so the third is accepted while
+       both in-flight indices are busy. Each barrier job's first operand
+       header is read after the last body word of every older job, and
+       all three results are exact.
+     - existing
+   * - top_watchdog_expiry
+     - watchdog_expiry
+     - WATCHDOG at 0 ends an add with WATCHDOG as its compute starts, and
+       WATCHDOG at 1,000 ends a rotation at N = 4,096 with WATCHDOG within
+       21,000 cycles of the last beat of its operand. Neither writes a
+       result header or body, ERR[0x0B] reads 2, and the rotation is
+       exact once WATCHDOG holds its reset value again.
+     - existing
    * - top_slot_load
      - slot_load_good, slot_load_bad_crc, slot_load_bad_field,
        slot_load_bad_field_l, slot_load_bad_barrett
@@ -725,6 +756,15 @@ listed below.
        started. SLOT_STATUS reads 0 after each reset, the registers
        written during the software reset read 0, and the slot then loads
        and runs an add that is exact.
+     - existing
+   * - top_reset_write_back
+     - reset_write_back, soft_reset_write_back
+     - each reset while a body write of an add's result waits for its
+       response (``wait_wb_body``), with a valid older header in the
+       result buffer. A ring base write and an ID read in the first cycle
+       after the reset, reset values read back, no completion and an
+       all-zero result header, then the same add into the same buffer is
+       exact.
      - existing
    * - top_galois_after_grow
      - galois_after_grow
@@ -788,7 +828,8 @@ listed below.
      -
      - ingest, key stream, writes, bus errors, kill with 32 reads
        outstanding, throughput at 200 cycles, read rate inside streams
-       with interleaved returns
+       with interleaved returns, no new burst under a software reset
+       with ingest, key stream, write-back and slot load in flight
      - existing
    * - unit_dma_crc_order
      - unit_dma
@@ -895,6 +936,22 @@ malformed command             mal_cmd_opcode, mal_cmd_reserved, mal_cmd_word5,  
                               mal_cmd_align, mal_cmd_high, mal_cmd_unused_key,
                               mal_cmd_galois, mal_cmd_key_overlap
 ============================= ========================================================= ==========
+
+``mal_class_ops`` raises every class of the table except GALOIS once with
+each of the seven operations, and GALOIS once with ROTATE. It runs at
+N = 4,096 on a slot of two limbs with t = 257, so a multiply of two limbs
+keeps its budget and reaches the body checks, and its NOISE job is a
+multiply of one limb. Operand A carries the fault of every class that is
+found in a header or a body (a wrong PSID, zero limbs in every
+ciphertext and key, a noise estimate of 0xFF00, a wrong CRC, a word at
+q_0 + 5 and a read error on its first body beat). The 57 jobs of the command, header and body
+classes are posted together on four rings. The ECC jobs then run one at a
+time, each with bits 3 and 17 flipped in the word that lane LANES / 2 + 3
+of the first read of its program's first scratchpad reader fetches. That
+reader is bxm_mmul for ADD, SUB and PTADD, bxm_ntt for PTMUL, bxm_bconv
+for CTMUL, bxm_auto for ROTATE and bxm_ksw for MODDROP. ECC_ULOG must
+name each flipped word, ERR of each class must count its jobs, and an add
+afterwards must be exact.
 
 4.3 Review findings
 -------------------
@@ -1122,7 +1179,7 @@ cg_classes, cp_class_op      bxm_top_cover   each malformed class with each of t
 (65 bins)                                    operations, except GALOIS, which only ROTATE can
                                              raise, and MALFORMED also with an opcode that
                                              names no operation
-cg_classes, cp_end (2 bins)  bxm_top_cover   a completion with WATCHDOG and one with RESET
+cg_classes, cp_end (1 bin)   bxm_top_cover   a completion with WATCHDOG
 cg_rings (8 bins)            bxm_top_cover   a completion on each ring with phase 1 and with
                                              phase 0, the latter only after the ring wrapped
 c_read_reordered             bxm_top_cover   first R beat of a burst that overtakes an older one
@@ -1298,8 +1355,10 @@ mal_range_pt_last_nmax, reset_idle, reset_in_soft_reset,
 reset_slot_load, galois_after_grow, galois_bad_reload and stream_all.
 ring_wrap_min, ecc_single, reset_key_stream and soft_reset_key_stream
 run in each landing on the small build, for the cover points of section
-4.5, and are in the full list of the large build. The split is given
-below.
+4.5, and are in the full list of the large build. So do mal_class_ops,
+watchdog_expiry, barrier_both_busy, reset_write_back and
+soft_reset_write_back, which hit the points that no other per-landing
+case reaches. The split is given below.
 
 ============================== ============================================= =====================================
 Cases                          Per-landing list                              Full list
@@ -1375,15 +1434,17 @@ process of a proof may use 600 s of CPU time, and the proof 1,800 s of
 wall-clock time, so that load on the machine does not decide the
 outcome. A proof that runs out of either counts as unproved.
 
-Every copy compiles through the ccache folder of the repository, with
-the optimization that ``make test`` uses for the same bench. The C++ of
-each unit bench is then compiled once, by ``make test`` or by the first
-row of that bench, and a mutant build compiles only the files that its
-fault changes. The large build's benches are not built in a landing,
-so the large sksc bench of row M20 starts from an empty cache. One row
-of each bench runs ahead of the others to fill the cache. ``MUTANT_WORKERS`` rows run at a time, by default half
-of ``PAR`` rounded up, each with two compile jobs. The verdict line of
-each row gives its wall-clock seconds, build and test together.
+A mutant copy is built without coverage counters (``COVERAGE=0``),
+because no report reads its data and the counters slow both its
+compile and its run. It keeps the optimization that ``make test`` uses
+for the same bench. Every copy compiles through the ccache folder of
+the repository, so the C++ of each unit bench is compiled in full once,
+by the first row of that bench, and a later mutant build compiles only
+the files that its fault changes. One row of each bench runs ahead of
+the others to fill the cache. ``MUTANT_WORKERS`` rows run at a time, by
+default half of ``PAR`` rounded up, each with two compile jobs. The
+verdict line of each row gives its wall-clock seconds, build and test
+together, and the CPU seconds of its build and test.
 
 5.4 Coverage
 ------------
@@ -1419,10 +1480,18 @@ was hit in any instance.
 In the testbench build, ``dv/tb/coverage.vlt`` turns the counters off in
 the lane leaves (bxm_barrett, bxm_mul, bxm_modadd, bxm_modsub,
 bxm_mulred, the NTT butterfly and the lanes of bxm_bconv, bxm_mmul and
-bxm_ksw), in ``bxm_ntt_defs.vh`` and in bxm_cmd_set, whose loop bodies
-run in every cycle. With them counted, a top-level case took twice the
-CPU time. The figures of these files come from the unit benches, which
-instantiate them.
+bxm_ksw), in bxm_ntt_lanes and ``bxm_ntt_defs.vh`` and in bxm_cmd_set,
+whose loop bodies run in every cycle. With them counted, a top-level
+case took twice the CPU time. The figures of these files come from the
+unit benches, which instantiate them. Note that the functions of
+``bxm_ntt_defs.vh`` are counted in the module that includes them,
+whatever the exclusion of the include says. Excluding the include alone
+left 70 counters in the NTT lanes of the small build, so bxm_ntt_lanes
+is excluded as a whole. The include's 56 counters in bxm_ntt_port,
+bxm_ntt_table and bxm_ntt_twiddle remain. The testbench files
+that hold no cover point (``bxm_tb``, the memory model, the AXI4-Lite
+master and the checkers ``bxm_axil_checker`` and ``bxm_top_sva``) carry
+no counters either, because no report reads their lines.
 
 An exclusion is allowed only for code that no input can reach, such as
 the default arm of a complete case. Each one is a line of
@@ -1435,13 +1504,41 @@ elaborated, because only localparams call them.
 5.5 CI
 ------
 
-``make ci`` runs five stages in order: the per-landing checks of the
-large build, those of the small build, ``make coverage``,
-``make formal`` and ``make mutants``. It prints one line per stage with
-the stage's wall-clock and CPU seconds, children included, the five
-costliest checks of each build from ``times.txt``, then each failure and
-the totals. ``.ci/run`` prints the same line for its package
-installation. The measured results are kept in the README.
+``make ci`` runs five stages: the per-landing checks of the large
+build, those of the small build, ``make formal``, ``make mutants`` and
+``make coverage``. The first four run side by side and draw on one pool
+of ``PAR`` jobs, so the two testbench builds overlap and a core left
+idle by one stage is taken by another. Coverage reads the data of both
+builds and runs after them. Each stage is timed on its own sub-make,
+which waits for every check of that stage, so its line gives the
+stage's own wall-clock span and CPU seconds, children included, even
+though the spans overlap. A ``checks`` line gives the four together.
+The run then prints the five costliest checks of each build from
+``times.txt``, each failure and the totals. ``.ci/run`` prints the same
+line for its package installation. The measured results are kept in
+the README.
+
+Every make and Verilator build below ``make ci`` takes its compile jobs
+from that pool, the testbench builds included, so ``JOBS`` sets only
+Verilator's own threads there. Only the first job of each mutant worker
+runs beside the pool, which puts about ``MUTANT_WORKERS`` - 1 jobs more
+than ``PAR`` on the machine while the mutant stage runs. Each check of
+``times.txt`` also gives its peak memory, that of its largest process.
+``TB_WRAP_<build>`` and ``ELAB_WRAP_<build>`` are put in front of the
+testbench build and of Yosys in ``make elab``, to pass a build through
+a job queue or a memory cap, because the elaboration of the large build
+can pass 2 GB.
+
+The testbench build passes ``--output-groups 0`` to Verilator. By
+default Verilator joins its C++ files into one file per compile job,
+and GCC then compiles each joined file of per-cycle code at ``-Os`` as
+one process. With three compile jobs such a file held about 9 MB of
+C++ on the small build and 22 MB on the large one, took more CPU time
+than its parts compiled one by one, and could not be spread over more
+than one core. The files of constructors and coverage registration
+compile at ``-O0`` and cost little, so the per-cycle code at ``-Os`` is
+nearly all of a testbench build. The case measured on both testbenches
+ran at the same speed. The figures are in the README.
 
 Each stage leaves a results file of ``PASS name build`` and
 ``FAIL name build`` lines, which ``dv/summary.py`` reads with the
@@ -1456,9 +1553,9 @@ seconds of generation and simulation on one core. A listed time orders
 the run and nothing else, and a case without one runs first. A case
 adds its own CPU time to its build's stage and about a second of
 coverage merging, and it adds no testbench build. A third build joins
-``make ci`` as one more stage line and one more results file given to
-``dv/summary.py`` and ``COV_BUILDS``, and it adds a testbench build of
-its own.
+``make ci`` as one more entry of ``CI_STAGES`` and one more results file
+given to ``dv/summary.py`` and ``COV_BUILDS``, and it adds a testbench
+build of its own.
 
 
 5.6 Reduced build
@@ -1478,6 +1575,9 @@ LOGN_MAX                       14               13               12
 LMAX                           8                4                2
 MAC_LANES                      64               32               8
 SPAD_DEPTH (words per bank)    24,576           24,576           12,288
+CMD_LPS (LP slots per job)     128              128              32
+UOP_DEPTH (queued micro-ops)   4                4                2
+UOP_TRACK (issued micro-ops)   8                8                2
 LPs at the largest N           96               48               48
 ============================== ================ ================ ================
 
@@ -1489,6 +1589,17 @@ bxm_top, bxm_regs, bxm_cmd and bxm_spad, and it defaults to the 24,576
 words of the other builds. At 12,288 words the scratchpad holds 48 LPs
 at N = 4,096, which covers the 28 LPs of a multiply at two limbs. In
 the reduced build BUILD reads 0x20082C10 and BANK_DEPTH 0x00003000.
+
+CMD_LPS, UOP_DEPTH and UOP_TRACK are parameters of bxm_top and bxm_cmd,
+and their defaults are the values of the large and small builds.
+CMD_LPS sets the scoreboard entries and expansion counts that bxm_cmd
+keeps for each job. It must be a power of two and at least the LP count
+of the largest program at LMAX limbs, which is the multiply with 84 LPs
+at eight limbs, 48 at four and 30 at two. The bound checker of the
+program generator fails a case whose LP sets reach past CMD_LPS.
+UOP_DEPTH and UOP_TRACK are the pending and issued entries of each
+micro-op queue. bxm_dma takes LOGN_MAX and LMAX for the byte counts of
+its CRC shift, which reach 25, 22 and 19 bits in the three builds.
 
 The cases of ``dv/tb/cases_reduced.txt`` run every operation at
 N = 4,096 with one and two limbs, a multiply with budget, rotations by
@@ -1579,7 +1690,7 @@ and each is also written as a concurrent assertion in the bound
 checkers, which the unit benches and the top-level cases run in
 Verilator.
 
-Every proof is unbounded. The cmd and dma proofs use k-induction
+Every proof is unbounded. The cmd, dma and cpl proofs use k-induction
 (smtbmc with yices) at depth 4. Their harnesses hold helper assertions,
 named ``a_state_*``, that tie the registers of the design to the model
 of the harness by hierarchical reference, which makes the properties
@@ -1590,7 +1701,7 @@ The spad proof uses abc pdr.
 --------
 
 Each ``.sby`` file has a prove task and a cover task, and the cmd proof
-has a second prove task for its progress bound. A proof passes only when
+has a second prove task for its verdict bound. A proof passes only when
 all its tasks report PASS within ``FORMAL_LIMIT`` seconds of
 wall-clock time (600 by default). An error, a failed base case, a failed
 or undecided induction step, an unreached cover point, a missing tool or
@@ -1603,18 +1714,21 @@ non-zero when any proof fails.
 
 The proofs are listed below with their model sizes. The CPU times are
 the process times that SymbiYosys reports for all tasks of each proof,
-measured by ``make formal`` on the shared machine, where the three
-proofs took 12 s to 46 s of wall-clock time side by side.
+measured by ``make formal`` on the shared machine, where the four
+proofs took 8 s to 40 s of wall-clock time side by side.
 
 ========= ================================== ================================ ================ ===== ===============
 Proof     Design under proof                 Model size                       Engine           Depth CPU time
 ========= ================================== ================================ ================ ===== ===============
-cmd       bxm_cmd_fetch, bxm_cmd_decode,     four rings of 4, 2, 1 and 4      smtbmc yices     4     82 s
+cmd       bxm_cmd_fetch, bxm_cmd_decode,     four rings of 4, 2, 1 and 4      smtbmc yices     4     64 s
           bxm_cmd_check, bxm_cmd_reject,     entries, AXI_DW 256, reject
           bxm_cmd_queue, bxm_cmd_ctl         queue DEPTH 2, two job indices
-dma       bxm_dma_pool, beat RAM cut         IDS 4, SHARE 2, FLOOR 1, bursts  smtbmc yices     4     20 s
+dma       bxm_dma_pool, beat RAM cut         IDS 4, SHARE 2, FLOOR 1, bursts  smtbmc yices     4     21 s
                                              of 1 to 16 beats, two jobs
-spad      bxm_spad_arb                       NREQ 8, LANES 2                  abc pdr          none  9 s
+spad      bxm_spad_arb                       NREQ 8, LANES 2                  abc pdr          none  6 s
+cpl       bxm_cmd_reject, bxm_cmd_ctl with   reject queue DEPTH 4, two jobs   smtbmc yices     4     22 s
+          bxm_cmd_queue, two bxm_cmd_wb      of one limb, verdicts 6 cycles
+                                             apart
 ========= ================================== ================================ ================ ===== ===============
 
 6.2 Properties
@@ -1644,6 +1758,16 @@ a_verdict_bound              cmd   a fetched command has its verdict at most    
                                    6 + 2C cycles after it leaves the fetch, with
                                    C = 2 waiting cycles allowed for the request
                                    and for the answer of the constant port
+a_verdict_gap                cmd   a verdict comes at least 6 cycles after the      a_verdict_gap
+                                   previous verdict was taken
+a_reject_cpl_bound           cpl   a rejected command's completion write is issued  a_reject_cpl_bound
+                                   within 8 + 2A own cycles of its verdict
+a_reject_ahead               cpl   a rejected command that finds room in the        a_reject_ahead
+                                   reject queue has A of at most 3
+a_header_cpl_bound           cpl   a job's completion write is issued within        a_header_cpl_bound
+                                   9 + 2A own cycles of the header's write response
+a_kill_cpl_bound             cpl   an aborted job's completion write is issued      a_kill_cpl_bound
+                                   within 8 + 2A own cycles of its kill acknowledge
 a_id_free                    dma   a read ID is granted only when no burst on it    a_pool_id_free, a_ar_unique
                                    is open on the bus and none of its beats is
                                    still unread
@@ -1673,15 +1797,29 @@ at the index and with the phase that the interface specification fixes
 (sections 3.1, 3.2, 5.5 and 7.5), across ring wrap and for rejected
 commands. The spad properties say that at most one writer reaches the
 banks in any cycle. In simulation the bank-stage assertions check the
-same owner four cycles after the grant, at the bank inputs.
+same owner four cycles after the grant, at the bank inputs. The cpl
+properties bound the own cycles from a rejected command's verdict or a
+job's end to its completion write.
 
-The ring checker ``bxm_cmd_ring_sva`` is bound to ``bxm_cmd`` and runs in
-the cmd unit bench only, because the top-level testbench does not read
-``dv/sva/bxm_cmd_sva.sv``. It follows every entry of every ring, and
-stops following a ring whose TAIL is written backwards, which the unit
-bench does ahead of a reset, until that reset. The pool checker ``bxm_dma_pool_sva`` is bound
-to ``bxm_dma_pool`` and runs in the dma unit bench and in every
-top-level case.
+The ring checker ``bxm_cmd_ring_sva`` is bound to ``bxm_cmd`` and runs
+in the cmd unit bench only, because the top-level testbench does not
+read ``dv/sva/bxm_cmd_sva.sv``. It follows every entry of every ring,
+and stops following a ring whose TAIL is written backwards, which the
+unit bench does ahead of a reset, until that reset. The completion
+checker ``bxm_cmd_cpl_sva`` is bound to ``bxm_cmd`` from its own file,
+``dv/sva/bxm_cmd_cpl_sva.sv``, which the cmd unit bench and the
+top-level testbench both read. It follows every rejected command and
+both job indices, and holds the helper assertions of the cpl proof that
+concern the design alone (a_state_track_model and
+a_state_reject_pending). ``bxm_cmd_queue_sva`` in the same file holds
+those on every instance of bxm_cmd_queue (a_state_queue_count,
+a_state_queue_seen, a_state_track_count and a_state_free_live). The
+helpers on the job model, the kill sequence and the credits concern the
+harness's own state and have no counterpart in simulation, where the
+counters of the checker test the bounds directly. A gate-level run of
+bxm_cmd leaves both checkers out with the unit's own checker file. The
+pool checker ``bxm_dma_pool_sva`` is bound to ``bxm_dma_pool`` and runs
+in the dma unit bench and in every top-level case.
 
 6.3 Models and limits
 ---------------------
@@ -1711,6 +1849,15 @@ dma       Grants come one at a time to a client whose share has room, with
           burst, in order within each ID, with the pending flags and both
           output readies free.
 spad      Every request, the scrub and the reset are free in every cycle.
+cpl       Verdicts of rejected commands are free, held until the reject
+          queue takes them, and at least 6 cycles apart (a_verdict_gap). One
+          of them, chosen freely, is watched. Each job starts a write-back
+          or fails at any time until its header is released, and an aborted
+          job gets one kill pulse, sent only after the previous kill was
+          acknowledged, and an acknowledge at any time after it. Body writes
+          and their answers are free. bxm_dma takes control writes and
+          answers them in issue order after any number of cycles, and gives
+          no answer for a write of a killed job.
 ========= ===================================================================
 
 The limits of the proofs are these. The cmd proof covers the hand-off of
@@ -1730,18 +1877,44 @@ The progress task proves the command verdict bound of the interface
 specification (section 3.5) for C = 2, with cycles in which the
 command's slot is being loaded left out. In simulation a_verdict_bound
 counts the cycles of the check that are not waits, and allows five of
-them before the verdict. No bound from the verdict to the completion
-write is proved. A bounded model check of the whole path reached only
-15 cycles from reset in the time it was given, so the time to the
-completion of a rejected command rests on the 20,000-cycle guarantee as
-measured by the ``bound`` lines of the cases and by a_ring_reject_bound
-in simulation.
+them before the verdict. a_verdict_gap is proved at AXI_DW 256, where a
+command takes two fetch beats, and its bound of 6 cycles allows for the
+single beat of the large build.
+
+The cpl proof checks the completion bounds of the interface
+specification (section 3.5), from a rejected command's verdict, from a
+job's header response and from an aborted job's kill acknowledge to the
+issue of the completion write. Each watch holds a credit that starts at
+the base of its bound less one, loses one in each own cycle and gains
+two for each control write that passes the completion, and a bound is
+broken when the credit reaches zero. The control-queue waits are read
+from the tracker count of bxm_cmd_ctl. The helper assertions tie the
+bxm_dma model to the live entries of the control-queue tracker, the
+pointers of the reject queue to the rejected completions pending and
+tracked in the control queue, and the job model to the state and the
+queued writes of its write-back unit. The helper that makes the bounds
+inductive keeps each credit above the own cycles that its completion can
+still need from where it stands. These are two for each write ahead of
+it in the control queue, one less once the head has been seen, the
+header's settling cycles or the start cycle of an aborted job, and one
+or two more while a verdict waits for room in the reject queue.
+
+With the header base lowered to 8 or the kill base to 7 the proof still
+passes, so these two bounds carry at least one cycle of margin. With the
+reject base lowered to 7 the credit helper is no longer inductive, which
+leaves that case undecided. The harness models bxm_cmd_job and
+bxm_cmd_issue by their kill and write-back sequence, uses one limb for
+the body, and does not drive the software reset. The bound from a kill
+to the end of the job's DMA traffic, which bxm_dma signals with its kill
+acknowledge, is not proved. In simulation the same bounds are checked by
+``bxm_cmd_cpl_sva``, which counts the own cycles in the cmd unit bench
+and in the top-level cases.
 
 6.4 Cover points
 ----------------
 
 The cover task of each proof must reach every cover point below within
-its depth (18 cycles for cmd, 16 for dma and 8 for spad).
+its depth (18 cycles for cmd, 16 for dma, 8 for spad and 18 for cpl).
 
 ================== ===== ======================================================
 Cover point        Proof Event
@@ -1755,10 +1928,23 @@ c_both_read        dma   a key read while an ingest burst is part read
 c_skip             dma   a key burst skipped while beats of it are still due
 c_all_requesting   spad  every requester valid and a write selected
 c_scrub_write      spad  a scrub row selected
+c_reject_behind    cpl   completion write of the watched rejected command with
+                         another write taken into the queue ahead of it
+c_header_response  cpl   write response of a job's result header
+c_kill_behind      cpl   completion write of an aborted job with another write
+                         taken into the queue ahead of it
 ================== ===== ======================================================
 
 The checkers gain the cover points c_ring_reject_cpl, c_ring_job_cpl and
 c_ring_second_pass (bxm_cmd ring checker) and c_pool_skip_open (bxm_dma
 pool checker). They count under ``--coverage``, which has not been run
-with them.
+with them. The completion checker adds c_reject_cpl_behind (a rejected
+completion passed by another write) and c_kill_cpl (an aborted job's
+completion). In the coverage data of one ``make unit T=cmd BUILD=small``
+run, c_kill_cpl was reached 20 times and c_reject_cpl_behind not at all,
+so no rejected completion with A above 0 has been checked in
+simulation. With the checker bound in the top-level testbench, the
+small-build cases malformed_behind_long_job, mal_bus_write_slverr and
+abort_key_slverr passed, and c_kill_cpl was reached once in each of the
+last two. The other top-level cases have not been run with it.
 

@@ -275,14 +275,16 @@ bind bxm_cmd bxm_cmd_sva u_sva (.*);
 // ============================================================================
 // Program generator set versions
 // ============================================================================
-module bxm_cmd_prog_sva (
+module bxm_cmd_prog_sva #(
+    parameter LLPS = 128
+) (
     input logic                       clk,
     input logic                       rst,
     input logic                       emit,
     input logic [     `BXM_TGT_W-1:0] target_reg,
-    input logic [  `BXM_CMD_LLPS-1:0] s0_mask,
-    input logic [  `BXM_CMD_LLPS-1:0] s1_mask,
-    input logic [  `BXM_CMD_LLPS-1:0] d_mask,
+    input logic [           LLPS-1:0] s0_mask,
+    input logic [           LLPS-1:0] s1_mask,
+    input logic [           LLPS-1:0] d_mask,
     input logic [ `BXM_CMD_LLP_W-1:0] s0_lp_reg,
     input logic [ `BXM_CMD_LLP_W-1:0] s1_lp_reg,
     input logic [ `BXM_CMD_LLP_W-1:0] d_lp_reg,
@@ -292,8 +294,8 @@ module bxm_cmd_prog_sva (
     input logic [`BXM_CMD_SETS_W-1:0] s1_st_reg,
     input logic [`BXM_CMD_SETN_W-1:0] d_n_reg,
     input logic [`BXM_CMD_SETS_W-1:0] d_st_reg,
-    input logic [ `BXM_CMD_CNT_W-1:0] ew_reg    [`BXM_CMD_LLPS],
-    input logic [ `BXM_CMD_CNT_W-1:0] er_reg    [`BXM_CMD_LLPS]
+    input logic [ `BXM_CMD_CNT_W-1:0] ew_reg    [LLPS],
+    input logic [ `BXM_CMD_CNT_W-1:0] er_reg    [LLPS]
 );
 
   default clocking cb @(posedge clk);
@@ -304,7 +306,7 @@ module bxm_cmd_prog_sva (
 
   always_comb begin
     mixed = 1'b0;
-    for (int e = 0; e < `BXM_CMD_LLPS; e++) begin
+    for (int e = 0; e < LLPS; e++) begin
       if (s0_mask[e] && ew_reg[e] != ew_reg[s0_lp_reg]) mixed = 1'b1;
       if (s1_mask[e] && ew_reg[e] != ew_reg[s1_lp_reg]) mixed = 1'b1;
       if (d_mask[e] && (ew_reg[e] != ew_reg[d_lp_reg] || er_reg[e] != er_reg[d_lp_reg]))
@@ -323,8 +325,9 @@ module bxm_cmd_prog_sva (
 
   // Sets never wrap past the last local LP
   a_set_bounds :
-  assert property (emit |-> int'(s0_lp_reg) + int'(s0_n_reg) * int'(s0_st_reg) <= `BXM_CMD_LLPS + int'(s0_st_reg) &&
-                   int'(d_lp_reg) + int'(d_n_reg) * int'(d_st_reg) <= `BXM_CMD_LLPS + int'(d_st_reg));
+  assert property (emit |-> int'(s0_lp_reg) + int'(s0_n_reg) * int'(s0_st_reg) <= LLPS + int'(s0_st_reg) &&
+                   (s1_mask == '0 || int'(s1_lp_reg) + int'(s1_n_reg) * int'(s1_st_reg) <= LLPS + int'(s1_st_reg)) &&
+                   int'(d_lp_reg) + int'(d_n_reg) * int'(d_st_reg) <= LLPS + int'(d_st_reg));
 
   c_tensor :
   cover property (emit && target_reg == `BXM_TGT_MMUL && d_n_reg == 4'd3);
@@ -333,7 +336,7 @@ module bxm_cmd_prog_sva (
 
 endmodule
 
-bind bxm_cmd_prog bxm_cmd_prog_sva u_prog_sva (.*);
+bind bxm_cmd_prog bxm_cmd_prog_sva #(.LLPS(LLPS)) u_prog_sva (.*);
 
 // ============================================================================
 // Result range against the key range
@@ -396,6 +399,7 @@ module bxm_cmd_check_sva (
     input logic                   reject_ready,
     input logic [            7:0] reject_status,
     input logic                   pass_valid,
+    input logic                   pass_ready,
     input logic                   hold_valid,
     input logic                   c_req_valid,
     input logic                   c_req_ready,
@@ -428,6 +432,19 @@ module bxm_cmd_check_sva (
 
   a_verdict_one :
   assert property (!(reject_valid && pass_valid));
+
+  // The next command is fetched only once the check is empty, so verdicts
+  // are at least six cycles apart
+  int since;
+
+  always_ff @(posedge clk) begin
+    if (rst) since <= 15;
+    else if ((reject_valid && reject_ready) || (pass_valid && pass_ready)) since <= 1;
+    else if (since < 15) since <= since + 1;
+  end
+
+  a_verdict_gap :
+  assert property (has_verdict |-> since >= 6);
   a_verdict_hold :
   assert property (reject_valid && !reject_ready |=> reject_valid && $stable(reject_status));
   a_verdict_held_command :
@@ -541,14 +558,14 @@ module bxm_cmd_ring_sva (
   endclocking
   default disable iff (rst);
 
-  entry_t            state   [RINGS][ENTRIES];
-  logic              phase   [RINGS][ENTRIES];
-  logic              rejected[RINGS][ENTRIES];
-  logic   [    15:0] tag     [RINGS][ENTRIES];
-  logic   [    63:0] stamp   [RINGS][ENTRIES];
-  logic   [  IW-1:0] last_tail[RINGS];
-  logic              lost    [RINGS];
-  logic   [    63:0] cycle;
+  entry_t          state    [RINGS] [ENTRIES];
+  logic            phase    [RINGS] [ENTRIES];
+  logic            rejected [RINGS] [ENTRIES];
+  logic   [  15:0] tag      [RINGS] [ENTRIES];
+  logic   [  63:0] stamp    [RINGS] [ENTRIES];
+  logic   [IW-1:0] last_tail[RINGS];
+  logic            lost     [RINGS];
+  logic   [  63:0] cycle;
 
   function automatic int entry_of(int ring, logic [AW-1:0] addr);
     logic [AW-1:0] offset;
@@ -611,8 +628,11 @@ module bxm_cmd_ring_sva (
             ((last_tail[r] - ring_head[r*IW+:IW]) & mask)) begin
           lost[r] <= 1'b1;
         end else begin
-          for (logic [IW-1:0] k = last_tail[r] & mask; k != (ring_tail[r*IW+:IW] & mask);
-               k = (k + 1'b1) & mask) begin
+          for (
+              logic [IW-1:0] k = last_tail[r] & mask;
+              k != (ring_tail[r*IW+:IW] & mask);
+              k = (k + 1'b1) & mask
+          ) begin
             state[r][k] <= POSTED;
             phase[r][k] <= !phase[r][k];
           end
@@ -650,14 +670,14 @@ module bxm_cmd_ring_sva (
     end
   end
 
-  wire          cpl_known = cpl_issue && (cpl_ring >= 0) && !lost[cpl_ring];
-  wire          fetch_known = fetch_take && !lost[fetch_ring];
-  entry_t       cpl_state;
+  wire    cpl_known = cpl_issue && (cpl_ring >= 0) && !lost[cpl_ring];
+  wire    fetch_known = fetch_take && !lost[fetch_ring];
+  entry_t cpl_state;
   assign cpl_state = cpl_known ? state[cpl_ring][cpl_entry] : FREE;
-  wire          cpl_phase = cpl_known ? phase[cpl_ring][cpl_entry] : 1'b0;
-  wire [  15:0] cpl_tag = cpl_known ? tag[cpl_ring][cpl_entry] : 16'd0;
-  wire          cpl_rejected = cpl_known && rejected[cpl_ring][cpl_entry];
-  wire [  63:0] cpl_age = cpl_known ? cycle - stamp[cpl_ring][cpl_entry] : 0;
+  wire        cpl_phase = cpl_known ? phase[cpl_ring][cpl_entry] : 1'b0;
+  wire [15:0] cpl_tag = cpl_known ? tag[cpl_ring][cpl_entry] : 16'd0;
+  wire        cpl_rejected = cpl_known && rejected[cpl_ring][cpl_entry];
+  wire [63:0] cpl_age = cpl_known ? cycle - stamp[cpl_ring][cpl_entry] : 0;
 
   // Each posted command is fetched once and gets one completion, at its own
   // index, with the phase of its pass and its own tag

@@ -72,9 +72,11 @@ make ci
 ```
 
 `make ci` runs five stages: the per-landing checks of the large build,
-those of the small build, coverage, formal and the mutant table on the
-small build. It prints the wall-clock and CPU seconds of each stage, the
-five costliest checks of each build and one line with the totals. Tests
+those of the small build, formal, the mutant table on the small build
+and coverage. The first four run side by side on one pool of `PAR`
+jobs, and coverage follows them. It prints the wall-clock and CPU
+seconds of each stage and of the four together, the five costliest
+checks of each build and one line with the totals. Tests
 listed in dv/known_fail.txt are reported but do not fail the run; each
 is explained in doc/known_issues.rst. A release also runs
 `make test_full BUILD=large`, `make test_full BUILD=small` and
@@ -84,7 +86,7 @@ is explained in doc/known_issues.rst. A release also runs
 `make formal`, whose proof models have their own small sizes and take
 no `BUILD`. Checks run one per core by default, and `PAR=<n>` sets
 another count. Every run of `make test` writes the wall-clock and CPU
-seconds of each check to `build/<build>/times.txt`.
+seconds and the peak memory of each check to `build/<build>/times.txt`.
 
 Every simulation is built with Verilator's line, branch and cover-point
 counters, so the runs of `make test` are also the coverage runs.
@@ -107,7 +109,7 @@ list moves to the full list of its build or to a named release target.
 | Unit benches | small build | large build (`make test_full BUILD=large`) |
 | Every operation at the smallest and largest N and limb count, every malformed class, slot loads, ordering and resets | both builds | rest of the size cross (`make test_full`) |
 | Interrupts, barrier, ring_wrap_max, rejected commands beside other jobs, rotations by g other than 2N - 1 at N = 4,096 | | both builds (`make test_full`) |
-| ring_wrap_min, ecc_single, reset_key_stream and soft_reset_key_stream, for their cover points | small build | large build (`make test_full BUILD=large`) |
+| ring_wrap_min, ecc_single, reset_key_stream, soft_reset_key_stream, mal_class_ops, watchdog_expiry, barrier_both_busy, reset_write_back and soft_reset_write_back, for their cover points | small build | large build (`make test_full BUILD=large`) |
 | Multiply cycle targets and lane-use floors | both builds | |
 | Review-table cases | both builds at N = 4,096, small build at its largest size and with reordering | large build at its largest size and with reordering (`make test_full BUILD=large`) |
 | 200-job stream with every operation and malformed class (stream_mix) | both builds | |
@@ -115,7 +117,7 @@ list moves to the full list of its build or to a named release target.
 | 2,000-job stream (stream2000) | | both builds (`make stream2000`) |
 | Coverage of lines, branches and cover points | both builds, merged | |
 | Mutant table | small build | |
-| SymbiYosys proofs of the ring path, the scratchpad arbiter and the read-ID pool (`make formal`, doc/verification.rst, section 6) | once, at small sizes | |
+| SymbiYosys proofs of the ring path, the scratchpad arbiter, the read-ID pool and the completion bounds (`make formal`, doc/verification.rst, section 6) | once, at small sizes | |
 | Exhaustive Shenoy-Kumaresan sweep | | `make sksc_full` |
 
 The per-landing run time is given below, read from the stage lines of
@@ -138,6 +140,44 @@ doc/known_issues.rst. The testbench builds with counters took 2,388
 CPU-s (large) and 1,217 CPU-s (small), most of it in the C++ compiler,
 and the longest simulation was stream_mix on the large build at 365
 CPU-s.
+
+The stages of `make ci` now run side by side on one job pool, the
+testbench builds compile each generated C++ file on its own rather than
+joined into one file per compile job, mutant copies are built without
+coverage counters, and the NTT lanes and the testbench files without
+cover points carry no counters (doc/verification.rst, section 5.5). No
+complete `make ci` has been run since these changes. The figures
+measured on them are given below, beside those of the last clean run
+(`.ci/run`, its stage lines and `times.txt`) where one exists. They were taken with `PAR=4` and
+`JOBS=3` on 8 cores that carried 19 to 42 runnable jobs of other work,
+with the large build's testbench and elaboration behind shared job
+queues, so the wall-clock times are long and the CPU times are
+inflated. The large stage did not complete, because its elaboration
+waited more than an hour for the queue, and its testbench build was
+stopped (see below).
+
+| Check | Before | After | Measured by |
+|---|---|---|---|
+| Small testbench build | 1,217 CPU-s, joined files | 990 CPU-s, 2,223 s wall, 850 MB | `make build/<out>/tb/sim BUILD=small JOBS=3` (tb_build) |
+| The nine C++ files of one joined file, small build | 491 CPU-s or more, joined, in 36 min wall | 307 CPU-s for eight of the nine, each on its own, six of them as generated with the earlier counter exclusions | CPU time of each compiler process, sampled every 10 to 15 s |
+| ctmul_n4096_l4, simulation, same case folder, run side by side | 28.1 CPU-s | 27.6 CPU-s | the testbench binary run on one case folder |
+| Coverage points of the small testbench (increments in the per-cycle code) | 10,080 (15,739) | 8,750 (11,779) | the generated C++ |
+| Unit benches, all 15 | 1,100 CPU-s | 956 CPU-s | `make ci` (small stage, unit_*) |
+| Mutant stage | 2,229 CPU-s, 582 s wall | 2,141 CPU-s, 5,140 s wall, two workers | `make ci` (stage mutants) |
+| Formal stage | 44 CPU-s, 16 s wall | 68 CPU-s, 144 s wall | `make ci` (stage formal) |
+
+In the joined testbench build with `JOBS=3`, each of the three joined
+files of per-cycle code held about 9 MB of C++ on the small build and
+22 MB on the large one, and each was one compiler process at `-Os`. The
+first such file of the small build took 36 minutes, and the first of the
+large build had used 474 CPU-s and was still compiling when the run was
+stopped. The files of the constructors and coverage registration
+(`__Slow`) compile at `-O0` and took 1 to 10 CPU-s each, so the per-cycle
+code at `-Os` is nearly all of the compile time. The costliest file
+compiled on its own took 148 CPU-s. The mutant rows were all killed or
+accepted except M24, whose equivalence proof ran out of its 1,800 s of
+wall-clock time under this load. Run again alone
+(`dv/mutants/run.py small M24`), M24 was proved in 418 s.
 
 The cost of the coverage counters was measured on the small build,
 from the checks of `make test BUILD=small PAR=3` and from single runs of
@@ -201,7 +241,7 @@ design.
 
 | Figure | Large build | Small build | Target | Measured by |
 |---|---|---|---|---|
-| Lane use, back-to-back NTTs, full grant | 91.1% to 97.7% | 97.4% to 98.3% | 75% | `make unit T=ntt BUILD=large`, `make unit T=ntt BUILD=small` |
+| Lane use, back-to-back NTTs, full grant | 91.0% to 97.7% | 97.4% to 98.3% | 75% | `make unit T=ntt BUILD=large`, `make unit T=ntt BUILD=small` |
 | Command rejected at its check (malformed command, unloaded slot, Galois element) in the 200-job stream, last fetch beat to completion, latency 20 to 400 cycles with reordering and 10% backpressure | 42 cycles at most (32 commands) | 35 cycles at most (32 commands) | 20,000 | `make case C=stream BUILD=large`, `make case C=stream BUILD=small` |
 | Any malformed job of that stream, detection to completion | 914 cycles at most (86 bounds) | 883 cycles at most (86 bounds) | 20,000 | same runs |
 | AXI4 read rate inside a stream of 4 LPs with interleaved responses (ingest, key stream and both at once) | 1.00 beats per cycle | 1.00 | 1 | `make unit T=dma BUILD=large`, `make unit T=dma BUILD=small` |
@@ -314,7 +354,7 @@ or accumulate input, which inside a unit comes from a register.
 | bxm_dma | 189,267 | 37,432 | +1,044 | 152,178 | 87,617 | +1,036 | `kill_job` to `g_split.u_split.beats_reg` |
 | bxm_check | 15,099 | 2,221 | +1,469 | 19,561 | 2,887 | +1,450 | `chk_start_valid` to `g_job.u_job.bytes_reg` |
 | bxm_spad | 57,684 | 1,308,632 | +1,134 | 250,073 | 5,236,015 | +1,111 | `req_valid` to `req_ready` |
-| bxm_ntt | 1,561,930 | 203,909 | +611 | - | - | - | `rd_data` to the NTT buffer |
+| bxm_ntt | 1,054,153 | 139,187 | +684 | - | - | - | `u_compute.lane_p_reg` into the twiddle lanes |
 | bxm_mmul | 421,589 | 57,504 | +825 | 1,677,024 | 222,515 | +783 | `p_reg` into a lane's `p` |
 | bxm_bconv | 1,046,109 | 155,667 | +961 | 2,072,006 | 303,344 | +960 | `pipe_reg` into a lane's `acc_first` |
 | bxm_sksc | 1,066,836 | 162,585 | +751 | 2,079,352 | 326,125 | +751 | `u_const.fold_mu_reg` into the `mu` of `u_const.u_fold` |
@@ -330,14 +370,22 @@ error log, by `make synth BUILD=small SYN_UNITS="spad regs"`,
 `make synth BUILD=large SYN_UNITS=spad` and
 `make synth BUILD=large SYN_UNITS=regs`, and their worst paths are those
 of the earlier design. The other rows come from earlier runs of
-`make synth` and were not repeated. The bxm_dma and bxm_cmd rows come
+`make synth` and were not repeated. The bxm_dma rows predate the
+reorder buffers of the fetch and slot-load clients in register-file
+macros and the CRC shift sized by LOGN_MAX and LMAX, and were not
+measured again on the small and large builds. The bxm_dma and bxm_cmd rows come
 from `make synth SYN_UNITS="regs dma"` and `SYN_UNITS=cmd` on their own,
 and the large bxm_check and bxm_auto rows from the flat flow before the
 lane leaves and the shared RAM-wrapper include were added. These units
 hold no lane, so the leaf models do not change their timing, and the
-include leaves every macro choice unchanged. The small
-bxm_ntt row was timed with the lane netlists linked. A dash marks the
-large bxm_ntt, whose synthesis did not complete (doc/known_issues.rst).
+include leaves every macro choice unchanged. The bxm_ntt row was
+measured on the present design by `make synth BUILD=small SYN_UNITS=ntt`,
+and 130,221 of its cells are its own (36 of them RAM macros). The
+reduced bxm_ntt has 1,054,028 cells and 139,219 um2 and meets by
++651 ps (`make synth BUILD=reduced SYN_UNITS=ntt`), its worst path
+running from `rd_data` into the buffer macros. A dash
+marks the large bxm_ntt, which has not been synthesized to completion
+(doc/known_issues.rst).
 
 The input stage of bxm_bconv and bxm_sksc (bxm_bconv_io) used to pick
 each MAC lane's residue from the read row with a part-select indexed by
@@ -349,6 +397,20 @@ and compares. Synthesis of the small bxm_bconv then fell from 3.4 GB to
 0.8 GB, and the large bxm_bconv and bxm_sksc took 1.4 GB in Yosys and
 2.5 GB in timing. The 4,608-bit matrices that stay in flops were not
 the cause, because each unit reads them through one select per cycle.
+
+bxm_ntt used to route operands and results through crossbars in
+bxm_ntt_lanes, which grew with the square of the lane count, and kept
+its batch buffer in 32 one-port RAMs of four rows. Those RAMs stayed in
+flops in the small build and would take 288 fakeram7_64x256 macros in
+the large one. Every stage reads the pair (k, k + E/2) and writes the
+pair (2k, 2k + 1), so the lanes now use fixed wiring with a three-way
+select per lane, the twiddle lanes pick their base-table entry by
+stage, and the buffer is four register files of 32 words, tiled from
+36 fakeregfile_64x64 macros in the small build and 204
+fakeregfile_32x46 in the large one (doc/units.rst, section 2.1). The
+unit benches of both builds give the same cycle counts and lane use as
+the design before the change (`make unit T=ntt BUILD=small` and
+`BUILD=large`).
 
 Each MAC lane of bxm_bconv and bxm_sksc registers the reduction modulus
 and mu that the constant tables broadcast across the lane array, and the
@@ -425,14 +487,15 @@ inputs. In bxm_check the worst hold slack before repair was -174.6 ps, at
 
 ### Units and sizes
 
-A unit of fewer than about 40,000 cells is laid out whole from the
-small build. A larger unit is laid out at the reduced size
-(`BUILD=reduced`, PARAMS_reduced in syn/config.mk: LANES=16, AXI_DW=256,
-LOGN_MAX=12, LMAX=2, MAC_LANES=8, SPAD_DEPTH=12288), which changes only
-sizes. A unit that holds lanes places them as hard macros from the leaf
-runs (LANE_MACROS in syn/config.mk), so only its own logic counts
-against the limit. The table below gives the plan for each unit with
-its cell count after the flow's synthesis, lanes not counted.
+A unit of fewer than about 40,000 cells is laid out whole from the small
+build. A larger unit is laid out at the reduced size (`BUILD=reduced`,
+PARAMS_reduced in syn/config.mk: LANES=16, AXI_DW=256, LOGN_MAX=12,
+LMAX=2, MAC_LANES=8, SPAD_DEPTH=12288, CMD_LPS=32, UOP_DEPTH=2,
+UOP_TRACK=2), which changes only sizes. A unit that holds lanes places
+them as hard macros from the leaf runs (LANE_MACROS in syn/config.mk),
+so only its own logic counts against the limit. The table below gives
+the plan for each unit with its cell count after the flow's synthesis,
+lanes not counted.
 
 | Unit | Own cells | Other instances | Size | Layout | Result |
 |---|---|---|---|---|---|
@@ -445,21 +508,26 @@ its cell count after the flow's synthesis, lanes not counted.
 | bxm_bconv | 69,711 | 8 bxm_bconv_lane, 28 RAM macros | reduced | does not fit | |
 | bxm_auto | 86,674 | 51 register-file macros | reduced | does not fit | |
 | bxm_sksc | 85,988 | 8 bxm_bconv_lane, 1 bxm_mulred, 33 RAM macros | reduced | does not fit | |
-| bxm_cmd | 157,575 | | reduced | does not fit | |
-| bxm_dma | 189,267 | | small, the same parameters as reduced | does not fit | |
-| bxm_ntt | about 690,000 | 16 bxm_ntt_bfly, 18 bxm_mulred | small | does not fit | |
+| bxm_cmd | 66,296 | | reduced | does not fit | |
+| bxm_dma | 84,893 | 35 RAM and register-file macros | reduced | does not fit | |
+| bxm_ntt | 130,096 | 16 bxm_ntt_bfly, 20 bxm_mulred, 36 RAM macros | reduced | does not fit | |
 
-The counts of bxm_check, bxm_regs, bxm_dma and the leaves are those of
+The counts of bxm_check, bxm_regs and the leaves are those of
 `make synth BUILD=small` in the Synthesis section. The reduced counts
 were measured by the synthesis step of
 `make synth BUILD=reduced SYN_UNITS=<unit>` (the flow's Yosys run with
-the lanes as black boxes), without its timing step. bxm_ntt was not
-synthesized at the reduced size, and its figure is the small-build
-total of 1,561,930 less 16 bxm_ntt_bfly and 18 bxm_mulred leaves at
-their leaf counts.
+the lanes as black boxes), without its timing step.
 
-The reduced size does not bring bxm_spad, bxm_bconv, bxm_auto,
-bxm_sksc, bxm_cmd, bxm_dma or bxm_ntt under 40,000 cells, because their
+The bxm_cmd row was measured by `make synth BUILD=reduced SYN_UNITS=cmd`
+with its timing step, which met the clock by +518.9 ps. Its scoreboard,
+expansion counts and micro-op queues follow CMD_LPS, UOP_DEPTH and
+UOP_TRACK (doc/verification.rst, section 5.6), and before them it had
+157,575 cells at the reduced size. The bxm_dma row is the synthesis step
+of `make synth BUILD=reduced SYN_UNITS=dma` run alone, without timing.
+bxm_dma now takes LOGN_MAX and LMAX, and its fetch and slot-load reorder
+buffers sit in register-file macros, so it fell from 189,267 cells. The
+reduced size does not bring bxm_spad, bxm_bconv, bxm_auto, bxm_sksc,
+bxm_cmd, bxm_dma or bxm_ntt under 40,000 cells, because much of their
 own logic does not scale with the lane and limb counts (bxm_cmd,
 bxm_dma, bxm_auto) or stays above the limit at eight MAC lanes
 (bxm_bconv, bxm_sksc). These units would have to be laid out unit by
@@ -471,22 +539,26 @@ That was not done, so none of them has been placed or routed.
 `BUILD=reduced` is a third parameter set of the same RTL, for the
 layout of the units too large to place whole and for their gate-level
 runs. It has LANES=16, AXI_DW=256, LOGN_MAX=12, LMAX=2, MAC_LANES=8 and
-SPAD_DEPTH=12288 (48 LPs at N = 4,096). Eight lanes were the first
-choice, but the twiddle base table of bxm_ntt needs 16. The scratchpad
-bank depth SPAD_DEPTH is a parameter of bxm_top and defaults to the
-24,576 words of the large and small builds, which are unchanged by it.
+SPAD_DEPTH=12288 (48 LPs at N = 4,096), CMD_LPS=32, UOP_DEPTH=2 and
+UOP_TRACK=2. Eight lanes were the first choice, but the twiddle base
+table of bxm_ntt needs 16. The scratchpad bank depth SPAD_DEPTH, the LP
+slots per job of bxm_cmd (CMD_LPS) and the pending and issued entries of
+each micro-op queue (UOP_DEPTH, UOP_TRACK) are parameters of bxm_top.
+Their defaults (24,576, 128, 4 and 8) are the values of the large and
+small builds, which are unchanged by them.
 `make test BUILD=reduced` runs lint, elaboration and the cases of
 dv/tb/cases_reduced.txt (doc/verification.rst, section 5.6). It is not
 part of `make ci`.
 
-The results of that run are listed below.
+The results of that run with the reduced queue and scoreboard sizes are
+listed below. Before them the multiply took 140,981 cycles.
 
 | Check | Result | CPU time | Measured by |
 |---|---|---|---|
-| Lint, elaboration | pass | 0.7 and 0.7 min | `make test BUILD=reduced` |
-| 13 operation cases at N = 4,096, one and two limbs | all pass | 0.4 min | same run |
-| ctmul_n4096_l2_t257, multiply with relinearization | exact, 140,981 cycles | 0.2 min | same run |
-| stream, 200 jobs, 30% malformed | pass | 2.0 min | same run |
+| Lint, elaboration | pass | 0.5 and 0.6 min | `make test BUILD=reduced` |
+| 13 operation cases at N = 4,096, one and two limbs | all pass | 0.6 min | same run |
+| ctmul_n4096_l2_t257, multiply with relinearization | exact, 141,374 cycles | 0.2 min | same run |
+| stream, 200 jobs, 30% malformed | pass | 2.5 min | same run |
 
 ## Gate level
 
@@ -542,6 +614,7 @@ of the stream, and every malformed job reports its own status.
 | bxm_ksw | reduced | flow, reduced, and 16 bxm_ksw_lane leaves | 13,426 (21) plus 16 x 26,035 | pass | - |
 | bxm_bconv | reduced | flow, reduced, and 8 bxm_bconv_lane leaves | 69,711 (28) plus 8 x 25,221 | pass | - |
 | bxm_sksc | reduced | flow, reduced, 8 bxm_bconv_lane leaves and one bxm_mulred | 85,988 (33) plus 8 x 25,221 and 24,292 | pass | - |
+| bxm_ntt | reduced | `make synth` | 130,024 (36) plus 16 x 27,383 and 20 x 24,292 | - | - |
 
 ## Documents
 
