@@ -404,7 +404,7 @@ GL_NETLIST  ?= $(foreach unit,$(GL_UNIT),$(call SYN_NET,$(unit)))
 GL_OUT       = $(CURDIR)/build/gl/$(BUILD)-$(GL_NAME)
 GL_RUNS     ?= check+regs:small cmd+dma+auto:reduced spad+mmul+bconv+sksc+ksw:reduced ntt:reduced
 GL_WRAP     ?=
-GL_JOBS     ?= $(if $(GL_LEAVES),1,4)
+GL_JOBS     ?= 4
 GL_OPT      ?= -O1
 
 # The gate-level testbench is built without coverage counters, which would
@@ -450,13 +450,6 @@ GL_MACROS   := $(sort $(wildcard dv/macro/*.v))
 # defaults. Other units keep their RTL lanes.
 GL_LEAF_MODULES = $(addprefix bxm_,$(GL_LEAVES))
 
-# Each leaf netlist is verilated once as a hierarchical block. Verilator
-# otherwise gives every cell of every lane its own scope, and 32 lanes took
-# the build past 5 GB. A build with leaves runs one job, because make -j
-# starts each leaf's Verilator twice, and the copies (about 0.8 GB each) come
-# on top of the 3 GB that the top level holds while it waits for them.
-GL_HIER      = $(if $(GL_LEAVES),--hierarchical $(GL_OUT)/hier.vlt)
-
 # The units' bound checkers are left out, and so are the top level's cover
 # points, which read bxm_cmd's internal state and are not counted here.
 # The scratchpad hooks of the testbench reach into the RTL bank wrappers,
@@ -473,7 +466,7 @@ gl-prep:
 	@test $(words $(GL_UNIT)) -eq $(words $(GL_NETLIST)) || { echo "FAIL one netlist per unit: $(GL_NETLIST)"; exit 1; }
 	@for net in $(GL_NETLIST) $(GL_LEAF_NETLISTS); do test -f $$net || { echo "FAIL no netlist $$net"; exit 1; }; done
 	@test -d $(ASAP7_CELLS) || { echo "FAIL no ASAP7 cell models in $(ASAP7_CELLS)"; exit 1; }
-	@mkdir -p $(GL_OUT) && cd $(GL_OUT) && rm -rf netlist.v netlists.txt hier.vlt results.txt times.txt case-*
+	@mkdir -p $(GL_OUT) && cd $(GL_OUT) && rm -rf netlist.v netlists.txt results.txt times.txt case-*
 	@set -- $(GL_NETLIST); for unit in $(GL_UNIT); do \
 	  params=$$(grep -ho 'parameter [A-Z_0-9]*' rtl/*/bxm_$$unit.v | cut -d' ' -f2 | sort -u | tr '\n' ' '); \
 	  awk -v params="$$params" -v leaves="$(GL_LEAF_MODULES)" ' \
@@ -489,8 +482,6 @@ gl-prep:
 	@! grep -E '^ +bxm_[a-z_0-9]+ ' $(GL_OUT)/netlist.v | grep -v '_gl ' | sort -u | sed 's/^ */FAIL leaf without a netlist: /' | grep .
 	@for net in $(GL_LEAF_NETLISTS); do \
 	  sed 's/^module \(bxm_[a-z_0-9]*\)(/module \1_gl(/' $$net >> $(GL_OUT)/netlist.v; done
-	@printf '`verilator_config\n' > $(GL_OUT)/hier.vlt
-	@for leaf in $(GL_LEAF_MODULES); do echo "hier_block -module \"$${leaf}_gl\""; done >> $(GL_OUT)/hier.vlt
 	@for net in $(GL_NETLIST) $(GL_LEAF_NETLISTS); do \
 	  echo "$$(sed -n 's/^module \([A-Za-z0-9_]*\).*/\1/p' $$net | head -1) $$net"; done | tee $(GL_OUT)/netlists.txt
 	@grep -v -E "/bxm_($(subst +,|,$(GL_NAME)))\.v$$" rtl/bxm.f > $(GL_OUT)/rtl.f
@@ -512,7 +503,7 @@ gl-reset: $(if $(GL_PREPARED),,gl-prep)
 gl-build: $(if $(GL_PREPARED),,gl-prep)
 	@rm -rf $(GL_OUT)/tb
 	@$(GL_WRAP) /usr/bin/time -v -o $(GL_OUT)/tb.build.time \
-	  verilator $(GL_VFLAGS) $(GL_HIER) $(GPARAMS) $(GL_DEFINES) --timescale 1ns/1ps -Wno-SPECIFYIGN $(GL_UDP_OFF) \
+	  verilator $(GL_VFLAGS) $(GPARAMS) $(GL_DEFINES) --timescale 1ns/1ps -Wno-SPECIFYIGN $(GL_UDP_OFF) \
 	  -f $(GL_OUT)/rtl.f $(GL_OUT)/netlist.v $(GL_COMB) $(ASAP7_CELLS)/empty.v dv/gl/bxm_gl_cells.v \
 	  $(GL_MACROS) -f $(GL_OUT)/tb.f --top-module bxm_tb -Mdir $(GL_OUT)/tb -o sim \
 	  > $(GL_OUT)/tb.build.log 2>&1 || (tail -30 $(GL_OUT)/tb.build.log; echo "FAIL gl_build $(GL_NAME) $(BUILD)" \
