@@ -402,7 +402,13 @@ GL_UNIT     ?= check
 GL_NAME      = $(subst $(eval) ,+,$(strip $(GL_UNIT)))
 GL_NETLIST  ?= $(foreach unit,$(GL_UNIT),$(call SYN_NET,$(unit)))
 GL_OUT       = $(CURDIR)/build/gl/$(BUILD)-$(GL_NAME)
-GL_RUNS     ?= check+regs:small cmd+dma+auto:reduced spad+mmul+bconv+sksc+ksw:reduced ntt:reduced
+
+# Verilator gives every cell instance its own scope, so the reduced units
+# are built one at a time. bxm_mmul and bxm_ksw together, with 32 lane
+# netlists, took the build past 5 GB.
+GL_RUNS     ?= check+regs:small spad:reduced mmul:reduced ksw:reduced auto:reduced bconv:reduced \
+               sksc:reduced cmd:reduced dma:reduced ntt:reduced
+
 GL_WRAP     ?=
 GL_JOBS     ?= 4
 GL_OPT      ?= -O1

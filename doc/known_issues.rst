@@ -181,27 +181,29 @@ Figures name the make target that measured them.
      - The slot load limits the size of B to L + 2, so no loaded slot yields a
        program larger than the scratchpad, and the limb-count rule for
        such jobs is tested only in ``unit_cmd``.
-   * - Gate-level cases of bxm_cmd, bxm_dma and the datapath units not run
+   * - Gate-level cases of the lane units, bxm_cmd and bxm_dma not run
      - The requirement is one passing top-level case per unit netlist,
-       at the size of its layout. On the present RTL, ``make gl-reset``
-       passes with the netlists of bxm_check and bxm_regs together
-       (small build) and of bxm_spad (reduced build), and no
-       gate-level case has been run. Every gate-level testbench build
-       and every synthesis waits for the one shared slot of its kind,
-       and both slots were taken by other long builds, so the reduced
-       netlists of bxm_cmd, bxm_dma, bxm_auto, bxm_mmul, bxm_bconv,
-       bxm_sksc and bxm_ksw were not made again.
-       The best earlier results are the stream on the netlists of
-       bxm_check and bxm_regs (small build, passing, on earlier RTL for
-       bxm_regs) and the reset check on every unit but bxm_ntt. An
-       earlier testbench build with the bxm_cmd netlist and coverage
-       counters had not finished after 22 minutes and was stopped. The
-       groups to run are listed in ``GL_RUNS`` (``make gl-all``). The
-       bxm_spad netlist cannot run the 200-job stream, because its
-       scratchpad bit flips reach into the RTL bank wrappers, so it
-       runs the multiply only. bxm_ntt has a reduced netlist from
-       ``make synth BUILD=reduced SYN_UNITS=ntt``, which has not been run
-       at gate level.
+       at the size of its layout. On the present RTL the netlists of
+       bxm_check and bxm_regs pass the 200-job stream together
+       (``make gl GL_UNIT="check regs" BUILD=small``), and the bxm_spad
+       netlist passes ``ctmul_n4096_l2_t257``
+       (``make gl-case GL_UNIT=spad BUILD=reduced``). A Verilator build
+       with lane netlists does not fit in the 5 GiB that one gate-level
+       build may take on the shared machine, because every cell instance
+       gets its own scope. The build of bxm_mmul with its 16 lanes and
+       the build of bxm_mmul with bxm_ksw passed that limit during
+       verilation and were stopped, and verilating the leaves once each
+       as hierarchical blocks did not bring them under it. bxm_mmul,
+       bxm_ksw, bxm_bconv, bxm_sksc and bxm_ntt have therefore run no
+       gate-level case, and the reduced netlists of bxm_bconv and
+       bxm_sksc were not made again. The cases of bxm_cmd, bxm_auto and
+       bxm_dma were not run for lack of time. The reset check from
+       X passed in earlier runs on every unit but bxm_ntt, one unit per
+       build. The Icarus build of bxm_mmul and bxm_ksw together grew past
+       6.5 GB and was stopped, so the reset check was not repeated for
+       the lane units. The bxm_spad netlist cannot run the 200-job
+       stream, because its scratchpad bit flips reach into the RTL bank
+       wrappers, so it runs the multiply only.
    * - bxm_cmd and bxm_dma stay above 40,000 cells in the reduced build
      - With CMD_LPS=32, UOP_DEPTH=2 and UOP_TRACK=2, bxm_cmd has 66,296
        cells at the reduced size (``make synth BUILD=reduced

@@ -1662,14 +1662,33 @@ runs only the multiply.
 of a group share one build and run the cases of all of them. The groups,
 their builds and their cases are listed below.
 
-================================================ ======= ====================================
-Units                                            Build   Cases
-================================================ ======= ====================================
-bxm_check, bxm_regs                              small   stream
-bxm_cmd, bxm_dma, bxm_auto                       reduced stream, rotate_n4096_l2
-bxm_spad, bxm_mmul, bxm_bconv, bxm_sksc, bxm_ksw reduced ctmul_n4096_l2_t257, rotate_n4096_l2
-bxm_ntt                                          reduced ctmul_n4096_l2_t257
-================================================ ======= ====================================
+==================== ======= ===================
+Units                Build   Case
+==================== ======= ===================
+bxm_check, bxm_regs  small   stream
+bxm_spad             reduced ctmul_n4096_l2_t257
+bxm_mmul             reduced ctmul_n4096_l2_t257
+bxm_ksw              reduced rotate_n4096_l2
+bxm_auto             reduced rotate_n4096_l2
+bxm_bconv            reduced ctmul_n4096_l2_t257
+bxm_sksc             reduced ctmul_n4096_l2_t257
+bxm_cmd              reduced stream
+bxm_dma              reduced stream
+bxm_ntt              reduced ctmul_n4096_l2_t257
+==================== ======= ===================
+
+Verilator gives every cell instance of a netlist its own scope, so the
+memory of a build grows with the cell instances rather than with the
+distinct cells, and the reduced units are built one at a time. The
+build with the bxm_spad netlist peaked at 2.4 GiB. The builds with lane
+netlists did not fit in 5 GiB. bxm_mmul with its 16 lanes (about 421,600
+cell instances) and bxm_mmul with bxm_ksw (about 852,000) passed that
+limit during verilation and were stopped. Verilating each lane leaf
+once as a hierarchical block (``--hierarchical``) did not help, because
+the first Verilator process kept about 3 GB while the leaves and the
+top level were verilated again beside it. The Icarus reset check of
+bxm_mmul and bxm_ksw together grew past 6.5 GB while compiling and was
+stopped as well.
 
 The multiply at two limbs with t = 257 runs bxm_bconv, bxm_sksc,
 bxm_mmul, bxm_ksw and bxm_ntt, and the rotation runs bxm_auto and

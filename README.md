@@ -580,16 +580,24 @@ The runs on the present RTL are listed below. Each netlist was made by
 the synthesis step of the OpenROAD flow with syn/config.mk, the step
 that `make synth` runs before its timing step, and no layout had
 finished, so no final netlist was run. A dash marks a run that was not
-made, for the reason given in doc/known_issues.rst. No gate-level
-testbench was built with the present settings, so their build and case
-times have not been measured.
+made, for the reason given in doc/known_issues.rst. Build CPU time and
+case CPU time come from `times.txt` of the run folder. Build memory is
+the peak resident memory of all processes of the Verilator build
+together, sampled every two seconds from the memory cgroup that the
+build ran in under a 5 GiB limit, with the largest single process from
+`times.txt` in parentheses. A passing case is bit-exact with the
+reference model, and in the stream every malformed job reports its own
+status.
 
-| Unit | Build | Standard cells (macros) | Reset from X | Case | Build CPU time | Case CPU time | Commit | Measured by |
-|---|---|---|---|---|---|---|---|---|
-| bxm_check, bxm_regs, in one build | small | 14,923 and 34,544 (32) | pass | - | - | - | ab0a9d5 | `make gl-reset GL_UNIT="check regs" BUILD=small` |
-| bxm_spad | reduced | 48,100 (192) | pass | - | - | - | ab0a9d5 | `make gl-reset GL_UNIT=spad BUILD=reduced` |
-| bxm_cmd, bxm_dma, bxm_auto, bxm_mmul, bxm_bconv, bxm_sksc, bxm_ksw | reduced | not synthesized | - | - | - | - | | |
-| bxm_ntt | reduced | no netlist | - | - | - | - | | |
+| Unit | Build | Standard cells (macros) | Reset from X | Case | Build CPU time | Build memory | Case CPU time | Commit | Measured by |
+|---|---|---|---|---|---|---|---|---|---|
+| bxm_check, bxm_regs, in one build | small | 14,923 and 34,544 (32) | pass | stream: pass | 393 CPU-s, 4.0 min | 2.7 GiB (1.3 GiB) | 204 CPU-s | 8680ee5 | `make gl GL_UNIT="check regs" BUILD=small` |
+| bxm_spad | reduced | 48,100 (192) | pass (ab0a9d5) | ctmul_n4096_l2_t257: pass, 141,374 cycles | 350 CPU-s, 4.1 min | 2.4 GiB (1.2 GiB) | 21 CPU-s | dad2b15 | `make gl-case GL_UNIT=spad BUILD=reduced`, reset by `make gl-reset GL_UNIT=spad BUILD=reduced` |
+| bxm_mmul | reduced | 15,539 (18) plus 16 x 25,377 | - | - | stopped at the memory limit after 3.5 min | over 5 GiB | - | dad2b15 | `make gl-case GL_UNIT=mmul BUILD=reduced` |
+| bxm_mmul, bxm_ksw, in one build | reduced | 15,539 (18) plus 16 x 25,377, and 13,426 (21) plus 16 x 26,035 | - | - | stopped at the memory limit after 3.7 min | over 5 GiB | - | 8680ee5 | `make gl-case GL_UNIT="mmul ksw" BUILD=reduced` |
+| bxm_ksw, bxm_bconv, bxm_sksc, bxm_ntt | reduced | lane units, not built | - | - | - | - | - | | |
+| bxm_cmd | reduced | 66,296 | - | - | - | - | - | | |
+| bxm_auto, bxm_dma | reduced | not synthesized | - | - | - | - | - | | |
 
 The earlier runs are listed below, one unit per build, with coverage
 counters in the Verilator build. Since they were made, the RTL of
