@@ -181,15 +181,17 @@ Figures name the make target that measured them.
      - The slot load limits the size of B to L + 2, so no loaded slot yields a
        program larger than the scratchpad, and the limb-count rule for
        such jobs is tested only in ``unit_cmd``.
-   * - Gate-level cases of the lane units, bxm_auto and bxm_dma not run
+   * - Gate-level cases of the lane units and bxm_dma not run
      - The requirement is one passing top-level case per unit netlist,
        at the size of its layout. On the present RTL the netlists of
        bxm_check and bxm_regs pass the 200-job stream together
        (``make gl GL_UNIT="check regs" BUILD=small``), the bxm_cmd
        netlist passes it on the reduced build
-       (``make gl-case GL_UNIT=cmd BUILD=reduced``), and the bxm_spad
+       (``make gl-case GL_UNIT=cmd BUILD=reduced``), the bxm_spad
        netlist passes ``ctmul_n4096_l2_t257``
-       (``make gl-case GL_UNIT=spad BUILD=reduced``). A Verilator build
+       (``make gl-case GL_UNIT=spad BUILD=reduced``) and the bxm_auto
+       netlist passes ``rotate_n4096_l2``
+       (``make gl-case GL_UNIT=auto BUILD=reduced``). A Verilator build
        with lane netlists does not fit in the 5 GiB that one gate-level
        build may take on the shared machine, because every cell instance
        gets its own scope. The build of bxm_mmul with its 16 lanes and
@@ -198,9 +200,9 @@ Figures name the make target that measured them.
        as hierarchical blocks did not bring them under it. bxm_mmul,
        bxm_ksw, bxm_bconv, bxm_sksc and bxm_ntt have therefore run no
        gate-level case, and the reduced netlists of bxm_bconv and
-       bxm_sksc were not made again. The cases of bxm_auto and bxm_dma were
-       not run for lack of time. The reset check from
-       X passed in earlier runs on every unit but bxm_ntt, one unit per
+       bxm_sksc were not made again. The stream on the bxm_dma netlist
+       (84,947 cells and 35 macros) did not finish in the time given.
+       The reset check from X passed in earlier runs on every unit but bxm_ntt, one unit per
        build. The Icarus build of bxm_mmul and bxm_ksw together grew past
        6.5 GB and was stopped, so the reset check was not repeated for
        the lane units. The bxm_spad netlist cannot run the 200-job
