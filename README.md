@@ -593,7 +593,7 @@ status.
 |---|---|---|---|---|---|---|---|---|---|
 | bxm_check, bxm_regs, in one build | small | 14,923 and 34,544 (32) | pass | stream: pass | 393 CPU-s, 4.0 min | 2.7 GiB (1.3 GiB) | 204 CPU-s | 8680ee5 | `make gl GL_UNIT="check regs" BUILD=small` |
 | bxm_spad | reduced | 48,100 (192) | pass (ab0a9d5) | ctmul_n4096_l2_t257: pass, 141,374 cycles | 350 CPU-s, 4.1 min | 2.4 GiB (1.2 GiB) | 21 CPU-s | dad2b15 | `make gl-case GL_UNIT=spad BUILD=reduced`, reset by `make gl-reset GL_UNIT=spad BUILD=reduced` |
-| bxm_mmul | reduced | 15,539 (18) plus 16 x 25,377 | - | - | stopped at the memory limit after 3.5 min | over 5 GiB | - | dad2b15 | `make gl-case GL_UNIT=mmul BUILD=reduced` |
+| bxm_mmul | reduced | 15,539 (18) plus 16 x 25,377 | - | - | stopped at the memory limit after 3.5 min | over 5 GiB | - | 5c3ebf4 | `make gl-case GL_UNIT=mmul BUILD=reduced` |
 | bxm_mmul, bxm_ksw, in one build | reduced | 15,539 (18) plus 16 x 25,377, and 13,426 (21) plus 16 x 26,035 | - | - | stopped at the memory limit after 3.7 min | over 5 GiB | - | 8680ee5 | `make gl-case GL_UNIT="mmul ksw" BUILD=reduced` |
 | bxm_ksw, bxm_bconv, bxm_sksc, bxm_ntt | reduced | lane units, not built | - | - | - | - | - | | |
 | bxm_cmd | reduced | 66,296 | - | stream: pass | 401 CPU-s, 5.0 min | 2.7 GiB (1.4 GiB) | 210 CPU-s | 58f09c7 | `make gl-case GL_UNIT=cmd BUILD=reduced` |
