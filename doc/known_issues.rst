@@ -181,13 +181,15 @@ Figures name the make target that measured them.
      - The slot load limits the size of B to L + 2, so no loaded slot yields a
        program larger than the scratchpad, and the limb-count rule for
        such jobs is tested only in ``unit_cmd``.
-   * - Gate-level cases of the lane units and bxm_dma not run
+   * - Gate-level cases of the lane units not run
      - The requirement is one passing top-level case per unit netlist,
        at the size of its layout. On the present RTL the netlists of
        bxm_check and bxm_regs pass the 200-job stream together
        (``make gl GL_UNIT="check regs" BUILD=small``), the bxm_cmd
        netlist passes it on the reduced build
-       (``make gl-case GL_UNIT=cmd BUILD=reduced``), the bxm_spad
+       (``make gl-case GL_UNIT=cmd BUILD=reduced``), and so does the
+       bxm_dma netlist (``make gl-case GL_UNIT=dma BUILD=reduced``). The
+       bxm_spad
        netlist passes ``ctmul_n4096_l2_t257``
        (``make gl-case GL_UNIT=spad BUILD=reduced``) and the bxm_auto
        netlist passes ``rotate_n4096_l2``
@@ -200,8 +202,7 @@ Figures name the make target that measured them.
        as hierarchical blocks did not bring them under it. bxm_mmul,
        bxm_ksw, bxm_bconv, bxm_sksc and bxm_ntt have therefore run no
        gate-level case, and the reduced netlists of bxm_bconv and
-       bxm_sksc were not made again. The stream on the bxm_dma netlist
-       (84,947 cells and 35 macros) did not finish in the time given.
+       bxm_sksc were not made again.
        The reset check from X passed in earlier runs on every unit but bxm_ntt, one unit per
        build. The Icarus build of bxm_mmul and bxm_ksw together grew past
        6.5 GB and was stopped, so the reset check was not repeated for

@@ -598,7 +598,7 @@ status.
 | bxm_ksw, bxm_bconv, bxm_sksc, bxm_ntt | reduced | lane units, not built | - | - | - | - | - | | |
 | bxm_cmd | reduced | 66,296 | - | stream: pass | 401 CPU-s, 5.0 min | 2.7 GiB (1.4 GiB) | 210 CPU-s | 58f09c7 | `make gl-case GL_UNIT=cmd BUILD=reduced` |
 | bxm_auto | reduced | 86,674 (51) | - | rotate_n4096_l2: pass, 34,813 cycles | 586 CPU-s, 7.3 min | 3.3 GiB (1.8 GiB) | 8 CPU-s | 58f09c7 | `make gl-case GL_UNIT=auto BUILD=reduced` |
-| bxm_dma | reduced | 84,947 (35) | - | stream: not finished | 606 CPU-s, 6.6 min | 3.2 GiB (1.6 GiB) | - | 58f09c7 | `make gl-case GL_UNIT=dma BUILD=reduced` |
+| bxm_dma | reduced | 84,947 (35) | - | stream: pass | 606 CPU-s, 6.6 min | 3.2 GiB (1.6 GiB) | 258 CPU-s | 58f09c7 | `make gl-case GL_UNIT=dma BUILD=reduced` |
 
 The earlier runs are listed below, one unit per build, with coverage
 counters in the Verilator build. Since they were made, the RTL of
