@@ -129,20 +129,18 @@ Figures name the make target that measured them.
    * - Per-landing CI time above its aim
      - ``.ci/run`` is meant to take about half an hour on 8 cores and at
        most about 60 CPU-minutes, so that a two-core machine finishes well
-       inside the landing limit. The last complete run, on a clean clone
-       of the merged tree, took 52.6 minutes and 181.3 CPU-minutes (large
-       76.5, small 66.2, mutants 37.2, ``.ci/run`` stage lines), on 8 cores
-       that also ran a layout. The stages now run side by side on one job
-       pool, and the testbench builds no longer join their C++ files.
-       The small testbench build then took 990 CPU-s against 1,217
-       before, both on a loaded machine (tb_build of the small build).
-       No complete ``make ci`` has been run since,
-       so the present total is not known. The testbench builds with
-       coverage counters remain the largest item, nearly all of it GCC at
-       ``-Os`` on the per-cycle code. The mutant stage took 2,141 CPU-s
-       without counters against 2,229 with them. In that run the
-       equivalence proof of M24 ran out of its wall-clock limit, and it
-       passed when M24 was run again alone.
+       inside the landing limit. The best complete run, on a clean clone
+       of the merged tree with the stages side by side on one job pool,
+       took 69.0 minutes and 143.8 CPU-minutes (large 58.2, small 59.8,
+       mutants 24.2, formal 1.1, ``.ci/run`` stage lines), on 8 cores
+       that also ran two layouts, a gate-level build and a synthesis. The
+       earlier run with the stages in series took 52.6 minutes and 181.3
+       CPU-minutes on a less loaded machine. The two testbench builds
+       (1,903 and 788 CPU-s) and the unit benches and cases of both
+       builds set most of the CPU time, and no single simulation passed
+       300 CPU-s. On two cores the same work would take about 72 minutes
+       of CPU per core, inside the 120-minute landing limit but not well
+       inside it.
    * - Cover points missed in the per-landing runs
      - One cover point of the test plan is missed by the per-landing
        runs. ``c_read_ids_all`` of ``bxm_top_cover`` (all 32 read IDs in

@@ -121,63 +121,36 @@ list moves to the full list of its build or to a named release target.
 | Exhaustive Shenoy-Kumaresan sweep | | `make sksc_full` |
 
 The per-landing run time is given below, read from the stage lines of
-`.ci/run` on a clean clone of the merged tree, on 8 cores that also ran
-a layout with five threads for most of the run. The last row is the
-present lists, with the coverage counters in every simulation, the
-coverage and formal stages, and stream2000 moved to `make stream2000`
-(commit 3877ce1, which differs from the landed tree only in documents,
-the layout and gate-level targets and one cover bin).
+`.ci/run` on a clean clone of the merged tree. The last row is the
+present structure, in which the large, small, formal and mutant stages
+share one pool of eight jobs, each testbench build compiles every
+generated C++ file on its own, and mutant copies are built without
+coverage counters (doc/verification.rst, section 5.5). That run
+(commit f3d2d8a) shared the 8 cores with two layout runs of four threads
+each, a gate-level testbench build and a synthesis, so its wall-clock
+time is long and its CPU time somewhat inflated.
 
 | Run | Wall-clock | CPU time | Aim | Measured by |
 |---|---|---|---|---|
 | Per-landing CI, earlier lists | 51.1 min | 151.5 CPU-min (large 89.0, small 45.7, mutants 16.7) | 60 CPU-min | `.ci/run` (stage lines) |
 | Per-landing CI, lists before coverage | 52.6 min | 109.0 CPU-min (large 60.2, small 27.1, mutants 21.4, setup 0.3) | 60 CPU-min | `.ci/run` (stage lines) |
-| Per-landing CI, present lists | 52.6 min | 181.3 CPU-min (large 76.5, small 66.2, mutants 37.2, formal 0.7, coverage 0.1, setup 0.6) | 30 min, 60 CPU-min | `.ci/run` (stage lines) |
+| Per-landing CI, coverage in every simulation, stages in series | 52.6 min | 181.3 CPU-min (large 76.5, small 66.2, mutants 37.2, formal 0.7, coverage 0.1, setup 0.6) | 30 min, 60 CPU-min | `.ci/run` (stage lines) |
+| Per-landing CI, present lists, stages side by side | 69.0 min | 143.8 CPU-min (checks 143.2, of which large 58.2, small 59.8, mutants 24.2, formal 1.1, and coverage 0.1, setup 0.4) | 30 min, 60 CPU-min | `.ci/run` (stage lines) |
 
-The present run passed 189 checks with 2 known failures and killed or
-accepted all 30 mutants. It misses both aims, and the miss is listed in
-doc/known_issues.rst. The testbench builds with counters took 2,388
-CPU-s (large) and 1,217 CPU-s (small), most of it in the C++ compiler,
-and the longest simulation was stream_mix on the large build at 365
-CPU-s.
-
-The stages of `make ci` now run side by side on one job pool, the
-testbench builds compile each generated C++ file on its own rather than
-joined into one file per compile job, mutant copies are built without
-coverage counters, and the NTT lanes and the testbench files without
-cover points carry no counters (doc/verification.rst, section 5.5). No
-complete `make ci` has been run since these changes. The figures
-measured on them are given below, beside those of the last clean run
-(`.ci/run`, its stage lines and `times.txt`) where one exists. They were taken with `PAR=4` and
-`JOBS=3` on 8 cores that carried 19 to 42 runnable jobs of other work,
-with the large build's testbench and elaboration behind shared job
-queues, so the wall-clock times are long and the CPU times are
-inflated. The large stage did not complete, because its elaboration
-waited more than an hour for the queue, and its testbench build was
-stopped (see below).
-
-| Check | Before | After | Measured by |
-|---|---|---|---|
-| Small testbench build | 1,217 CPU-s, joined files | 990 CPU-s, 2,223 s wall, 850 MB | `make build/<out>/tb/sim BUILD=small JOBS=3` (tb_build) |
-| The nine C++ files of one joined file, small build | 491 CPU-s or more, joined, in 36 min wall | 307 CPU-s for eight of the nine, each on its own, six of them as generated with the earlier counter exclusions | CPU time of each compiler process, sampled every 10 to 15 s |
-| ctmul_n4096_l4, simulation, same case folder, run side by side | 28.1 CPU-s | 27.6 CPU-s | the testbench binary run on one case folder |
-| Coverage points of the small testbench (increments in the per-cycle code) | 10,080 (15,739) | 8,750 (11,779) | the generated C++ |
-| Unit benches, all 15 | 1,100 CPU-s | 956 CPU-s | `make ci` (small stage, unit_*) |
-| Mutant stage | 2,229 CPU-s, 582 s wall | 2,141 CPU-s, 5,140 s wall, two workers | `make ci` (stage mutants) |
-| Formal stage | 44 CPU-s, 16 s wall | 68 CPU-s, 144 s wall | `make ci` (stage formal) |
-
-In the joined testbench build with `JOBS=3`, each of the three joined
-files of per-cycle code held about 9 MB of C++ on the small build and
-22 MB on the large one, and each was one compiler process at `-Os`. The
-first such file of the small build took 36 minutes, and the first of the
-large build had used 474 CPU-s and was still compiling when the run was
-stopped. The files of the constructors and coverage registration
-(`__Slow`) compile at `-O0` and took 1 to 10 CPU-s each, so the per-cycle
-code at `-Os` is nearly all of the compile time. The costliest file
-compiled on its own took 148 CPU-s. The mutant rows were all killed or
-accepted except M24, whose equivalence proof ran out of its 1,800 s of
-wall-clock time under this load. Run again alone
-(`dv/mutants/run.py small M24`), M24 was proved in 418 s.
+The last run passed 194 checks with 2 known failures and failed two.
+The coverage of rtl/include/bxm_ntt_defs.vh was 61.0% of lines and
+58.7% of branches, because its `element` function had lost its last
+caller with the fixed lane wiring of bxm_ntt. Every missed line and
+branch of that file was in the function, which has since been removed.
+Four mutant rows (M24, M32, M33, M35) did not finish within the
+wall-clock limits of dv/mutants/run.py, which a build or proof on the
+loaded machine passed, so they counted as not killed. The limits have
+since been raised (2,400 s per row, 3,600 s per proof), and the four
+rows were run again alone. The testbench builds took 1,903 CPU-s
+(large) and 788 CPU-s (small), against 2,388 and 1,217 before, and the
+longest simulations were stream_mix at 284 CPU-s (large) and 297 CPU-s
+(small). Both aims are still missed, and the miss is listed in
+doc/known_issues.rst.
 
 The cost of the coverage counters was measured on the small build,
 from the checks of `make test BUILD=small PAR=3` and from single runs of
@@ -260,28 +233,32 @@ stage of bxm_bconv_io its constant selects.
 ### Coverage
 
 The coverage of the RTL is listed below, merged by `make coverage` in
-the `.ci/run` of the merged tree from the unit benches and the
-per-landing cases of both builds, all of which passed, with the six
-constant-function exclusions of dv/coverage_exclude.txt. Every unit
-meets the goal of 90% of lines and 90% of branches. The cover points
-that were missed are listed in doc/known_issues.rst.
+the `.ci/run` of the merged tree (commit f3d2d8a) from the unit benches
+and the per-landing cases of both builds, all of which passed, with the
+six constant-function exclusions of dv/coverage_exclude.txt. Every unit
+folder but include meets the goal of 90% of lines and 90% of branches.
+Every missed line and branch of include was in the `element` function of
+rtl/include/bxm_ntt_defs.vh, which no module called any more and which
+has since been removed, so the remaining 25 lines and 27 branches of
+that file were all hit. The two cover points that were missed are
+listed in doc/known_issues.rst.
 
 | Unit folder | Lines | Branches |
 |---|---|---|
 | auto | 133 of 135 (98.5%) | 175 of 177 (98.9%) |
 | bconv | 375 of 378 (99.2%) | 455 of 461 (98.7%) |
 | check | 313 of 313 (100%) | 388 of 388 (100%) |
-| cmd | 1,226 of 1,236 (99.2%) | 1,446 of 1,464 (98.8%) |
-| common | 202 of 202 (100%) | 240 of 240 (100%) |
-| dma | 629 of 630 (99.8%) | 780 of 782 (99.7%) |
-| include | 41 of 41 (100%) | 46 of 46 (100%) |
+| cmd | 1,226 of 1,236 (99.2%) | 1,445 of 1,464 (98.7%) |
+| common | 205 of 205 (100%) | 243 of 243 (100%) |
+| dma | 619 of 620 (99.8%) | 766 of 768 (99.7%) |
+| include | 25 of 41 (61.0%) | 27 of 46 (58.7%) |
 | ksw | 260 of 263 (98.9%) | 318 of 321 (99.1%) |
-| mmul | 260 of 262 (99.2%) | 284 of 286 (99.3%) |
-| ntt | 498 of 498 (100%) | 617 of 617 (100%) |
+| mmul | 262 of 262 (100%) | 286 of 286 (100%) |
+| ntt | 503 of 503 (100%) | 634 of 634 (100%) |
 | regs | 379 of 380 (99.7%) | 458 of 462 (99.1%) |
 | sksc | 260 of 261 (99.6%) | 319 of 320 (99.7%) |
-| spad | 262 of 263 (99.6%) | 303 of 305 (99.3%) |
-| All RTL | 4,838 of 4,862 (99.5%) | 5,829 of 5,869 (99.3%) |
+| spad | 265 of 266 (99.6%) | 304 of 306 (99.3%) |
+| All RTL | 4,825 of 4,863 (99.2%) | 5,818 of 5,876 (99.0%) |
 
 ## Arrays kept in flops
 
