@@ -1749,6 +1749,22 @@ module tb_dma #(
     end
   end
 
+  // Client queues and expected traffic, dropped by a reset
+  task automatic clear_expected();
+    din_q.delete();
+    ks_q.delete();
+    dout_q.delete();
+    exp_ing.delete();
+    exp_key.delete();
+    exp_ks.delete();
+    din_order.delete();
+    dout_order.delete();
+    dctl_q.delete();
+    dctl_order.delete();
+    f_exp.delete();
+    sl_exp.delete();
+  endtask
+
   task automatic test_soft_stop();
     int bytes = (1 << LOGN_MAX) * 8;
     longint unsigned base = REGION + 560 * MIB;
@@ -1815,18 +1831,7 @@ module tb_dma #(
     @(posedge clk);
     srst_req <= 1'b0;
     stop_cycle = -1;
-    din_q.delete();
-    ks_q.delete();
-    dout_q.delete();
-    exp_ing.delete();
-    exp_key.delete();
-    exp_ks.delete();
-    din_order.delete();
-    dout_order.delete();
-    dctl_q.delete();
-    dctl_order.delete();
-    f_exp.delete();
-    sl_exp.delete();
+    clear_expected();
     rst <= 1'b0;
     killed[0] = 1'b0;
     killed[1] = 1'b0;
@@ -1855,18 +1860,7 @@ module tb_dma #(
 
     rst <= 1'b1;
     @(posedge clk);
-    din_q.delete();
-    ks_q.delete();
-    dout_q.delete();
-    exp_ing.delete();
-    exp_key.delete();
-    exp_ks.delete();
-    din_order.delete();
-    dout_order.delete();
-    dctl_q.delete();
-    dctl_order.delete();
-    f_exp.delete();
-    sl_exp.delete();
+    clear_expected();
     wait_cycles(4);
     clear_crc();
 
