@@ -119,6 +119,24 @@ export PRE_FINAL_REPORT_TCL = $(SYN_DIR)/reset_timed.tcl
 export POST_FINAL_REPORT_TCL = $(SYN_DIR)/layout_summary.tcl
 endif
 
+# Hierarchical layout
+# A lane leaf is laid out as a block on the platform's block grid, with its
+# ring, straps and supply pins on M4 and M5 and its signals kept at M5 and
+# below, so the parent's M6 straps can pass over it and reach its pins. A
+# parent that places leaves uses the platform's grid for blocks, which joins
+# each macro's M5 pins from M6 through the macro halo.
+BLOCK_LEAVES := $(sort $(LANE_MACROS_ntt) $(LANE_MACROS_mmul) $(LANE_MACROS_bconv) \
+                  $(LANE_MACROS_sksc) $(LANE_MACROS_ksw))
+ifeq ($(LAYOUT),1)
+ifneq ($(filter $(UNIT),$(BLOCK_LEAVES)),)
+export PDN_TCL            = $(PLATFORM_DIR)/openRoad/pdn/BLOCK_grid_strategy.tcl
+export MAX_ROUTING_LAYER  = M5
+export CORE_UTILIZATION   = 35
+else ifneq ($(LEAVES),)
+export PDN_TCL            = $(PLATFORM_DIR)/openRoad/pdn/BLOCKS_grid_strategy.tcl
+endif
+endif
+
 LEAF_LAYOUTS ?= $(REPO_DIR)/build/pnr
 leaf_result   = $(LEAF_LAYOUTS)/full_$(1)/results/$(PLATFORM)/bxm_full_$(1)/base
 ifneq ($(and $(filter 1,$(LAYOUT)),$(LEAVES)),)
