@@ -134,6 +134,9 @@ export MAX_ROUTING_LAYER  = M5
 export CORE_UTILIZATION   = 35
 else ifneq ($(LEAVES),)
 export PDN_TCL            = $(PLATFORM_DIR)/openRoad/pdn/BLOCKS_grid_strategy.tcl
+# The grid for blocks draws its M5 and M6 ring outside the core, about
+# 1.7 um wide, so the core is set 2 um inside the die.
+export CORE_MARGIN        = 2
 endif
 endif
 
