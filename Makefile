@@ -59,7 +59,7 @@ RESULTS  := $(OUT)/results.txt
 
 .PHONY: all lint test test_full elab unit case model results coverage ci ci-large ci-small ci-formal \
         ci-mutants mutants sksc_full synth \
-        synth-all pnr pnr-all stream2000 formal print-params clean FORCE
+        synth-all pnr pnr-all synth-blocks stream2000 formal print-params clean FORCE
 
 all: test
 
@@ -554,7 +554,8 @@ PNR_CORES  ?= 5
 PNR_WRAP   ?=
 PNR_SIZE    = $(if $(filter $(1),$(SYN_LEAVES)),full,$(BUILD))
 PNR_DIR     = $(CURDIR)/build/pnr/$(call PNR_SIZE,$(1))_$(1)
-PNR_GOALS   = finish $(if $(filter $(1),$(SYN_LEAVES)),generate_abstract)
+PNR_BLOCKS := $(sort $(shell sed -n 's/^LAYOUT_BLOCKS_[a-z_0-9]* *:= *//p' syn/config.mk))
+PNR_GOALS   = finish $(if $(filter $(1),$(PNR_BLOCKS)),generate_abstract)
 PNR_RUNS   ?= check:small $(addsuffix :small,$(SYN_LEAVES)) regs:small
 PNR_FLOW    = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
               WORK_HOME=$(call PNR_DIR,$(1)) BUILD=$(call PNR_SIZE,$(1)) UNIT=$(1) LAYOUT=1 NUM_CORES=$(PNR_CORES)
@@ -581,6 +582,30 @@ pnr-all:
 	@status=0; for run in $(PNR_RUNS); do \
 	  $(MAKE) --no-print-directory pnr UNIT=$${run%%:*} BUILD=$${run##*:} || status=1; \
 	done; exit $$status
+
+# Block split of one unit: make synth-blocks UNIT=<unit> BUILD=reduced
+# runs the flow's synthesis step as make pnr would, for every block the unit
+# places (and the blocks they place) and then the unit with its blocks as
+# black boxes, in build/syn/blocks. syn/block_report.py prints each one's
+# own standard cells and macros and fails on a missing report or a block
+# over BLOCK_CELLS.
+BLOCK_CELLS ?= 40000
+BLOCK_OUT    = $(CURDIR)/build/syn/blocks
+BLOCK_LIST   = $(shell sed -n 's/^LAYOUT_BLOCKS_$(1) *:= *//p' syn/config.mk)
+BLOCK_TREE   = $(foreach block,$(call BLOCK_LIST,$(1)),$(call BLOCK_TREE,$(block)) $(block))
+
+synth-blocks:
+	@test -n "$(UNIT)" || (echo "usage: make synth-blocks UNIT=<unit> BUILD=reduced" && exit 2)
+	@mkdir -p $(BLOCK_OUT)
+	@names="$(filter-out $(SYN_LEAVES),$(call BLOCK_TREE,$(UNIT))) $(UNIT)"; for unit in $$names; do \
+	  size=$(BUILD); out=$(BLOCK_OUT)/$${size}_$$unit; \
+	  echo "synth-blocks $$size $$unit"; rm -rf $$out && mkdir -p $$out; \
+	  /usr/bin/time -v -o $$out/time.txt $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+	    DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$$out BUILD=$$size UNIT=$$unit LAYOUT=1 \
+	    NUM_CORES=$(SYN_CORES) $$out/results/asap7/bxm_$${size}_$$unit/base/1_2_yosys.v > $$out/flow.log 2>&1 || \
+	    { echo "FAIL synth-blocks $$size $$unit, see $$out/flow.log"; tail -5 $$out/flow.log; }; \
+	done; \
+	$(PYTHON) syn/block_report.py $(BLOCK_CELLS) $$(for unit in $$names; do echo $(BLOCK_OUT)/$(BUILD)_$$unit; done)
 
 print-params:
 	@echo $(PARAMS)

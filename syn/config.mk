@@ -42,28 +42,55 @@ param_value       = $(patsubst $(1)=%,%,$(filter $(1)=%,$(PARAMS_$(BUILD))))
 export VERILOG_TOP_PARAMS = $(foreach k,$(KEYS_$(UNIT)),$(if $(call param_value,$(k)),$(k) $(call param_value,$(k))))
 
 # ----------------------------------------------------------------------------
+# Layout blocks
+# ----------------------------------------------------------------------------
+# Blocks placed as hard macros in each parent, module names without bxm_.
+# Each is laid out first by its own make pnr UNIT=<block>. The lane leaves
+# have no build parameter and run at full size, every other block at the
+# build of its unit, with the parameters its instances get there.
+LAYOUT_LEAVES       := ntt_bfly mmul_lane bconv_lane ksw_lane mulred
+LAYOUT_BLOCKS_ntt   := ntt_bfly mulred
+LAYOUT_BLOCKS_mmul  := mmul_lane
+LAYOUT_BLOCKS_bconv := bconv_lane
+LAYOUT_BLOCKS_sksc  := bconv_lane mulred
+LAYOUT_BLOCKS_ksw   := ksw_lane
+
+LAYOUT_PARENTS    = $(patsubst LAYOUT_BLOCKS_%,%,$(filter LAYOUT_BLOCKS_%,$(.VARIABLES)))
+LAYOUT_ALL_BLOCKS = $(sort $(foreach parent,$(LAYOUT_PARENTS),$(LAYOUT_BLOCKS_$(parent))))
+block_parent      = $(firstword $(foreach parent,$(LAYOUT_PARENTS),$\
+                      $(if $(filter $(1),$(LAYOUT_BLOCKS_$(parent))),$(parent))))
+block_unit        = $(if $(call block_parent,$(1)),$(call block_unit,$(call block_parent,$(1))),$(1))
+# A block that is not a leaf takes the parameters of its instances, read
+# from its unit elaborated by slang at this build. Instances that differ
+# stop the run, because one macro serves them all.
+BLOCK_UNIT_PARAMS = $(foreach k,$(KEYS_$(1)),$(if $(call param_value,$(k)),$(k)=$(call param_value,$(k))))
+ifneq ($(and $(filter 1,$(LAYOUT)),$(filter-out $(LAYOUT_LEAVES),$(filter $(UNIT),$(LAYOUT_ALL_BLOCKS)))),)
+BLOCK_UNIT   := $(call block_unit,$(UNIT))
+BLOCK_PARAMS := $(shell python3 $(SYN_DIR)/block_params.py bxm_$(BLOCK_UNIT) bxm_$(UNIT) \
+                  $(call BLOCK_UNIT_PARAMS,$(BLOCK_UNIT)) -- -I$(VERILOG_INCLUDE_DIRS) -DSYNTHESIS \
+                  --compat=vcs $(VERILOG_FILES))
+ifneq ($(.SHELLSTATUS),0)
+$(error no parameters for block $(UNIT) of bxm_$(BLOCK_UNIT))
+endif
+export VERILOG_TOP_PARAMS := $(BLOCK_PARAMS)
+endif
+
+ifeq ($(LAYOUT),1)
+LEAVES := $(LAYOUT_BLOCKS_$(UNIT))
+endif
+
+# ----------------------------------------------------------------------------
 # Synthesis
 # ----------------------------------------------------------------------------
 # The base-conversion matrices of bxm_bconv and bxm_sksc (36 x 128 bits in
 # the large build) feed every MAC lane in the same cycle, so they stay in
 # flops and the limit is raised to their size for those two units only.
-ifneq ($(filter $(UNIT),bconv sksc),)
+ifneq ($(filter $(if $(filter $(UNIT),$(LAYOUT_LEAVES)),,$(call block_unit,$(UNIT))),bconv sksc),)
 export SYNTH_MEMORY_MAX_BITS = 4608
 endif
 
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS         = -noabc
-
-# Lane leaves of each unit. In layout they are placed as hard macros from
-# their own runs, built first with make pnr UNIT=<leaf>.
-LANE_MACROS_ntt   := ntt_bfly mulred
-LANE_MACROS_mmul  := mmul_lane
-LANE_MACROS_bconv := bconv_lane
-LANE_MACROS_sksc  := bconv_lane mulred
-LANE_MACROS_ksw   := ksw_lane
-ifeq ($(LAYOUT),1)
-LEAVES := $(LANE_MACROS_$(UNIT))
-endif
 
 # Lane datapaths
 # Every lane of a unit is the same module, but the slang front end elaborates
@@ -120,28 +147,38 @@ export POST_FINAL_REPORT_TCL = $(SYN_DIR)/layout_summary.tcl
 endif
 
 # Hierarchical layout
-# A lane leaf is laid out as a block on the platform's block grid, with its
-# ring, straps and supply pins on M4 and M5 and its signals kept at M5 and
-# below, so the parent's M6 straps can pass over it and reach its pins. A
-# parent that places leaves uses the platform's grid for blocks, which joins
-# each macro's M5 pins from M6 through the macro halo.
-BLOCK_LEAVES := $(sort $(LANE_MACROS_ntt) $(LANE_MACROS_mmul) $(LANE_MACROS_bconv) \
-                  $(LANE_MACROS_sksc) $(LANE_MACROS_ksw))
+# A lane leaf is laid out on the platform's block grid, with its ring,
+# straps and supply pins on M4 and M5 and its signals kept at M5 and below,
+# so the parent's M6 straps can pass over it and reach its pins. Other
+# blocks and every parent use syn/pdn.tcl, which adds a grid per macro
+# shape (RAMs included) joined from the layer above its supply pins. Its
+# top strap layer, the run's supply pin layer and highest signal layer, is
+# M5 for a block, one layer up for a block that places blocks, and one
+# above the highest pin layer of the placed blocks for a parent.
+PLACES_NESTED = $(strip $(foreach block,$(LEAVES),$(LAYOUT_BLOCKS_$(block))))
 ifeq ($(LAYOUT),1)
-ifneq ($(filter $(UNIT),$(BLOCK_LEAVES)),)
+ifneq ($(filter $(UNIT),$(LAYOUT_LEAVES)),)
 export PDN_TCL            = $(PLATFORM_DIR)/openRoad/pdn/BLOCK_grid_strategy.tcl
 export MAX_ROUTING_LAYER  = M5
 export CORE_UTILIZATION   = 35
+else ifneq ($(filter $(UNIT),$(LAYOUT_ALL_BLOCKS)),)
+export PDN_TCL            = $(SYN_DIR)/pdn.tcl
+export PDN_TOP_LAYER      = $(if $(LEAVES),M6,M5)
+export MAX_ROUTING_LAYER  = $(PDN_TOP_LAYER)
+export CORE_UTILIZATION   = 35
 else ifneq ($(LEAVES),)
-export PDN_TCL            = $(PLATFORM_DIR)/openRoad/pdn/BLOCKS_grid_strategy.tcl
+export PDN_TCL            = $(SYN_DIR)/pdn.tcl
+export PDN_TOP_LAYER      = $(if $(PLACES_NESTED),M7,M6)
 endif
 endif
 
-LEAF_LAYOUTS ?= $(REPO_DIR)/build/pnr
-leaf_result   = $(LEAF_LAYOUTS)/full_$(1)/results/$(PLATFORM)/bxm_full_$(1)/base
+# Block views come from the block runs in BLOCK_LAYOUTS
+BLOCK_LAYOUTS ?= $(REPO_DIR)/build/pnr
+block_size     = $(if $(filter $(1),$(LAYOUT_LEAVES)),full,$(BUILD))
+block_result   = $(BLOCK_LAYOUTS)/$(call block_size,$(1))_$(1)/results/$(PLATFORM)/bxm_$(call block_size,$(1))_$(1)/base
 ifneq ($(and $(filter 1,$(LAYOUT)),$(LEAVES)),)
-export ADDITIONAL_LEFS += $(foreach leaf,$(LEAVES),$(call leaf_result,$(leaf))/bxm_$(leaf).lef)
-export ADDITIONAL_GDS   = $(foreach leaf,$(LEAVES),$(call leaf_result,$(leaf))/6_final.gds)
-export WC_LIB_FILES    += $(foreach leaf,$(LEAVES),$(call leaf_result,$(leaf))/bxm_$(leaf)_WC.lib)
-export BC_LIB_FILES    += $(foreach leaf,$(LEAVES),$(call leaf_result,$(leaf))/bxm_$(leaf)_BC.lib)
+export ADDITIONAL_LEFS += $(foreach block,$(LEAVES),$(call block_result,$(block))/bxm_$(block).lef)
+export ADDITIONAL_GDS   = $(foreach block,$(LEAVES),$(call block_result,$(block))/6_final.gds)
+export WC_LIB_FILES    += $(foreach block,$(LEAVES),$(call block_result,$(block))/bxm_$(block)_WC.lib)
+export BC_LIB_FILES    += $(foreach block,$(LEAVES),$(call block_result,$(block))/bxm_$(block)_BC.lib)
 endif
