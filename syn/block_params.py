@@ -45,7 +45,7 @@ def main():
     split = sys.argv.index("--")
     top, module = sys.argv[1:3]
     overrides = [argument for pair in sys.argv[3:split] for argument in ("-G", pair)]
-    command = ["slang", "-q", "--top", top, *overrides, *sys.argv[split + 1:], "--ast-json", "-"]
+    command = ["slang", "-q", "--ignore-unknown-modules", "--top", top, *overrides, *sys.argv[split + 1:], "--ast-json", "-"]
     result = subprocess.run(command, capture_output=True, text=True)
     if result.returncode != 0:
         sys.exit(f"block_params.py: slang failed on {top}\n{result.stderr[-2000:]}")

@@ -54,6 +54,8 @@ LAYOUT_BLOCKS_mmul  := mmul_lane
 LAYOUT_BLOCKS_bconv := bconv_lane
 LAYOUT_BLOCKS_sksc  := bconv_lane mulred
 LAYOUT_BLOCKS_ksw   := ksw_lane
+LAYOUT_BLOCKS_cmd   := cmd_sb cmd_prog cmd_dispatch cmd_ctl
+LAYOUT_BLOCKS_dma   := dma_ingest dma_wr dma_pool
 
 LAYOUT_PARENTS    = $(patsubst LAYOUT_BLOCKS_%,%,$(filter LAYOUT_BLOCKS_%,$(.VARIABLES)))
 LAYOUT_ALL_BLOCKS = $(sort $(foreach parent,$(LAYOUT_PARENTS),$(LAYOUT_BLOCKS_$(parent))))
@@ -75,7 +77,11 @@ endif
 export VERILOG_TOP_PARAMS := $(BLOCK_PARAMS)
 endif
 
+# A submodule run that no list names would fall back to its RTL defaults
 ifeq ($(LAYOUT),1)
+ifeq ($(or $(KEYS_$(UNIT)),$(filter $(UNIT),$(LAYOUT_ALL_BLOCKS))),)
+$(error $(UNIT) is neither a unit nor in a LAYOUT_BLOCKS list)
+endif
 LEAVES := $(LAYOUT_BLOCKS_$(UNIT))
 endif
 
