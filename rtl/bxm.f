@@ -1,5 +1,7 @@
 +incdir+rtl/include
 rtl/auto/bxm_auto.v
+rtl/auto/bxm_auto_net.v
+rtl/auto/bxm_auto_sign.v
 rtl/bconv/bxm_bconv.v
 rtl/bconv/bxm_bconv_const.v
 rtl/bconv/bxm_bconv_io.v

@@ -56,6 +56,7 @@ LAYOUT_BLOCKS_sksc  := bconv_lane mulred
 LAYOUT_BLOCKS_ksw   := ksw_lane
 LAYOUT_BLOCKS_cmd   := cmd_sb cmd_prog cmd_dispatch cmd_ctl
 LAYOUT_BLOCKS_dma   := dma_ingest dma_wr dma_pool
+LAYOUT_BLOCKS_auto  := auto_sign auto_net
 
 LAYOUT_PARENTS    = $(patsubst LAYOUT_BLOCKS_%,%,$(filter LAYOUT_BLOCKS_%,$(.VARIABLES)))
 LAYOUT_ALL_BLOCKS = $(sort $(foreach parent,$(LAYOUT_PARENTS),$(LAYOUT_BLOCKS_$(parent))))

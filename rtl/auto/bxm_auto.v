@@ -62,6 +62,13 @@ module bxm_auto #(
   localparam integer UPPER_V = A_MAX / 2;
   localparam integer LOWER_V = 1 << (LOG_A - 1 - SPLIT);
 
+  // The sign stage is cut by positions and the network by bits, so that one
+  // layout block serves every slice of its kind
+  localparam integer SIGN_SLICES = 2;
+  localparam integer SIGN_POSITIONS = A_MAX / SIGN_SLICES;
+  localparam integer NET_SLICES = 4;
+  localparam integer NET_W = MW / NET_SLICES;
+
   // Groups between the first read and the last write, enough for the latency
   localparam integer OUT_DEPTH = 8;
   localparam integer RESV_W = $clog2(OUT_DEPTH) + 1;
@@ -123,15 +130,12 @@ module bxm_auto #(
   // Group pipeline
   reg  [     ASM_W-1:0] asm_reg;
   reg                   s1_valid_reg;
-  reg  [   GROUP_W-1:0] s1_data_reg;
   reg  [    DEST_W-1:0] s1_dest_reg;
   reg  [  A_MAX*VW-1:0] s1_v_reg;
   reg                   s2_valid_reg;
-  reg  [   GROUP_W-1:0] s2_data_reg;
   reg  [    DEST_W-1:0] s2_dest_reg;
   reg  [UPPER_V*VW-1:0] s2_v_reg;
   reg                   s3_valid_reg;
-  reg  [   GROUP_W-1:0] s3_data_reg;
   reg  [    DEST_W-1:0] s3_dest_reg;
   reg  [LOWER_V*VW-1:0] s3_v_reg;
 
@@ -248,78 +252,89 @@ module bxm_auto #(
   end
 
   // Image group and offset of the group in flight
-  wire [              BGW-1:0] bg_masked = bg_reg & mask_reg;
-  wire [              BGW-1:0] offset_wide = is_4k_reg ? (bg_masked >> 6) : (bg_masked >> 7);
-  wire [               VW-1:0] offset = offset_wide[VW-1:0];
-  wire [           DEST_W-1:0] dest = is_4k_reg ? {1'b0, bg_masked[5:0]} : bg_masked[6:0];
+  wire [    BGW-1:0] bg_masked = bg_reg & mask_reg;
+  wire [    BGW-1:0] offset_wide = is_4k_reg ? (bg_masked >> 6) : (bg_masked >> 7);
+  wire [     VW-1:0] offset = offset_wide[VW-1:0];
+  wire [ DEST_W-1:0] dest = is_4k_reg ? {1'b0, bg_masked[5:0]} : bg_masked[6:0];
 
   // ==========================================================================
   // Sign and butterfly network
   // ==========================================================================
-  wire [          GROUP_W-1:0] negated;
-  wire [(LOG_A+1)*GROUP_W-1:0] level_data;
+  // The data of stages 1 to 3 sits in the slices, and the image indices and
+  // destinations of each stage stay here.
+  wire [GROUP_W-1:0] negated;
+  wire [GROUP_W-1:0] permuted;
+  wire [  A_MAX-1:0] wraps;
 
   genvar position;
   generate
-    for (position = 0; position < A_MAX; position = position + 1) begin : g_sign
-      wire [MW-1:0] x = s1_data_reg[position*MW+:MW];
+    for (position = 0; position < A_MAX; position = position + 1) begin : g_wrap
       wire [VW-1:0] v = s1_v_reg[position*VW+:VW];
-      wire          wraps = full_reg ? v[LOG_A] : v[LOG_A-1];
-      wire          flip = wraps && (x != {MW{1'b0}});
-      assign negated[position*MW+:MW] = flip ? p_reg - x : x;
+      assign wraps[position] = full_reg ? v[LOG_A] : v[LOG_A-1];
     end
   endgenerate
 
-  // Level t settles bit s = LOG_A - 1 - t of the image index. A switch swaps
-  // its pair when bit s of (g L + u) is set, L being the pair's low s bits,
-  // which are still the source bits at that level.
-  genvar level;
-  genvar pair;
+  genvar slice;
   generate
-    for (level = 0; level < LOG_A; level = level + 1) begin : g_level
-      localparam integer S = LOG_A - 1 - level;
-      localparam integer DIST = 1 << S;
-      wire [GROUP_W-1:0] level_in = (level == SPLIT) ? s3_data_reg : level_data[level*GROUP_W+:GROUP_W];
-      wire stage_on = (S < LOG_A - 1) || full_reg;
+    for (slice = 0; slice < SIGN_SLICES; slice = slice + 1) begin : g_sign
+      localparam integer BASE = slice * SIGN_POSITIONS;
 
-      for (pair = 0; pair < A_MAX / 2; pair = pair + 1) begin : g_pair
-        localparam integer LOW = pair % DIST;
-        localparam integer LOWER = ((pair / DIST) * 2 * DIST) + LOW;
-        localparam integer UPPER = LOWER + DIST;
-        wire [VW-1:0] v;
-        if (level < SPLIT) begin : g_upper
-          assign v = s2_v_reg[LOW*VW+:VW];
-        end else begin : g_lower
-          assign v = s3_v_reg[LOW*VW+:VW];
-        end
-        wire swap = stage_on && v[S];
-        assign level_data[(level+1)*GROUP_W+LOWER*MW+:MW] =
-            swap ? level_in[UPPER*MW+:MW] : level_in[LOWER*MW+:MW];
-        assign level_data[(level+1)*GROUP_W+UPPER*MW+:MW] =
-            swap ? level_in[LOWER*MW+:MW] : level_in[UPPER*MW+:MW];
-      end
+      bxm_auto_sign #(
+          .POSITIONS(SIGN_POSITIONS),
+          .MW       (MW)
+      ) u_sign (
+          .clk     (clk),
+          .load    (group_in),
+          .in_data (merged[BASE*MW+:SIGN_POSITIONS*MW]),
+          .wraps   (wraps[BASE+:SIGN_POSITIONS]),
+          .p       (p_reg),
+          .out_data(negated[BASE*MW+:SIGN_POSITIONS*MW])
+      );
     end
   endgenerate
 
-  assign level_data[GROUP_W-1:0] = s2_data_reg;
+  // Each network slice carries bits [slice*NET_W, (slice+1)*NET_W) of every
+  // position, so the swaps are the same in all of them
+  generate
+    for (slice = 0; slice < NET_SLICES; slice = slice + 1) begin : g_net
+      wire [A_MAX*NET_W-1:0] slice_in;
+      wire [A_MAX*NET_W-1:0] slice_out;
+
+      for (position = 0; position < A_MAX; position = position + 1) begin : g_bits
+        assign slice_in[position*NET_W+:NET_W] = negated[position*MW+slice*NET_W+:NET_W];
+        assign permuted[position*MW+slice*NET_W+:NET_W] = slice_out[position*NET_W+:NET_W];
+      end
+
+      bxm_auto_net #(
+          .LOG_A(LOG_A),
+          .WIDTH(NET_W)
+      ) u_net (
+          .clk       (clk),
+          .full      (full_reg),
+          .upper_load(s1_valid_reg),
+          .upper_data(slice_in),
+          .upper_v   (s2_v_reg),
+          .lower_load(s2_valid_reg),
+          .lower_v   (s3_v_reg),
+          .out_data  (slice_out)
+      );
+    end
+  endgenerate
 
   // Pipeline registers
   integer lane;
   always @(posedge clk) begin
     if (group_in) begin
-      s1_data_reg <= merged;
       s1_dest_reg <= dest;
       for (lane = 0; lane < A_MAX; lane = lane + 1) begin
         s1_v_reg[lane*VW+:VW] <= gl_reg[lane*VW+:VW] + offset;
       end
     end
     if (s1_valid_reg) begin
-      s2_data_reg <= negated;
       s2_dest_reg <= s1_dest_reg;
       s2_v_reg <= s1_v_reg[UPPER_V*VW-1:0];
     end
     if (s2_valid_reg) begin
-      s3_data_reg <= level_data[SPLIT*GROUP_W+:GROUP_W];
       s3_dest_reg <= s2_dest_reg;
       s3_v_reg <= s2_v_reg[LOWER_V*VW-1:0];
     end
@@ -339,7 +354,7 @@ module bxm_auto #(
       .rst      (rst || flushing),
       .in_valid (s3_valid_reg && running),
       .in_ready (fifo_in_ready),
-      .in_data  ({s3_dest_reg, level_data[LOG_A*GROUP_W+:GROUP_W]}),
+      .in_data  ({s3_dest_reg, permuted}),
       .out_valid(fifo_valid),
       .out_ready(head_done),
       .out_data (fifo_data),

@@ -6,14 +6,14 @@ depth 2
 smtbmc bitwuzla
 
 [script]
-read_slang -U SYNTHESIS -I include gold_fifo.v gold_ram.v gold.v --top bxm_auto -G LANES=16 -G LOGN_MAX=13
+read_slang -U SYNTHESIS -I include gold_fifo.v gold_ram.v gold_sign.v gold_net.v gold.v --top bxm_auto -G LANES=16 -G LOGN_MAX=13
 hierarchy -top bxm_auto
 proc
 memory_map
 flatten
 rename bxm_auto auto_gold
 design -stash gold
-read_slang -U SYNTHESIS -I include gate_fifo.v gate_ram.v gate.v --top bxm_auto -G LANES=16 -G LOGN_MAX=13
+read_slang -U SYNTHESIS -I include gate_fifo.v gate_ram.v gate_sign.v gate_net.v gate.v --top bxm_auto -G LANES=16 -G LOGN_MAX=13
 hierarchy -top bxm_auto
 proc
 memory_map
@@ -77,24 +77,38 @@ connect -set gold_rig_last_reg u_gold.rig_last_reg
 connect -set gate_rig_last_reg u_gate.rig_last_reg
 connect -set gold_rows_last_reg u_gold.rows_last_reg
 connect -set gate_rows_last_reg u_gate.rows_last_reg
-connect -set gold_s1_data_reg u_gold.s1_data_reg
-connect -set gate_s1_data_reg u_gate.s1_data_reg
+connect -set gold_s1_data_reg[1151:0] u_gold.g_sign[0].u_sign.data_reg
+connect -set gold_s1_data_reg[2303:1152] u_gold.g_sign[1].u_sign.data_reg
+connect -set gate_s1_data_reg[1151:0] u_gate.g_sign[0].u_sign.data_reg
+connect -set gate_s1_data_reg[2303:1152] u_gate.g_sign[1].u_sign.data_reg
 connect -set gold_s1_dest_reg u_gold.s1_dest_reg
 connect -set gate_s1_dest_reg u_gate.s1_dest_reg
 connect -set gold_s1_v_reg u_gold.s1_v_reg
 connect -set gate_s1_v_reg u_gate.s1_v_reg
 connect -set gold_s1_valid_reg u_gold.s1_valid_reg
 connect -set gate_s1_valid_reg u_gate.s1_valid_reg
-connect -set gold_s2_data_reg u_gold.s2_data_reg
-connect -set gate_s2_data_reg u_gate.s2_data_reg
+connect -set gold_s2_data_reg[575:0] u_gold.g_net[0].u_net.upper_reg
+connect -set gold_s2_data_reg[1151:576] u_gold.g_net[1].u_net.upper_reg
+connect -set gold_s2_data_reg[1727:1152] u_gold.g_net[2].u_net.upper_reg
+connect -set gold_s2_data_reg[2303:1728] u_gold.g_net[3].u_net.upper_reg
+connect -set gate_s2_data_reg[575:0] u_gate.g_net[0].u_net.upper_reg
+connect -set gate_s2_data_reg[1151:576] u_gate.g_net[1].u_net.upper_reg
+connect -set gate_s2_data_reg[1727:1152] u_gate.g_net[2].u_net.upper_reg
+connect -set gate_s2_data_reg[2303:1728] u_gate.g_net[3].u_net.upper_reg
 connect -set gold_s2_dest_reg u_gold.s2_dest_reg
 connect -set gate_s2_dest_reg u_gate.s2_dest_reg
 connect -set gold_s2_v_reg u_gold.s2_v_reg
 connect -set gate_s2_v_reg u_gate.s2_v_reg
 connect -set gold_s2_valid_reg u_gold.s2_valid_reg
 connect -set gate_s2_valid_reg u_gate.s2_valid_reg
-connect -set gold_s3_data_reg u_gold.s3_data_reg
-connect -set gate_s3_data_reg u_gate.s3_data_reg
+connect -set gold_s3_data_reg[575:0] u_gold.g_net[0].u_net.lower_reg
+connect -set gold_s3_data_reg[1151:576] u_gold.g_net[1].u_net.lower_reg
+connect -set gold_s3_data_reg[1727:1152] u_gold.g_net[2].u_net.lower_reg
+connect -set gold_s3_data_reg[2303:1728] u_gold.g_net[3].u_net.lower_reg
+connect -set gate_s3_data_reg[575:0] u_gate.g_net[0].u_net.lower_reg
+connect -set gate_s3_data_reg[1151:576] u_gate.g_net[1].u_net.lower_reg
+connect -set gate_s3_data_reg[1727:1152] u_gate.g_net[2].u_net.lower_reg
+connect -set gate_s3_data_reg[2303:1728] u_gate.g_net[3].u_net.lower_reg
 connect -set gold_s3_dest_reg u_gold.s3_dest_reg
 connect -set gate_s3_dest_reg u_gate.s3_dest_reg
 connect -set gold_s3_v_reg u_gold.s3_v_reg
@@ -152,9 +166,13 @@ setundef -zero
 [files]
 include gold/rtl/include
 gold.v gold/rtl/auto/bxm_auto.v
+gold_sign.v gold/rtl/auto/bxm_auto_sign.v
+gold_net.v gold/rtl/auto/bxm_auto_net.v
 gold_fifo.v gold/rtl/common/bxm_fifo_ram.v
 gold_ram.v gold/rtl/common/bxm_ram_tp.v
 gate.v gate/rtl/auto/bxm_auto.v
+gate_sign.v gate/rtl/auto/bxm_auto_sign.v
+gate_net.v gate/rtl/auto/bxm_auto_net.v
 gate_fifo.v gate/rtl/common/bxm_fifo_ram.v
 gate_ram.v gate/rtl/common/bxm_ram_tp.v
 miter.sv gold/dv/mutants/proofs/M24/auto_miter.sv

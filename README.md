@@ -269,7 +269,7 @@ build's parameters.
 
 | Unit | Array | Bits | Reason |
 |---|---|---|---|
-| bxm_auto | network stages `s1_data_reg`, `s2_data_reg`, `s3_data_reg` | 3 x 4,608 | every switch of the permutation network reads its pair of words in the same cycle |
+| bxm_auto | network stages, `data_reg` of the two `bxm_auto_sign` slices and `upper_reg` and `lower_reg` of the four `bxm_auto_net` slices | 3 x 4,608 in all | every switch of the permutation network reads its pair of words in the same cycle |
 | bxm_mmul | staging rows `stage0_reg` to `stage3_reg` and `key_row_reg` | 5 x 2,304 | every lane's operand select reads all five rows in the same cycle |
 | bxm_ksw | staged rows `stage_a_reg`, `stage_top_reg` | 2 x 2,304 | all lanes read both rows in the cycle the joined row arrives |
 | bxm_spad | request registers of `bxm_spad_arb` | 8 x 2,304 | all eight requesters are registered in every cycle |
