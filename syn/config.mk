@@ -54,7 +54,7 @@ LAYOUT_BLOCKS_mmul  := mmul_lane
 LAYOUT_BLOCKS_bconv := bconv_lane
 LAYOUT_BLOCKS_sksc  := bconv_lane mulred
 LAYOUT_BLOCKS_ksw   := ksw_lane
-LAYOUT_BLOCKS_cmd   := cmd_sb cmd_prog cmd_dispatch cmd_ctl
+LAYOUT_BLOCKS_cmd   := cmd_sb cmd_prog cmd_dispatch cmd_ctl cmd_fetch cmd_reject
 LAYOUT_BLOCKS_dma   := dma_ingest dma_wr dma_pool
 LAYOUT_BLOCKS_auto  := auto_sign auto_net
 

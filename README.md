@@ -423,11 +423,8 @@ maximum and 50 ps minimum, outputs 500 ps and 0 ps). The false path on
 rst holds through synthesis, floorplan and placement only, where the
 reset is still one unbuffered net. From clock tree synthesis on,
 syn/reset_timed.tcl removes it, so the buffered reset tree is timed
-like any other input. Hold repair is left to the flow. A lane leaf has
-no build parameter and is laid out at full size, and its run also
-writes a LEF and a Liberty model per corner for units that place it as
-a hard macro. `make pnr-all` runs the list in PNR_RUNS one after
-another.
+like any other input. Hold repair is left to the flow. `make pnr-all`
+runs the list in PNR_RUNS one after another.
 
 A run passes when every signal net of two or more pins has wires, the
 detailed router reports no DRC violation, and the worst setup and hold
@@ -437,6 +434,54 @@ router's metrics and the /usr/bin/time record of the run. It fails the
 run on a missing file or section, a line it cannot parse, a flow exit
 status other than 0, or a run ended by the kernel's out-of-memory
 killer or the memory limit.
+
+### Hierarchical layout
+
+A unit that is too large to lay out whole is split into blocks. The
+submodules named in its `LAYOUT_BLOCKS_<unit>` line of syn/config.mk
+(module names without the bxm_ prefix) are laid out first, each by its
+own `make pnr UNIT=<block> BUILD=reduced` in build/pnr/reduced_<block>.
+Each block run also writes a LEF abstract and a Liberty model per
+corner. The unit's run keeps the blocks as black boxes in synthesis and
+places them as hard macros from those views, so only its own logic is
+placed and routed. A block may name blocks of its own in the same way.
+The lane leaves (LAYOUT_LEAVES) are blocks too, but they have no build
+parameter and are laid out at full size in build/pnr/full_<leaf>.
+
+A block other than a leaf is laid out with the parameters that its
+instances have in the unit at that build. syn/block_params.py
+elaborates the unit with slang and reads them from the instances, and
+the run stops if two instances differ, because one macro serves every
+instance. A layout run of a submodule that no list names also stops,
+so that nothing is laid out at its RTL defaults.
+
+The power grids are nested as listed below. A block keeps its signals
+at or below its top strap layer, so the parent's straps above it reach
+its supply pins. Each macro is joined from the strap layer just above
+its highest supply pin, which is M4 for the RAM macros.
+
+| Run | Grid | Top strap and supply pin layer | Highest signal layer |
+|---|---|---|---|
+| Lane leaf | platform block grid (BLOCK_grid_strategy.tcl) | M5 | M5 |
+| Block | syn/pdn.tcl | M5 | M5 |
+| Block that places blocks | syn/pdn.tcl | M6 | M6 |
+| Unit that places blocks | syn/pdn.tcl | M6 | M7 |
+| Unit whose blocks place blocks | syn/pdn.tcl | M7 | M7 |
+
+The flow does not check that every macro's supply pins are joined, so
+the grid of each parent must be inspected in its first run. The
+floorplan of the bxm_dma_pool block (the flow's `floorplan` target on the
+folder of `make synth-blocks UNIT=dma BUILD=reduced`) joined each of its
+20 register-file macros to the M5 straps with 88 to 132 vias per supply
+net. No parent has been floorplanned, because a parent needs the LEF
+abstracts of its blocks.
+
+`make synth-blocks UNIT=<unit> BUILD=reduced` runs the flow's synthesis
+step as `make pnr` would, for each block of the unit and then for the
+unit with its blocks as black boxes, in build/syn/blocks.
+syn/block_report.py prints the standard cells and RAM macros of each
+and fails on a missing report, a failed step or more than BLOCK_CELLS
+(40,000) standard cells.
 
 ### Runs
 
@@ -489,11 +534,12 @@ A unit of fewer than about 40,000 cells is laid out whole from the small
 build. A larger unit is laid out at the reduced size (`BUILD=reduced`,
 PARAMS_reduced in syn/config.mk: LANES=16, AXI_DW=256, LOGN_MAX=12,
 LMAX=2, MAC_LANES=8, SPAD_DEPTH=12288, CMD_LPS=32, UOP_DEPTH=2,
-UOP_TRACK=2), which changes only sizes. A unit that holds lanes places
-them as hard macros from the leaf runs (LANE_MACROS in syn/config.mk),
-so only its own logic counts against the limit. The table below gives
-the plan for each unit with its cell count after the flow's synthesis,
-lanes not counted.
+UOP_TRACK=2), which changes only sizes. A unit whose own logic stays
+above the limit there is split into blocks (Hierarchical layout above),
+and a unit that holds lanes places them as blocks, so only its own
+logic counts against the limit. The table below gives the plan for each
+unit that is laid out whole or places only lanes, with its own cell
+count after the flow's synthesis.
 
 | Unit | Own cells | Other instances | Size | Layout | Result |
 |---|---|---|---|---|---|
@@ -504,33 +550,60 @@ lanes not counted.
 | bxm_ksw | 13,426 | 16 bxm_ksw_lane, 21 RAM macros | reduced | lanes as macros | not run past synthesis, same power grid |
 | bxm_spad | 47,321 | 192 RAM macros | reduced | does not fit | |
 | bxm_bconv | 69,711 | 8 bxm_bconv_lane, 28 RAM macros | reduced | does not fit | |
-| bxm_auto | 86,674 | 51 register-file macros | reduced | does not fit | |
 | bxm_sksc | 85,988 | 8 bxm_bconv_lane, 1 bxm_mulred, 33 RAM macros | reduced | does not fit | |
-| bxm_cmd | 66,296 | | reduced | does not fit | |
-| bxm_dma | 84,893 | 35 RAM and register-file macros | reduced | does not fit | |
 | bxm_ntt | 130,096 | 16 bxm_ntt_bfly, 20 bxm_mulred, 36 RAM macros | reduced | does not fit | |
 
 The counts of bxm_check, bxm_regs and the leaves are those of
 `make synth BUILD=small` in the Synthesis section. The reduced counts
 were measured by the synthesis step of
 `make synth BUILD=reduced SYN_UNITS=<unit>` (the flow's Yosys run with
-the lanes as black boxes), without its timing step.
+the lanes as black boxes), without its timing step. The reduced size
+does not bring bxm_spad, bxm_bconv, bxm_sksc or bxm_ntt under 40,000
+cells, and they have not been split yet.
 
-The bxm_cmd row was measured by `make synth BUILD=reduced SYN_UNITS=cmd`
-with its timing step, which met the clock by +518.9 ps. Its scoreboard,
-expansion counts and micro-op queues follow CMD_LPS, UOP_DEPTH and
-UOP_TRACK (doc/verification.rst, section 5.6), and before them it had
-157,575 cells at the reduced size. The bxm_dma row is the synthesis step
-of `make synth BUILD=reduced SYN_UNITS=dma` run alone, without timing.
-bxm_dma now takes LOGN_MAX and LMAX, and its fetch and slot-load reorder
-buffers sit in register-file macros, so it fell from 189,267 cells. The
-reduced size does not bring bxm_spad, bxm_bconv, bxm_auto, bxm_sksc,
-bxm_cmd, bxm_dma or bxm_ntt under 40,000 cells, because much of their
-own logic does not scale with the lane and limb counts (bxm_cmd,
-bxm_dma, bxm_auto) or stays above the limit at eight MAC lanes
-(bxm_bconv, bxm_sksc). These units would have to be laid out unit by
-unit, with their submodules placed as macros in the way the lanes are.
-That was not done, so none of them has been placed or routed.
+The units that are split into blocks are listed below. Own cells are
+the standard cells that a block or a parent keeps after the flow's
+synthesis at the reduced size, without its blocks and RAM macros, and a
+block's count is that of one instance. Every row was measured by
+`make synth-blocks UNIT=<unit> BUILD=reduced`, which took at most
+1.6 minutes and 0.4 GB per run.
+
+| Unit | Run | Instances | Own cells | RAM macros | Layout |
+|---|---|---|---|---|---|
+| bxm_cmd | bxm_cmd (parent) | 1 | 32,249 | 0 | not run |
+| bxm_cmd | bxm_cmd_sb | 1 | 19,186 | 0 | not run |
+| bxm_cmd | bxm_cmd_prog | 1 | 9,198 | 0 | not run |
+| bxm_cmd | bxm_cmd_dispatch | 1 | 5,788 | 0 | not run |
+| bxm_cmd | bxm_cmd_ctl | 1 | 4,658 | 0 | not run |
+| bxm_cmd | bxm_cmd_fetch | 1 | 3,893 | 0 | not run |
+| bxm_cmd | bxm_cmd_reject | 1 | 2,857 | 0 | not run |
+| bxm_dma | bxm_dma (parent) | 1 | 25,117 | 12 | not run |
+| bxm_dma | bxm_dma_ingest | 1 | 27,789 | 0 | not run |
+| bxm_dma | bxm_dma_wr | 1 | 18,055 | 3 | not run |
+| bxm_dma | bxm_dma_pool | 1 | 18,228 | 20 | not run |
+| bxm_auto | bxm_auto (parent) | 1 | 17,681 | 51 | not run |
+| bxm_auto | bxm_auto_sign | 2 | 13,906 | 0 | not run |
+| bxm_auto | bxm_auto_net | 4 | 10,728 | 0 | not run |
+
+Synthesized flat before the split, the reduced units had 66,296
+(bxm_cmd), 84,893 (bxm_dma) and 86,674 (bxm_auto) cells. Split, they
+have 77,829, 89,189 and 88,405, because a block keeps the logic that
+its parent's constant inputs and unread outputs would have removed. The
+fetch and reject stages of bxm_cmd are blocks only to keep the parent
+well under the limit (38,290 cells without them), because layout adds
+buffers and hold cells to the parent's own logic. The two job controllers
+(bxm_cmd_job) stay in the bxm_cmd parent, because their JOB parameters
+differ and one macro cannot serve both. The ingest block of bxm_dma
+includes its row queue, which stays in flops at the reduced size.
+
+bxm_auto used to be one module. Its stage 1 registers and sign step are
+now two position slices (bxm_auto_sign, 32 positions each at the small
+and reduced sizes) and its stage 2 and 3 registers with the butterfly
+levels four bit slices (bxm_auto_net, 9 bits of every position), so one
+block serves every slice of a kind. The cycle counts of
+`make unit T=auto BUILD=small` are unchanged in all 12 cases, the
+small-build cases rotate_n4096_l1 and rotate_n8192_l4 pass (`make case`),
+and `make lint` and `make elab` pass on all three builds.
 
 ## Reduced build
 
