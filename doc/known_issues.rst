@@ -87,13 +87,14 @@ Figures name the make target that measured them.
        would use. The leaves need new runs with the platform's block
        grid before bxm_mmul and bxm_ksw can be laid out that way.
        bxm_ntt_bfly was started and not finished, and bxm_regs (34,407
-       cells, small build) was not started. bxm_spad (47,321),
-       bxm_bconv (69,711), bxm_sksc (85,988), bxm_auto (86,674), bxm_cmd
-       (66,296), bxm_dma (84,893) and bxm_ntt (130,096) stay above
-       40,000 cells of their own at the reduced size and need their
-       submodules laid out as macros, which is not built. Cell counts are
-       from the synthesis step of ``make synth`` at the reduced size, as
-       the README's layout section describes.
+       cells, small build) was not started. bxm_cmd, bxm_dma and bxm_auto
+       are split into blocks of fewer than 40,000 cells each, and none of
+       those blocks or parents has been laid out. bxm_spad (47,321),
+       bxm_bconv (69,711), bxm_sksc (85,988) and bxm_ntt (130,096) stay
+       above 40,000 cells of their own at the reduced size and are not
+       split yet. Cell counts are from the synthesis step of ``make
+       synth`` and ``make synth-blocks`` at the reduced size, as the
+       README's layout section describes.
    * - Completion bounds proved on a model of the jobs and of bxm_dma
      - ``make formal`` proves unbounded that no ring command is lost or
        duplicated, that one writer owns the scratchpad banks per cycle,
@@ -199,20 +200,16 @@ Figures name the make target that measured them.
        the lane units. The bxm_spad netlist cannot run the 200-job
        stream, because its scratchpad bit flips reach into the RTL bank
        wrappers, so it runs the multiply only.
-   * - bxm_cmd and bxm_dma stay above 40,000 cells in the reduced build
-     - With CMD_LPS=32, UOP_DEPTH=2 and UOP_TRACK=2, bxm_cmd has 66,296
-       cells at the reduced size (``make synth BUILD=reduced
-       SYN_UNITS=cmd``), against 157,575 before. bxm_dma has 84,893
-       standard cells and 35 RAM and register-file macros (the synthesis
-       step of ``make synth BUILD=reduced SYN_UNITS=dma``, run alone),
-       against 189,267 cells before its fetch and slot-load reorder
-       buffers moved into register-file macros and its CRC shift was
-       sized by LOGN_MAX and LMAX. The rest of bxm_cmd is mostly the
-       scoreboard with its set decoders, the eight micro-op queues, the
-       program generator, the range checks of dispatch and the two job
-       controllers. The rest of bxm_dma is mostly the two CRC-32C steps
-       over a 256-bit beat, the CRC shift, the ingest queues and the
-       output queues of the reorder buffers, all below the 4,096 bits
-       that the RAM wrappers place in macros. None of this shrinks
-       further with the reduced parameters, so a layout of either unit
-       needs its submodules placed as macros.
+   * - Block split of bxm_cmd, bxm_dma and bxm_auto not yet laid out
+     - ``make synth-blocks BUILD=reduced`` puts every block and parent of
+       the three units under 40,000 standard cells (largest: the bxm_cmd
+       parent with 32,249 and bxm_dma_ingest with 27,789). The split
+       costs cells, because a block keeps the logic that the constant
+       inputs and unread outputs of its parent would remove (bxm_cmd
+       grows from 66,296 to 77,829). The grid that syn/pdn.tcl builds for
+       a parent, which joins block supply pins on M5 from M6 straps, has
+       not run, because a parent needs its blocks' abstracts first. Only
+       the grid of a block with RAM macros has been checked, on the
+       floorplan of bxm_dma_pool. The flow does not check that every
+       macro's supply pins are joined. Paths between two blocks are timed
+       only in the parent's run, against the blocks' Liberty models.
