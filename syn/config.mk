@@ -63,6 +63,7 @@ LAYOUT_ALL_BLOCKS = $(sort $(foreach parent,$(LAYOUT_PARENTS),$(LAYOUT_BLOCKS_$(
 block_parent      = $(firstword $(foreach parent,$(LAYOUT_PARENTS),$\
                       $(if $(filter $(1),$(LAYOUT_BLOCKS_$(parent))),$(parent))))
 block_unit        = $(if $(call block_parent,$(1)),$(call block_unit,$(call block_parent,$(1))),$(1))
+
 # A block that is not a leaf takes the parameters of its instances, read
 # from its unit elaborated by slang at this build. Instances that differ
 # stop the run, because one macro serves them all.
@@ -157,11 +158,11 @@ endif
 # A lane leaf is laid out on the platform's block grid, with its ring,
 # straps and supply pins on M4 and M5 and its signals kept at M5 and below,
 # so the parent's M6 straps can pass over it and reach its pins. Other
-# blocks and every parent use syn/pdn.tcl, which adds a grid per macro
-# shape (RAMs included) joined from the layer above its supply pins. Its
-# top strap layer, the run's supply pin layer and highest signal layer, is
-# M5 for a block, one layer up for a block that places blocks, and one
-# above the highest pin layer of the placed blocks for a parent.
+# blocks and every parent use syn/pdn.tcl, which joins each macro (RAMs
+# included) from the strap layer above its supply pins. Its top strap
+# layer, which also holds the run's supply pins, is M5 for a block, M6 for
+# a block that places blocks, and one layer above its blocks' pins for a
+# parent. A block routes no signal above that layer.
 PLACES_NESTED = $(strip $(foreach block,$(LEAVES),$(LAYOUT_BLOCKS_$(block))))
 ifeq ($(LAYOUT),1)
 ifneq ($(filter $(UNIT),$(LAYOUT_LEAVES)),)
