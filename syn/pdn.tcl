@@ -4,7 +4,6 @@
 source $::env(SCRIPTS_DIR)/util.tcl
 
 # Supply nets
-
 add_global_connection -net {VDD} -inst_pattern {.*} -pin_pattern {^VDD$} -power
 add_global_connection -net {VSS} -inst_pattern {.*} -pin_pattern {^VSS$} -ground
 set_voltage_domain -name {CORE} -power {VDD} -ground {VSS}
