@@ -601,7 +601,8 @@ now two position slices (bxm_auto_sign, 32 positions each at the small
 and reduced sizes) and its stage 2 and 3 registers with the butterfly
 levels four bit slices (bxm_auto_net, 9 bits of every position), so one
 block serves every slice of a kind. The cycle counts of
-`make unit T=auto BUILD=small` are unchanged in all 12 cases, the
+`make unit T=auto` are unchanged in all 12 cases of the small build
+and all 18 of the large one, the
 small-build cases rotate_n4096_l1 and rotate_n8192_l4 pass (`make case`),
 and `make lint` and `make elab` pass on all three builds.
 
