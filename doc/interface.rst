@@ -287,12 +287,13 @@ Command verdict                 7 + 2C cycles      from the cycle in which the l
                                                    (accepted or rejected)
 Verdict spacing                 at least 6 cycles  from a verdict taken by the reject queue or
                                                    by dispatch to the next verdict
-Rejected command completion     8 + 2A own cycles  from the verdict of a rejected command to
-                                                   the issue of its completion write to
-                                                   bxm_dma
-Job completion after write-back 9 + 2A own cycles  from the write response of the result
+Rejected command completion     30 or 36 own       from the verdict of a rejected command to
+                                cycles             the issue of its completion write to
+                                                   bxm_dma, with room in the reject queue at
+                                                   the verdict (30) or without (36)
+Job completion after write-back 15 own cycles      from the write response of the result
                                                    header to the issue of the completion write
-Job completion after abort      8 + 2A own cycles  from the kill acknowledge of an aborted job
+Job completion after abort      12 own cycles      from the kill acknowledge of an aborted job
                                                    to the issue of its completion write
 =============================== ================== ==========================================
 
@@ -319,24 +320,74 @@ outstanding (Brixham-FHE Units, section 5.6). A is the number of other
 control writes taken into the queue after the event and before the
 completion itself.
 
-The bounds follow from the structure of the control queue (Brixham-FHE
-Units, sections 5.4 and 7.1). A write is offered in the cycle after it
-reaches the head of the queue, so each write that leaves ahead of a
-completion costs at most two own cycles and a write of a killed job one.
-The queue holds two writes, which account for four cycles, and the
-completion's own offer and issue take two more. A rejected command needs
-at most two cycles to pass the reject queue, a job's completion after
-write-back three cycles for the header's settling time, and a job's
-completion after an abort two cycles to start. The reject queue holds
-four commands and its completions are taken ahead of a job's writes, so
-a rejected command that finds room in it has A of at most three. Its
-completion write is then issued within 14 own cycles of its verdict, or
-20 + 2C cycles of its last fetch beat with the waits of both bounds left
-out. A rejected command that waits
-for room, and a job's completion, can be passed by writes of both kinds,
-and job 0 is taken ahead of job 1. For these A has no limit of its own
-while rejected commands keep arriving (Brixham-FHE Known Issues,
-section 1).
+The control queue takes its writes from three sources in round-robin
+order: the completions of rejected commands, job 0 and job 1. A source
+that has just had a write taken goes last, so a write that is offered is
+passed by at most one write of each other source. A job offers one
+control write at a time and waits for its response before the next, and
+rejected completions are offered in ring order. The order rules of
+section 3.4 are kept.
+
+A write is offered in the cycle after it reaches the head of the queue,
+so each write that leaves ahead of a completion costs at most two own
+cycles and a write of a killed job one. The queue holds two writes,
+which account for four cycles, and the completion's own offer and issue
+take two more. A rejected command needs at most two cycles to pass the
+reject queue, a job's completion after write-back three cycles for the
+header's settling time, and a job's completion after an abort two cycles
+to start. The bases are therefore 8, 9 and 8 own cycles, and each bound
+in the table adds two cycles for every write that A allows.
+
+A is limited as follows:
+
+* A rejected command has A of at most 3u + 2, where u is the number of
+  rejected commands ahead of it whose completions are not yet in the
+  control queue at its verdict. Each of these completions, and its own,
+  can be preceded by one write of each job. The reject queue holds four
+  commands, so u is at most 3 for a verdict that finds room and at most
+  4 for one that waits for room, which gives A of at most 11 and 14.
+* A job's completion after write-back is offered three cycles after the
+  header's write response. At most two writes are taken in the two
+  cycles between, and the source of the later one then goes behind the
+  completion, so A is at most 3.
+* A job's completion after an abort is offered two cycles after the
+  kill acknowledge, and by the same rule A is at most 2.
+
+A rejected command whose verdict finds room has its completion write
+issued within 36 + 2C cycles of its last fetch beat, with the waits of
+both bounds left out.
+
+At the ports the bounds of a job that completes normally are seen as
+follows. Let t_H be the first cycle by which the write response of the
+job's result header has arrived, together with the responses of all
+write bursts whose AW was accepted before the header's. The other
+control writes are the completions of rejected commands and the headers
+and completion of the other job. The rules below hold while no software
+reset is requested, and the cycle rule also needs the other job not to
+be aborted in the interval.
+
+=============================== ================== ==========================================
+Rule                            Value              Measured
+=============================== ================== ==========================================
+Other control writes            at most 8          AW accepted after the AW of the job's
+                                                   result header and before the AW of its
+                                                   completion
+Completion AW after the header  128 + 8n + 32m     from t_H to the accepted AW of the
+                                cycles             completion, counting only cycles that
+                                                   are not waits
+=============================== ================== ==========================================
+
+Here n is the number of other control writes and m the number of body
+write bursts whose AW is accepted after t_H and before the completion's
+AW. A wait is a cycle in which AWVALID or WVALID is high, or in which a
+write burst whose AW has been accepted has no response yet. The count
+of 8 is made of three control writes that bxm_dma can take while the
+header awaits its response, two that wait in the control queue, and A.
+The allowance of 128 cycles covers the in-order retirement of up to 32
+write responses, the CRC reports of the bodies written before t_H, the
+settling time of the header and the completion's own issue. Each other
+write adds at most 8 cycles and each body burst at most 32 for its
+response and CRC report.
 
 The watchdog starts at the job's first compute micro-op, so a job that
 waits behind another job is not aborted for waiting. A job whose

@@ -685,8 +685,15 @@ bxm_cmd_ctl       control write queue shared by jobs and rejected commands,
 bxm_cmd_wb        write-back of one job
 ================= ============================================================
 
-The control queue takes a rejected completion ahead of a job's control
-write offered in the same cycle.
+The control queue of bxm_cmd_ctl is filled in round-robin order from
+three sources: the completions of bxm_cmd_reject, the write-back of job 0
+and that of job 1. A one-hot turn register names the source that is
+asked first, and it moves to the source after the one whose write is
+taken, so the select is a three-way priority with no wide compare. The
+write-back of a job holds its offer until it is taken, and so does
+bxm_cmd_reject, which offers its completions in verdict order. A source
+that is not offering is skipped. The limits on A that follow from this are given in the interface specification
+(section 3.5).
 
 7.2 Scoreboard
 --------------
