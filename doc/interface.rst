@@ -287,10 +287,10 @@ Command verdict                 7 + 2C cycles      from the cycle in which the l
                                                    (accepted or rejected)
 Verdict spacing                 at least 6 cycles  from a verdict taken by the reject queue or
                                                    by dispatch to the next verdict
-Rejected command completion     30 or 36 own       from the verdict of a rejected command to
-                                cycles             the issue of its completion write to
-                                                   bxm_dma, with room in the reject queue at
-                                                   the verdict (30) or without (36)
+Rejected command completion     30 own cycles      from the cycle in which the reject queue
+                                                   takes the verdict of a rejected command to
+                                                   the issue of its completion write to
+                                                   bxm_dma
 Job completion after write-back 15 own cycles      from the write response of the result
                                                    header to the issue of the completion write
 Job completion after abort      12 own cycles      from the kill acknowledge of an aborted job
@@ -342,10 +342,10 @@ A is limited as follows:
 
 * A rejected command has A of at most 3u + 2, where u is the number of
   rejected commands ahead of it whose completions are not yet in the
-  control queue at its verdict. Each of these completions, and its own,
-  can be preceded by one write of each job. The reject queue holds four
-  commands, so u is at most 3 for a verdict that finds room and at most
-  4 for one that waits for room, which gives A of at most 11 and 14.
+  control queue when the reject queue takes it. Each of these
+  completions, and its own, can be preceded by one write of each job.
+  The reject queue holds four commands, so u is at most 3 and A at most
+  11.
 * A job's completion after write-back is offered three cycles after the
   header's write response. At most two writes are taken in the two
   cycles between, and the source of the later one then goes behind the
@@ -353,7 +353,11 @@ A is limited as follows:
 * A job's completion after an abort is offered two cycles after the
   kill acknowledge, and by the same rule A is at most 2.
 
-A rejected command whose verdict finds room has its completion write
+The reject queue holds a command from its verdict until the write
+response of its completion. A verdict that finds the queue full waits in
+the check and is taken in the cycle after the oldest queued completion
+has its response, and no further command is fetched meanwhile. A
+rejected command whose verdict finds room has its completion write
 issued within 36 + 2C cycles of its last fetch beat, with the waits of
 both bounds left out.
 

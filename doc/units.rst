@@ -692,8 +692,8 @@ asked first, and it moves to the source after the one whose write is
 taken, so the select is a three-way priority with no wide compare. The
 write-back of a job holds its offer until it is taken, and so does
 bxm_cmd_reject, which offers its completions in verdict order. A source
-that is not offering is skipped. The limits on A that follow from this are given in the interface specification
-(section 3.5).
+that is not offering is skipped. The limits on A that follow from this
+are given in the interface specification (section 3.5).
 
 7.2 Scoreboard
 --------------
