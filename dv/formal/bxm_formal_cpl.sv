@@ -6,10 +6,14 @@
 
 module bxm_formal_cpl #(
     parameter DEPTH       = 4,
-    parameter V_GAP       = 6,
+    parameter V_GAP       = 1,
     parameter REJECT_BASE = 8,
     parameter HEADER_BASE = 9,
-    parameter KILL_BASE   = 8
+    parameter KILL_BASE   = 8,
+    parameter REJECT_A    = 11,
+    parameter HEADER_A    = 3,
+    parameter KILL_A      = 2,
+    parameter HEADER_AW   = 8
 ) (
     input wire                   clk,
     // Rejected commands
@@ -429,19 +433,20 @@ module bxm_formal_cpl #(
   // Address bit 0 of a rejected completion marks the watched command.
   reg reject_watch_reg;
   reg reject_pushed_reg;
-  reg reject_waited_reg;
   reg [7:0] reject_credit_reg;
+  reg [7:0] reject_own_reg;
   reg [3:0] reject_ahead_reg;
 
   wire ctl_push = (rej_ctl_valid && rej_ctl_ready) || ((job_push_valid & job_push_ready) != 2'b00);
   wire reject_push = rej_ctl_valid && rej_ctl_ready && rej_ctl_uop[ADDR_LSB];
   wire reject_cpl = dctl_issue && head_free && dctl_uop[ADDR_LSB];
-  wire reject_first = verdict_in && !verdict_held_reg && verdict_watch && !reject_watch_reg;
+  wire reject_pick = verdict_in && !verdict_held_reg && verdict_watch && !reject_watch_reg;
+  wire reject_first = verdict_in && rej_push_ready && verdict_cq[0];
   wire reject_pass = ctl_push && !reject_push && !reject_pushed_reg;
 
   always @(*) begin
     if (!rst && verdict_in && !verdict_held_reg) begin
-      assume (verdict_cq[0] == reject_first);
+      assume (verdict_cq[0] == reject_pick);
     end
   end
 
@@ -461,8 +466,8 @@ module bxm_formal_cpl #(
     end else if (reject_first) begin
       reject_watch_reg  <= 1'b1;
       reject_pushed_reg <= 1'b0;
-      reject_waited_reg <= !rej_push_ready;
       reject_credit_reg <= REJECT_BASE - 1;
+      reject_own_reg    <= 8'd1;
       reject_ahead_reg  <= 4'd0;
     end else if (reject_watch_reg) begin
       reject_watch_reg <= !reject_cpl;
@@ -473,6 +478,9 @@ module bxm_formal_cpl #(
         reject_ahead_reg <= reject_ahead_reg + 4'd1;
       end
       reject_credit_reg <= credit_step(reject_credit_reg, !dma_wait, reject_pass);
+      if (!dma_wait && (reject_own_reg != 8'hFF)) begin
+        reject_own_reg <= reject_own_reg + 8'd1;
+      end
     end
   end
 
@@ -491,7 +499,9 @@ module bxm_formal_cpl #(
       reg kill_watch_reg;
       reg pushed_reg;
       reg passed_reg;
+      reg [3:0] ahead_reg;
       reg [7:0] credit_reg;
+      reg [7:0] own_reg;
       wire pass = ctl_push && !own_push && !pushed_reg;
 
       assign job_cpl[g] = dctl_issue && !head_free && (head_job == g) && (head_cls == `BXM_WCLS_CPL);
@@ -499,6 +509,27 @@ module bxm_formal_cpl #(
       assign kill_late[g] = kill_watch_reg && (credit_reg == 8'd0);
       assign header_start[g] = header_in;
       assign kill_done_cpl[g] = kill_watch_reg && job_cpl[g] && passed_reg;
+
+      // Control writes taken by bxm_dma between the job's header and its
+      // completion, which bound the other control writes seen on AW there
+      wire header_issue = dctl_issue && !head_free && (head_job == g) && (head_cls == `BXM_WCLS_HDR);
+      reg taken_watch_reg;
+      reg [3:0] taken_reg;
+
+      always @(posedge clk) begin
+        if (rst) begin
+          taken_watch_reg <= 1'b0;
+        end else if (header_issue) begin
+          taken_watch_reg <= 1'b1;
+          taken_reg       <= 4'd0;
+        end else if (taken_watch_reg) begin
+          if (job_cpl[g] || g_job[g].fail || (mode_reg[g] == M_KILL)) begin
+            taken_watch_reg <= 1'b0;
+          end else if (dctl_issue && (taken_reg != 4'hF)) begin
+            taken_reg <= taken_reg + 4'd1;
+          end
+        end
+      end
 
       always @(posedge clk) begin
         if (rst) begin
@@ -510,7 +541,9 @@ module bxm_formal_cpl #(
             kill_watch_reg   <= kill_in;
             pushed_reg       <= 1'b0;
             passed_reg       <= 1'b0;
+            ahead_reg        <= 4'd0;
             credit_reg       <= header_in ? HEADER_BASE - 1 : KILL_BASE - 1;
+            own_reg          <= 8'd1;
           end else begin
             if (job_cpl[g] || g_job[g].fail) begin
               header_watch_reg <= 1'b0;
@@ -524,7 +557,13 @@ module bxm_formal_cpl #(
             if (pass) begin
               passed_reg <= 1'b1;
             end
+            if (pass && (ahead_reg != 4'hF)) begin
+              ahead_reg <= ahead_reg + 4'd1;
+            end
             credit_reg <= credit_step(credit_reg, !dma_wait, pass);
+            if (!dma_wait && (own_reg != 8'hFF)) begin
+              own_reg <= own_reg + 8'd1;
+            end
           end
         end
       end
@@ -537,16 +576,39 @@ module bxm_formal_cpl #(
   a_reject_cpl_bound :
   assert property (@(posedge clk) rst || !reject_watch_reg || (reject_credit_reg != 8'd0));
 
-  // A rejected command that finds room in the reject queue is passed only
-  // by the rejected commands ahead of it
   a_reject_ahead :
-  assert property (@(posedge clk) rst || !reject_watch_reg || reject_waited_reg || (reject_ahead_reg <= 4'd3));
+  assert property (@(posedge clk) rst || !reject_watch_reg || (reject_ahead_reg <= REJECT_A));
+
+  a_reject_cpl_fixed :
+  assert property (@(posedge clk) rst || !reject_watch_reg || (reject_own_reg < REJECT_BASE + 2 * REJECT_A));
 
   a_header_cpl_bound :
   assert property (@(posedge clk) rst || (header_late == 2'b00));
 
   a_kill_cpl_bound :
   assert property (@(posedge clk) rst || (kill_late == 2'b00));
+
+  generate
+    for (g = 0; g < 2; g = g + 1) begin : g_prop
+      a_header_ahead :
+      assert property (@(posedge clk) rst || !g_watch[g].header_watch_reg || (g_watch[g].ahead_reg <= HEADER_A));
+
+      a_header_cpl_fixed :
+      assert property (@(posedge clk) rst || !g_watch[g].header_watch_reg ||
+          (g_watch[g].own_reg < HEADER_BASE + 2 * HEADER_A));
+
+      a_kill_ahead :
+      assert property (@(posedge clk) rst || !g_watch[g].kill_watch_reg || (g_watch[g].ahead_reg <= KILL_A));
+
+      a_kill_cpl_fixed :
+      assert property (@(posedge clk) rst || !g_watch[g].kill_watch_reg ||
+          (g_watch[g].own_reg < KILL_BASE + 2 * KILL_A));
+
+      // Control writes issued on AW between the job's header and completion
+      a_header_taken :
+      assert property (@(posedge clk) rst || !g_watch[g].taken_watch_reg || (g_watch[g].taken_reg <= HEADER_AW));
+    end
+  endgenerate
 
   // ==========================================================================
   // Induction invariants
@@ -741,6 +803,19 @@ module bxm_formal_cpl #(
   a_state_reject_pending :
   assert property (@(posedge clk) rst || ((unissued == pending_free_count) && (unanswered == model_free_count)));
 
+  // Round-robin turn, and the sources asked before each one
+  wire [2:0] turn = u_ctl.turn_reg;
+  wire [1:0] turn_index = turn[1] ? 2'd1 : turn[2] ? 2'd2 : 2'd0;
+
+  function automatic [1:0] sources_before(input [1:0] first, input [1:0] source);
+    sources_before = (source >= first) ? source - first : source + 2'd3 - first;
+  endfunction
+
+  wire [1:0] before_reject = sources_before(turn_index, 2'd0);
+
+  a_state_turn :
+  assert property (@(posedge clk) rst || (turn == 3'b001) || (turn == 3'b010) || (turn == 3'b100));
+
   // Job model against its write-back unit
   generate
     for (g = 0; g < 2; g = g + 1) begin : g_inv
@@ -820,6 +895,58 @@ module bxm_formal_cpl #(
       a_state_credit :
       assert property (@(posedge clk) rst || !(g_watch[g].header_watch_reg || g_watch[g].kill_watch_reg) ||
           ({3'd0, g_watch[g].credit_reg} > {6'd0, left}));
+
+      // Own cycles against the credit
+      wire [7:0] base = g_watch[g].header_watch_reg ? HEADER_BASE : KILL_BASE;
+      wire [3:0] ahead = g_watch[g].ahead_reg;
+      wire [1:0] before_own = sources_before(turn_index, g + 1);
+      wire [4:0] ahead_turn = {1'b0, ahead} + {3'd0, before_own};
+
+      a_state_own :
+      assert property (@(posedge clk) rst || !(g_watch[g].header_watch_reg || g_watch[g].kill_watch_reg) ||
+          ({1'b0, g_watch[g].own_reg} + {1'b0, g_watch[g].credit_reg} == {1'b0, base} + 2 * {5'd0, ahead}));
+
+      // A job's completion is offered after the header's settling cycles or
+      // the start cycle, and a write taken in one of them moves the turn
+      // past its own source
+      a_state_header_turn :
+      assert property (@(posedge clk) rst || !g_watch[g].header_watch_reg || g_watch[g].pushed_reg ||
+          (((state != WB_HSETTLE) || (wb_settle[g] != 2'd2) || (ahead == 4'd0)) &&
+           ((state != WB_HSETTLE) || (wb_settle[g] != 2'd1) || ((ahead <= 4'd1) && (ahead_turn <= 5'd2))) &&
+           ((state != WB_CPL) || (ahead_turn <= HEADER_A))));
+
+      a_state_kill_turn :
+      assert property (@(posedge clk) rst || !g_watch[g].kill_watch_reg || g_watch[g].pushed_reg ||
+          ((!idle || (ahead == 4'd0)) && ((state != WB_CPL) || (ahead_turn <= KILL_A))));
+
+      // Writes taken since the header: those behind it in the tracker while
+      // it waits, then at most the queue and A
+      reg [2:0] header_index;
+      reg       header_tracked;
+      integer   hi;
+
+      always @(*) begin
+        header_index   = 3'd0;
+        header_tracked = 1'b0;
+        for (hi = 0; hi < 4; hi = hi + 1) begin
+          if ((hi < tracked_count) && !tracked_free[hi] && (tracked_job[hi] == g) && !tracked_dead[hi] &&
+              (tracked_cls[hi] == `BXM_WCLS_HDR)) begin
+            header_index   = hi[2:0];
+            header_tracked = 1'b1;
+          end
+        end
+      end
+
+      wire [3:0] taken = g_watch[g].taken_reg;
+
+      a_state_taken :
+      assert property (@(posedge clk) rst || !g_watch[g].taken_watch_reg ||
+          ((mode == M_KILL) && (taken <= HEADER_AW)) || ((mode == M_WB) &&
+          (((state == WB_HWAIT) && header_tracked && ({1'b0, taken} == {2'd0, tracked_count} - 5'd1 - {2'd0, header_index})) ||
+           (((state == WB_HSETTLE) || (state == WB_CPL)) && g_watch[g].header_watch_reg &&
+            ({2'd0, taken} + {4'd0, pending_count} + HEADER_A - {2'd0, ahead} <= HEADER_AW) && (ahead <= HEADER_A)) ||
+           ((state == WB_CWAIT) && g_watch[g].header_watch_reg && own_cpl_pending[g] &&
+            ({1'b0, taken} + {4'd0, own_cpl_place[g]} <= HEADER_AW)))));
     end
   endgenerate
 
@@ -834,20 +961,25 @@ module bxm_formal_cpl #(
 
   // Watched rejected command
   wire mark_held = verdict_held_reg && verdict_mark_reg;
-  wire [4:0] reject_left = (mark_pending != 2'd0) ? (mark_place ? left_queued_back : left_queued_head) :
-      mark_held ? left_unqueued + ((pending_count == 2'd0) ? 5'd1 : 5'd2) : left_unqueued;
+  wire [4:0] reject_left = (mark_pending != 2'd0) ? (mark_place ? left_queued_back : left_queued_head) : left_unqueued;
 
   a_state_reject_marks :
   assert property (@(posedge clk) rst || (reject_watch_reg ?
-      ({1'b0, mark_held} + {1'b0, mark_pending} + mark_unsent == 3'd1) :
-      (!mark_held && (mark_pending == 2'd0) && (mark_unsent == 3'd0))));
+      (!mark_held && ({1'b0, mark_pending} + mark_unsent == 3'd1)) :
+      ((mark_pending == 2'd0) && (mark_unsent == 3'd0))));
 
   a_state_reject_pushed :
   assert property (@(posedge clk) rst || !reject_watch_reg || (reject_pushed_reg == (mark_pending != 2'd0)));
 
-  a_state_reject_room :
-  assert property (@(posedge clk) rst || !reject_watch_reg || reject_waited_reg ||
-      (!mark_held && ((mark_pending != 2'd0) || ({2'd0, reject_ahead_reg} + {4'd0, mark_offset} <= 6'd3))));
+  // Each rejected completion still to leave ahead of the watched one, and
+  // the watched one itself, can follow one write of each job
+  a_state_reject_turn :
+  assert property (@(posedge clk) rst || !reject_watch_reg || reject_pushed_reg ||
+      ({2'd0, reject_ahead_reg} + 6'd3 * {4'd0, mark_offset} + {4'd0, before_reject} <= REJECT_A));
+
+  a_state_reject_own :
+  assert property (@(posedge clk) rst || !reject_watch_reg ||
+      ({1'b0, reject_own_reg} + {1'b0, reject_credit_reg} == REJECT_BASE + 2 * {5'd0, reject_ahead_reg}));
 
   a_state_reject_credit :
   assert property (@(posedge clk) rst || !reject_watch_reg ||
@@ -864,6 +996,12 @@ module bxm_formal_cpl #(
 
   c_kill_behind :
   cover property (@(posedge clk) !rst && (kill_done_cpl != 2'b00));
+
+  c_header_ahead_most :
+  cover property (@(posedge clk) !rst && g_watch[0].header_watch_reg && job_cpl[0] && (g_watch[0].ahead_reg == HEADER_A));
+
+  c_kill_ahead_most :
+  cover property (@(posedge clk) !rst && g_watch[1].kill_watch_reg && job_cpl[1] && (g_watch[1].ahead_reg == KILL_A));
 
   wire unused_ports = ^{
     rej_idle, dctl_data, cpl_valid, cpl_ring, err_count_valid, err_count_code, verdict_cq[AW-1:1],

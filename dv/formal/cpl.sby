@@ -6,7 +6,7 @@ cover
 bounds: mode prove
 bounds: depth 4
 cover: mode cover
-cover: depth 18
+cover: depth 24
 
 [engines]
 smtbmc yices

@@ -57,16 +57,46 @@ module bxm_cmd_ctl (
   localparam DW = `BXM_DOUT_W;
 
   // ==========================================================================
-  // Control queue, rejected completions first, then job 0, then job 1
+  // Control queue, round-robin over rejects, job 0 and job 1
   // ==========================================================================
   // A rejected command's completion carries no job, so no kill drops it and
-  // no job gate holds it back.
+  // no job gate holds it back. A source that has pushed goes last, so a
+  // waiting write is passed by at most one write of each other source.
+  localparam [2:0] SRC_REJECT = 3'b001, SRC_JOB0 = 3'b010, SRC_JOB1 = 3'b100;
+
+  reg  [   2:0] turn_reg;
+  reg  [   2:0] grant;
+  wire [   2:0] request = {job_push_valid, reject_push_valid};
   wire          push_ready;
-  wire          job_pick = !job_push_valid[0];
-  wire          from_job = !reject_push_valid && (job_push_valid != 2'b00);
-  wire          push_valid = reject_push_valid || from_job;
-  wire [DW-1:0] push_uop = reject_push_valid ? reject_push_uop : job_push_uop[job_pick*DW+:DW];
-  wire [   1:0] push_cls = reject_push_valid ? `BXM_WCLS_CPL : job_push_cls[job_pick*2+:2];
+
+  always @(*) begin
+    case (turn_reg)
+      SRC_JOB0:
+      grant = request[1] ? SRC_JOB0 : request[2] ? SRC_JOB1 : request[0] ? SRC_REJECT : 3'b000;
+      SRC_JOB1:
+      grant = request[2] ? SRC_JOB1 : request[0] ? SRC_REJECT : request[1] ? SRC_JOB0 : 3'b000;
+      default:
+      grant = request[0] ? SRC_REJECT : request[1] ? SRC_JOB0 : request[2] ? SRC_JOB1 : 3'b000;
+    endcase
+  end
+
+  wire          push_valid = (request != 3'b000);
+  wire          push = push_valid && push_ready;
+  wire          push_free = grant[0];
+  wire          job_pick = grant[2];
+  wire [DW-1:0] push_uop = ({DW{grant[0]}} & reject_push_uop) |
+      ({DW{grant[1]}} & job_push_uop[0+:DW]) | ({DW{grant[2]}} & job_push_uop[DW+:DW]);
+  wire [   1:0] push_cls = ({2{grant[0]}} & `BXM_WCLS_CPL) |
+      ({2{grant[1]}} & job_push_cls[1:0]) | ({2{grant[2]}} & job_push_cls[3:2]);
+
+  always @(posedge clk) begin
+    if (rst) begin
+      turn_reg <= SRC_REJECT;
+    end else if (push) begin
+      turn_reg <= {grant[1], grant[0], grant[2]};
+    end
+  end
+
   wire          unused_sb_job;
   wire [SW-1:0] unused_sb_tag;
   wire          unused_issued_job;
@@ -88,8 +118,8 @@ module bxm_cmd_ctl (
       .rst         (rst),
       .push_valid  (push_valid),
       .push_ready  (push_ready),
-      .push_job    (job_pick && !reject_push_valid),
-      .push_free   (reject_push_valid),
+      .push_job    (job_pick),
+      .push_free   (push_free),
       .push_data   (push_uop),
       .push_sbt    ({SW{1'b0}}),
       .push_cls    (push_cls),
@@ -119,8 +149,8 @@ module bxm_cmd_ctl (
       .bump_ack    (1'b0)
   );
 
-  assign reject_push_ready = push_ready;
-  assign job_push_ready = {push_ready && from_job && job_pick, push_ready && from_job && !job_pick};
+  assign reject_push_ready = push_ready && grant[0];
+  assign job_push_ready = {push_ready && grant[2], push_ready && grant[1]};
   assign reject_issued = issued && head_free;
   assign reject_done = any_done && done_free;
   assign done_valid = any_done && !done_free;
