@@ -1745,9 +1745,9 @@ cmd       bxm_cmd_fetch, bxm_cmd_decode,     four rings of 4, 2, 1 and 4      sm
 dma       bxm_dma_pool, beat RAM cut         IDS 4, SHARE 2, FLOOR 1, bursts  smtbmc yices     4     21 s
                                              of 1 to 16 beats, two jobs
 spad      bxm_spad_arb                       NREQ 8, LANES 2                  abc pdr          none  6 s
-cpl       bxm_cmd_reject, bxm_cmd_ctl with   reject queue DEPTH 4, two jobs   smtbmc yices     4     22 s
-          bxm_cmd_queue, two bxm_cmd_wb      of one limb, verdicts 6 cycles
-                                             apart
+cpl       bxm_cmd_reject, bxm_cmd_ctl with   reject queue DEPTH 4, two jobs   smtbmc yices     4     33 s
+          bxm_cmd_queue, two bxm_cmd_wb      of one limb, a verdict possible
+                                             in every cycle
 ========= ================================== ================================ ================ ===== ===============
 
 6.2 Properties
@@ -1780,13 +1780,25 @@ a_verdict_bound              cmd   a fetched command has its verdict at most    
 a_verdict_gap                cmd   a verdict comes at least 6 cycles after the      a_verdict_gap
                                    previous verdict was taken
 a_reject_cpl_bound           cpl   a rejected command's completion write is issued  a_reject_cpl_bound
-                                   within 8 + 2A own cycles of its verdict
-a_reject_ahead               cpl   a rejected command that finds room in the        a_reject_ahead
-                                   reject queue has A of at most 3
+                                   within 8 + 2A own cycles of the reject queue's
+                                   take
+a_reject_ahead               cpl   a rejected command has A of at most 11           a_reject_ahead
+a_reject_cpl_fixed           cpl   its completion write is issued within 30 own     a_reject_cpl_fixed
+                                   cycles of the take
 a_header_cpl_bound           cpl   a job's completion write is issued within        a_header_cpl_bound
                                    9 + 2A own cycles of the header's write response
+a_header_ahead               cpl   a job's completion after write-back has A of at  a_header_ahead
+                                   most 3
+a_header_cpl_fixed           cpl   its completion write is issued within 15 own     a_header_cpl_fixed
+                                   cycles of the header's write response
+a_header_taken               cpl   at most 8 control writes are issued to bxm_dma   a_header_taken
+                                   after a job's result header and before its
+                                   completion
 a_kill_cpl_bound             cpl   an aborted job's completion write is issued      a_kill_cpl_bound
                                    within 8 + 2A own cycles of its kill acknowledge
+a_kill_ahead                 cpl   an aborted job's completion has A of at most 2   a_kill_ahead
+a_kill_cpl_fixed             cpl   its completion write is issued within 12 own     a_kill_cpl_fixed
+                                   cycles of the kill acknowledge
 a_id_free                    dma   a read ID is granted only when no burst on it    a_pool_id_free, a_ar_unique
                                    is open on the bus and none of its beats is
                                    still unread
@@ -1818,7 +1830,8 @@ commands. The spad properties say that at most one writer reaches the
 banks in any cycle. In simulation the bank-stage assertions check the
 same owner four cycles after the grant, at the bank inputs. The cpl
 properties bound the own cycles from a rejected command's verdict or a
-job's end to its completion write.
+job's end to its completion write, and the fixed limits on A that the
+round-robin control queue gives.
 
 The ring checker ``bxm_cmd_ring_sva`` is bound to ``bxm_cmd`` and runs
 in the cmd unit bench only, because the top-level testbench does not
@@ -1868,9 +1881,9 @@ dma       Grants come one at a time to a client whose share has room, with
           burst, in order within each ID, with the pending flags and both
           output readies free.
 spad      Every request, the scrub and the reset are free in every cycle.
-cpl       Verdicts of rejected commands are free, held until the reject
-          queue takes them, and at least 6 cycles apart (a_verdict_gap). One
-          of them, chosen freely, is watched. Each job starts a write-back
+cpl       Verdicts of rejected commands are free in every cycle and held
+          until the reject queue takes them. One of them, chosen freely, is
+          watched from the take. Each job starts a write-back
           or fails at any time until its header is released, and an aborted
           job gets one kill pulse, sent only after the previous kill was
           acknowledged, and an acknowledge at any time after it. Body writes
@@ -1901,9 +1914,11 @@ command takes two fetch beats, and its bound of 6 cycles allows for the
 single beat of the large build.
 
 The cpl proof checks the completion bounds of the interface
-specification (section 3.5), from a rejected command's verdict, from a
-job's header response and from an aborted job's kill acknowledge to the
-issue of the completion write. Each watch holds a credit that starts at
+specification (section 3.5), from the reject queue's take of a rejected
+command, from a job's header response and from an aborted job's kill
+acknowledge to the issue of the completion write. Verdicts may come in
+every cycle, which is harder than the 6 cycles between verdicts that the
+fetch guarantees. Each watch holds a credit that starts at
 the base of its bound less one, loses one in each own cycle and gains
 two for each control write that passes the completion, and a bound is
 broken when the credit reaches zero. The control-queue waits are read
@@ -1914,14 +1929,29 @@ tracked in the control queue, and the job model to the state and the
 queued writes of its write-back unit. The helper that makes the bounds
 inductive keeps each credit above the own cycles that its completion can
 still need from where it stands. These are two for each write ahead of
-it in the control queue, one less once the head has been seen, the
-header's settling cycles or the start cycle of an aborted job, and one
-or two more while a verdict waits for room in the reject queue.
+it in the control queue, one less once the head has been seen, and the
+header's settling cycles or the start cycle of an aborted job. A second
+counter of own cycles equals the base plus 2A less the credit, which
+turns the bounds into the fixed numbers.
 
-With the header base lowered to 8 or the kill base to 7 the proof still
-passes, so these two bounds carry at least one cycle of margin. With the
-reject base lowered to 7 the credit helper is no longer inductive, which
-leaves that case undecided. The harness models bxm_cmd_job and
+The limits on A rest on the turn register of bxm_cmd_ctl. While a
+completion waits, the helpers bound A plus the sources that the turn
+still asks before its own. For a rejected command each unsent
+completion ahead of it counts three. For a job's completion the helpers
+also follow the two settling cycles, or the start cycle after an abort,
+in which a write may be taken before the completion is offered. The
+count of writes issued after a job's header equals the writes tracked
+behind the header until its response, and after it stays within the
+queue count plus the A still allowed.
+
+With the header base lowered to 8, the kill base to 7 or the reject base
+to 7 the proof still passes, so these bounds carry at least one cycle of
+margin. With the header base at 7, A limits of 10, 2 or 1, or the count
+after the header at 7, a helper is no longer inductive, which leaves
+those cases undecided. The cover task reaches A of 3 for a job's
+completion after write-back and 2 after an abort, so those two limits
+are exact. With the control queue of the earlier fixed priority, a
+bounded run of the same harness breaks both limits within 20 cycles. The harness models bxm_cmd_job and
 bxm_cmd_issue by their kill and write-back sequence, uses one limb for
 the body, and does not drive the software reset. The bound from a kill
 to the end of the job's DMA traffic, which bxm_dma signals with its kill
@@ -1933,7 +1963,7 @@ and in the top-level cases.
 ----------------
 
 The cover task of each proof must reach every cover point below within
-its depth (18 cycles for cmd, 16 for dma, 8 for spad and 18 for cpl).
+its depth (18 cycles for cmd, 16 for dma, 8 for spad and 24 for cpl).
 
 ================== ===== ======================================================
 Cover point        Proof Event
@@ -1952,6 +1982,8 @@ c_reject_behind    cpl   completion write of the watched rejected command with
 c_header_response  cpl   write response of a job's result header
 c_kill_behind      cpl   completion write of an aborted job with another write
                          taken into the queue ahead of it
+c_header_most      cpl   completion write of a job after write-back with A of 3
+c_kill_most        cpl   completion write of an aborted job with A of 2
 ================== ===== ======================================================
 
 The checkers gain the cover points c_ring_reject_cpl, c_ring_job_cpl and

@@ -997,10 +997,10 @@ module bxm_formal_cpl #(
   c_kill_behind :
   cover property (@(posedge clk) !rst && (kill_done_cpl != 2'b00));
 
-  c_header_ahead_most :
+  c_header_most :
   cover property (@(posedge clk) !rst && g_watch[0].header_watch_reg && job_cpl[0] && (g_watch[0].ahead_reg == HEADER_A));
 
-  c_kill_ahead_most :
+  c_kill_most :
   cover property (@(posedge clk) !rst && g_watch[1].kill_watch_reg && job_cpl[1] && (g_watch[1].ahead_reg == KILL_A));
 
   wire unused_ports = ^{

@@ -10,7 +10,11 @@
 module bxm_cmd_cpl_sva #(
     parameter int REJECT_BASE = 8,
     parameter int HEADER_BASE = 9,
-    parameter int KILL_BASE   = 8
+    parameter int KILL_BASE   = 8,
+    parameter int REJECT_A    = 11,
+    parameter int HEADER_A    = 3,
+    parameter int KILL_A      = 2,
+    parameter int HEADER_AW   = 8
 ) (
     input logic       clk,
     input logic       rst,
@@ -56,7 +60,6 @@ module bxm_cmd_cpl_sva #(
     int own;
     int ahead;
     bit pushed;
-    bit waited;
   } watch_t;
 
   // Control writes tracked by the queue, as its tracker keeps them: a done
@@ -167,17 +170,14 @@ module bxm_cmd_cpl_sva #(
   wire any_push = reject_push || (job_push != 2'b00);
   wire reject_cpl = issue && dctl_head_free;
 
-  // Rejected commands in verdict order
-  logic verdict_held;
+  // Rejected commands in verdict order, from the reject queue's take
   watch_t reject_q[$];
 
   always_ff @(posedge clk) begin
     if (rst) begin
-      verdict_held <= 1'b0;
       reject_q.delete();
     end else begin
       int first;
-      verdict_held <= reject_valid && !reject_ready;
       first = -1;
       foreach (reject_q[i]) begin
         if (first < 0 && !reject_q[i].pushed) first = i;
@@ -188,8 +188,8 @@ module bxm_cmd_cpl_sva #(
         else if (any_push && !reject_q[i].pushed) reject_q[i].ahead++;
       end
       if (reject_cpl && reject_q.size() != 0) void'(reject_q.pop_front());
-      if (reject_valid && !verdict_held) begin
-        reject_q.push_back('{own: 1, ahead: 0, pushed: 1'b0, waited: !reject_ready});
+      if (reject_valid && reject_ready) begin
+        reject_q.push_back('{own: 1, ahead: 0, pushed: 1'b0});
       end
     end
   end
@@ -201,10 +201,10 @@ module bxm_cmd_cpl_sva #(
   assert property (!reject_late);
   a_reject_cpl_known :
   assert property (reject_cpl |-> reject_q.size() != 0);
-  // One that found room in the reject queue is passed only by the rejected
-  // commands ahead of it
   a_reject_ahead :
-  assert property (reject_q.size() != 0 && !reject_q[0].waited |-> reject_q[0].ahead <= 3);
+  assert property (reject_q.size() != 0 |-> reject_q[0].ahead <= REJECT_A);
+  a_reject_cpl_fixed :
+  assert property (reject_q.size() != 0 |-> reject_q[0].own < REJECT_BASE + 2 * REJECT_A);
 
   // Jobs, from the header's response or the kill acknowledge
   wire [1:0] job_cpl;
@@ -224,7 +224,7 @@ module bxm_cmd_cpl_sva #(
       end else if (ctl_done_valid && ctl_done_job == j && ctl_done_cls == `BXM_WCLS_HDR || kill_done[j]) begin
         header_watch <= !kill_done[j];
         kill_watch   <= kill_done[j];
-        w = '{own: 1, ahead: 0, pushed: 1'b0, waited: 1'b0};
+        w = '{own: 1, ahead: 0, pushed: 1'b0};
       end else begin
         if (job_cpl[j] || job_killing[j]) header_watch <= 1'b0;
         if (job_cpl[j]) kill_watch <= 1'b0;
@@ -238,6 +238,35 @@ module bxm_cmd_cpl_sva #(
     assert property (header_watch |-> w.own < HEADER_BASE + 2 * w.ahead);
     a_kill_cpl_bound :
     assert property (kill_watch |-> w.own < KILL_BASE + 2 * w.ahead);
+    a_header_ahead :
+    assert property (header_watch |-> w.ahead <= HEADER_A);
+    a_kill_ahead :
+    assert property (kill_watch |-> w.ahead <= KILL_A);
+    a_header_cpl_fixed :
+    assert property (header_watch |-> w.own < HEADER_BASE + 2 * HEADER_A);
+    a_kill_cpl_fixed :
+    assert property (kill_watch |-> w.own < KILL_BASE + 2 * KILL_A);
+
+    // Control writes issued to bxm_dma between the header and the completion
+    logic taken_watch;
+    int   taken;
+    wire  header_issue = issue && !dctl_head_free && dctl_head_job == j && dctl_head_cls == `BXM_WCLS_HDR;
+
+    always_ff @(posedge clk) begin
+      if (rst || srst_req) begin
+        taken_watch <= 1'b0;
+      end else if (header_issue) begin
+        taken_watch <= 1'b1;
+        taken       <= 0;
+      end else if (job_cpl[j] || job_killing[j]) begin
+        taken_watch <= 1'b0;
+      end else if (issue) begin
+        taken <= taken + 1;
+      end
+    end
+
+    a_header_taken :
+    assert property (taken_watch |-> taken <= HEADER_AW);
   end
 
   c_reject_cpl_behind :

@@ -373,6 +373,7 @@ module tb_cmd #(
     longint due;
   } fetch_t;
   fetch_t fetch_q[$];
+  bit fetch_quick;
   int fetch_beat;
   logic [AW-1:0] fetch_err_addr[$];
   int fetch_log_ring[$];
@@ -388,9 +389,9 @@ module tb_cmd #(
       f_rsp_valid <= 1'b0;
       fetch_beat = 0;
     end else begin
-      f_req_ready <= ($urandom_range(0, 3) != 0);
+      f_req_ready <= fetch_quick || ($urandom_range(0, 3) != 0);
       if (f_req_valid && f_req_ready) begin
-        fetch_q.push_back('{addr: f_req_addr, due: cycle + $urandom_range(5, 40)});
+        fetch_q.push_back('{addr: f_req_addr, due: cycle + (fetch_quick ? 1 : $urandom_range(5, 40))});
         fetch_log_ring.push_back(ring_of(f_req_addr));
         if (!fetch_count.exists(f_req_addr)) fetch_count[f_req_addr] = 0;
         fetch_count[f_req_addr]++;
@@ -561,6 +562,9 @@ module tb_cmd #(
   int body_cycles;
   int rejected_writes;
   bit dctl_hold;
+  bit dctl_slow;
+  bit flood_on;
+  wire flood_hold = flood_on && ((cycle % 160) < 120);
   longint body_last_due;
   int ctl_past_body;
   bit ctl_waiting;
@@ -846,7 +850,7 @@ module tb_cmd #(
     end else begin
       din_ready  <= ($urandom_range(0, 3) != 0);
       dout_ready <= ($urandom_range(0, 3) != 0);
-      dctl_ready <= ($urandom_range(0, 3) != 0) && !dctl_hold;
+      dctl_ready <= (dctl_slow ? ($urandom_range(0, 7) == 0) : ($urandom_range(0, 3) != 0)) && !dctl_hold && !flood_hold;
       for (int k = 0; k < NU; k++) u_ready[k] <= ($urandom_range(0, 2) != 0);
       din_done <= 1'b0;
       dout_done <= 1'b0;
@@ -1100,7 +1104,7 @@ module tb_cmd #(
         e.uop  = dctl_uop;
         e.data = dctl_data;
         e.job  = dctl_uop[`BXM_DOUT_JOB];
-        e.due  = cycle + $urandom_range(4, 60);
+        e.due  = cycle + (dctl_slow ? $urandom_range(20, 120) : $urandom_range(4, 60));
         si     = dctl_uop[`BXM_DOUT_FREE] ? -1 : job_script[e.job];
         if (dctl_uop[`BXM_DOUT_FREE]) begin
           if (dctl_uop[`BXM_DOUT_KIND] != `BXM_DOUT_CPL || dctl_uop[`BXM_DOUT_JOB])
@@ -2427,6 +2431,147 @@ module tb_cmd #(
     $display("rejected and job control writes met in %0d cycles", ctl_meet);
   endtask
 
+  // Control writes between a job's result header and its completion, and
+  // rejected completions passed by a write taken after their verdict
+  int ctl_between[2];
+  bit ctl_between_on[2];
+  int ctl_between_most;
+  int rej_after_hdr[2];
+  bit rej_after_hdr_on[2];
+  int rej_after_hdr_most;
+  int job_cpl_behind_rejects;
+  bit rej_passed_q[$];
+  bit rej_pushed_q[$];
+  int rej_cpl_behind;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      ctl_between_on = '{0, 0};
+      rej_after_hdr_on = '{0, 0};
+      rej_passed_q.delete();
+      rej_pushed_q.delete();
+    end else begin
+      bit issue;
+      bit job_push;
+      int first;
+      issue = dctl_valid && dctl_ready;
+      job_push = (dut.ctl_push_valid & dut.ctl_push_ready) != 2'b00;
+
+      // Order of the reject queue against the pushes of both jobs
+      first = -1;
+      foreach (rej_pushed_q[i]) if (first < 0 && !rej_pushed_q[i]) first = i;
+      if (dut.rej_push_valid && dut.rej_push_ready) rej_pushed_q[first] = 1;
+      if (job_push) foreach (rej_pushed_q[i]) if (!rej_pushed_q[i]) rej_passed_q[i] = 1;
+      if (issue && dctl_uop[`BXM_DOUT_FREE]) begin
+        if (rej_pushed_q.size() == 0) $fatal(1, "rejected completion issued with none queued");
+        if (rej_passed_q[0]) rej_cpl_behind++;
+        void'(rej_pushed_q.pop_front());
+        void'(rej_passed_q.pop_front());
+      end
+      if (dut.reject_valid && dut.reject_ready) begin
+        rej_pushed_q.push_back(0);
+        rej_passed_q.push_back(0);
+      end
+
+      for (int j = 0; j < 2; j++) begin
+        bit own_hdr;
+        bit own_cpl;
+        own_hdr = issue && !dctl_uop[`BXM_DOUT_FREE] && dctl_uop[`BXM_DOUT_JOB] == j &&
+            dctl_uop[`BXM_DOUT_KIND] == `BXM_DOUT_HEADER && dctl_data != 0;
+        own_cpl = issue && !dctl_uop[`BXM_DOUT_FREE] && dctl_uop[`BXM_DOUT_JOB] == j &&
+            dctl_uop[`BXM_DOUT_KIND] == `BXM_DOUT_CPL;
+        if (own_cpl && ctl_between_on[j]) begin
+          if (ctl_between[j] > ctl_between_most) ctl_between_most = ctl_between[j];
+          if (rej_after_hdr[j] > rej_after_hdr_most) rej_after_hdr_most = rej_after_hdr[j];
+          if (rej_after_hdr[j] != 0) job_cpl_behind_rejects++;
+          if (ctl_between[j] > 8)
+            $fatal(1, "%0d control writes between job %0d's header and completion", ctl_between[j], j);
+          if (rej_after_hdr[j] > 5)
+            $fatal(1, "%0d rejected completions after job %0d's header response", rej_after_hdr[j], j);
+        end
+        if (own_cpl || job_killed[j]) begin
+          ctl_between_on[j] = 0;
+          rej_after_hdr_on[j] = 0;
+        end else if (own_hdr) begin
+          ctl_between_on[j] = 1;
+          ctl_between[j] = 0;
+        end else if (issue && ctl_between_on[j]) begin
+          ctl_between[j]++;
+        end
+        if (issue && dctl_uop[`BXM_DOUT_FREE] && rej_after_hdr_on[j]) rej_after_hdr[j]++;
+        if (ctl_between_on[j] && !rej_after_hdr_on[j] && job_script[j] >= 0 &&
+            scripts[job_script[j]].hdr_done_at != 0) begin
+          rej_after_hdr_on[j] = 1;
+          rej_after_hdr[j] = 0;
+        end
+      end
+    end
+  end
+
+  // Malformed commands on two rings, fetched as fast as the fetch allows,
+  // while bxm_dma takes and answers control writes slowly, holds them back
+  // for 120 of every 160 cycles, and eight jobs finish their write-back
+
+  task automatic test_reject_flood();
+    logic [63:0] w[8];
+    script_t s;
+    int jobs[8];
+    int posted;
+    int done;
+    int open;
+    clear_scripts();
+    fetch_quick = 1;
+    dctl_slow = 1;
+    flood_on = 1;
+    ctl_between_most = 0;
+    rej_after_hdr_most = 0;
+    job_cpl_behind_rejects = 0;
+    rej_cpl_behind = 0;
+    posted = 0;
+    for (int k = 0; k < 8; k++) begin
+      jobs[k] = post_script(k % 2 ? 3 : 1, base_script(k % 2 ? `BXM_OP_SUB : `BXM_OP_ADD, 0, 1));
+    end
+    ring_doorbell(1);
+    ring_doorbell(3);
+    do begin
+      @(posedge clk);
+      done = 1;
+      foreach (jobs[k]) if (scripts[jobs[k]].cpl_count == 0) done = 0;
+      for (int r = 0; r < 4; r += 2) begin
+        open = 0;
+        foreach (scripts[i]) if (scripts[i].ring == r && scripts[i].cpl_count == 0) open++;
+        if (open < 15 && posted < 400) begin
+          s = base_script(`BXM_OP_ADD, 0, 1);
+          s.want = `BXM_ST_MALFORMED;
+          s.at_fetch = 1;
+          cmd_words(s, w);
+          w[0][7:0] = 8'h00;
+          void'(post(r, w, s));
+          ring_doorbell(r);
+          posted++;
+        end
+      end
+    end while (!done && cycle < 2_000_000);
+    flood_on = 0;
+    if (!done) $fatal(1, "jobs not completed behind the rejected commands");
+    wait_all(400_000);
+    check_results();
+    fetch_quick = 0;
+    dctl_slow = 0;
+    $display(
+        "reject flood: %0d rejected, at most %0d control writes between a header and its completion, %0d rejected after a header response, %0d rejected completions passed",
+        posted, ctl_between_most, rej_after_hdr_most, rej_cpl_behind);
+
+    // Rejected completions of each ring leave in fetch order
+    foreach (scripts[a])
+    foreach (scripts[b])
+    if (scripts[a].want == `BXM_ST_MALFORMED && scripts[b].want == `BXM_ST_MALFORMED &&
+        scripts[a].detect_at < scripts[b].detect_at && scripts[a].cpl_at > scripts[b].cpl_at)
+      $fatal(1, "rejected completions %0d and %0d out of verdict order", a, b);
+    if (job_cpl_behind_rejects == 0) $fatal(1, "no job completion waited behind rejected completions");
+    if (rej_cpl_behind == 0) $fatal(1, "no rejected completion was passed by a job's write");
+  endtask
+
 
   initial begin
     enable = 1'b1;
@@ -2458,6 +2603,9 @@ module tb_cmd #(
     body_cycles = 0;
     rejected_writes = 0;
     dctl_hold = 0;
+    dctl_slow = 0;
+    fetch_quick = 0;
+    flood_on = 0;
     reset_dut();
 
     test_round_robin();
@@ -2465,6 +2613,7 @@ module tb_cmd #(
     test_fetch_verdicts();
     test_reject_order();
     test_reject_meets_job();
+    test_reject_flood();
     test_key_range();
     test_key_programs();
     test_slot_block();
