@@ -333,6 +333,24 @@ below, with the failing case that showed each one.
        one word that bxm_ksw is about to read.
      - ``unit_spad``, ``unit_regs``, ``ecc_double_relin``,
        ``ecc_single``
+   * - K6
+     - A ring that keeps posting malformed commands holds back the
+       completion of a job on another ring while bxm_dma takes or answers
+       control writes slowly. The control queue of bxm_cmd took a
+       rejected completion ahead of a job's control write, and job 0
+       ahead of job 1, so the job's completion had no fixed bound. With a
+       verdict possible in every cycle, a bounded run of the cpl harness
+       passes a job's completion after write-back by 4 writes and one
+       after an abort by 3 within 20 cycles.
+     - high
+     - The control queue takes its writes in round-robin order from the
+       rejected completions, job 0 and job 1, so a waiting write is
+       passed by at most one write of each other source. A is at most
+       11, 3 and 2, and the completion bounds are 30, 15 and 12 own
+       cycles (interface specification, section 3.5).
+     - ``make formal`` (cpl proof with a verdict possible in every
+       cycle), ``unit_cmd`` (reject flood), ``bxm_cmd_cpl_sva`` in
+       ``unit_cmd`` and every top-level case
 
 5 Items found sound
 ===================

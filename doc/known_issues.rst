@@ -100,32 +100,18 @@ Figures name the make target that measured them.
        that no read ID is reused while a burst on it is open, that a
        fetched command has its verdict within its bound, that verdicts
        are at least 6 cycles apart, and that the completion bounds of
-       the interface specification (section 3.5) hold from a rejected
-       command's verdict, a job's header response or an aborted job's
-       kill acknowledge to the completion write. The cpl proof models
+       the interface specification (section 3.5), with their fixed limits
+       on A, hold from the reject queue's take of a rejected command, a
+       job's header response or an aborted job's kill acknowledge to the
+       completion write. The cpl proof models
        bxm_cmd_job and bxm_cmd_issue by their kill and write-back
        sequence and bxm_dma by a queue that answers control writes in
        issue order, and the cmd proof models bxm_cmd_dispatch and
        bxm_cmd_job (Brixham-FHE Verification, section 6.3). No bound from
-       a kill to the end of the job's DMA traffic is proved.
-   * - A job's completion has no fixed bound behind rejected commands
-     - The control queue of bxm_cmd takes a rejected command's completion
-       ahead of a job's control write, and job 0's write ahead of job 1's
-       (Brixham-FHE Units, section 7.1). The completion bounds therefore
-       grow by two own cycles for every write that passes (A in the
-       interface specification, section 3.5). The design sets no limit on
-       A for a job's completion, so rejected commands that keep arriving
-       while bxm_dma takes or answers control writes slowly can hold it
-       back.
-       An earlier form of the cpl harness, with a verdict possible in
-       every cycle, bxm_dma taking each control write within 2 cycles and
-       answering within 3, found a kill-acknowledged job whose completion
-       was still not issued 20 cycles later, passed by rejected
-       completions. Whether A has a limit with verdicts 6 cycles apart,
-       as the fetch guarantees, has not been checked. At the memory
-       model's 200-cycle latency a command fetch takes longer than the
-       control queue needs per write, so the measured detection-to-
-       completion times stay far inside 20,000 cycles.
+       a kill to the end of the job's DMA traffic is proved, and the
+       rules that the interface specification gives at the ports for a
+       job's completion are derived from the proved count and the
+       structure of bxm_dma, not proved.
    * - Per-landing CI time above its aim
      - ``.ci/run`` is meant to take about half an hour on 8 cores and at
        most about 60 CPU-minutes, so that a two-core machine finishes well
@@ -154,19 +140,6 @@ Figures name the make target that measured them.
        ``mal_class_ops``, ``watchdog_expiry``, ``barrier_both_busy``,
        ``reset_write_back`` and ``soft_reset_write_back`` on the small
        build and by a directed step of ``unit_ksw``.
-   * - Rejected completion passed by another write not reached in simulation
-     - The cover point ``c_reject_cpl_behind`` of ``bxm_cmd_cpl_sva`` (a
-       rejected command's completion passed by a control write taken
-       after its verdict) was reached neither by a ``make unit T=cmd
-       BUILD=small`` run nor by the small-build cases
-       malformed_behind_long_job, mal_bus_write_slverr and
-       abort_key_slverr, so ``cover_bxm_cmd_cpl_sva`` is listed as a
-       known failure of ``make coverage``, which has not been run with
-       the checker bound in every case. A rejected completion is passed
-       only while the control queue of bxm_cmd stays full for longer than
-       the 6 cycles between verdicts, which needs bxm_dma to hold back
-       control writes. The cpl proof reaches the same event
-       (c_reject_behind) and proves the bound for it.
    * - Oversized programs only reachable in the unit bench
      - The slot load limits the size of B to L + 2, so no loaded slot yields a
        program larger than the scratchpad, and the limb-count rule for

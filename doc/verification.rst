@@ -861,6 +861,18 @@ listed below.
      - a rejected completion and a job's control write offered in the
        same cycle, both completions correct
      - existing
+   * - unit_cmd_reject_flood
+     - unit_cmd
+     - malformed commands on two rings, fetched one cycle after each
+       request, while bxm_dma takes one control write in eight, answers
+       each after 20 to 120 cycles and holds all of them for 120 of every
+       160 cycles, and eight one-limb jobs write back. Rejected
+       completions leave in verdict order, at most 8 control writes are
+       issued between a job's header and its completion and at most 5
+       rejected completions after the header's response, a job's
+       completion waits behind a rejected one, and a rejected completion
+       is passed by a job's write
+     - existing
    * - unit_ntt
      -
      - forward and inverse NTT against the reference model at every N
@@ -1992,10 +2004,6 @@ pool checker). They count under ``--coverage``, which has not been run
 with them. The completion checker adds c_reject_cpl_behind (a rejected
 completion passed by another write) and c_kill_cpl (an aborted job's
 completion). In the coverage data of one ``make unit T=cmd BUILD=small``
-run, c_kill_cpl was reached 20 times and c_reject_cpl_behind not at all,
-so no rejected completion with A above 0 has been checked in
-simulation. With the checker bound in the top-level testbench, the
-small-build cases malformed_behind_long_job, mal_bus_write_slverr and
-abort_key_slverr passed, and c_kill_cpl was reached once in each of the
-last two. The other top-level cases have not been run with it.
+run, c_kill_cpl was reached 20 times and c_reject_cpl_behind 15 times,
+all of the latter in the reject flood.
 

@@ -921,9 +921,9 @@ module bxm_formal_cpl #(
 
       // Writes taken since the header: those behind it in the tracker while
       // it waits, then at most the queue and A
-      reg [2:0] header_index;
-      reg       header_tracked;
-      integer   hi;
+      reg     [2:0] header_index;
+      reg           header_tracked;
+      integer       hi;
 
       always @(*) begin
         header_index   = 3'd0;

@@ -249,7 +249,7 @@ module bxm_cmd_cpl_sva #(
 
     // Control writes issued to bxm_dma between the header and the completion
     logic taken_watch;
-    int   taken;
+    int taken;
     wire  header_issue = issue && !dctl_head_free && dctl_head_job == j && dctl_head_cls == `BXM_WCLS_HDR;
 
     always_ff @(posedge clk) begin

@@ -64,26 +64,29 @@ module bxm_cmd_ctl (
   // waiting write is passed by at most one write of each other source.
   localparam [2:0] SRC_REJECT = 3'b001, SRC_JOB0 = 3'b010, SRC_JOB1 = 3'b100;
 
-  reg  [   2:0] turn_reg;
-  reg  [   2:0] grant;
-  wire [   2:0] request = {job_push_valid, reject_push_valid};
-  wire          push_ready;
+  reg  [2:0] turn_reg;
+  reg  [2:0] grant;
+  wire [2:0] request = {job_push_valid, reject_push_valid};
+  wire       push_ready;
 
   always @(*) begin
     case (turn_reg)
-      SRC_JOB0:
-      grant = request[1] ? SRC_JOB0 : request[2] ? SRC_JOB1 : request[0] ? SRC_REJECT : 3'b000;
-      SRC_JOB1:
-      grant = request[2] ? SRC_JOB1 : request[0] ? SRC_REJECT : request[1] ? SRC_JOB0 : 3'b000;
-      default:
-      grant = request[0] ? SRC_REJECT : request[1] ? SRC_JOB0 : request[2] ? SRC_JOB1 : 3'b000;
+      SRC_JOB0: begin
+        grant = request[1] ? SRC_JOB0 : request[2] ? SRC_JOB1 : request[0] ? SRC_REJECT : 3'b000;
+      end
+      SRC_JOB1: begin
+        grant = request[2] ? SRC_JOB1 : request[0] ? SRC_REJECT : request[1] ? SRC_JOB0 : 3'b000;
+      end
+      default: begin
+        grant = request[0] ? SRC_REJECT : request[1] ? SRC_JOB0 : request[2] ? SRC_JOB1 : 3'b000;
+      end
     endcase
   end
 
-  wire          push_valid = (request != 3'b000);
-  wire          push = push_valid && push_ready;
-  wire          push_free = grant[0];
-  wire          job_pick = grant[2];
+  wire push_valid = (request != 3'b000);
+  wire push = push_valid && push_ready;
+  wire push_free = grant[0];
+  wire job_pick = grant[2];
   wire [DW-1:0] push_uop = ({DW{grant[0]}} & reject_push_uop) |
       ({DW{grant[1]}} & job_push_uop[0+:DW]) | ({DW{grant[2]}} & job_push_uop[DW+:DW]);
   wire [   1:0] push_cls = ({2{grant[0]}} & `BXM_WCLS_CPL) |
