@@ -346,8 +346,10 @@ below, with the failing case that showed each one.
      - The control queue takes its writes in round-robin order from the
        rejected completions, job 0 and job 1, so a waiting write is
        passed by at most one write of each other source. A is at most
-       11, 3 and 2, and the completion bounds are 30, 15 and 12 own
-       cycles (interface specification, section 3.5).
+       11 for a rejected completion, 2 for a result header, 3 for a
+       job's completion after write-back and 2 after an abort, and the
+       bounds are 30, 12, 15 and 12 own cycles (interface
+       specification, section 3.5).
      - ``make formal`` (cpl proof with a verdict possible in every
        cycle), ``unit_cmd`` (reject flood), ``bxm_cmd_cpl_sva`` in
        ``unit_cmd`` and every top-level case

@@ -291,6 +291,9 @@ Rejected command completion     30 own cycles      from the cycle in which the r
                                                    takes the verdict of a rejected command to
                                                    the issue of its completion write to
                                                    bxm_dma
+Job result header after body    12 own cycles      from the write response of the job's last
+                                                   body write to the issue of its result
+                                                   header write
 Job completion after write-back 15 own cycles      from the write response of the result
                                                    header to the issue of the completion write
 Job completion after abort      12 own cycles      from the kill acknowledge of an aborted job
@@ -307,7 +310,7 @@ the request to be taken and for its answer. A rejected command is then
 held only by the completion writes ahead of it, within the 20,000-cycle
 bound above.
 
-The three completion bounds count own cycles, which include the cycles
+The bounds on control writes count own cycles, which include the cycles
 of both events and leave out the cycles in which the control write queue
 of bxm_cmd waits. These are the cycles in which an offered control write
 is not taken by bxm_dma, those in which four control writes are tracked,
@@ -318,7 +321,7 @@ kill is sent only after the previous kill has been acknowledged, and
 bxm_dma acknowledges a kill once none of the job's transactions is
 outstanding (Brixham-FHE Units, section 5.6). A is the number of other
 control writes taken into the queue after the event and before the
-completion itself.
+write itself.
 
 The control queue takes its writes from three sources in round-robin
 order: the completions of rejected commands, job 0 and job 1. A source
@@ -329,14 +332,16 @@ rejected completions are offered in ring order. The order rules of
 section 3.4 are kept.
 
 A write is offered in the cycle after it reaches the head of the queue,
-so each write that leaves ahead of a completion costs at most two own
-cycles and a write of a killed job one. The queue holds two writes,
-which account for four cycles, and the completion's own offer and issue
-take two more. A rejected command needs at most two cycles to pass the
-reject queue, a job's completion after write-back three cycles for the
+so each write that leaves ahead of another costs at most two own cycles
+and a write of a killed job one. The queue holds two writes, which
+account for four cycles, and the write's own offer and issue take two
+more. A rejected command needs at most two cycles to pass the reject
+queue, a result header two cycles to start after the last body
+response, a job's completion after write-back three cycles for the
 header's settling time, and a job's completion after an abort two cycles
-to start. The bases are therefore 8, 9 and 8 own cycles, and each bound
-in the table adds two cycles for every write that A allows.
+to start. The bases are therefore 8, 8, 9 and 8 own cycles in the order
+of the table, and each bound adds two cycles for every write that A
+allows.
 
 A is limited as follows:
 
@@ -346,12 +351,17 @@ A is limited as follows:
   completions, and its own, can be preceded by one write of each job.
   The reject queue holds four commands, so u is at most 3 and A at most
   11.
+* A job's result header is offered two cycles after the write response
+  of its last body write. At most one write is taken in the cycle
+  between, and its source then goes behind the header, so A is at most
+  2.
 * A job's completion after write-back is offered three cycles after the
   header's write response. At most two writes are taken in the two
   cycles between, and the source of the later one then goes behind the
   completion, so A is at most 3.
 * A job's completion after an abort is offered two cycles after the
-  kill acknowledge, and by the same rule A is at most 2.
+  kill acknowledge, and by the same rule as for the header A is at most
+  2.
 
 The reject queue holds a command from its verdict until the write
 response of its completion. A verdict that finds the queue full waits in

@@ -101,9 +101,11 @@ Figures name the make target that measured them.
        fetched command has its verdict within its bound, that verdicts
        are at least 6 cycles apart, and that the completion bounds of
        the interface specification (section 3.5), with their fixed limits
-       on A, hold from the reject queue's take of a rejected command, a
-       job's header response or an aborted job's kill acknowledge to the
-       completion write. The cpl proof models
+       on A, hold from the reject queue's take of a rejected command to
+       its completion write, from a job's last body response to its
+       result header write, and from a job's header response or an
+       aborted job's kill acknowledge to its completion write. The cpl
+       proof models
        bxm_cmd_job and bxm_cmd_issue by their kill and write-back
        sequence and bxm_dma by a queue that answers control writes in
        issue order, and the cmd proof models bxm_cmd_dispatch and

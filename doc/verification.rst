@@ -1746,18 +1746,18 @@ non-zero when any proof fails.
 The proofs are listed below with their model sizes. The CPU times are
 the process times that SymbiYosys reports for all tasks of each proof,
 measured by ``make formal`` on the shared machine, where the four
-proofs took 8 s to 40 s of wall-clock time side by side.
+proofs took 6 s to 35 s of wall-clock time side by side.
 
 ========= ================================== ================================ ================ ===== ===============
 Proof     Design under proof                 Model size                       Engine           Depth CPU time
 ========= ================================== ================================ ================ ===== ===============
-cmd       bxm_cmd_fetch, bxm_cmd_decode,     four rings of 4, 2, 1 and 4      smtbmc yices     4     64 s
+cmd       bxm_cmd_fetch, bxm_cmd_decode,     four rings of 4, 2, 1 and 4      smtbmc yices     4     75 s
           bxm_cmd_check, bxm_cmd_reject,     entries, AXI_DW 256, reject
           bxm_cmd_queue, bxm_cmd_ctl         queue DEPTH 2, two job indices
 dma       bxm_dma_pool, beat RAM cut         IDS 4, SHARE 2, FLOOR 1, bursts  smtbmc yices     4     21 s
                                              of 1 to 16 beats, two jobs
-spad      bxm_spad_arb                       NREQ 8, LANES 2                  abc pdr          none  6 s
-cpl       bxm_cmd_reject, bxm_cmd_ctl with   reject queue DEPTH 4, two jobs   smtbmc yices     4     33 s
+spad      bxm_spad_arb                       NREQ 8, LANES 2                  abc pdr          none  7 s
+cpl       bxm_cmd_reject, bxm_cmd_ctl with   reject queue DEPTH 4, two jobs   smtbmc yices     4     36 s
           bxm_cmd_queue, two bxm_cmd_wb      of one limb, a verdict possible
                                              in every cycle
 ========= ================================== ================================ ================ ===== ===============
@@ -1797,6 +1797,11 @@ a_reject_cpl_bound           cpl   a rejected command's completion write is issu
 a_reject_ahead               cpl   a rejected command has A of at most 11           a_reject_ahead
 a_reject_cpl_fixed           cpl   its completion write is issued within 30 own     a_reject_cpl_fixed
                                    cycles of the take
+a_body_hdr_bound             cpl   a job's result header write is issued within     a_body_hdr_bound
+                                   8 + 2A own cycles of its last body response
+a_body_ahead                 cpl   the result header has A of at most 2             a_body_ahead
+a_body_hdr_fixed             cpl   it is issued within 12 own cycles of the last    a_body_hdr_fixed
+                                   body response
 a_header_cpl_bound           cpl   a job's completion write is issued within        a_header_cpl_bound
                                    9 + 2A own cycles of the header's write response
 a_header_ahead               cpl   a job's completion after write-back has A of at  a_header_ahead
@@ -1925,10 +1930,11 @@ them before the verdict. a_verdict_gap is proved at AXI_DW 256, where a
 command takes two fetch beats, and its bound of 6 cycles allows for the
 single beat of the large build.
 
-The cpl proof checks the completion bounds of the interface
+The cpl proof checks the control-write bounds of the interface
 specification (section 3.5), from the reject queue's take of a rejected
-command, from a job's header response and from an aborted job's kill
-acknowledge to the issue of the completion write. Verdicts may come in
+command, from a job's last body response to the issue of its result
+header, and from a job's header response or an aborted job's kill
+acknowledge to the issue of its completion write. Verdicts may come in
 every cycle, which is harder than the 6 cycles between verdicts that the
 fetch guarantees. Each watch holds a credit that starts at
 the base of its bound less one, loses one in each own cycle and gains
@@ -1944,25 +1950,28 @@ still need from where it stands. These are two for each write ahead of
 it in the control queue, one less once the head has been seen, and the
 header's settling cycles or the start cycle of an aborted job. A second
 counter of own cycles equals the base plus 2A less the credit, which
-turns the bounds into the fixed numbers.
+turns the bounds into the fixed numbers. The result header's watch
+starts at the body response that brings the answered count of the
+write-back to its total.
 
 The limits on A rest on the turn register of bxm_cmd_ctl. While a
 completion waits, the helpers bound A plus the sources that the turn
 still asks before its own. For a rejected command each unsent
-completion ahead of it counts three. For a job's completion the helpers
-also follow the two settling cycles, or the start cycle after an abort,
-in which a write may be taken before the completion is offered. The
+completion ahead of it counts three. For a job's result header or completion
+the helpers also follow the cycles in which a write may be taken before
+it is offered: the cycle after the last body response, the two settling
+cycles of the header, or the start cycle after an abort. The
 count of writes issued after a job's header equals the writes tracked
 behind the header until its response, and after it stays within the
 queue count plus the A still allowed.
 
-With the header base lowered to 8, the kill base to 7 or the reject base
-to 7 the proof still passes, so these bounds carry at least one cycle of
+With the header base lowered to 8, or the body, kill or reject base to
+7, the proof still passes, so these bounds carry at least one cycle of
 margin. With the header base at 7, A limits of 10, 2 or 1, or the count
 after the header at 7, a helper is no longer inductive, which leaves
-those cases undecided. The cover task reaches A of 3 for a job's
-completion after write-back and 2 after an abort, so those two limits
-are exact. With the control queue of the earlier fixed priority, a
+those cases undecided. The cover task reaches A of 2 for a result
+header, 3 for a job's completion after write-back and 2 after an abort,
+so those three limits are exact. With the control queue of the earlier fixed priority, a
 bounded run of the same harness breaks both limits within 20 cycles. The harness models bxm_cmd_job and
 bxm_cmd_issue by their kill and write-back sequence, uses one limb for
 the body, and does not drive the software reset. The bound from a kill
@@ -1994,6 +2003,7 @@ c_reject_behind    cpl   completion write of the watched rejected command with
 c_header_response  cpl   write response of a job's result header
 c_kill_behind      cpl   completion write of an aborted job with another write
                          taken into the queue ahead of it
+c_body_most        cpl   result header write of a job with A of 2
 c_header_most      cpl   completion write of a job after write-back with A of 3
 c_kill_most        cpl   completion write of an aborted job with A of 2
 ================== ===== ======================================================

@@ -10,9 +10,11 @@ module bxm_formal_cpl #(
     parameter REJECT_BASE = 8,
     parameter HEADER_BASE = 9,
     parameter KILL_BASE   = 8,
+    parameter BODY_BASE   = 8,
     parameter REJECT_A    = 11,
     parameter HEADER_A    = 3,
     parameter KILL_A      = 2,
+    parameter BODY_A      = 2,
     parameter HEADER_AW   = 8
 ) (
     input wire                   clk,
@@ -39,6 +41,8 @@ module bxm_formal_cpl #(
   localparam AW = `BXM_ADDR_W;
   localparam ADDR_LSB = 14;
   localparam [2:0] M_IDLE = 3'd0, M_RUN = 3'd1, M_WB = 3'd2, M_KILL = 3'd3, M_CPL = 3'd4;
+  localparam [3:0] WB_IDLE = 4'd0, WB_ZHDR = 4'd1, WB_ZWAIT = 4'd2, WB_BODY = 4'd3, WB_BWAIT = 4'd4,
+      WB_HDR = 4'd5, WB_HWAIT = 4'd6, WB_HSETTLE = 4'd7, WB_CPL = 4'd8, WB_CWAIT = 4'd9;
 
   // ==========================================================================
   // Reset in the first cycle
@@ -486,6 +490,7 @@ module bxm_formal_cpl #(
 
   wire [1:0] job_cpl;
   wire [1:0] header_late;
+  wire [1:0] body_late;
   wire [1:0] kill_late;
   wire [1:0] header_start;
   wire [1:0] kill_done_cpl;
@@ -494,9 +499,13 @@ module bxm_formal_cpl #(
     for (g = 0; g < 2; g = g + 1) begin : g_watch
       wire header_in = done_valid && (done_job == g) && (done_cls == `BXM_WCLS_HDR);
       wire kill_in = g_job[g].kill_done;
-      wire own_push = job_push_valid[g] && job_push_ready[g] && (job_push_cls[g*2+:2] == `BXM_WCLS_CPL);
+      wire body_in = body_answer[g] && (g_job[g].u_wb.state_reg == WB_BWAIT) &&
+          (g_job[g].u_wb.answered_reg + 5'd1 == g_job[g].u_wb.lp_total) && (mode_reg[g] == M_WB) && !g_job[g].fail;
       reg header_watch_reg;
       reg kill_watch_reg;
+      reg body_watch_reg;
+      wire [1:0] own_cls = body_watch_reg ? `BXM_WCLS_HDR : `BXM_WCLS_CPL;
+      wire own_push = job_push_valid[g] && job_push_ready[g] && (job_push_cls[g*2+:2] == own_cls);
       reg pushed_reg;
       reg passed_reg;
       reg [3:0] ahead_reg;
@@ -506,6 +515,7 @@ module bxm_formal_cpl #(
 
       assign job_cpl[g] = dctl_issue && !head_free && (head_job == g) && (head_cls == `BXM_WCLS_CPL);
       assign header_late[g] = header_watch_reg && (credit_reg == 8'd0);
+      assign body_late[g] = body_watch_reg && (credit_reg == 8'd0);
       assign kill_late[g] = kill_watch_reg && (credit_reg == 8'd0);
       assign header_start[g] = header_in;
       assign kill_done_cpl[g] = kill_watch_reg && job_cpl[g] && passed_reg;
@@ -535,18 +545,23 @@ module bxm_formal_cpl #(
         if (rst) begin
           header_watch_reg <= 1'b0;
           kill_watch_reg   <= 1'b0;
+          body_watch_reg   <= 1'b0;
         end else begin
-          if (header_in || kill_in) begin
+          if (header_in || kill_in || body_in) begin
             header_watch_reg <= header_in && (mode_reg[g] == M_WB) && !g_job[g].fail;
-            kill_watch_reg   <= kill_in;
-            pushed_reg       <= 1'b0;
-            passed_reg       <= 1'b0;
-            ahead_reg        <= 4'd0;
-            credit_reg       <= header_in ? HEADER_BASE - 1 : KILL_BASE - 1;
-            own_reg          <= 8'd1;
+            kill_watch_reg <= kill_in;
+            body_watch_reg <= body_in;
+            pushed_reg <= 1'b0;
+            passed_reg <= 1'b0;
+            ahead_reg <= 4'd0;
+            credit_reg <= header_in ? HEADER_BASE - 1 : body_in ? BODY_BASE - 1 : KILL_BASE - 1;
+            own_reg <= 8'd1;
           end else begin
             if (job_cpl[g] || g_job[g].fail) begin
               header_watch_reg <= 1'b0;
+            end
+            if (header_issue || g_job[g].fail) begin
+              body_watch_reg <= 1'b0;
             end
             if (job_cpl[g]) begin
               kill_watch_reg <= 1'b0;
@@ -588,6 +603,9 @@ module bxm_formal_cpl #(
   a_kill_cpl_bound :
   assert property (@(posedge clk) rst || (kill_late == 2'b00));
 
+  a_body_hdr_bound :
+  assert property (@(posedge clk) rst || (body_late == 2'b00));
+
   generate
     for (g = 0; g < 2; g = g + 1) begin : g_prop
       a_header_ahead :
@@ -596,6 +614,13 @@ module bxm_formal_cpl #(
       a_header_cpl_fixed :
       assert property (@(posedge clk) rst || !g_watch[g].header_watch_reg ||
           (g_watch[g].own_reg < HEADER_BASE + 2 * HEADER_A));
+
+      a_body_ahead :
+      assert property (@(posedge clk) rst || !g_watch[g].body_watch_reg || (g_watch[g].ahead_reg <= BODY_A));
+
+      a_body_hdr_fixed :
+      assert property (@(posedge clk) rst || !g_watch[g].body_watch_reg ||
+          (g_watch[g].own_reg < BODY_BASE + 2 * BODY_A));
 
       a_kill_ahead :
       assert property (@(posedge clk) rst || !g_watch[g].kill_watch_reg || (g_watch[g].ahead_reg <= KILL_A));
@@ -615,8 +640,6 @@ module bxm_formal_cpl #(
   // ==========================================================================
   // Each watch keeps a credit above the own cycles its completion can still
   // need, and the models of bxm_dma and of the jobs agree with the queue.
-  localparam [3:0] WB_IDLE = 4'd0, WB_ZHDR = 4'd1, WB_ZWAIT = 4'd2, WB_BODY = 4'd3, WB_BWAIT = 4'd4,
-      WB_HDR = 4'd5, WB_HWAIT = 4'd6, WB_HSETTLE = 4'd7, WB_CPL = 4'd8, WB_CWAIT = 4'd9;
 
   wire [1:0] pending_count = u_ctl.u_q_dctl.count_reg;
   wire       pending_rd = u_ctl.u_q_dctl.rd_ptr_reg;
@@ -695,6 +718,8 @@ module bxm_formal_cpl #(
   reg     [2:0] own_pending        [0:1];
   reg           own_cpl_pending    [0:1];
   reg           own_cpl_place      [0:1];
+  reg           own_hdr_pending    [0:1];
+  reg           own_place          [0:1];
   reg           own_wrong_class    [0:1];
   reg     [1:0] own_class          [0:1];
   reg     [1:0] mark_pending;
@@ -731,6 +756,8 @@ module bxm_formal_cpl #(
       own_pending[oj] = 3'd0;
       own_cpl_pending[oj] = 1'b0;
       own_cpl_place[oj] = 1'b0;
+      own_hdr_pending[oj] = 1'b0;
+      own_place[oj] = 1'b0;
       own_wrong_class[oj] = 1'b0;
       own_class[oj]       = (wb_state[oj] == WB_ZWAIT) ? `BXM_WCLS_ZHDR :
           (wb_state[oj] == WB_HWAIT) ? `BXM_WCLS_HDR : `BXM_WCLS_CPL;
@@ -739,6 +766,10 @@ module bxm_formal_cpl #(
           own_count[oj]       = own_count[oj] + 3'd1;
           own_pending[oj]     = own_pending[oj] + 3'd1;
           own_wrong_class[oj] = own_wrong_class[oj] || (pending_cls[oi] != own_class[oj]);
+          own_place[oj]       = (oi[0] != pending_rd);
+          if (pending_cls[oi] == `BXM_WCLS_HDR) begin
+            own_hdr_pending[oj] = 1'b1;
+          end
           if (pending_cls[oi] == `BXM_WCLS_CPL) begin
             own_cpl_pending[oj] = 1'b1;
             own_cpl_place[oj]   = (oi[0] != pending_rd);
@@ -826,9 +857,11 @@ module bxm_formal_cpl #(
       wire done = g_job[g].u_wb.finished_reg;
       wire released = g_job[g].u_wb.released_reg;
       wire pulse_here = kill_valid_reg && (kill_job_reg == g);
-      wire [4:0] left_own = own_cpl_place[g] ? left_queued_back : left_queued_head;
+      wire [4:0] left_own = own_place[g] ? left_queued_back : left_queued_head;
       wire [4:0] left = ((state == WB_HSETTLE) ? {3'd0, wb_settle[g]} + left_unqueued :
-          (state == WB_CPL) ? left_unqueued : (state == WB_CWAIT) ? left_own : 5'd1 + left_unqueued);
+          ((state == WB_CPL) || (state == WB_HDR)) ? left_unqueued :
+          ((state == WB_CWAIT) || (state == WB_HWAIT)) ? left_own : 5'd1 + left_unqueued);
+      wire any_watch = g_watch[g].header_watch_reg || g_watch[g].kill_watch_reg || g_watch[g].body_watch_reg;
 
       a_state_mode :
       assert property (@(posedge clk) rst || ((mode <= M_CPL) && (killing_reg[g] == (mode == M_KILL)) &&
@@ -878,7 +911,13 @@ module bxm_formal_cpl #(
           (own_pending[g] == 3'd0) || own_cpl_pending[g]);
 
       a_state_watch :
-      assert property (@(posedge clk) rst || !(g_watch[g].header_watch_reg && g_watch[g].kill_watch_reg));
+      assert property (@(posedge clk) rst || ({2'd0, g_watch[g].header_watch_reg} + {2'd0, g_watch[g].kill_watch_reg} +
+          {2'd0, g_watch[g].body_watch_reg} <= 3'd1));
+
+      a_state_body_watch :
+      assert property (@(posedge clk) rst || !g_watch[g].body_watch_reg || ((mode == M_WB) && !released &&
+          (((state == WB_BWAIT) && (g_job[g].u_wb.answered_reg == g_job[g].u_wb.lp_total)) || (state == WB_HDR) ||
+           ((state == WB_HWAIT) && own_hdr_pending[g]))));
 
       a_state_header_watch :
       assert property (@(posedge clk) rst || !g_watch[g].header_watch_reg || ((mode == M_WB) &&
@@ -889,21 +928,20 @@ module bxm_formal_cpl #(
           ((idle && cpl_start_reg[g]) || (state == WB_CPL) || ((state == WB_CWAIT) && own_cpl_pending[g]))));
 
       a_state_pushed :
-      assert property (@(posedge clk) rst || !(g_watch[g].header_watch_reg || g_watch[g].kill_watch_reg) ||
-          (g_watch[g].pushed_reg == (state == WB_CWAIT)));
+      assert property (@(posedge clk) rst || !any_watch ||
+          (g_watch[g].pushed_reg == ((state == WB_CWAIT) || (state == WB_HWAIT))));
 
       a_state_credit :
-      assert property (@(posedge clk) rst || !(g_watch[g].header_watch_reg || g_watch[g].kill_watch_reg) ||
-          ({3'd0, g_watch[g].credit_reg} > {6'd0, left}));
+      assert property (@(posedge clk) rst || !any_watch || ({3'd0, g_watch[g].credit_reg} > {6'd0, left}));
 
       // Own cycles against the credit
-      wire [7:0] base = g_watch[g].header_watch_reg ? HEADER_BASE : KILL_BASE;
+      wire [7:0] base = g_watch[g].header_watch_reg ? HEADER_BASE : g_watch[g].body_watch_reg ? BODY_BASE : KILL_BASE;
       wire [3:0] ahead = g_watch[g].ahead_reg;
       wire [1:0] before_own = sources_before(turn_index, g + 1);
       wire [4:0] ahead_turn = {1'b0, ahead} + {3'd0, before_own};
 
       a_state_own :
-      assert property (@(posedge clk) rst || !(g_watch[g].header_watch_reg || g_watch[g].kill_watch_reg) ||
+      assert property (@(posedge clk) rst || !any_watch ||
           ({1'b0, g_watch[g].own_reg} + {1'b0, g_watch[g].credit_reg} == {1'b0, base} + 2 * {5'd0, ahead}));
 
       // A job's completion is offered after the header's settling cycles or
@@ -914,6 +952,10 @@ module bxm_formal_cpl #(
           (((state != WB_HSETTLE) || (wb_settle[g] != 2'd2) || (ahead == 4'd0)) &&
            ((state != WB_HSETTLE) || (wb_settle[g] != 2'd1) || ((ahead <= 4'd1) && (ahead_turn <= 5'd2))) &&
            ((state != WB_CPL) || (ahead_turn <= HEADER_A))));
+
+      a_state_body_turn :
+      assert property (@(posedge clk) rst || !g_watch[g].body_watch_reg || g_watch[g].pushed_reg ||
+          (((state != WB_BWAIT) || (ahead == 4'd0)) && ((state != WB_HDR) || (ahead_turn <= BODY_A))));
 
       a_state_kill_turn :
       assert property (@(posedge clk) rst || !g_watch[g].kill_watch_reg || g_watch[g].pushed_reg ||
@@ -999,6 +1041,10 @@ module bxm_formal_cpl #(
 
   c_header_most :
   cover property (@(posedge clk) !rst && g_watch[0].header_watch_reg && job_cpl[0] && (g_watch[0].ahead_reg == HEADER_A));
+
+  c_body_most :
+  cover property (@(posedge clk) !rst && g_watch[1].body_watch_reg && g_watch[1].header_issue &&
+      (g_watch[1].ahead_reg == BODY_A));
 
   c_kill_most :
   cover property (@(posedge clk) !rst && g_watch[1].kill_watch_reg && job_cpl[1] && (g_watch[1].ahead_reg == KILL_A));

@@ -11,9 +11,11 @@ module bxm_cmd_cpl_sva #(
     parameter int REJECT_BASE = 8,
     parameter int HEADER_BASE = 9,
     parameter int KILL_BASE   = 8,
+    parameter int BODY_BASE   = 8,
     parameter int REJECT_A    = 11,
     parameter int HEADER_A    = 3,
     parameter int KILL_A      = 2,
+    parameter int BODY_A      = 2,
     parameter int HEADER_AW   = 8
 ) (
     input logic       clk,
@@ -39,6 +41,8 @@ module bxm_cmd_cpl_sva #(
     input logic       kill_job,
     input logic [1:0] job_killing,
     input logic [1:0] kill_done,
+    input logic [1:0] body_done,
+    input logic [1:0] body_last,
     input logic [2:0] reject_wr,
     input logic [2:0] reject_sent,
     input logic [2:0] reject_issue,
@@ -267,6 +271,32 @@ module bxm_cmd_cpl_sva #(
 
     a_header_taken :
     assert property (taken_watch |-> taken <= HEADER_AW);
+
+    // Result header, from the write response of the last body write
+    logic   body_watch;
+    watch_t b;
+    wire    hdr_push = job_push[j] && ctl_push_cls[j] == `BXM_WCLS_HDR;
+
+    always_ff @(posedge clk) begin
+      if (rst || srst_req) begin
+        body_watch <= 1'b0;
+      end else if (body_done[j] && body_last[j] && !job_killing[j]) begin
+        body_watch <= 1'b1;
+        b = '{own: 1, ahead: 0, pushed: 1'b0};
+      end else begin
+        if (header_issue || job_killing[j]) body_watch <= 1'b0;
+        if (!dma_wait) b.own++;
+        if (hdr_push) b.pushed = 1'b1;
+        else if (any_push && !b.pushed) b.ahead++;
+      end
+    end
+
+    a_body_hdr_bound :
+    assert property (body_watch |-> b.own < BODY_BASE + 2 * b.ahead);
+    a_body_ahead :
+    assert property (body_watch |-> b.ahead <= BODY_A);
+    a_body_hdr_fixed :
+    assert property (body_watch |-> b.own < BODY_BASE + 2 * BODY_A);
   end
 
   c_reject_cpl_behind :
@@ -278,17 +308,23 @@ endmodule
 
 bind bxm_cmd bxm_cmd_cpl_sva u_cpl_sva (
     .*,
-    .reject_wr   (u_reject.wr_ptr_reg),
-    .reject_sent (u_reject.sent_ptr_reg),
+    .body_last({
+      (g_job[1].u_job.u_wb.state_reg == 4'd4) &&
+          (g_job[1].u_job.u_wb.answered_reg + 5'd1 == g_job[1].u_job.u_wb.lp_total),
+      (g_job[0].u_job.u_wb.state_reg == 4'd4) &&
+          (g_job[0].u_job.u_wb.answered_reg + 5'd1 == g_job[0].u_job.u_wb.lp_total)
+    }),
+    .reject_wr(u_reject.wr_ptr_reg),
+    .reject_sent(u_reject.sent_ptr_reg),
     .reject_issue(u_reject.issue_ptr_reg),
-    .reject_rd   (u_reject.rd_ptr_reg),
-    .pend_count  (u_ctl.u_q_dctl.count_reg),
-    .pend_rd     (u_ctl.u_q_dctl.rd_ptr_reg),
-    .pend_free   (u_ctl.u_q_dctl.free_reg),
-    .track_count (u_ctl.u_q_dctl.t_count_reg),
-    .track_dead  (u_ctl.u_q_dctl.t_dead_reg),
-    .track_free  (u_ctl.u_q_dctl.t_free_reg),
-    .track_job   (u_ctl.u_q_dctl.t_job_reg)
+    .reject_rd(u_reject.rd_ptr_reg),
+    .pend_count(u_ctl.u_q_dctl.count_reg),
+    .pend_rd(u_ctl.u_q_dctl.rd_ptr_reg),
+    .pend_free(u_ctl.u_q_dctl.free_reg),
+    .track_count(u_ctl.u_q_dctl.t_count_reg),
+    .track_dead(u_ctl.u_q_dctl.t_dead_reg),
+    .track_free(u_ctl.u_q_dctl.t_free_reg),
+    .track_job(u_ctl.u_q_dctl.t_job_reg)
 );
 
 // ============================================================================
