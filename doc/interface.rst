@@ -328,7 +328,7 @@ order: the completions of rejected commands, job 0 and job 1. A source
 that has just had a write taken goes last, so a write that is offered is
 passed by at most one write of each other source. A job offers one
 control write at a time and waits for its response before the next, and
-rejected completions are offered in ring order. The order rules of
+rejected completions are offered in verdict order. The order rules of
 section 3.4 are kept.
 
 A write is offered in the cycle after it reaches the head of the queue,
