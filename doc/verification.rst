@@ -2015,5 +2015,10 @@ with them. The completion checker adds c_reject_cpl_behind (a rejected
 completion passed by another write) and c_kill_cpl (an aborted job's
 completion). In the coverage data of one ``make unit T=cmd BUILD=small``
 run, c_kill_cpl was reached 20 times and c_reject_cpl_behind 15 times,
-all of the latter in the reject flood.
+all of the latter in the reject flood. With the checker bound in the
+top-level testbench, the small-build cases malformed_behind_long_job,
+mal_bus_write_slverr, abort_key_slverr, stream_mix and ctmul_n8192_l4
+passed, and c_kill_cpl was reached once in each of mal_bus_write_slverr
+and abort_key_slverr and 21 times in stream_mix. The other top-level
+cases have not been run with the present checker.
 
