@@ -392,14 +392,15 @@ Completion AW after the header  128 + 8n + 32m     from t_H to the accepted AW o
 =============================== ================== ==========================================
 
 Here n is the number of other control writes and m the number of body
-write bursts whose AW is accepted after t_H and before the completion's
-AW. A wait is a cycle in which AWVALID or WVALID is high, or in which a
+write bursts whose AW is accepted after the AW of the result header and
+before that of the completion. A wait is a cycle in which AWVALID or WVALID is high, or in which a
 write burst whose AW has been accepted has no response yet. The count
 of 8 is made of three control writes that bxm_dma can take while the
 header awaits its response, two that wait in the control queue, and A.
 The allowance of 128 cycles covers the in-order retirement of up to 32
-write responses, the CRC reports of the bodies written before t_H, the
-settling time of the header and the completion's own issue. Each other
+write responses ahead of the header's, the CRC reports of the bodies
+written before it, the settling time of the header and the completion's
+own issue. Each other
 write adds at most 8 cycles and each body burst at most 32 for its
 response and CRC report.
 
