@@ -287,12 +287,16 @@ Command verdict                 7 + 2C cycles      from the cycle in which the l
                                                    (accepted or rejected)
 Verdict spacing                 at least 6 cycles  from a verdict taken by the reject queue or
                                                    by dispatch to the next verdict
-Rejected command completion     8 + 2A own cycles  from the verdict of a rejected command to
+Rejected command completion     30 own cycles      from the cycle in which the reject queue
+                                                   takes the verdict of a rejected command to
                                                    the issue of its completion write to
                                                    bxm_dma
-Job completion after write-back 9 + 2A own cycles  from the write response of the result
+Job result header after body    12 own cycles      from the write response of the job's last
+                                                   body write to the issue of its result
+                                                   header write
+Job completion after write-back 15 own cycles      from the write response of the result
                                                    header to the issue of the completion write
-Job completion after abort      8 + 2A own cycles  from the kill acknowledge of an aborted job
+Job completion after abort      12 own cycles      from the kill acknowledge of an aborted job
                                                    to the issue of its completion write
 =============================== ================== ==========================================
 
@@ -306,7 +310,7 @@ the request to be taken and for its answer. A rejected command is then
 held only by the completion writes ahead of it, within the 20,000-cycle
 bound above.
 
-The three completion bounds count own cycles, which include the cycles
+The bounds on control writes count own cycles, which include the cycles
 of both events and leave out the cycles in which the control write queue
 of bxm_cmd waits. These are the cycles in which an offered control write
 is not taken by bxm_dma, those in which four control writes are tracked,
@@ -317,26 +321,88 @@ kill is sent only after the previous kill has been acknowledged, and
 bxm_dma acknowledges a kill once none of the job's transactions is
 outstanding (Brixham-FHE Units, section 5.6). A is the number of other
 control writes taken into the queue after the event and before the
-completion itself.
+write itself.
 
-The bounds follow from the structure of the control queue (Brixham-FHE
-Units, sections 5.4 and 7.1). A write is offered in the cycle after it
-reaches the head of the queue, so each write that leaves ahead of a
-completion costs at most two own cycles and a write of a killed job one.
-The queue holds two writes, which account for four cycles, and the
-completion's own offer and issue take two more. A rejected command needs
-at most two cycles to pass the reject queue, a job's completion after
-write-back three cycles for the header's settling time, and a job's
-completion after an abort two cycles to start. The reject queue holds
-four commands and its completions are taken ahead of a job's writes, so
-a rejected command that finds room in it has A of at most three. Its
-completion write is then issued within 14 own cycles of its verdict, or
-20 + 2C cycles of its last fetch beat with the waits of both bounds left
-out. A rejected command that waits
-for room, and a job's completion, can be passed by writes of both kinds,
-and job 0 is taken ahead of job 1. For these A has no limit of its own
-while rejected commands keep arriving (Brixham-FHE Known Issues,
-section 1).
+The control queue takes its writes from three sources in round-robin
+order: the completions of rejected commands, job 0 and job 1. A source
+that has just had a write taken goes last, so a write that is offered is
+passed by at most one write of each other source. A job offers one
+control write at a time and waits for its response before the next, and
+rejected completions are offered in verdict order. The order rules of
+section 3.4 are kept.
+
+A write is offered in the cycle after it reaches the head of the queue,
+so each write that leaves ahead of another costs at most two own cycles
+and a write of a killed job one. The queue holds two writes, which
+account for four cycles, and the write's own offer and issue take two
+more. A rejected command needs at most two cycles to pass the reject
+queue, a result header two cycles to start after the last body
+response, a job's completion after write-back three cycles for the
+header's settling time, and a job's completion after an abort two cycles
+to start. The bases are therefore 8, 8, 9 and 8 own cycles in the order
+of the table, and each bound adds two cycles for every write that A
+allows.
+
+A is limited as follows:
+
+* A rejected command has A of at most 3u + 2, where u is the number of
+  rejected commands ahead of it whose completions are not yet in the
+  control queue when the reject queue takes it. Each of these
+  completions, and its own, can be preceded by one write of each job.
+  The reject queue holds four commands, so u is at most 3 and A at most
+  11.
+* A job's result header is offered two cycles after the write response
+  of its last body write. At most one write is taken in the cycle
+  between, and its source then goes behind the header, so A is at most
+  2.
+* A job's completion after write-back is offered three cycles after the
+  header's write response. At most two writes are taken in the two
+  cycles between, and the source of the later one then goes behind the
+  completion, so A is at most 3.
+* A job's completion after an abort is offered two cycles after the
+  kill acknowledge, and by the same rule as for the header A is at most
+  2.
+
+The reject queue holds a command from its verdict until the write
+response of its completion. A verdict that finds the queue full waits in
+the check and is taken in the cycle after the oldest queued completion
+has its response, and no further command is fetched meanwhile. A
+rejected command whose verdict finds room has its completion write
+issued within 36 + 2C cycles of its last fetch beat, with the waits of
+both bounds left out.
+
+At the ports the bounds of a job that completes normally are seen as
+follows. Let t_H be the first cycle by which the write response of the
+job's result header has arrived, together with the responses of all
+write bursts whose AW was accepted before the header's. The other
+control writes are the completions of rejected commands and the headers
+and completion of the other job. The rules below hold while no software
+reset is requested, and the cycle rule also needs the other job not to
+be aborted in the interval.
+
+=============================== ================== ==========================================
+Rule                            Value              Measured
+=============================== ================== ==========================================
+Other control writes            at most 8          AW accepted after the AW of the job's
+                                                   result header and before the AW of its
+                                                   completion
+Completion AW after the header  128 + 8n + 32m     from t_H to the accepted AW of the
+                                cycles             completion, counting only cycles that
+                                                   are not waits
+=============================== ================== ==========================================
+
+Here n is the number of other control writes and m the number of body
+write bursts whose AW is accepted after the AW of the result header and
+before that of the completion. A wait is a cycle in which AWVALID or WVALID is high, or in which a
+write burst whose AW has been accepted has no response yet. The count
+of 8 is made of three control writes that bxm_dma can take while the
+header awaits its response, two that wait in the control queue, and A.
+The allowance of 128 cycles covers the in-order retirement of up to 32
+write responses ahead of the header's, the CRC reports of the bodies
+written before it, the settling time of the header and the completion's
+own issue. Each other
+write adds at most 8 cycles and each body burst at most 32 for its
+response and CRC report.
 
 The watchdog starts at the job's first compute micro-op, so a job that
 waits behind another job is not aborted for waiting. A job whose

@@ -10,7 +10,13 @@
 module bxm_cmd_cpl_sva #(
     parameter int REJECT_BASE = 8,
     parameter int HEADER_BASE = 9,
-    parameter int KILL_BASE   = 8
+    parameter int KILL_BASE   = 8,
+    parameter int BODY_BASE   = 8,
+    parameter int REJECT_A    = 11,
+    parameter int HEADER_A    = 3,
+    parameter int KILL_A      = 2,
+    parameter int BODY_A      = 2,
+    parameter int HEADER_AW   = 8
 ) (
     input logic       clk,
     input logic       rst,
@@ -35,6 +41,8 @@ module bxm_cmd_cpl_sva #(
     input logic       kill_job,
     input logic [1:0] job_killing,
     input logic [1:0] kill_done,
+    input logic [1:0] body_done,
+    input logic [1:0] body_last,
     input logic [2:0] reject_wr,
     input logic [2:0] reject_sent,
     input logic [2:0] reject_issue,
@@ -56,7 +64,6 @@ module bxm_cmd_cpl_sva #(
     int own;
     int ahead;
     bit pushed;
-    bit waited;
   } watch_t;
 
   // Control writes tracked by the queue, as its tracker keeps them: a done
@@ -167,17 +174,14 @@ module bxm_cmd_cpl_sva #(
   wire any_push = reject_push || (job_push != 2'b00);
   wire reject_cpl = issue && dctl_head_free;
 
-  // Rejected commands in verdict order
-  logic verdict_held;
+  // Rejected commands in verdict order, from the reject queue's take
   watch_t reject_q[$];
 
   always_ff @(posedge clk) begin
     if (rst) begin
-      verdict_held <= 1'b0;
       reject_q.delete();
     end else begin
       int first;
-      verdict_held <= reject_valid && !reject_ready;
       first = -1;
       foreach (reject_q[i]) begin
         if (first < 0 && !reject_q[i].pushed) first = i;
@@ -188,8 +192,8 @@ module bxm_cmd_cpl_sva #(
         else if (any_push && !reject_q[i].pushed) reject_q[i].ahead++;
       end
       if (reject_cpl && reject_q.size() != 0) void'(reject_q.pop_front());
-      if (reject_valid && !verdict_held) begin
-        reject_q.push_back('{own: 1, ahead: 0, pushed: 1'b0, waited: !reject_ready});
+      if (reject_valid && reject_ready) begin
+        reject_q.push_back('{own: 1, ahead: 0, pushed: 1'b0});
       end
     end
   end
@@ -201,10 +205,10 @@ module bxm_cmd_cpl_sva #(
   assert property (!reject_late);
   a_reject_cpl_known :
   assert property (reject_cpl |-> reject_q.size() != 0);
-  // One that found room in the reject queue is passed only by the rejected
-  // commands ahead of it
   a_reject_ahead :
-  assert property (reject_q.size() != 0 && !reject_q[0].waited |-> reject_q[0].ahead <= 3);
+  assert property (reject_q.size() != 0 |-> reject_q[0].ahead <= REJECT_A);
+  a_reject_cpl_fixed :
+  assert property (reject_q.size() != 0 |-> reject_q[0].own < REJECT_BASE + 2 * REJECT_A);
 
   // Jobs, from the header's response or the kill acknowledge
   wire [1:0] job_cpl;
@@ -224,7 +228,7 @@ module bxm_cmd_cpl_sva #(
       end else if (ctl_done_valid && ctl_done_job == j && ctl_done_cls == `BXM_WCLS_HDR || kill_done[j]) begin
         header_watch <= !kill_done[j];
         kill_watch   <= kill_done[j];
-        w = '{own: 1, ahead: 0, pushed: 1'b0, waited: 1'b0};
+        w = '{own: 1, ahead: 0, pushed: 1'b0};
       end else begin
         if (job_cpl[j] || job_killing[j]) header_watch <= 1'b0;
         if (job_cpl[j]) kill_watch <= 1'b0;
@@ -238,6 +242,61 @@ module bxm_cmd_cpl_sva #(
     assert property (header_watch |-> w.own < HEADER_BASE + 2 * w.ahead);
     a_kill_cpl_bound :
     assert property (kill_watch |-> w.own < KILL_BASE + 2 * w.ahead);
+    a_header_ahead :
+    assert property (header_watch |-> w.ahead <= HEADER_A);
+    a_kill_ahead :
+    assert property (kill_watch |-> w.ahead <= KILL_A);
+    a_header_cpl_fixed :
+    assert property (header_watch |-> w.own < HEADER_BASE + 2 * HEADER_A);
+    a_kill_cpl_fixed :
+    assert property (kill_watch |-> w.own < KILL_BASE + 2 * KILL_A);
+
+    // Control writes issued to bxm_dma between the header and the completion
+    logic taken_watch;
+    int taken;
+    wire  header_issue = issue && !dctl_head_free && dctl_head_job == j && dctl_head_cls == `BXM_WCLS_HDR;
+
+    always_ff @(posedge clk) begin
+      if (rst || srst_req) begin
+        taken_watch <= 1'b0;
+      end else if (header_issue) begin
+        taken_watch <= 1'b1;
+        taken       <= 0;
+      end else if (job_cpl[j] || job_killing[j]) begin
+        taken_watch <= 1'b0;
+      end else if (issue) begin
+        taken <= taken + 1;
+      end
+    end
+
+    a_header_taken :
+    assert property (taken_watch |-> taken <= HEADER_AW);
+
+    // Result header, from the write response of the last body write
+    logic   body_watch;
+    watch_t b;
+    wire    hdr_push = job_push[j] && ctl_push_cls[j] == `BXM_WCLS_HDR;
+
+    always_ff @(posedge clk) begin
+      if (rst || srst_req) begin
+        body_watch <= 1'b0;
+      end else if (body_done[j] && body_last[j] && !job_killing[j]) begin
+        body_watch <= 1'b1;
+        b = '{own: 1, ahead: 0, pushed: 1'b0};
+      end else begin
+        if (header_issue || job_killing[j]) body_watch <= 1'b0;
+        if (!dma_wait) b.own++;
+        if (hdr_push) b.pushed = 1'b1;
+        else if (any_push && !b.pushed) b.ahead++;
+      end
+    end
+
+    a_body_hdr_bound :
+    assert property (body_watch |-> b.own < BODY_BASE + 2 * b.ahead);
+    a_body_ahead :
+    assert property (body_watch |-> b.ahead <= BODY_A);
+    a_body_hdr_fixed :
+    assert property (body_watch |-> b.own < BODY_BASE + 2 * BODY_A);
   end
 
   c_reject_cpl_behind :
@@ -249,17 +308,23 @@ endmodule
 
 bind bxm_cmd bxm_cmd_cpl_sva u_cpl_sva (
     .*,
-    .reject_wr   (u_reject.wr_ptr_reg),
-    .reject_sent (u_reject.sent_ptr_reg),
+    .body_last({
+      (g_job[1].u_job.u_wb.state_reg == 4'd4) &&
+          (g_job[1].u_job.u_wb.answered_reg + 5'd1 == g_job[1].u_job.u_wb.lp_total),
+      (g_job[0].u_job.u_wb.state_reg == 4'd4) &&
+          (g_job[0].u_job.u_wb.answered_reg + 5'd1 == g_job[0].u_job.u_wb.lp_total)
+    }),
+    .reject_wr(u_reject.wr_ptr_reg),
+    .reject_sent(u_reject.sent_ptr_reg),
     .reject_issue(u_reject.issue_ptr_reg),
-    .reject_rd   (u_reject.rd_ptr_reg),
-    .pend_count  (u_ctl.u_q_dctl.count_reg),
-    .pend_rd     (u_ctl.u_q_dctl.rd_ptr_reg),
-    .pend_free   (u_ctl.u_q_dctl.free_reg),
-    .track_count (u_ctl.u_q_dctl.t_count_reg),
-    .track_dead  (u_ctl.u_q_dctl.t_dead_reg),
-    .track_free  (u_ctl.u_q_dctl.t_free_reg),
-    .track_job   (u_ctl.u_q_dctl.t_job_reg)
+    .reject_rd(u_reject.rd_ptr_reg),
+    .pend_count(u_ctl.u_q_dctl.count_reg),
+    .pend_rd(u_ctl.u_q_dctl.rd_ptr_reg),
+    .pend_free(u_ctl.u_q_dctl.free_reg),
+    .track_count(u_ctl.u_q_dctl.t_count_reg),
+    .track_dead(u_ctl.u_q_dctl.t_dead_reg),
+    .track_free(u_ctl.u_q_dctl.t_free_reg),
+    .track_job(u_ctl.u_q_dctl.t_job_reg)
 );
 
 // ============================================================================
