@@ -68,15 +68,17 @@ accepts up to 32 read bursts and 32 write bursts at a time.
 Read latency is counted from the AR handshake to the cycle in which the
 first R beat is valid. Write-response latency is counted from the later
 of the AW handshake and the last W beat to the cycle in which B is valid.
-Each burst draws its latency uniformly from the set range.
+Each burst draws its latency uniformly from the set range, and the
+write-response range can be set apart from the read range.
 
 With reordering off, read bursts are answered in AR order and write
 responses in AW order, each burst without a break. With reordering on,
 any burst whose latency has elapsed and that is the oldest of its ID may
 answer, and R beats of different IDs interleave beat by beat. Order
 within one ID is always kept. Backpressure is a percentage applied each
-cycle to every channel: AWREADY, WREADY and ARREADY drop, and BVALID and
-RVALID gaps appear, with that probability. W beats are taken ahead of
+cycle to each channel: AWREADY, WREADY and ARREADY drop, and BVALID and
+RVALID gaps appear, with that probability. It is set for all five
+channels at once or for one channel alone. W beats are taken ahead of
 their AW, up to 16 beats.
 
 Memory is seen through the bus as follows:
@@ -112,8 +114,10 @@ Call                                        Effect
 =========================================== ==================================================
 ``set_seed(seed)``                          seeds the model's generator
 ``set_latency(min, max)``                   read and write-response latency, default 200, 200
+``set_write_latency(min, max)``             write-response latency alone
 ``set_reorder(on)``                         reordering and interleaving by ID, default off
 ``set_backpressure(pct)``                   stall percentage on every channel, default 0
+``set_stall(channel, pct)``                 stall percentage on ar, r, aw, w or b alone
 ``add_error_window(lo, hi, kind, dir)``     SLVERR or DECERR for bursts touching [lo, hi)
 ``clear_error_windows()``                   removes every window
 ``load_hex(path)``                          stores an image file
@@ -257,6 +261,21 @@ first, because the request was issued before the response arrived.
 * The completion write is issued only while no header or body write of
   the result is unanswered.
 
+``cpl_after_header`` applies the completion rules at the ports of the
+interface specification (section 3.5) to the job of a ``wb_watch``. An
+AW counts as a control write when it goes to a completion queue or to
+the result header of a posted command. t_H is the first cycle by which
+the job's last header write and every write whose AW was taken before
+it have their responses. From t_H up to the completion's AW handshake
+the bench counts the cycles in which AWVALID and WVALID are low and no
+write burst waits for its response. The run stops when more than WRITES
+control writes were taken between the AW of the header and that of the
+completion, or when the counted cycles exceed BASE + PW n + PB m, where
+n is the number of those control writes and m the number of AW
+handshakes after t_H that are not control writes. The rule on cycles holds only while the other job
+is not aborted, so a case shows with ``wb_idle`` that every job it
+expects to abort has completed before the write-back began.
+
 ``wb_expect`` then checks the counts. A job that aborts before
 write-back issues no header or body write, and n write-backs of one
 result issue 2n header writes, at least n body writes and, before the
@@ -316,6 +335,8 @@ Command                                        Action
 ``latency MIN MAX``                            response latency range, decimal cycles
 ``reorder 0|1``                                out-of-order and interleaved responses by ID
 ``backpressure PCT``                           stall percentage on every channel, decimal
+``stall CH PCT``                               stall percentage on channel ar, r, aw, w or b alone, decimal
+``write_latency MIN MAX``                      write-response latency range alone, decimal cycles
 ``error_window LO HI KIND DIR``                KIND slverr or decerr, DIR read, write or both
 ``error_clear``                                removes every error window
 ``ecc_flip BANK WORD BIT``                     flips one stored bit of a scratchpad bank, decimal
@@ -332,6 +353,9 @@ Command                                        Action
 ``wb_watch NAME HDR END CPL``                  follows the write-back of the result at HDR with its body
                                                up to END and its completion at CPL (0 for none)
 ``wb_expect NAME COUNT``                       COUNT write-backs seen by NAME, decimal, 0 for none
+``wb_idle NAME``                               no header or body write of ``wb_watch`` NAME seen yet
+``cpl_after_header NAME WRITES BASE PW PB``    completion of ``wb_watch`` NAME against the rules at the ports
+                                               (section 1.5), all decimal
 ``order NAME1 NAME2``                          watched read NAME2 seen after watched read NAME1
 ``wait_watch NAME TIMEOUT``                    waits until the event of watch NAME is seen, decimal cycles
 ``wait_reads MIN TIMEOUT``                     waits until at least MIN read bursts are outstanding, decimal
@@ -658,6 +682,26 @@ listed below.
      - SLVERR on a rejected command's completion write while a long job
        runs. ERR[0x03] counts it instead of SLOT, INT_STATUS.CPL is set,
        the next command of the ring completes and the job ends OK.
+     - existing
+   * - top_cpl_behind_rejects
+     - cpl_behind_rejects
+     - a CTMUL of two limbs at N = 4,096 and t = 257 on ring 0 while
+       rings 1, 2 and 3 of 128 entries post only malformed commands, in
+       waves of 32 that keep at least 64 pending on each ring until the
+       last wave, 1,344 in all. They are rejected at the command check
+       (an unloaded slot, each MALFORMED rule, MODDROP on a one-limb slot,
+       an even, zero or too large g), and entry 5 of ring 2 meets SLVERR
+       on its fetch. In the first two waves every eighth command carries
+       one of 14 header or body kinds instead and takes the second
+       in-flight index, and ``wb_idle`` shows that all of them ended
+       before the multiply's write-back. Reads take 8 to 24 cycles with
+       reordering, write responses 400 to 800, and AW, W and B stall 25%
+       of cycles. The product is exact, the completion meets the
+       specification's rules at the ports (``cpl_after_header``), every
+       command reports its own status and tag at its own entry with the
+       phase of its pass, each check-stage rejection completes within
+       20,000 cycles of its fetch, and the last command of each ring
+       completes after the job.
      - existing
    * - top_ctmul_back_to_back
      - ctmul_back_to_back
@@ -1184,7 +1228,9 @@ cg_rings (8 bins)            bxm_top_cover   a completion on each ring with phas
                                              phase 0, the latter only after the ring wrapped
 c_read_reordered             bxm_top_cover   first R beat of a burst that overtakes an older one
 c_read_interleaved           bxm_top_cover   R beat of another ID inside a burst
-c_read_ids_all               bxm_top_cover   all 32 read IDs outstanding
+c_read_ids_all               bxm_top_cover   31 read bursts outstanding at the AXI4 read port
+                                             (AR handshakes less last R beats), the most
+                                             that one command fetch at a time allows
 c_read_split_4k,             bxm_top_cover   a burst shorter than 16 beats that ends on a 4 KiB
 c_write_split_4k                             boundary
 c_read_slverr, _decerr       bxm_top_cover   each error response on an R beat
@@ -1358,7 +1404,9 @@ run in each landing on the small build, for the cover points of section
 4.5, and are in the full list of the large build. So do mal_class_ops,
 watchdog_expiry, barrier_both_busy, reset_write_back and
 soft_reset_write_back, which hit the points that no other per-landing
-case reaches. The split is given below.
+case reaches. reset_ids_full, which hits ``c_read_ids_all``, and
+cpl_behind_rejects run in each landing on both builds. The split is
+given below.
 
 ============================== ============================================= =====================================
 Cases                          Per-landing list                              Full list

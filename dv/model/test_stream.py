@@ -48,3 +48,45 @@ def test_phase_follows_pass():
     case.wrap_rings((0,), 1)
     phases = [case.job(0, "add", 7, k, status="slot").phase for k in range(6)]
     assert phases == [1, 1, 0, 0, 1, 1]
+
+
+def test_cpl_behind_rejects_folder(tmp_path):
+    out = tmp_path / "cpl_behind_rejects"
+    assert cases.main(["cpl_behind_rejects", "--build", "small", "--out", str(out)]) == 0
+    script = script_of(out)
+    case = stream.generate("cpl_behind_rejects", "small", 1)
+
+    # Only ring 0 holds a valid command
+    valid = [job for job in case.jobs if job.status == "ok"]
+    assert [job.ring for job in valid] == [0]
+    assert {job.ring for job in case.jobs} == {0, 1, 2, 3}
+
+    # Every class of the command check and of the job stages, both phases
+    statuses = {job.status for job in case.jobs if job.ring != 0}
+    assert {"slot", "malformed", "limbs", "galois", "bus"} <= statuses
+    assert {"param", "noise"} <= statuses
+    assert {job.status for job in case.jobs if job.expect and job.ring != 0} == {
+        "param", "limbs", "galois", "noise"}
+    assert {job.phase for job in case.jobs} == {0, 1}
+    assert all(job.tag == 0 for job in case.jobs if job.status == "bus"
+               and job.ring == stream.FLOOD_BUS_RING
+               and job.index % 128 == stream.FLOOD_BUS_ENTRY)
+
+    # Tags tell every command apart, so a completion at a wrong entry shows
+    tags = [job.tag for job in case.jobs if job.tag != 0]
+    assert len(tags) == len(set(tags))
+
+    # Write-channel stalls, the completion check and the order after the job
+    for channel in ("aw", "w", "b"):
+        assert "stall %s 25" % channel in script
+    assert any(line.startswith("cpl_after_header long_job") for line in script)
+    assert sum(line.startswith("cpl_order") for line in script) == 3
+
+    # A wave is loaded only after the completions of the entries it rewrites
+    checked = set()
+    for line in script:
+        words = line.split()
+        if words[0] == "expect_cpl":
+            checked.add(int(words[1], 16))
+        if words[0] == "load":
+            assert checked

@@ -77,6 +77,10 @@ module bxm_top_cover #(
   localparam int CMD_BEATS = 512 / AXI_DW;
   localparam logic [1:0] NMAX_CODE = 2'(LOGN_MAX - 12);
   localparam logic [3:0] LMAX_VALUE = 4'(LMAX);
+  // 28 pool IDs, one command fetch and both slot-load IDs. The second fetch
+  // ID is never open beside the first, because fetch takes one command at a
+  // time.
+  localparam int READS_MAX = 31;
 
   wire                  ar_fire = m_arvalid && m_arready;
   wire                  r_fire = m_rvalid && m_rready;
@@ -248,13 +252,21 @@ module bxm_top_cover #(
   logic [             31:0] order_count;
   logic                     r_in_burst;
   logic [`BXM_AXI_ID_W-1:0] r_last_id;
+  logic [              5:0] reads_open;
+  logic [              5:0] reads_after;
+
+  // Counted with this cycle's handshakes, so a reset that follows the 31st AR
+  // at once still shows it
+  assign reads_after = reads_open + 6'(ar_fire) - 6'(r_fire && m_rlast);
 
   always_ff @(posedge clk) begin
     if (rst) begin
       id_busy     <= '0;
       order_count <= 32'd0;
       r_in_burst  <= 1'b0;
+      reads_open  <= 6'd0;
     end else begin
+      reads_open <= reads_after;
       if (ar_fire) begin
         id_busy[m_arid]  <= 1'b1;
         id_order[m_arid] <= order_count;
@@ -285,7 +297,7 @@ module bxm_top_cover #(
   c_read_interleaved :
   cover property (@(posedge clk) disable iff (rst) r_fire && r_in_burst && m_rid != r_last_id);
   c_read_ids_all :
-  cover property (@(posedge clk) disable iff (rst) &id_busy);
+  cover property (@(posedge clk) disable iff (rst) reads_after == 6'(READS_MAX));
   c_read_split_4k :
   cover property (@(posedge clk) disable iff (rst) ar_fire && ar_ends_at_4k && m_arlen != 8'd15);
   c_write_split_4k :

@@ -180,12 +180,33 @@ module bxm_axi_mem #(
     wr_lat_max = max_cycles;
   endtask
 
+  // Write responses alone, after set_latency
+  task automatic set_write_latency(input int min_cycles, input int max_cycles);
+    if (min_cycles < 1 || max_cycles < min_cycles)
+      $fatal(1, "axi_mem: bad write latency %0d %0d", min_cycles, max_cycles);
+    wr_lat_min = min_cycles;
+    wr_lat_max = max_cycles;
+  endtask
+
   task automatic set_reorder(input bit enable);
     reorder_en = enable;
   endtask
 
   task automatic set_backpressure(input int pct);
     foreach (stall_pct[i]) stall_pct[i] = pct;
+  endtask
+
+  // One channel alone: ar, r, aw, w or b
+  task automatic set_stall(input string channel, input int pct);
+    if (pct < 0 || pct > 99) $fatal(1, "axi_mem: bad stall percentage %0d", pct);
+    case (channel)
+      "ar":    stall_pct[CH_AR] = pct;
+      "r":     stall_pct[CH_R] = pct;
+      "aw":    stall_pct[CH_AW] = pct;
+      "w":     stall_pct[CH_W] = pct;
+      "b":     stall_pct[CH_B] = pct;
+      default: $fatal(1, "axi_mem: unknown channel %s", channel);
+    endcase
   endtask
 
   task automatic add_error_window(input longint unsigned lo, input longint unsigned hi,

@@ -588,6 +588,16 @@ module bxm_tb #(
     int              body_writes;
     int              cpl_writes;
     int              header_responses_at_cpl;
+    int              header_seq;
+    int              control_at_header;
+    int              cq_at_header;
+    longint          header_done;
+    int              idle_cycles;
+    int              bodies_after_done;
+    longint          cpl_offer_cycle;
+    longint          cpl_aw_cycle;
+    int              control_between;
+    int              cq_between;
   } wb_watch_t;
 
   wb_watch_t        wb_watches       [$];
@@ -596,6 +606,34 @@ module bxm_tb #(
   int               reads_open = 0;
   int               writes_open = 0;
   bit               axi_trace = 1'b0;
+
+  // AW handshakes so far, the control writes and completions among them,
+  // the first cycle in which the address now on AW was offered, and the
+  // bursts still without a response, by their AW number
+  int               aw_total = 0;
+  int               aw_control_total = 0;
+  int               aw_cq_total = 0;
+  longint           aw_offer = -1;
+  int               write_seq            [int] [$];
+  bit               seq_open             [int];
+
+  function automatic bit in_ring_cq(input longint unsigned addr);
+    for (int r = 0; r < RINGS; r++) begin
+      if (ring_cq[r] != 0 && addr >= ring_cq[r] &&
+          addr < ring_cq[r] + 16 * (64'd1 << ring_size_log2[r]))
+        return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // A control write goes to a completion queue or to the result header of
+  // a posted command
+  function automatic bit is_control(input longint unsigned addr);
+    if (in_ring_cq(addr)) return 1'b1;
+    for (int r = 0; r < RINGS; r++)
+    foreach (result_header[r][k]) if (result_header[r][k] == addr) return 1'b1;
+    return 1'b0;
+  endfunction
 
   function automatic bit overlap(input longint unsigned lo, input longint unsigned hi,
                                  input longint unsigned range_lo, input longint unsigned range_hi);
@@ -607,12 +645,17 @@ module bxm_tb #(
            wb_watches[w].header, reason);
   endfunction
 
-  function automatic void wb_address(input int id, input longint unsigned addr, input int len);
+  // The totals already count this write
+  function automatic void wb_address(input int id, input longint unsigned addr, input int len,
+                                     input bit control);
     longint unsigned        hi = addr + longint'(len + 1) * BEAT_BYTES;
     logic            [63:0] touch = '0;
     logic            [63:0] header_word;
 
     foreach (wb_watches[w]) begin
+      if (wb_watches[w].header_done >= 0 && wb_watches[w].cpl_aw_cycle < 0 && !control)
+        wb_watches[w].bodies_after_done++;
+
       if (overlap(addr, hi, wb_watches[w].header, wb_watches[w].header + 64)) begin
         if (wb_watches[w].body_open != 0)
           wb_fail(w, $sformatf(
@@ -620,6 +663,12 @@ module bxm_tb #(
         touch[w] = 1'b1;
         wb_watches[w].header_writes++;
         wb_watches[w].header_open++;
+        wb_watches[w].header_seq        = aw_total - 1;
+        wb_watches[w].control_at_header = aw_control_total;
+        wb_watches[w].cq_at_header      = aw_cq_total;
+        wb_watches[w].header_done       = -1;
+        wb_watches[w].idle_cycles       = 0;
+        wb_watches[w].bodies_after_done = 0;
       end
 
       if (overlap(addr, hi, wb_watches[w].header + 64, wb_watches[w].body_end)) begin
@@ -642,6 +691,13 @@ module bxm_tb #(
                   wb_watches[w].header_open,
                   wb_watches[w].body_open
                   ));
+        if (wb_watches[w].cpl_writes == 0) begin
+          wb_watches[w].cpl_offer_cycle = aw_offer;
+          wb_watches[w].cpl_aw_cycle = now();
+          wb_watches[w].control_between =
+              aw_control_total - int'(control) - wb_watches[w].control_at_header;
+          wb_watches[w].cq_between = aw_cq_total - 1 - wb_watches[w].cq_at_header;
+        end
         wb_watches[w].cpl_writes++;
         wb_watches[w].header_responses_at_cpl = wb_watches[w].header_responses;
       end
@@ -662,27 +718,65 @@ module bxm_tb #(
     end
   endfunction
 
+  // t_H of the completion rules at the ports: the header and every write
+  // issued before it have their responses. From then on the cycles with no
+  // write offered and none outstanding are counted.
+  function automatic void wb_cycle();
+    int first;
+    bit any_open;
+    bit earlier_open;
+
+    any_open = seq_open.first(first) != 0;
+    foreach (wb_watches[w]) begin
+      if (wb_watches[w].header_writes == 0 || wb_watches[w].cpl_aw_cycle >= 0) continue;
+      earlier_open = any_open && first <= wb_watches[w].header_seq;
+      if (wb_watches[w].header_done < 0 && wb_watches[w].header_open == 0 && !earlier_open)
+        wb_watches[w].header_done = now();
+      if (wb_watches[w].header_done >= 0 && !m_awvalid && !m_wvalid && writes_open == 0)
+        wb_watches[w].idle_cycles++;
+    end
+  endfunction
+
   // Addresses are taken ahead of responses of the same cycle, because a
   // request in the cycle of a response was issued before that response
   always @(posedge clk) begin
+    int seq;
+    bit control;
+
     if (rst) begin
       write_touch.delete();
+      write_seq.delete();
+      seq_open.delete();
       reads_open  = 0;
       writes_open = 0;
+      aw_offer    = -1;
       foreach (wb_watches[w]) begin
         wb_watches[w].header_open = 0;
         wb_watches[w].body_open   = 0;
       end
     end else begin
       if (axi_trace) trace_handshakes();
+      if (m_awvalid && aw_offer < 0) aw_offer = now();
       if (m_awvalid && m_awready) begin
-        wb_address(int'(m_awid), longint'(m_awaddr), int'(m_awlen));
+        control = is_control(longint'(m_awaddr));
+        write_seq[int'(m_awid)].push_back(aw_total);
+        seq_open[aw_total] = 1'b1;
+        aw_total++;
+        if (control) aw_control_total++;
+        if (in_ring_cq(longint'(m_awaddr))) aw_cq_total++;
+        wb_address(int'(m_awid), longint'(m_awaddr), int'(m_awlen), control);
         writes_open++;
+        aw_offer = -1;
       end
       if (m_bvalid && m_bready) begin
         wb_response(int'(m_bid));
+        if (write_seq.exists(int'(m_bid)) && write_seq[int'(m_bid)].size() != 0) begin
+          seq = write_seq[int'(m_bid)].pop_front();
+          seq_open.delete(seq);
+        end
         writes_open--;
       end
+      wb_cycle();
       if (m_arvalid && m_arready) reads_open++;
       if (m_rvalid && m_rready && m_rlast) reads_open--;
     end
@@ -976,6 +1070,16 @@ module bxm_tb #(
         u_mem.set_backpressure(int'(dec(words[1])));
       end
 
+      "stall": begin
+        need(words, 2);
+        u_mem.set_stall(words[1], int'(dec(words[2])));
+      end
+
+      "write_latency": begin
+        need(words, 2);
+        u_mem.set_write_latency(int'(dec(words[1])), int'(dec(words[2])));
+      end
+
       "error_window": begin
         need(words, 4);
         u_mem.add_error_window(hex(words[1]), hex(words[2]), words[3], words[4]);
@@ -1094,6 +1198,9 @@ module bxm_tb #(
         watch.header = hex(words[2]);
         watch.body_end = hex(words[3]);
         watch.cpl = hex(words[4]);
+        watch.header_done = -1;
+        watch.cpl_offer_cycle = -1;
+        watch.cpl_aw_cycle = -1;
         w = wb_find(words[1]);
         if (w >= 0) wb_watches[w] = watch;
         else if (wb_watches.size() == MAX_WATCHES) fail("too many write-back watches");
@@ -1660,6 +1767,60 @@ module bxm_tb #(
         end
         $display("cycle %0d: %0d body writes of %s unanswered, %0d write bursts outstanding",
                  now(), wb_watches[w].body_open, words[1], writes_open);
+      end
+
+      "wb_idle": begin
+        int w;
+        need(words, 1);
+        w = wb_find(words[1]);
+        if (w < 0) fail($sformatf("no write-back watch named %s", words[1]));
+        if (wb_watches[w].header_writes + wb_watches[w].body_writes != 0)
+          fail($sformatf("write-back %s already started", words[1]));
+      end
+
+      // Completion of a job at the ports: other control writes after its
+      // header's AW, and counted cycles from t_H to its AW, with an allowance
+      // of BASE, PER_WRITE for each of those writes and PER_BODY for each
+      // body burst after t_H
+      "cpl_after_header": begin
+        int     w;
+        longint allowed;
+        need(words, 5);
+        w = wb_find(words[1]);
+        if (w < 0) fail($sformatf("no write-back watch named %s", words[1]));
+        if (wb_watches[w].cpl == 0)
+          fail($sformatf("write-back %s watches no completion", words[1]));
+        if (wb_watches[w].cpl_aw_cycle < 0)
+          fail($sformatf("write-back %s: completion never written", words[1]));
+        if (wb_watches[w].cpl_writes != 1)
+          fail($sformatf("write-back %s: %0d completion writes", words[1], wb_watches[w].cpl_writes
+               ));
+        if (wb_watches[w].header_writes == 0)
+          fail($sformatf("write-back %s: no header write before the completion", words[1]));
+        if (wb_watches[w].header_done < 0)
+          fail($sformatf("write-back %s: completion before t_H", words[1]));
+        allowed = dec(words[3]) + dec(words[4]) * wb_watches[w].control_between +
+            dec(words[5]) * wb_watches[w].bodies_after_done;
+        $display(
+            "write-back %s: t_H at cycle %0d, completion offered at %0d and taken at %0d, %0d cycles counted of %0d allowed, %0d other control writes (%0d completions), %0d body bursts after t_H",
+            words[1], wb_watches[w].header_done, wb_watches[w].cpl_offer_cycle,
+            wb_watches[w].cpl_aw_cycle, wb_watches[w].idle_cycles, allowed,
+            wb_watches[w].control_between, wb_watches[w].cq_between,
+            wb_watches[w].bodies_after_done);
+        if (wb_watches[w].control_between > int'(dec(words[2])))
+          fail($sformatf(
+               "write-back %s: %0d other control writes between the header's AW and the completion's, limit %s",
+               words[1],
+               wb_watches[w].control_between,
+               words[2]
+               ));
+        if (wb_watches[w].idle_cycles > allowed)
+          fail($sformatf(
+               "write-back %s: completion AW after %0d counted cycles from t_H, limit %0d",
+               words[1],
+               wb_watches[w].idle_cycles,
+               allowed
+               ));
       end
 
       "expect_reset_reads": begin

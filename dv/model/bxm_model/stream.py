@@ -6,10 +6,11 @@ import os
 import numpy as np
 
 from . import fhe, images, params
-from .cases import (Case, D, LOAD, OPCODE, REG_STATUS, SLOT_BUSY,
+from . import defs
+from .cases import (Case, D, Job, LOAD, OPCODE, REG_STATUS, SLOT_BUSY,
                     SLOT_RESULT_LOW, ST, bound_events, fresh_ct,
                     malformed_job, message, ring_reg, run_linear,
-                    watch_events)
+                    watch_events, wb_watch)
 from .images import Memory
 
 # ----------------------------------------------------------------------------
@@ -71,6 +72,7 @@ class WrapCase(Case):
         entry = index % state["size"]
         if words is not None:
             self.mem.put(state["base"] + 64 * entry, words)
+        self.last_words = words
         state["count"] += 1
         return index, state["cq"] + 16 * entry
 
@@ -821,6 +823,226 @@ def expect_pending_write(case, job):
 
 
 # ----------------------------------------------------------------------------
+# A long job's completion among rejected commands on the other rings
+# ----------------------------------------------------------------------------
+FLOOD_RING_LOG2 = 7
+FLOOD_WAVE = 32
+FLOOD_AHEAD = 3
+FLOOD_WAVES = 14
+FLOOD_JOB_EVERY = 8
+FLOOD_JOB_WAVES = 2
+FLOOD_BUS_RING = 2
+FLOOD_BUS_ENTRY = 5
+FLOOD_TIMEOUT = 1_000_000
+FLOOD_LOAD_SLOT = 1
+FLOOD_UNLOADED_SLOT = 7
+
+# Completion of a job at the ports, from the interface specification: other
+# control writes between the AW of its result header and the AW of its
+# completion, and the cycles from t_H to that AW that are not waits
+CPL_WRITES_MAX = 8
+CPL_BASE_CYCLES = 128
+CPL_WRITE_CYCLES = 8
+CPL_BODY_CYCLES = 32
+
+# Rejected at the command check, so they take no in-flight index
+CHECK_KINDS = ("slot", "cmd_opcode", "cmd_reserved", "cmd_word5", "cmd_align",
+               "cmd_high", "cmd_unused_key", "cmd_galois", "cmd_key_overlap",
+               "moddrop_l1", "galois_even", "galois_range", "galois_zero")
+CHECK_STATUS = {"slot": "slot", "moddrop_l1": "limbs", "galois_even": "galois",
+                "galois_range": "galois", "galois_zero": "galois"}
+
+# Found in the headers, so they take the second in-flight index and end
+# before any body read. A job with a body class can keep that index until
+# the multiply's compute is over, and fetch then stops behind it.
+JOB_KINDS = ("param_psid", "noise", "limbs_high", "galois_key", "param_logn",
+             "limbs_zero", "cmd_key_overlap_hdr", "param_level", "limbs_pt",
+             "param_type", "limbs_moddrop")
+
+
+def check_command(kind, n, tag, objects):
+    """Command words of one kind that the command check rejects."""
+    a, b, key, result = objects
+    fields = {"opcode": OPCODE["add"], "slot": 0, "tag": tag, "a": a, "b": b,
+              "result": result}
+    if kind == "slot":
+        fields["slot"] = FLOOD_UNLOADED_SLOT
+    elif kind == "cmd_opcode":
+        fields["opcode"] = 0x0F
+    elif kind == "cmd_reserved":
+        fields["reserved"] = {0: 1 << 12}
+    elif kind == "cmd_word5":
+        fields["reserved"] = {5: 1}
+    elif kind == "cmd_align":
+        fields["a"] = a + 8
+    elif kind == "cmd_high":
+        fields["b"] = b + (1 << 40)
+    elif kind == "cmd_unused_key":
+        fields["key"] = key
+    elif kind == "cmd_galois":
+        fields["galois"] = 3
+    elif kind == "moddrop_l1":
+        fields.update(opcode=OPCODE["moddrop"], slot=FLOOD_LOAD_SLOT, b=0)
+    else:
+        galois = {"cmd_key_overlap": 3, "galois_even": 4,
+                  "galois_range": 2 * n + 1, "galois_zero": 0}[kind]
+        fields.update(opcode=OPCODE["rotate"], b=0, key=key, galois=galois)
+        if kind == "cmd_key_overlap":
+            fields["result"] = key + 4096
+    return images.command(**fields)
+
+
+def flood_job(case, ring, words, status, tag, noise=0, expect=None):
+    index, cpl = case.submit(ring, words)
+    job = Job(ring=ring, index=index, cpl=cpl, tag=tag, status=status,
+              noise=noise, result=0, expect=expect, timeout=FLOOD_TIMEOUT,
+              phase=1 - (index // case.rings[ring]["size"]) % 2)
+    case.jobs.append(job)
+    return job
+
+
+def case_cpl_behind_rejects(case):
+    """CTMUL on ring 0 while rings 1 to 3 post only malformed commands."""
+    n = STREAM_N
+    ps = params.ParamSet(n, STREAM_L, STREAM_T, psid=1 + case.seed % 200,
+                         seed=case.seed)
+    one_limb = params.ParamSet(n, 1, 65537, psid=(ps.psid + 100) % 256,
+                               seed=case.seed + 1)
+    size = 1 << FLOOD_RING_LOG2
+
+    # Quick reads keep the fetches dense, writes are slow and stalled
+    case.line("latency", 8, 24)
+    case.line("write_latency", 400, 800)
+    case.line("reorder", 1)
+    for channel in ("aw", "w", "b"):
+        case.line("stall", channel, 25)
+    case.wrap_rings(range(4), FLOOD_RING_LOG2)
+    case.load_slot(0, ps)
+    case.load_slot(FLOOD_LOAD_SLOT, one_limb)
+    case.enable()
+    sk = fhe.SecretKey(ps, case.rng)
+
+    # The long job
+    a_ct = fresh_ct(case, ps, sk, STREAM_L)
+    b_ct = fresh_ct(case, ps, sk, STREAM_L)
+    a_addr, _ = case.put_ct(ps, a_ct)
+    b_addr, _ = case.put_ct(ps, b_ct)
+    rlk = fhe.relin_key(ps, sk, STREAM_L, case.rng)
+    key_addr, _ = case.put_key(ps, rlk)
+    res = fhe.op_ctmul(ps, a_ct, b_ct, rlk)
+    res.est, ok = fhe.estimate(ps, "ctmul", STREAM_L, a_ct.est, b_ct.est)
+    assert ok, "multiply out of budget"
+    r_addr = case.put_result(STREAM_L, n)
+    long_job = case.job(0, "ctmul", 0, 0x0C71, a=a_addr, b=b_addr,
+                        key=key_addr, result=r_addr, est=res.est,
+                        timeout=FLOOD_TIMEOUT)
+    case.expect_result(long_job, ps, res)
+    wb_watch(case, "long_job", r_addr, STREAM_L, n, long_job.cpl)
+
+    # Objects named by the commands that the check rejects. None is read.
+    check_objects = (case.put_ct(ps, fresh_ct(case, ps, sk, 1))[0],
+                     case.put_ct(ps, fresh_ct(case, ps, sk, 1))[0],
+                     key_addr, case.put_result(1, n))
+
+    # One of each job kind builds its objects, and later ones reuse them
+    templates = {}
+    windows = []
+
+    def reject(ring, position):
+        tag = (ring << 12) | position
+        if ring == FLOOD_BUS_RING and position % size == FLOOD_BUS_ENTRY:
+            words = check_command("slot", n, tag, check_objects)
+            job = flood_job(case, ring, words, "bus", 0)
+            command_event(case, job, "bus_fetch")
+            return job
+        if (position % FLOOD_JOB_EVERY == FLOOD_JOB_EVERY - 1
+                and position < FLOOD_JOB_WAVES * FLOOD_WAVE):
+            turn = 3 * (position // FLOOD_JOB_EVERY) + ring - 1
+            kind = JOB_KINDS[turn % len(JOB_KINDS)]
+            if kind not in templates:
+                first, win = malformed_job(case, ps, sk, kind, ring=ring,
+                                           tag=tag, limbs=1)
+                windows.extend(win)
+                first.timeout = FLOOD_TIMEOUT
+                first.events = []
+                templates[kind] = (list(case.last_words), first)
+                return first
+            words, first = templates[kind]
+            words = list(words)
+            words[0] = (words[0] & ~defs.put("CMD_TAG", 0xFFFF)) | defs.put(
+                "CMD_TAG", tag)
+            return flood_job(case, ring, words, first.status, tag,
+                             first.noise, first.expect)
+        kind = CHECK_KINDS[(position + ring) % len(CHECK_KINDS)]
+        words = check_command(kind, n, tag, check_objects)
+        job = flood_job(case, ring, words, CHECK_STATUS.get(kind, "malformed"),
+                        tag)
+        command_event(case, job, kind)
+        return job
+
+    def build(wave):
+        jobs = []
+        if wave >= FLOOD_AHEAD:
+            case.open_load()
+        for ring in (1, 2, 3):
+            for position in range(wave * FLOOD_WAVE, (wave + 1) * FLOOD_WAVE):
+                jobs.append(reject(ring, position))
+        if wave >= FLOOD_AHEAD:
+            case.close_load("wave%d" % wave)
+        return jobs
+
+    def post(jobs):
+        while windows:
+            lo, hi, kind_name, direction = windows.pop(0)
+            case.line("error_window", "%x" % lo, "%x" % hi, kind_name,
+                      direction)
+        for job in jobs:
+            watch_events(case, job)
+        for ring in (1, 2, 3):
+            state = case.rings[ring]
+            tail = max(job.index for job in jobs if job.ring == ring) + 1
+            case.write(ring_reg(ring, "TAIL"), tail % state["size"])
+        return jobs
+
+    # Rings 1 to 3 never run dry. Each wave is checked before the wave that
+    # reuses its entries is posted.
+    waves = FLOOD_WAVES
+    bus_entry = case.rings[FLOOD_BUS_RING]["base"] + 64 * FLOOD_BUS_ENTRY
+    case.line("error_window", "%x" % bus_entry, "%x" % (bus_entry + 64),
+              "slverr", "read")
+    posted = [build(wave) for wave in range(FLOOD_AHEAD)]
+    case.doorbell(0)
+    for jobs in posted:
+        post(jobs)
+    last = {}
+    for wave in range(waves):
+        jobs = posted.pop(0)
+        for job in jobs:
+            if job.expect:
+                case.finish(job)
+            else:
+                expect_cpl_line(case, job)
+            last[job.ring] = job
+        for job in jobs:
+            bound_events(case, job)
+
+        # The cycle rule holds only while the other job is not aborted, so
+        # every job that carries a class ends before the write-back starts
+        if wave == FLOOD_JOB_WAVES - 1:
+            case.line("wb_idle", "long_job")
+        if wave + FLOOD_AHEAD < waves:
+            posted.append(post(build(wave + FLOOD_AHEAD)))
+
+    # The job itself, and rejected completions on every ring after it
+    case.finish(long_job)
+    case.line("wb_expect", "long_job", 1)
+    case.line("cpl_after_header", "long_job", CPL_WRITES_MAX, CPL_BASE_CYCLES,
+              CPL_WRITE_CYCLES, CPL_BODY_CYCLES)
+    for ring in (1, 2, 3):
+        case.line("cpl_order", "%x" % long_job.cpl, "%x" % last[ring].cpl)
+
+
+# ----------------------------------------------------------------------------
 # Registry
 # ----------------------------------------------------------------------------
 CASES = {
@@ -836,6 +1058,7 @@ CASES = {
     "galois_after_reload": case_galois_after_reload,
     "reject_limbs_l1": case_reject_limbs_l1,
     "reject_cpl_bus": case_reject_cpl_bus,
+    "cpl_behind_rejects": case_cpl_behind_rejects,
 }
 
 
