@@ -33,18 +33,6 @@ Figures name the make target that measured them.
        about 34,000 cycles. Without backpressure the same job takes
        680,591 cycles for every seed
        (``make case C=ctmul_n16384_l8 BUILD=large``) and meets the target.
-   * - No reset with all 32 read IDs in use
-     - The command fetch reads one command at a time (interface
-       specification, section 3.2), so IDs 28 and 29 are never
-       outstanding together and at most 31 read bursts can be
-       outstanding. ``reset_ids_full`` and ``soft_reset_ids_full`` reset
-       the block with 31 outstanding on both builds (28 pool IDs held by
-       a key stream and an ingest, one command fetch and both slot-load
-       IDs), then access a register in the first cycle after the reset
-       and run the jobs again exactly (``make case C=reset_ids_full`` and
-       ``C=soft_reset_ids_full``, ``BUILD=large`` and ``BUILD=small``).
-       ``reset_key_stream``, ``soft_reset_key_stream`` and
-       ``reset_in_soft_reset`` still reset with 18 to 22 outstanding.
    * - Scratchpad commands read a copy under the macro models
      - With ``RAM=macro`` the testbench's scratchpad commands
        (``spad_snapshot``, ``spad_flip_written``, ``spad_expect_scrubbed``)
@@ -126,6 +114,14 @@ Figures name the make target that measured them.
        model's 200-cycle latency a command fetch takes longer than the
        control queue needs per write, so the measured detection-to-
        completion times stay far inside 20,000 cycles.
+       In ``cpl_behind_rejects`` a multiply's completion on ring 0 meets
+       the completion rules at the ports of the interface specification
+       (section 3.5) on the present design, with three rejected
+       completions taken between its header's AW and its own and the
+       completion offered ten cycles after t_H
+       (``make case C=cpl_behind_rejects BUILD=small``). Reads there take
+       8 to 24 cycles, so the rejected commands arrive faster than the
+       stalled write channel retires control writes.
    * - Per-landing CI time above its aim
      - ``.ci/run`` is meant to take about half an hour on 8 cores and at
        most about 60 CPU-minutes, so that a two-core machine finishes well
@@ -141,19 +137,6 @@ Figures name the make target that measured them.
        300 CPU-s. On two cores the same work would take about 72 minutes
        of CPU per core, inside the 120-minute landing limit but not well
        inside it.
-   * - Cover points missed in the per-landing runs
-     - One cover point of the test plan is missed by the per-landing
-       runs. ``c_read_ids_all`` of ``bxm_top_cover`` (all 32 read IDs in
-       use at once) cannot be hit, because at most 31 read bursts can be
-       outstanding (see the item on resets with all 32 read IDs). The
-       other 49 points that the ``.ci/run`` of the earlier tree missed
-       (43 pairs of a malformed class and an operation, CTMUL completing
-       at one limb, a completion with WATCHDOG, both job slots busy with a
-       barrier waiting, a pin and a software reset during write-back, and
-       ``c_kill_streaming`` of the bxm_ksw checker) are hit by
-       ``mal_class_ops``, ``watchdog_expiry``, ``barrier_both_busy``,
-       ``reset_write_back`` and ``soft_reset_write_back`` on the small
-       build and by a directed step of ``unit_ksw``.
    * - Rejected completion passed by another write not reached in simulation
      - The cover point ``c_reject_cpl_behind`` of ``bxm_cmd_cpl_sva`` (a
        rejected command's completion passed by a control write taken

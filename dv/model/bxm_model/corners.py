@@ -456,13 +456,14 @@ def case_reset_key_stream(case, soft):
 
 
 def case_reset_ids_full(case, soft):
-    """Reset of either kind with all 32 read IDs in use.
+    """Reset of either kind with 31 read bursts outstanding.
 
     A rotation streams its key on ring 0 while an add on ring 1 ingests,
     so the key stream and ingest hold 14 pool IDs each. A load of slot 3
     reads its object on IDs 30 and 31, and commands on the unloaded slot 7
-    keep the fetch busy on rings 2 and 3. The reset follows the first
-    cycle with 32 read bursts outstanding. Afterwards ring 0 is moved to
+    keep one fetch at a time busy on rings 2 and 3. The reset follows the
+    first cycle with 31 read bursts outstanding, the most that a single
+    command fetch allows. Afterwards ring 0 is moved to
     fresh memory, so the jobs posted there read other operands and keys.
     """
     n = 4096
