@@ -691,10 +691,14 @@ listed below.
        last wave, 1,344 in all. They are rejected at the command check
        (an unloaded slot, each MALFORMED rule, MODDROP on a one-limb slot,
        an even, zero or too large g), and entry 5 of ring 2 meets SLVERR
-       on its fetch. In the first two waves every eighth command carries
-       one of 14 header or body kinds instead and takes the second
-       in-flight index, and ``wb_idle`` shows that all of them ended
-       before the multiply's write-back. Reads take 8 to 24 cycles with
+       on its fetch. In the first wave every eighth command carries one
+       of 11 header kinds instead (PARAM, LIMBS, GALOIS for a g that is
+       not the key's, NOISE and the key overlap seen with the header
+       lengths) and takes the second in-flight index, and ``wb_idle``
+       shows that all of them ended before the multiply's write-back.
+       Body classes are left out, because such a job can hold that index
+       until the multiply's compute ends and fetch then stops behind it.
+       Reads take 8 to 24 cycles with
        reordering, write responses 400 to 800, and AW, W and B stall 25%
        of cycles. The product is exact, the completion meets the
        specification's rules at the ports (``cpl_after_header``), every
