@@ -5,8 +5,7 @@ import os
 
 import numpy as np
 
-from . import fhe, images, params
-from . import defs
+from . import defs, fhe, images, params
 from .cases import (Case, D, Job, LOAD, OPCODE, REG_STATUS, SLOT_BUSY,
                     SLOT_RESULT_LOW, ST, bound_events, fresh_ct,
                     malformed_job, message, ring_reg, run_linear,
@@ -1006,7 +1005,6 @@ def case_cpl_behind_rejects(case):
 
     # Rings 1 to 3 never run dry. Each wave is checked before the wave that
     # reuses its entries is posted.
-    waves = FLOOD_WAVES
     bus_entry = case.rings[FLOOD_BUS_RING]["base"] + 64 * FLOOD_BUS_ENTRY
     case.line("error_window", "%x" % bus_entry, "%x" % (bus_entry + 64),
               "slverr", "read")
@@ -1015,7 +1013,7 @@ def case_cpl_behind_rejects(case):
     for jobs in posted:
         post(jobs)
     last = {}
-    for wave in range(waves):
+    for wave in range(FLOOD_WAVES):
         jobs = posted.pop(0)
         for job in jobs:
             if job.expect:
@@ -1030,7 +1028,7 @@ def case_cpl_behind_rejects(case):
         # every job that carries a class ends before the write-back starts
         if wave == FLOOD_JOB_WAVES - 1:
             case.line("wb_idle", "long_job")
-        if wave + FLOOD_AHEAD < waves:
+        if wave + FLOOD_AHEAD < FLOOD_WAVES:
             posted.append(post(build(wave + FLOOD_AHEAD)))
 
     # The job itself, and rejected completions on every ring after it
