@@ -687,11 +687,12 @@ listed below.
      - cpl_behind_rejects
      - a CTMUL of two limbs at N = 4,096 and t = 257 on ring 0 while
        rings 1, 2 and 3 of 128 entries post only malformed commands, in
-       waves of 32 that keep at least 64 pending on each ring until the
-       last wave, 1,344 in all. They are rejected at the command check
-       (an unloaded slot, each MALFORMED rule, MODDROP on a one-limb slot,
-       an even, zero or too large g), and entry 5 of ring 2 meets SLVERR
-       on its fetch. In the first wave every eighth command carries one
+       waves of 32 per ring that keep at least 64 pending on each ring
+       until the last wave, 14 waves on the small build and 7 on the
+       large one, which outlast the multiply. They are rejected at the
+       command check (an unloaded slot, each MALFORMED rule, MODDROP on a
+       one-limb slot, an even, zero or too large g), and entry 5 of ring
+       2 meets SLVERR on its fetch. In the first wave every eighth command carries one
        of 11 header kinds instead (PARAM, LIMBS, GALOIS for a g that is
        not the key's, NOISE and the key overlap seen with the header
        lengths) and takes the second in-flight index, and ``wb_idle``

@@ -827,7 +827,8 @@ def expect_pending_write(case, job):
 FLOOD_RING_LOG2 = 7
 FLOOD_WAVE = 32
 FLOOD_AHEAD = 3
-FLOOD_WAVES = 14
+# Enough waves to outlast the multiply, which is shorter on 64 lanes
+FLOOD_WAVES = {"large": 7, "small": 14, "reduced": 14}
 FLOOD_JOB_EVERY = 8
 FLOOD_JOB_WAVES = 1
 FLOOD_BUS_RING = 2
@@ -1013,7 +1014,8 @@ def case_cpl_behind_rejects(case):
     for jobs in posted:
         post(jobs)
     last = {}
-    for wave in range(FLOOD_WAVES):
+    waves = FLOOD_WAVES[case.build]
+    for wave in range(waves):
         jobs = posted.pop(0)
         for job in jobs:
             if job.expect:
@@ -1028,7 +1030,7 @@ def case_cpl_behind_rejects(case):
         # every job that carries a class ends before the write-back starts
         if wave == FLOOD_JOB_WAVES - 1:
             case.line("wb_idle", "long_job")
-        if wave + FLOOD_AHEAD < FLOOD_WAVES:
+        if wave + FLOOD_AHEAD < waves:
             posted.append(post(build(wave + FLOOD_AHEAD)))
 
     # The job itself, and rejected completions on every ring after it
