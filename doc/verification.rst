@@ -265,16 +265,17 @@ first, because the request was issued before the response arrived.
 interface specification (section 3.5) to the job of a ``wb_watch``. An
 AW counts as a control write when it goes to a completion queue or to
 the result header of a posted command. t_H is the first cycle by which
-the job's last header write and every write whose AW was taken before
-it have their responses. From t_H up to the completion's AW handshake
-the bench counts the cycles in which AWVALID and WVALID are low and no
-write burst waits for its response. The run stops when more than WRITES
+the job's last header write and every write whose AW was taken before it
+have their responses. From t_H up to the completion's AW handshake the
+bench counts the cycles in which AWVALID and WVALID are low and no write
+burst waits for its response. The run stops when more than WRITES
 control writes were taken between the AW of the header and that of the
 completion, or when the counted cycles exceed BASE + PW n + PB m, where
 n is the number of those control writes and m the number of AW
-handshakes after t_H that are not control writes. The rule on cycles holds only while the other job
-is not aborted, so a case shows with ``wb_idle`` that every job it
-expects to abort has completed before the write-back began.
+handshakes after t_H that are not control writes. The rule on cycles
+holds only while the other job is not aborted, so a case shows with
+``wb_idle`` that every job it expects to abort has completed before the
+write-back began.
 
 ``wb_expect`` then checks the counts. A job that aborts before
 write-back issues no header or body write, and n write-backs of one
@@ -690,16 +691,16 @@ listed below.
        waves of 32 per ring that keep at least 64 pending on each ring
        until the last wave, 14 waves on the small build and 7 on the
        large one, which outlast the multiply. They are rejected at the
-       command check (an unloaded slot, each MALFORMED rule, MODDROP on a
-       one-limb slot, an even, zero or too large g), and entry 5 of ring
-       2 meets SLVERR on its fetch. In the first wave every eighth command carries one
-       of 11 header kinds instead (PARAM, LIMBS, GALOIS for a g that is
-       not the key's, NOISE and the key overlap seen with the header
-       lengths) and takes the second in-flight index, and ``wb_idle``
-       shows that all of them ended before the multiply's write-back.
-       Body classes are left out, because such a job can hold that index
-       until the multiply's compute ends and fetch then stops behind it.
-       Reads take 8 to 24 cycles with
+       command check (an unloaded slot, each MALFORMED rule, MODDROP on
+       a one-limb slot, an even, zero or too large g), and entry 5 of
+       ring 2 meets SLVERR on its fetch. In the first wave every eighth
+       command carries one of 11 header kinds instead (PARAM, LIMBS,
+       GALOIS for a g that is not the key's, NOISE and the key overlap
+       seen with the header lengths) and takes the second in-flight
+       index, and ``wb_idle`` shows that all of them ended before the
+       multiply's write-back. Body classes are left out, because such a
+       job can hold that index until the multiply's compute ends and
+       fetch then stops behind it. Reads take 8 to 24 cycles with
        reordering, write responses 400 to 800, and AW, W and B stall 25%
        of cycles. The product is exact, the completion meets the
        specification's rules at the ports (``cpl_after_header``), every
