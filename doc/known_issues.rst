@@ -116,12 +116,14 @@ Figures name the make target that measured them.
        completion times stay far inside 20,000 cycles.
        In ``cpl_behind_rejects`` a multiply's completion on ring 0 meets
        the completion rules at the ports of the interface specification
-       (section 3.5) on the present design, with three rejected
-       completions taken between its header's AW and its own and the
-       completion offered ten cycles after t_H
-       (``make case C=cpl_behind_rejects BUILD=small``). Reads there take
-       8 to 24 cycles, so the rejected commands arrive faster than the
-       stalled write channel retires control writes.
+       (section 3.5) on the present design. Four rejected completions on
+       the small build and five on the large one are taken between its
+       header's AW and its own, against the limit of eight, and no cycle
+       after t_H counts, because the write channel is never idle there
+       (``make case C=cpl_behind_rejects``, ``BUILD=small`` and
+       ``BUILD=large``). Reads there take 8 to 24 cycles, so the rejected
+       commands arrive faster than the stalled write channel retires
+       control writes.
    * - Per-landing CI time above its aim
      - ``.ci/run`` is meant to take about half an hour on 8 cores and at
        most about 60 CPU-minutes, so that a two-core machine finishes well
