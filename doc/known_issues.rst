@@ -33,18 +33,6 @@ Figures name the make target that measured them.
        about 34,000 cycles. Without backpressure the same job takes
        680,591 cycles for every seed
        (``make case C=ctmul_n16384_l8 BUILD=large``) and meets the target.
-   * - No reset with all 32 read IDs in use
-     - The command fetch reads one command at a time (interface
-       specification, section 3.2), so IDs 28 and 29 are never
-       outstanding together and at most 31 read bursts can be
-       outstanding. ``reset_ids_full`` and ``soft_reset_ids_full`` reset
-       the block with 31 outstanding on both builds (28 pool IDs held by
-       a key stream and an ingest, one command fetch and both slot-load
-       IDs), then access a register in the first cycle after the reset
-       and run the jobs again exactly (``make case C=reset_ids_full`` and
-       ``C=soft_reset_ids_full``, ``BUILD=large`` and ``BUILD=small``).
-       ``reset_key_stream``, ``soft_reset_key_stream`` and
-       ``reset_in_soft_reset`` still reset with 18 to 22 outstanding.
    * - Scratchpad commands read a copy under the macro models
      - With ``RAM=macro`` the testbench's scratchpad commands
        (``spad_snapshot``, ``spad_flip_written``, ``spad_expect_scrubbed``)
@@ -115,6 +103,11 @@ Figures name the make target that measured them.
        rules that the interface specification gives at the ports for a
        job's completion are derived from the proved count and the
        structure of bxm_dma, not proved.
+       In ``cpl_behind_rejects`` (``make case C=cpl_behind_rejects``,
+       ``BUILD=small`` and ``BUILD=large``) the write channel is never
+       idle after t_H, so the case checks the count of other control
+       writes (four and five against the limit of eight) but not the
+       cycle rule.
    * - Per-landing CI time above its aim
      - ``.ci/run`` is meant to take about half an hour on 8 cores and at
        most about 60 CPU-minutes, so that a two-core machine finishes well
@@ -130,19 +123,6 @@ Figures name the make target that measured them.
        300 CPU-s. On two cores the same work would take about 72 minutes
        of CPU per core, inside the 120-minute landing limit but not well
        inside it.
-   * - Cover points missed in the per-landing runs
-     - One cover point of the test plan is missed by the per-landing
-       runs. ``c_read_ids_all`` of ``bxm_top_cover`` (all 32 read IDs in
-       use at once) cannot be hit, because at most 31 read bursts can be
-       outstanding (see the item on resets with all 32 read IDs). The
-       other 49 points that the ``.ci/run`` of the earlier tree missed
-       (43 pairs of a malformed class and an operation, CTMUL completing
-       at one limb, a completion with WATCHDOG, both job slots busy with a
-       barrier waiting, a pin and a software reset during write-back, and
-       ``c_kill_streaming`` of the bxm_ksw checker) are hit by
-       ``mal_class_ops``, ``watchdog_expiry``, ``barrier_both_busy``,
-       ``reset_write_back`` and ``soft_reset_write_back`` on the small
-       build and by a directed step of ``unit_ksw``.
    * - Oversized programs only reachable in the unit bench
      - The slot load limits the size of B to L + 2, so no loaded slot yields a
        program larger than the scratchpad, and the limb-count rule for
