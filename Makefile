@@ -393,24 +393,27 @@ synth-all:
 # the control outputs are known after reset. gl-build builds the top-level
 # testbench with Verilator, and gl-case runs each case of GL_CASE on it.
 # gl-all runs the groups of GL_RUNS, each at its own build, with the units
-# of a group joined by +. GL_WRAP prefixes the Verilator build, for a job
-# queue.
+# of a group joined by + and an optional GL_LANES after a second colon.
+# GL_WRAP prefixes the Verilator build, for a job queue.
 .PHONY: gl gl-reset gl-build gl-case gl-prep gl-all
 
 ASAP7_CELLS := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GL_UNIT     ?= check
 GL_NAME      = $(subst $(eval) ,+,$(strip $(GL_UNIT)))
 GL_NETLIST  ?= $(foreach unit,$(GL_UNIT),$(call SYN_NET,$(unit)))
-GL_OUT       = $(CURDIR)/build/gl/$(BUILD)-$(GL_NAME)
+GL_LANES    ?=
+GL_OUT       = $(CURDIR)/build/gl/$(BUILD)-$(GL_NAME)$(if $(GL_LANES),-lanes$(GL_LANES))
 
 # Verilator gives every cell instance its own scope, so the reduced units
-# are built one at a time. bxm_mmul and bxm_ksw together, with 32 lane
-# netlists, took the build past 5 GB.
-GL_RUNS     ?= check+regs:small spad:reduced mmul:reduced ksw:reduced auto:reduced bconv:reduced \
-               sksc:reduced cmd:reduced dma:reduced ntt:reduced
+# are built one at a time. bxm_mmul alone with 16 lane netlists took the
+# build past 5 GB, so each lane unit runs with one lane of each leaf as a
+# netlist.
+GL_RUNS     ?= check+regs:small spad:reduced mmul:reduced:1 ksw:reduced:1 auto:reduced \
+               bconv:reduced:1 sksc:reduced:1 cmd:reduced dma:reduced ntt:reduced:1
+GL_RUN_OUT   = build/gl/$(word 2,$(1))-$(word 1,$(1))$(if $(word 3,$(1)),-lanes$(word 3,$(1)))
 
 GL_WRAP     ?=
-GL_JOBS     ?= 4
+GL_JOBS     ?= 2
 GL_OPT      ?= -O1
 
 # The gate-level testbench is built without coverage counters, which would
@@ -456,6 +459,14 @@ GL_MACROS   := $(sort $(wildcard dv/macro/*.v))
 # defaults. Other units keep their RTL lanes.
 GL_LEAF_MODULES = $(addprefix bxm_,$(GL_LEAVES))
 
+# GL_LANES=<n> gives the leaf netlist to the first n instances of each leaf
+# in each unit netlist, in netlist order, and the rest keep the leaf's RTL.
+# Yosys lists every parameter of a black box, local ones too, so an RTL
+# instance keeps only those its module declares. lanes.txt names the form
+# of every instance.
+GL_LEAF_PARAMS  = $(foreach leaf,$(GL_LEAF_MODULES),$(addprefix $(leaf).,$(shell \
+                    grep -ho 'parameter [A-Z_0-9]*' $(filter %/$(leaf).v,$(file < rtl/bxm.f)) | cut -d' ' -f2)))
+
 # The units' bound checkers are left out, and so are the top level's cover
 # points, which read bxm_cmd's internal state and are not counted here.
 # The scratchpad hooks of the testbench reach into the RTL bank wrappers,
@@ -472,20 +483,32 @@ gl-prep:
 	@test $(words $(GL_UNIT)) -eq $(words $(GL_NETLIST)) || { echo "FAIL one netlist per unit: $(GL_NETLIST)"; exit 1; }
 	@for net in $(GL_NETLIST) $(GL_LEAF_NETLISTS); do test -f $$net || { echo "FAIL no netlist $$net"; exit 1; }; done
 	@test -d $(ASAP7_CELLS) || { echo "FAIL no ASAP7 cell models in $(ASAP7_CELLS)"; exit 1; }
-	@mkdir -p $(GL_OUT) && cd $(GL_OUT) && rm -rf netlist.v netlists.txt results.txt times.txt case-*
+	@mkdir -p $(GL_OUT) && cd $(GL_OUT) && rm -rf netlist.v netlists.txt lanes.txt results.txt times.txt case-*
 	@set -- $(GL_NETLIST); for unit in $(GL_UNIT); do \
 	  params=$$(grep -ho 'parameter [A-Z_0-9]*' rtl/*/bxm_$$unit.v | cut -d' ' -f2 | sort -u | tr '\n' ' '); \
-	  awk -v params="$$params" -v leaves="$(GL_LEAF_MODULES)" ' \
-	    BEGIN { count = split(leaves, name, " "); for (i = 1; i <= count; i++) leaf[name[i]] = 1 } \
-	    skip { if ($$0 ~ /^ *\) /) { sub(/^ *\) /, "  " type "_gl "); print; skip = 0 }; next } \
-	    ($$1 in leaf) && $$2 == "#(" { type = $$1; skip = 1; next } \
-	    ($$1 in leaf) { sub($$1, $$1 "_gl") } \
+	  awk -v params="$$params" -v leaves="$(GL_LEAF_MODULES)" -v lanes="$(GL_LANES)" -v unit=bxm_$$unit \
+	    -v declared="$(GL_LEAF_PARAMS)" -v record=$(GL_OUT)/lanes.txt ' \
+	    BEGIN { count = split(leaves, name, " "); for (i = 1; i <= count; i++) leaf[name[i]] = 1; \
+	      count = split(declared, name, " "); for (i = 1; i <= count; i++) known[name[i]] = 1 } \
+	    function netlist(instance) { gate = lanes == "" || taken[type] < lanes; taken[type] += gate; \
+	      print unit, instance, type, (gate ? "netlist" : "rtl") > record; return gate } \
+	    skip && /^ *\) / { if (netlist($$2)) { sub(/^ *\) /, "  " type "_gl "); print } \
+	      else { print "  " type " #("; for (i = 1; i <= kept; i++) print value[i] (i < kept ? "," : ""); print }; \
+	      skip = 0; next } \
+	    skip { line = $$0; sub(/,$$/, "", line); key = line; sub(/^ *\./, "", key); sub(/\(.*/, "", key); \
+	      if ((type "." key) in known) value[++kept] = line; next } \
+	    ($$1 in leaf) && $$2 == "#(" { type = $$1; skip = 1; kept = 0; next } \
+	    ($$1 in leaf) { type = $$1; if (netlist($$2)) sub($$1, $$1 "_gl") } \
 	    { print } \
 	    !done && /^module / { header = 1 } \
 	    header && /\);[ \t]*$$/ { count = split(params, name, " "); \
 	      for (i = 1; i <= count; i++) print "  parameter " name[i] " = 0;"; header = 0; done = 1 }' \
 	    $$1 >> $(GL_OUT)/netlist.v; shift; done
-	@! grep -E '^ +bxm_[a-z_0-9]+ ' $(GL_OUT)/netlist.v | grep -v '_gl ' | sort -u | sed 's/^ */FAIL leaf without a netlist: /' | grep .
+	@! grep -E '^ +bxm_[a-z_0-9]+ ' $(GL_OUT)/netlist.v | grep -v '_gl ' \
+	  $(if $(GL_LANES),| grep -v -E '^ +($(subst $(eval) ,|,$(strip $(GL_LEAF_MODULES)))) ') \
+	  | sort -u | sed 's/^ */FAIL leaf without a netlist: /' | grep .
+	@test ! -f $(GL_OUT)/lanes.txt || awk '{ total[$$1 " " $$3]++; gate[$$1 " " $$3] += $$4 == "netlist" } \
+	  END { for (key in total) print key ": " gate[key] " of " total[key] " as netlist" }' $(GL_OUT)/lanes.txt | sort
 	@for net in $(GL_LEAF_NETLISTS); do \
 	  sed 's/^module \(bxm_[a-z_0-9]*\)(/module \1_gl(/' $$net >> $(GL_OUT)/netlist.v; done
 	@for net in $(GL_NETLIST) $(GL_LEAF_NETLISTS); do \
@@ -536,10 +559,10 @@ gl: gl-prep
 	  test $$reset -eq 0 && test $$case -eq 0
 
 gl-all:
-	@status=0; for run in $(GL_RUNS); do \
-	  $(MAKE) --no-print-directory gl GL_UNIT="$$(echo $${run%%:*} | tr + ' ')" BUILD=$${run##*:} || status=1; \
+	@status=0; for run in $(GL_RUNS); do set -- $$(echo $$run | tr : ' '); \
+	  $(MAKE) --no-print-directory gl GL_UNIT="$$(echo $$1 | tr + ' ')" BUILD=$$2 GL_LANES=$$3 || status=1; \
 	done; \
-	cat $(foreach run,$(GL_RUNS),build/gl/$(lastword $(subst :, ,$(run)))-$(firstword $(subst :, ,$(run)))/results.txt) \
+	cat $(foreach run,$(GL_RUNS),$(call GL_RUN_OUT,$(subst :, ,$(run)))/results.txt) \
 	  || status=1; exit $$status
 
 # ----------------------------------------------------------------------------
