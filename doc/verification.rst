@@ -1622,7 +1622,34 @@ lane leaves of bxm_ntt, bxm_mmul, bxm_bconv, bxm_sksc and bxm_ksw are
 black boxes in their units' netlists, and their own netlists are read
 with them, once for all the units that place them. A netlist has no
 parameters, so the target declares each unit's parameter names in a copy
-of it, which the top level's overrides then find. Two runs follow.
+of it, which the top level's overrides then find.
+
+By default every leaf instance takes its leaf's netlist. With
+``GL_LANES=<n>`` only the first n instances of each leaf in each unit's
+netlist take it, in netlist order, and the others keep the leaf's RTL
+with the parameters that the leaf module declares. The instances that
+take the netlist with ``GL_LANES=1`` are listed below, and ``lanes.txt``
+in the run folder gives the form of every leaf instance.
+
+========= ============== ===========================================
+Unit      Leaf           Instance with the leaf netlist
+========= ============== ===========================================
+bxm_mmul  bxm_mmul_lane  ``g_lane[0].u_lane``
+bxm_ksw   bxm_ksw_lane   ``g_lane[0].u_lane``
+bxm_bconv bxm_bconv_lane ``g_lane[0].u_lane``
+bxm_sksc  bxm_bconv_lane ``g_lane[0].u_lane``
+bxm_sksc  bxm_mulred     ``u_const.u_fold``, the only one
+bxm_ntt   bxm_ntt_bfly   ``u_compute.u_lanes.g_lane[0].u_bfly``
+bxm_ntt   bxm_mulred     ``g_table[0].u_table.g_scalar[0].u_scalar``
+========= ============== ===========================================
+
+The bxm_mulred of bxm_ntt that takes the netlist is the first scalar
+multiplier of the twiddle base table, which builds the table of every
+transform, and the 16 twiddle lanes keep their RTL. The leaf instances
+that keep their RTL rely on the equivalence check of each leaf netlist
+against its RTL.
+
+Two runs follow.
 
 - ``gl-reset`` builds the top level with Icarus, the platform's ASAP7
   cell models and the macro models of ``dv/macro``, holds ``rst`` for 16
@@ -1642,7 +1669,7 @@ of it, which the top level's overrides then find. Two runs follow.
 The gate-level testbench is built without coverage counters and without
 the top-level cover points, which read internal state of bxm_cmd. The
 generated C++ is split into files of about 20,000 statements and
-compiled at ``-O1`` (``GL_OPT``) with four jobs (``GL_JOBS``).
+compiled at ``-O1`` (``GL_OPT``) with two jobs (``GL_JOBS``).
 ``--x-assign unique`` and ``--x-initial unique`` stay set and every case
 runs with ``+verilator+rand+reset+2``, so every flop of a netlist starts
 at a random value and only reset clears it. The bound checkers of the
@@ -1660,30 +1687,32 @@ runs only the multiply.
 
 ``make gl-all`` runs every group of ``GL_RUNS`` in turn, and the units
 of a group share one build and run the cases of all of them. The groups,
-their builds and their cases are listed below.
+their builds, their ``GL_LANES`` and their cases are listed below.
 
-==================== ======= ===================
-Units                Build   Case
-==================== ======= ===================
-bxm_check, bxm_regs  small   stream
-bxm_spad             reduced ctmul_n4096_l2_t257
-bxm_mmul             reduced ctmul_n4096_l2_t257
-bxm_ksw              reduced rotate_n4096_l2
-bxm_auto             reduced rotate_n4096_l2
-bxm_bconv            reduced ctmul_n4096_l2_t257
-bxm_sksc             reduced ctmul_n4096_l2_t257
-bxm_cmd              reduced stream
-bxm_dma              reduced stream
-bxm_ntt              reduced ctmul_n4096_l2_t257
-==================== ======= ===================
+==================== ======= ======== ===================
+Units                Build   GL_LANES Case
+==================== ======= ======== ===================
+bxm_check, bxm_regs  small            stream
+bxm_spad             reduced          ctmul_n4096_l2_t257
+bxm_mmul             reduced 1        ctmul_n4096_l2_t257
+bxm_ksw              reduced 1        rotate_n4096_l2
+bxm_auto             reduced          rotate_n4096_l2
+bxm_bconv            reduced 1        ctmul_n4096_l2_t257
+bxm_sksc             reduced 1        ctmul_n4096_l2_t257
+bxm_cmd              reduced          stream
+bxm_dma              reduced          stream
+bxm_ntt              reduced 1        ctmul_n4096_l2_t257
+==================== ======= ======== ===================
 
 Verilator gives every cell instance of a netlist its own scope, so the
 memory of a build grows with the cell instances rather than with the
 distinct cells, and the reduced units are built one at a time. The
-build with the bxm_spad netlist peaked at 2.4 GiB. The builds with lane
-netlists did not fit in 5 GiB. bxm_mmul with its 16 lanes (about 421,600
-cell instances) and bxm_mmul with bxm_ksw (about 852,000) passed that
-limit during verilation and were stopped. Verilating each lane leaf
+build with the bxm_spad netlist peaked at 2.4 GiB. The builds with every
+lane as a netlist did not fit in 5 GiB. bxm_mmul with its 16 lanes (about
+421,600 cell instances) and bxm_mmul with bxm_ksw (about 852,000) passed
+that limit during verilation and were stopped. With ``GL_LANES=1`` the
+lane units fit in 6 GiB, and the bxm_ntt build (about 181,700 cell
+instances as netlists) peaked at 5.64 GiB. Verilating each lane leaf
 once as a hierarchical block (``--hierarchical``) did not help, because
 the first Verilator process kept about 3 GB while the leaves and the
 top level were verilated again beside it. The Icarus reset check of

@@ -571,8 +571,23 @@ bxm_check and bxm_regs run on the small build, where they are laid out
 whole, and the other units on the reduced build. By default the
 netlists come from `make synth`, and `GL_NETLIST` and `GL_LEAF_NETLISTS`
 name others. The gate-level testbench is built without coverage
-counters, at `-O1`, with four compile jobs. Neither target is part of
+counters, at `-O1`, with two compile jobs. Neither target is part of
 `make ci`.
+
+The lane units (bxm_ntt, bxm_mmul, bxm_bconv, bxm_sksc and bxm_ksw) ran
+with their own netlists and one instance of each lane leaf as a netlist
+(`GL_LANES=1`), and their other lanes kept the leaf's RTL. The instance
+with the netlist is lane 0, except in bxm_ntt, whose bxm_mulred netlist
+went to the first scalar multiplier of the twiddle base table, and in
+bxm_sksc, which has one bxm_mulred. Verilator gives every cell instance
+its own scope, so the build memory grows with the cell instances.
+bxm_mmul with its 16 lane netlists passed 5 GiB during verilation, and
+bxm_ntt with one netlist of each leaf (about 181,700 cell instances)
+peaked at 5.64 GiB of the 6 GiB that one gate-level build may take.
+Every lane as a netlist was not tried for the other units, because the
+smallest such set (bxm_bconv with its 8 lanes) has about 273,000. The
+lanes that run as RTL rely on the equivalence check of each leaf
+netlist against its RTL.
 
 The runs on the present RTL are listed below. Each netlist was made by
 the synthesis step of the OpenROAD flow with syn/config.mk, the step
@@ -582,10 +597,10 @@ made, for the reason given in doc/known_issues.rst. Build CPU time and
 case CPU time come from `times.txt` of the run folder. Build memory is
 the peak resident memory of all processes of the Verilator build
 together, sampled every two seconds from the memory cgroup that the
-build ran in under a 5 GiB limit, with the largest single process from
-`times.txt` in parentheses. A passing case is bit-exact with the
-reference model, and in the stream every malformed job reports its own
-status.
+build ran in under a 5 GiB limit (6 GiB for the runs with `GL_LANES`),
+with the largest single process from `times.txt` in parentheses. A
+passing case is bit-exact with the reference model, and in the stream
+every malformed job reports its own status.
 
 | Unit | Build | Standard cells (macros) | Reset from X | Case | Build CPU time | Build memory | Case CPU time | Commit | Measured by |
 |---|---|---|---|---|---|---|---|---|---|
@@ -593,10 +608,22 @@ status.
 | bxm_spad | reduced | 48,100 (192) | pass (ab0a9d5) | ctmul_n4096_l2_t257: pass, 141,374 cycles | 350 CPU-s, 4.1 min | 2.4 GiB (1.2 GiB) | 21 CPU-s | dad2b15 | `make gl-case GL_UNIT=spad BUILD=reduced`, reset by `make gl-reset GL_UNIT=spad BUILD=reduced` |
 | bxm_mmul | reduced | 15,539 (18) plus 16 x 25,377 | - | - | stopped at the memory limit after 3.5 min | over 5 GiB | - | 5c3ebf4 | `make gl-case GL_UNIT=mmul BUILD=reduced` |
 | bxm_mmul, bxm_ksw, in one build | reduced | 15,539 (18) plus 16 x 25,377, and 13,426 (21) plus 16 x 26,035 | - | - | stopped at the memory limit after 3.7 min | over 5 GiB | - | 8680ee5 | `make gl-case GL_UNIT="mmul ksw" BUILD=reduced` |
-| bxm_ksw, bxm_bconv, bxm_sksc, bxm_ntt | reduced | lane units, not built | - | - | - | - | - | | |
+| bxm_ntt, one bxm_ntt_bfly and one bxm_mulred as netlists | reduced | 130,024 (36) plus 27,383 and 24,292, with 15 bxm_ntt_bfly and 19 bxm_mulred as RTL | - | ctmul_n4096_l2_t257: pass, 141,374 cycles | 1,100 CPU-s, 13.5 min | 5.64 GiB (3.54 GiB) | 39 CPU-s | 717e4fd | `make gl-case GL_UNIT=ntt GL_LANES=1 BUILD=reduced` |
+| bxm_sksc, one bxm_bconv_lane and its bxm_mulred as netlists | reduced | 86,353 (33) plus 25,433 and 24,292, with 7 bxm_bconv_lane as RTL | - | ctmul_n4096_l2_t257: pass, 141,374 cycles | 1,010 CPU-s, 12.5 min | 4.34 GiB (2.61 GiB) | 37 CPU-s | 717e4fd | `make gl-case GL_UNIT=sksc GL_LANES=1 BUILD=reduced` |
+| bxm_bconv, lane 0 as netlist | reduced | 69,953 (28) plus 25,433, with 7 bxm_bconv_lane as RTL | - | ctmul_n4096_l2_t257: pass, 141,374 cycles | 570 CPU-s, 6.6 min | 3.23 GiB (1.87 GiB) | 23 CPU-s | 717e4fd | `make gl-case GL_UNIT=bconv GL_LANES=1 BUILD=reduced` |
+| bxm_mmul, lane 0 as netlist | reduced | 15,539 (18) plus 25,377, with 15 bxm_mmul_lane as RTL | - | ctmul_n4096_l2_t257: pass, 141,374 cycles | 365 CPU-s, 4.2 min | 2.19 GiB (1.04 GiB) | 20 CPU-s | 717e4fd | `make gl-case GL_UNIT=mmul GL_LANES=1 BUILD=reduced` |
+| bxm_ksw, lane 0 as netlist | reduced | 13,426 (21) plus 26,035, with 15 bxm_ksw_lane as RTL | - | rotate_n4096_l2: pass, 34,813 cycles | 342 CPU-s, 3.9 min | 2.10 GiB (1.02 GiB) | 6 CPU-s | 717e4fd | `make gl-case GL_UNIT=ksw GL_LANES=1 BUILD=reduced` |
 | bxm_cmd | reduced | 66,296 | - | stream: pass | 401 CPU-s, 5.0 min | 2.7 GiB (1.4 GiB) | 210 CPU-s | 58f09c7 | `make gl-case GL_UNIT=cmd BUILD=reduced` |
 | bxm_auto | reduced | 86,674 (51) | - | rotate_n4096_l2: pass, 34,813 cycles | 586 CPU-s, 7.3 min | 3.3 GiB (1.8 GiB) | 8 CPU-s | 58f09c7 | `make gl-case GL_UNIT=auto BUILD=reduced` |
 | bxm_dma | reduced | 84,947 (35) | - | stream: pass | 606 CPU-s, 6.6 min | 3.2 GiB (1.6 GiB) | 258 CPU-s | 58f09c7 | `make gl-case GL_UNIT=dma BUILD=reduced` |
+
+The lane units' netlists were made by the synthesis step of
+`make synth BUILD=reduced SYN_UNITS=<unit>`, and their leaf netlists by
+the same step of the leaf runs in build/syn/leaves on the same RTL,
+named with `GL_LEAF_NETLISTS`. The memory of those five builds is the
+`total_rss` of the cgroup. For bxm_ntt the sampling began at about the
+end of verilation, during the C++ compile, while Verilator still held
+its largest size.
 
 The earlier runs are listed below, one unit per build, with coverage
 counters in the Verilator build. Since they were made, the RTL of
