@@ -420,9 +420,11 @@ GL_OPT      ?= -O1
 # count every cell instance, and with the generated C++ split into small
 # files at GL_OPT, because the netlist's code is large and runs briefly.
 # Flops and undriven bits start random, so reset has to clear them.
-GL_VFLAGS   := --binary --timing --assert -j $(GL_JOBS) -Irtl/include -Wno-fatal \
-               --x-assign unique --x-initial unique --output-split 20000 --output-split-cfuncs 2000 \
-               $(foreach opt,OPT_FAST OPT_SLOW OPT_GLOBAL,-MAKEFLAGS $(opt)=$(GL_OPT))
+# Verilator writes the C++ and exits before the compile starts, because
+# with --build it stays resident at its peak beside the compile jobs.
+GL_VFLAGS   := --main --exe --timing --assert -j $(GL_JOBS) -Irtl/include -Wno-fatal \
+               --x-assign unique --x-initial unique --output-split 20000 --output-split-cfuncs 2000
+GL_CFLAGS   := -j $(GL_JOBS) $(foreach opt,OPT_FAST OPT_SLOW OPT_GLOBAL,$(opt)=$(GL_OPT))
 
 # Lane leaves, black boxes in their units' netlists
 GL_LEAVES_ntt   := ntt_bfly mulred
@@ -531,10 +533,11 @@ gl-reset: $(if $(GL_PREPARED),,gl-prep)
 
 gl-build: $(if $(GL_PREPARED),,gl-prep)
 	@rm -rf $(GL_OUT)/tb
-	@$(GL_WRAP) /usr/bin/time -v -o $(GL_OUT)/tb.build.time \
+	@$(GL_WRAP) /usr/bin/time -v -o $(GL_OUT)/tb.build.time sh -c ' \
 	  verilator $(GL_VFLAGS) $(GPARAMS) $(GL_DEFINES) --timescale 1ns/1ps -Wno-SPECIFYIGN $(GL_UDP_OFF) \
 	  -f $(GL_OUT)/rtl.f $(GL_OUT)/netlist.v $(GL_COMB) $(ASAP7_CELLS)/empty.v dv/gl/bxm_gl_cells.v \
-	  $(GL_MACROS) -f $(GL_OUT)/tb.f --top-module bxm_tb -Mdir $(GL_OUT)/tb -o sim \
+	  $(GL_MACROS) -f $(GL_OUT)/tb.f --top-module bxm_tb -Mdir $(GL_OUT)/tb -o sim && \
+	  $(MAKE) --no-print-directory -C $(GL_OUT)/tb -f Vbxm_tb.mk $(GL_CFLAGS) sim' \
 	  > $(GL_OUT)/tb.build.log 2>&1 || (tail -30 $(GL_OUT)/tb.build.log; echo "FAIL gl_build $(GL_NAME) $(BUILD)" \
 	  | tee -a $(GL_OUT)/results.txt; exit 1)
 	@$(call GL_TIME,build,$(GL_OUT)/tb.build.time)
