@@ -171,7 +171,7 @@ Figures name the make target that measured them.
      - The slot load limits the size of B to L + 2, so no loaded slot yields a
        program larger than the scratchpad, and the limb-count rule for
        such jobs is tested only in ``unit_cmd``.
-   * - Gate-level cases of the lane units run with one lane netlist
+   * - Gate-level cases of four lane units run with one lane netlist
      - The requirement is one passing top-level case per unit netlist,
        at the size of its layout. On the present RTL the netlists of
        bxm_check and bxm_regs pass the 200-job stream together
@@ -183,23 +183,28 @@ Figures name the make target that measured them.
        netlist passes ``ctmul_n4096_l2_t257``
        (``make gl-case GL_UNIT=spad BUILD=reduced``) and the bxm_auto
        netlist passes ``rotate_n4096_l2``
-       (``make gl-case GL_UNIT=auto BUILD=reduced``). The netlists of
-       bxm_ntt, bxm_sksc, bxm_bconv and bxm_mmul pass
-       ``ctmul_n4096_l2_t257`` and the bxm_ksw netlist passes
-       ``rotate_n4096_l2`` (``make gl-case GL_UNIT=<unit> GL_LANES=1
-       BUILD=reduced``), each with one instance of each lane leaf as a
-       netlist and the other lanes as RTL. The memory of a Verilator
-       build grows with the cell instances, because every instance gets
-       its own scope. The build of bxm_mmul with its 16 lane netlists and
+       (``make gl-case GL_UNIT=auto BUILD=reduced``). The bxm_bconv
+       netlist passes ``ctmul_n4096_l2_t257`` with all 8 lane netlists
+       (``make gl-case GL_UNIT=bconv BUILD=reduced``). The netlists of
+       bxm_ntt, bxm_sksc and bxm_mmul pass ``ctmul_n4096_l2_t257`` and
+       the bxm_ksw netlist passes ``rotate_n4096_l2``
+       (``make gl-case GL_UNIT=<unit> GL_LANES=1 BUILD=reduced``), each
+       with one instance of each lane leaf as a netlist and the other
+       lanes as RTL. The memory of a Verilator build grows with the
+       cell instances, because every instance gets its own scope. The
+       build of bxm_mmul with its 16 lane netlists and
        the build of bxm_mmul with bxm_ksw passed 5 GiB during verilation
        and were stopped, and verilating the leaves once each as
        hierarchical blocks did not bring them under it. The bxm_ntt build
        with one netlist of each leaf (about 181,700 cell instances)
        peaked at 5.64 GiB of the 6 GiB that one gate-level build may take
-       on the shared machine. Every lane as a netlist was therefore not
-       tried for the other units, whose smallest such set (bxm_bconv with
-       its 8 lanes) has about 273,000. The lanes that run as RTL rely on
-       the equivalence check of each leaf netlist against its RTL.
+       on the shared machine, while Verilator stayed resident beside the
+       compile jobs. With the C++ compiled after Verilator has exited,
+       bxm_bconv with its 8 lane netlists (about 273,400) peaked at
+       3.6 GiB. bxm_ntt, bxm_sksc, bxm_mmul and bxm_ksw have not been
+       built with every lane as a netlist since that change. Their lanes
+       that run as RTL rely on the equivalence check of each leaf netlist
+       against its RTL.
        The reset check from X passed in earlier runs on every unit but bxm_ntt, one unit per
        build. The Icarus build of bxm_mmul and bxm_ksw together grew past
        6.5 GB and was stopped, so the reset check was not repeated for

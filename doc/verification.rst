@@ -1669,7 +1669,9 @@ Two runs follow.
 The gate-level testbench is built without coverage counters and without
 the top-level cover points, which read internal state of bxm_cmd. The
 generated C++ is split into files of about 20,000 statements and
-compiled at ``-O1`` (``GL_OPT``) with two jobs (``GL_JOBS``).
+compiled at ``-O1`` (``GL_OPT``) with two jobs (``GL_JOBS``). The
+compile is a separate make that starts after Verilator has exited, so
+the memory of Verilator and of the compile jobs does not add up.
 ``--x-assign unique`` and ``--x-initial unique`` stay set and every case
 runs with ``+verilator+rand+reset+2``, so every flop of a netlist starts
 at a random value and only reset clears it. The bound checkers of the
@@ -1697,7 +1699,7 @@ bxm_spad             reduced          ctmul_n4096_l2_t257
 bxm_mmul             reduced 1        ctmul_n4096_l2_t257
 bxm_ksw              reduced 1        rotate_n4096_l2
 bxm_auto             reduced          rotate_n4096_l2
-bxm_bconv            reduced 1        ctmul_n4096_l2_t257
+bxm_bconv            reduced          ctmul_n4096_l2_t257
 bxm_sksc             reduced 1        ctmul_n4096_l2_t257
 bxm_cmd              reduced          stream
 bxm_dma              reduced          stream
@@ -1712,7 +1714,10 @@ lane as a netlist did not fit in 5 GiB. bxm_mmul with its 16 lanes (about
 421,600 cell instances) and bxm_mmul with bxm_ksw (about 852,000) passed
 that limit during verilation and were stopped. With ``GL_LANES=1`` the
 lane units fit in 6 GiB, and the bxm_ntt build (about 181,700 cell
-instances as netlists) peaked at 5.64 GiB. Verilating each lane leaf
+instances as netlists) peaked at 5.64 GiB while Verilator and the
+compile jobs still ran together. With the separate compile, bxm_bconv
+with its 8 lane netlists (about 273,400 cell instances) peaked at
+3.6 GiB. Verilating each lane leaf
 once as a hierarchical block (``--hierarchical``) did not help, because
 the first Verilator process kept about 3 GB while the leaves and the
 top level were verilated again beside it. The Icarus reset check of

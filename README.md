@@ -574,20 +574,25 @@ name others. The gate-level testbench is built without coverage
 counters, at `-O1`, with two compile jobs. Neither target is part of
 `make ci`.
 
-The lane units (bxm_ntt, bxm_mmul, bxm_bconv, bxm_sksc and bxm_ksw) ran
-with their own netlists and one instance of each lane leaf as a netlist
-(`GL_LANES=1`), and their other lanes kept the leaf's RTL. The instance
-with the netlist is lane 0, except in bxm_ntt, whose bxm_mulred netlist
-went to the first scalar multiplier of the twiddle base table, and in
-bxm_sksc, which has one bxm_mulred. Verilator gives every cell instance
-its own scope, so the build memory grows with the cell instances.
-bxm_mmul with its 16 lane netlists passed 5 GiB during verilation, and
-bxm_ntt with one netlist of each leaf (about 181,700 cell instances)
-peaked at 5.64 GiB of the 6 GiB that one gate-level build may take.
-Every lane as a netlist was not tried for the other units, because the
-smallest such set (bxm_bconv with its 8 lanes) has about 273,000. The
-lanes that run as RTL rely on the equivalence check of each leaf
-netlist against its RTL.
+bxm_bconv ran with every lane as a netlist. bxm_ntt, bxm_mmul, bxm_sksc
+and bxm_ksw ran with their own netlists and one instance of each lane
+leaf as a netlist (`GL_LANES=1`), and their other lanes kept the leaf's
+RTL. The instance with the netlist is lane 0, except in bxm_ntt, whose
+bxm_mulred netlist went to the first scalar multiplier of the twiddle
+base table, and in bxm_sksc, which has one bxm_mulred. The lanes that
+run as RTL rely on the equivalence check of each leaf netlist against
+its RTL.
+
+Verilator gives every cell instance its own scope, so the build memory
+grows with the cell instances. bxm_mmul with its 16 lane netlists passed
+5 GiB during verilation. With `--binary`, Verilator also stayed resident
+at its peak while the C++ compiled, and bxm_ntt with one netlist of each
+leaf (about 181,700 cell instances) peaked at 5.64 GiB of the 6 GiB that
+one gate-level build may take. The C++ is now compiled after Verilator
+has exited, and bxm_bconv with its 8 lane netlists (about 273,400 cell
+instances) then peaked at 3.6 GiB. bxm_sksc (about 314,100), bxm_mmul
+(about 421,600), bxm_ksw (about 430,000) and bxm_ntt (about 1,054,000)
+have not been built with every lane as a netlist since that change.
 
 The runs on the present RTL are listed below. Each netlist was made by
 the synthesis step of the OpenROAD flow with syn/config.mk, the step
@@ -597,7 +602,7 @@ made, for the reason given in doc/known_issues.rst. Build CPU time and
 case CPU time come from `times.txt` of the run folder. Build memory is
 the peak resident memory of all processes of the Verilator build
 together, sampled every two seconds from the memory cgroup that the
-build ran in under a 5 GiB limit (6 GiB for the runs with `GL_LANES`),
+build ran in under a 5 GiB limit (6 GiB for the lane units),
 with the largest single process from `times.txt` in parentheses. A
 passing case is bit-exact with the reference model, and in the stream
 every malformed job reports its own status.
@@ -610,6 +615,7 @@ every malformed job reports its own status.
 | bxm_mmul, bxm_ksw, in one build | reduced | 15,539 (18) plus 16 x 25,377, and 13,426 (21) plus 16 x 26,035 | - | - | stopped at the memory limit after 3.7 min | over 5 GiB | - | 8680ee5 | `make gl-case GL_UNIT="mmul ksw" BUILD=reduced` |
 | bxm_ntt, one bxm_ntt_bfly and one bxm_mulred as netlists | reduced | 130,024 (36) plus 27,383 and 24,292, with 15 bxm_ntt_bfly and 19 bxm_mulred as RTL | - | ctmul_n4096_l2_t257: pass, 141,374 cycles | 1,100 CPU-s, 13.5 min | 5.64 GiB (3.54 GiB) | 39 CPU-s | 717e4fd | `make gl-case GL_UNIT=ntt GL_LANES=1 BUILD=reduced` |
 | bxm_sksc, one bxm_bconv_lane and its bxm_mulred as netlists | reduced | 86,353 (33) plus 25,433 and 24,292, with 7 bxm_bconv_lane as RTL | - | ctmul_n4096_l2_t257: pass, 141,374 cycles | 1,010 CPU-s, 12.5 min | 4.34 GiB (2.61 GiB) | 37 CPU-s | 717e4fd | `make gl-case GL_UNIT=sksc GL_LANES=1 BUILD=reduced` |
+| bxm_bconv, all 8 lanes as netlists | reduced | 69,953 (28) plus 8 x 25,433 | - | ctmul_n4096_l2_t257: pass, 141,374 cycles | 1,481 CPU-s, 16.2 min | 3.59 GiB (3.64 GiB) | 75 CPU-s | 53d6218 | `make gl-case GL_UNIT=bconv BUILD=reduced` |
 | bxm_bconv, lane 0 as netlist | reduced | 69,953 (28) plus 25,433, with 7 bxm_bconv_lane as RTL | - | ctmul_n4096_l2_t257: pass, 141,374 cycles | 570 CPU-s, 6.6 min | 3.23 GiB (1.87 GiB) | 23 CPU-s | 717e4fd | `make gl-case GL_UNIT=bconv GL_LANES=1 BUILD=reduced` |
 | bxm_mmul, lane 0 as netlist | reduced | 15,539 (18) plus 25,377, with 15 bxm_mmul_lane as RTL | - | ctmul_n4096_l2_t257: pass, 141,374 cycles | 365 CPU-s, 4.2 min | 2.19 GiB (1.04 GiB) | 20 CPU-s | 717e4fd | `make gl-case GL_UNIT=mmul GL_LANES=1 BUILD=reduced` |
 | bxm_ksw, lane 0 as netlist | reduced | 13,426 (21) plus 26,035, with 15 bxm_ksw_lane as RTL | - | rotate_n4096_l2: pass, 34,813 cycles | 342 CPU-s, 3.9 min | 2.10 GiB (1.02 GiB) | 6 CPU-s | 717e4fd | `make gl-case GL_UNIT=ksw GL_LANES=1 BUILD=reduced` |
@@ -620,10 +626,12 @@ every malformed job reports its own status.
 The lane units' netlists were made by the synthesis step of
 `make synth BUILD=reduced SYN_UNITS=<unit>`, and their leaf netlists by
 the same step of the leaf runs in build/syn/leaves on the same RTL,
-named with `GL_LEAF_NETLISTS`. The memory of those five builds is the
+named with `GL_LEAF_NETLISTS`. The memory of those six builds is the
 `total_rss` of the cgroup. For bxm_ntt the sampling began at about the
 end of verilation, during the C++ compile, while Verilator still held
-its largest size.
+its largest size. For bxm_bconv with all lanes the samples fell below
+the largest process, whose peak lasted less than the two seconds between
+them.
 
 The earlier runs are listed below, one unit per build, with coverage
 counters in the Verilator build. Since they were made, the RTL of
