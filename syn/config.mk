@@ -180,6 +180,10 @@ export PDN_TOP_LAYER      = $(if $(PLACES_NESTED),M7,M6)
 # A parent's ring on its two top layers sits outside the core, about
 # 1.7 um wide, so the core is set 2 um inside the die.
 export CORE_MARGIN        = 2
+# Blocks are kept 20 um apart, because the 4 um channels that the flat
+# setting leaves lose their rows to the macro grid halo and trap the cells
+# placed in them (DPL-0036).
+export MACRO_PLACE_HALO   = 10 10
 endif
 endif
 
