@@ -4,6 +4,7 @@ rtl/bconv/bxm_bconv.v
 rtl/bconv/bxm_bconv_const.v
 rtl/bconv/bxm_bconv_io.v
 rtl/bconv/bxm_bconv_lane.v
+rtl/bconv/bxm_bconv_slice.v
 rtl/bconv/bxm_slot_loader.v
 rtl/bconv/bxm_uop_control.v
 rtl/check/bxm_check.v
@@ -61,6 +62,7 @@ rtl/regs/bxm_regs_const.v
 rtl/regs/bxm_regs_load.v
 rtl/sksc/bxm_sksc.v
 rtl/sksc/bxm_sksc_const.v
+rtl/sksc/bxm_sksc_slice.v
 rtl/spad/bxm_spad.v
 rtl/spad/bxm_spad_arb.v
 rtl/spad/bxm_spad_rotate.v

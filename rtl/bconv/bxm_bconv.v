@@ -48,7 +48,6 @@ module bxm_bconv #(
   localparam integer NMAT = `BXM_BCONV_COLS * LMAX;
   localparam integer XAW = $clog2(LMAX * SLOTS);
   localparam integer MROW_W = MAC_LANES * MW;
-  localparam integer XW = 2 * MW + 4;
   localparam integer PIPE = 11;
   localparam integer NBSK = `BXM_BSK_COUNT;
   localparam integer MUW = MW + 5;
@@ -464,57 +463,46 @@ module bxm_bconv #(
   // --------------------------------------------------------------------------
   // Lanes
   // --------------------------------------------------------------------------
+  wire s1_x = (s1_src == SRC_X);
+  wire s1_y = (s1_src == SRC_Y);
+  wire s1_r_pre = (s1_src == SRC_RPRE);
+  wire s1_r = (s1_src == SRC_R);
+  wire r_pre_write = s7_done && (s7_dst == DST_RPRE);
+  wire r_write = s7_done && (s7_dst == DST_R);
+  wire z_write = s11_done && (s11_dst == DST_Z);
+
   genvar lane;
   generate
     for (lane = 0; lane < MAC_LANES; lane = lane + 1) begin : g_lane
-      reg  [MW-1:0] r_pre_reg [  0:SLOTS-1];
-      reg  [MW-1:0] r_reg     [  0:SLOTS-1];
-      reg  [MW-1:0] z_reg     [0:2*SLOTS-1];
-      reg  [MW-1:0] operand_a;
-      wire [XW-1:0] sum;
-      wire [MW-1:0] out_r;
-
-      always @(*) begin
-        case (s1_src)
-          SRC_X:    operand_a = x_rd_data[lane*MW+:MW];
-          SRC_Y:    operand_a = y_rd_data[lane*MW+:MW];
-          SRC_RPRE: operand_a = r_pre_reg[s1_slot];
-          SRC_R:    operand_a = r_reg[s1_slot];
-          default:  operand_a = z_reg[{s1_buf, s1_slot}];
-        endcase
-      end
-
-      bxm_bconv_lane #(
+      bxm_bconv_slice #(
           .MW(MW)
-      ) u_lane (
-          .clk       (clk),
-          .rst       (rst),
-          .mul_valid (rec1[R_VALID]),
-          .mul_a     (operand_a),
-          .mul_b     (operand_b_reg),
-          .acc_valid (rec5[R_VALID]),
-          .acc_first (rec5[R_FIRST]),
-          .acc_addend({MW{1'b0}}),
-          .red_valid (s7_red),
-          .red_mu    (red_mu),
-          .red_p     (red_p),
-          .sum       (sum),
-          .out_r     (out_r)
+      ) u_slice (
+          .clk        (clk),
+          .rst        (rst),
+          .src_x      (s1_x),
+          .src_y      (s1_y),
+          .src_r_pre  (s1_r_pre),
+          .src_r      (s1_r),
+          .src_slot   (s1_slot),
+          .src_buf    (s1_buf),
+          .x_data     (x_rd_data[lane*MW+:MW]),
+          .y_data     (y_rd_data[lane*MW+:MW]),
+          .operand_b  (operand_b_reg),
+          .mul_valid  (rec1[R_VALID]),
+          .acc_valid  (rec5[R_VALID]),
+          .acc_first  (rec5[R_FIRST]),
+          .red_valid  (s7_red),
+          .red_mu     (red_mu),
+          .red_p      (red_p),
+          .r_pre_write(r_pre_write),
+          .r_write    (r_write),
+          .sum_slot   (s7_slot),
+          .mt_mask    (mt_mask),
+          .z_write    (z_write),
+          .z_slot     (s11_slot),
+          .z_buf      (s11_buf),
+          .out_r      (lane_out[lane*MW+:MW])
       );
-
-      // Overflow count r, kept modulo m~
-      always @(posedge clk) begin
-        if (s7_done && (s7_dst == DST_RPRE)) r_pre_reg[s7_slot] <= sum[MW-1:0] & mt_mask;
-        if (s7_done && (s7_dst == DST_R)) r_reg[s7_slot] <= sum[MW-1:0] & mt_mask;
-        if (s11_done && (s11_dst == DST_Z)) z_reg[{s11_buf, s11_slot}] <= out_r;
-      end
-
-      assign lane_out[lane*MW+:MW] = out_r;
-
-      // Only the low bits of the sum feed the m~ step
-      /* verilator lint_off UNUSEDSIGNAL */
-      wire unused_sum = &{1'b0, sum[XW-1:MW]};
-      /* verilator lint_on UNUSEDSIGNAL */
     end
   endgenerate
 

@@ -53,7 +53,6 @@ module bxm_sksc #(
   localparam integer YAW = $clog2(LMAX * SLOTS);
   localparam integer WAW = $clog2(NBSK * SLOTS);
   localparam integer MROW_W = MAC_LANES * MW;
-  localparam integer XW = 2 * MW + 4;
   localparam integer MUW = MW + 5;
   localparam integer PIPE = 11;
   localparam integer MODW = $clog2(NMOD);
@@ -528,68 +527,46 @@ module bxm_sksc #(
   // --------------------------------------------------------------------------
   // Lanes
   // --------------------------------------------------------------------------
+  wire s1_x = (s1_src == SRC_X);
+  wire s1_y = (s1_src == SRC_Y);
+  wire s1_v = (s1_src == SRC_V);
+  wire s1_w = (s1_src == SRC_W);
+  wire v_write = s11_done && (s11_dst == DST_V);
+  wire gamma_write = s11_done && (s11_dst == DST_G);
+
   genvar lane;
   generate
     for (lane = 0; lane < MAC_LANES; lane = lane + 1) begin : g_lane
-      reg  [   MW-1:0] v_reg        [0:2*SLOTS-1];
-      reg  [   MW-1:0] gamma_reg    [  0:SLOTS-1];
-      reg  [SLOTS-1:0] negative_reg;
-      reg  [   MW-1:0] operand_a;
-      reg  [   MW-1:0] operand_b;
-      wire [   XW-1:0] sum;
-      wire [   MW-1:0] out_r;
-
-      always @(*) begin
-        operand_b = operand_b_reg;
-        case (s1_src)
-          SRC_X: operand_a = x_rd_data[lane*MW+:MW];
-          SRC_Y: operand_a = y_rd_data[lane*MW+:MW];
-          SRC_V: operand_a = v_reg[{s1_buf, s1_slot}];
-          SRC_W: operand_a = w_rd_data[lane*MW+:MW];
-          default: begin
-            operand_a = gamma_reg[s1_slot];
-            if (negative_reg[s1_slot]) operand_b = operand_alt_reg;
-          end
-        endcase
-      end
-
-      bxm_bconv_lane #(
+      bxm_sksc_slice #(
           .MW(MW)
-      ) u_lane (
-          .clk       (clk),
-          .rst       (rst),
-          .mul_valid (rec1[R_VALID]),
-          .mul_a     (operand_a),
-          .mul_b     (operand_b),
-          .acc_valid (rec5[R_VALID]),
-          .acc_first (rec5[R_FIRST]),
-          .acc_addend(addend_reg[5]),
-          .red_valid (s7_red),
-          .red_mu    (red_mu),
-          .red_p     (red_p),
-          .sum       (sum),
-          .out_r     (out_r)
+      ) u_slice (
+          .clk        (clk),
+          .rst        (rst),
+          .src_x      (s1_x),
+          .src_y      (s1_y),
+          .src_v      (s1_v),
+          .src_w      (s1_w),
+          .src_slot   (s1_slot),
+          .src_buf    (s1_buf),
+          .x_data     (x_rd_data[lane*MW+:MW]),
+          .y_data     (y_rd_data[lane*MW+:MW]),
+          .w_data     (w_rd_data[lane*MW+:MW]),
+          .operand_b  (operand_b_reg),
+          .operand_alt(operand_alt_reg),
+          .addend     (addend_reg[5]),
+          .mul_valid  (rec1[R_VALID]),
+          .acc_valid  (rec5[R_VALID]),
+          .acc_first  (rec5[R_FIRST]),
+          .red_valid  (s7_red),
+          .red_mu     (red_mu),
+          .red_p      (red_p),
+          .msk        (msk),
+          .v_write    (v_write),
+          .gamma_write(gamma_write),
+          .write_slot (s11_slot),
+          .write_buf  (s11_buf),
+          .out_r      (lane_out[lane*MW+:MW])
       );
-
-      // Centred gamma, kept as a magnitude and the constant it takes
-      wire [  MW:0] twice = {out_r, 1'b0};
-      wire          above = (twice > {1'b0, msk});
-      wire [MW-1:0] flipped = msk - out_r;
-
-      always @(posedge clk) begin
-        if (s11_done && (s11_dst == DST_V)) v_reg[{s11_buf, s11_slot}] <= out_r;
-        if (s11_done && (s11_dst == DST_G)) begin
-          gamma_reg[s11_slot]    <= above ? flipped : out_r;
-          negative_reg[s11_slot] <= above;
-        end
-      end
-
-      assign lane_out[lane*MW+:MW] = out_r;
-
-      // Every sum here is reduced
-      /* verilator lint_off UNUSEDSIGNAL */
-      wire unused_sum = &{1'b0, sum};
-      /* verilator lint_on UNUSEDSIGNAL */
     end
   endgenerate
 

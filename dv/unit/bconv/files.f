@@ -5,6 +5,7 @@ rtl/common/bxm_ram_sp.v
 rtl/common/bxm_ram_tp.v
 rtl/common/bxm_fifo_ram.v
 rtl/bconv/bxm_bconv_lane.v
+rtl/bconv/bxm_bconv_slice.v
 rtl/bconv/bxm_slot_loader.v
 rtl/bconv/bxm_uop_control.v
 rtl/bconv/bxm_bconv_io.v
