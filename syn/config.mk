@@ -49,11 +49,23 @@ export VERILOG_TOP_PARAMS = $(foreach k,$(KEYS_$(UNIT)),$(if $(call param_value,
 # have no build parameter and run at full size, every other block at the
 # build of its unit, with the parameters its instances get there.
 LAYOUT_LEAVES       := ntt_bfly mmul_lane bconv_lane ksw_lane mulred
-LAYOUT_BLOCKS_ntt   := ntt_bfly mulred
 LAYOUT_BLOCKS_mmul  := mmul_lane
-LAYOUT_BLOCKS_bconv := bconv_lane
-LAYOUT_BLOCKS_sksc  := bconv_lane mulred
 LAYOUT_BLOCKS_ksw   := ksw_lane
+
+# The datapath units split along their own modules. bxm_ntt keeps its
+# constants and batch buffer, bxm_bconv and bxm_sksc their program walk,
+# input stage and working RAMs, and bxm_spad its pipeline and SECDED. One
+# slice run serves every MAC lane, one table run both twiddle tables and one
+# bank run all sixteen banks.
+LAYOUT_BLOCKS_ntt         := ntt_table ntt_compute ntt_port
+LAYOUT_BLOCKS_ntt_table   := mulred
+LAYOUT_BLOCKS_ntt_compute := ntt_bfly mulred
+LAYOUT_BLOCKS_bconv       := bconv_slice
+LAYOUT_BLOCKS_bconv_slice := bconv_lane
+LAYOUT_BLOCKS_sksc        := sksc_slice sksc_const
+LAYOUT_BLOCKS_sksc_slice  := bconv_lane
+LAYOUT_BLOCKS_sksc_const  := mulred
+LAYOUT_BLOCKS_spad        := spad_arb ram_sp
 
 LAYOUT_PARENTS    = $(patsubst LAYOUT_BLOCKS_%,%,$(filter LAYOUT_BLOCKS_%,$(.VARIABLES)))
 LAYOUT_ALL_BLOCKS = $(sort $(foreach parent,$(LAYOUT_PARENTS),$(LAYOUT_BLOCKS_$(parent))))
@@ -62,13 +74,14 @@ block_parent      = $(firstword $(foreach parent,$(LAYOUT_PARENTS),$\
 block_unit        = $(if $(call block_parent,$(1)),$(call block_unit,$(call block_parent,$(1))),$(1))
 # A block that is not a leaf takes the parameters of its instances, read
 # from its unit elaborated by slang at this build. Instances that differ
-# stop the run, because one macro serves them all.
+# stop the run, because one macro serves them all. The RAM macros have no
+# source in the file list, so slang passes over unknown modules here.
 BLOCK_UNIT_PARAMS = $(foreach k,$(KEYS_$(1)),$(if $(call param_value,$(k)),$(k)=$(call param_value,$(k))))
 ifneq ($(and $(filter 1,$(LAYOUT)),$(filter-out $(LAYOUT_LEAVES),$(filter $(UNIT),$(LAYOUT_ALL_BLOCKS)))),)
 BLOCK_UNIT   := $(call block_unit,$(UNIT))
 BLOCK_PARAMS := $(shell python3 $(SYN_DIR)/block_params.py bxm_$(BLOCK_UNIT) bxm_$(UNIT) \
                   $(call BLOCK_UNIT_PARAMS,$(BLOCK_UNIT)) -- -I$(VERILOG_INCLUDE_DIRS) -DSYNTHESIS \
-                  --compat=vcs $(VERILOG_FILES))
+                  --compat=vcs --ignore-unknown-modules $(VERILOG_FILES))
 ifneq ($(.SHELLSTATUS),0)
 $(error no parameters for block $(UNIT) of bxm_$(BLOCK_UNIT))
 endif
