@@ -51,6 +51,8 @@ export VERILOG_TOP_PARAMS = $(foreach k,$(KEYS_$(UNIT)),$(if $(call param_value,
 LAYOUT_LEAVES       := ntt_bfly mmul_lane bconv_lane ksw_lane mulred
 LAYOUT_BLOCKS_mmul  := mmul_lane
 LAYOUT_BLOCKS_ksw   := ksw_lane
+LAYOUT_BLOCKS_cmd   := cmd_sb cmd_prog cmd_dispatch cmd_ctl
+LAYOUT_BLOCKS_dma   := dma_ingest dma_wr dma_pool
 
 # The datapath units split along their own modules. bxm_ntt keeps its
 # constants and batch buffer, bxm_bconv and bxm_sksc their program walk,
@@ -88,7 +90,11 @@ endif
 export VERILOG_TOP_PARAMS := $(BLOCK_PARAMS)
 endif
 
+# A submodule run that no list names would fall back to its RTL defaults
 ifeq ($(LAYOUT),1)
+ifeq ($(or $(KEYS_$(UNIT)),$(filter $(UNIT),$(LAYOUT_ALL_BLOCKS))),)
+$(error $(UNIT) is neither a unit nor in a LAYOUT_BLOCKS list)
+endif
 LEAVES := $(LAYOUT_BLOCKS_$(UNIT))
 endif
 
