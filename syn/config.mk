@@ -76,14 +76,13 @@ block_parent      = $(firstword $(foreach parent,$(LAYOUT_PARENTS),$\
 block_unit        = $(if $(call block_parent,$(1)),$(call block_unit,$(call block_parent,$(1))),$(1))
 # A block that is not a leaf takes the parameters of its instances, read
 # from its unit elaborated by slang at this build. Instances that differ
-# stop the run, because one macro serves them all. The RAM macros have no
-# source in the file list, so slang passes over unknown modules here.
+# stop the run, because one macro serves them all.
 BLOCK_UNIT_PARAMS = $(foreach k,$(KEYS_$(1)),$(if $(call param_value,$(k)),$(k)=$(call param_value,$(k))))
 ifneq ($(and $(filter 1,$(LAYOUT)),$(filter-out $(LAYOUT_LEAVES),$(filter $(UNIT),$(LAYOUT_ALL_BLOCKS)))),)
 BLOCK_UNIT   := $(call block_unit,$(UNIT))
 BLOCK_PARAMS := $(shell python3 $(SYN_DIR)/block_params.py bxm_$(BLOCK_UNIT) bxm_$(UNIT) \
                   $(call BLOCK_UNIT_PARAMS,$(BLOCK_UNIT)) -- -I$(VERILOG_INCLUDE_DIRS) -DSYNTHESIS \
-                  --compat=vcs --ignore-unknown-modules $(VERILOG_FILES))
+                  --compat=vcs $(VERILOG_FILES))
 ifneq ($(.SHELLSTATUS),0)
 $(error no parameters for block $(UNIT) of bxm_$(BLOCK_UNIT))
 endif
