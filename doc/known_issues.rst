@@ -216,3 +216,11 @@ Figures name the make target that measured them.
        that the RAM wrappers place in macros. None of this shrinks
        further with the reduced parameters, so a layout of either unit
        needs its submodules placed as macros.
+   * - Controls between two layout blocks of bxm_ntt are not registered
+     - In the block split of bxm_ntt, the issue and prefetch controls of
+       bxm_ntt_compute reach the twiddle tables (bxm_ntt_table) through
+       logic on both sides of the block pins. Each block run budgets its
+       half of the path with the port delays of syn/bxm.sdc, and only the
+       run of the bxm_ntt parent times the whole path. Registering the
+       controls would move every table read by a cycle. No layout of the
+       split has been run.

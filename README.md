@@ -532,6 +532,62 @@ bxm_dma, bxm_auto) or stays above the limit at eight MAC lanes
 unit, with their submodules placed as macros in the way the lanes are.
 That was not done, so none of them has been placed or routed.
 
+### Block split of bxm_ntt, bxm_bconv, bxm_sksc and bxm_spad
+
+These four units are laid out unit by unit at the reduced size. Each
+block named in `LAYOUT_BLOCKS_<parent>` of syn/config.mk is laid out
+first by `make pnr UNIT=<block> BUILD=reduced`, and its parent places it
+as a hard macro. All instances of a block get the same parameters, so
+one run serves them all. The split is listed below with the own standard
+cells and RAM macros of each block and parent after the flow's synthesis
+at the reduced size, measured by `make synth-blocks UNIT=<unit>
+BUILD=reduced` (commit ec5ccf3). The last column names the blocks that
+each one places in turn.
+
+| Unit | Block | Instances | Own cells | RAM macros | Layout | Places |
+|---|---|---|---|---|---|---|
+| bxm_ntt | bxm_ntt (constants, batch buffer) | 1 | 25,007 | 36 | not run | 2 bxm_ntt_table, bxm_ntt_compute, bxm_ntt_port |
+| bxm_ntt | bxm_ntt_table | 2 | 35,740 | | not run | 2 bxm_mulred |
+| bxm_ntt | bxm_ntt_compute | 1 | 21,706 | | not run | 16 bxm_ntt_bfly, 16 bxm_mulred |
+| bxm_ntt | bxm_ntt_port | 1 | 15,470 | | not run | |
+| bxm_bconv | bxm_bconv (program walk, constants, input stage) | 1 | 18,386 | 28 | not run | 8 bxm_bconv_slice |
+| bxm_bconv | bxm_bconv_slice | 8 | 6,215 | | not run | bxm_bconv_lane |
+| bxm_sksc | bxm_sksc (program walk, input stage) | 1 | 11,379 | 33 | not run | bxm_sksc_const, 8 bxm_sksc_slice |
+| bxm_sksc | bxm_sksc_const | 1 | 30,913 | | not run | bxm_mulred |
+| bxm_sksc | bxm_sksc_slice | 8 | 5,604 | | not run | bxm_bconv_lane |
+| bxm_spad | bxm_spad (pipeline, rotation, SECDED) | 1 | 31,314 | | not run | bxm_spad_arb, 16 bxm_ram_sp |
+| bxm_spad | bxm_spad_arb | 1 | 9,076 | | not run | |
+| bxm_spad | bxm_ram_sp (one bank) | 16 | 369 | 12 | not run | |
+
+Each MAC lane of bxm_bconv and bxm_sksc sits in a slice module
+(bxm_bconv_slice, bxm_sksc_slice) with its own overflow, z, v or gamma
+registers and its operand select. Before the slices those registers
+stayed in the parent, which then kept 57,686 cells of its own in
+bxm_bconv and 52,653 in bxm_sksc, measured by a run of the flow's
+synthesis step that kept every submodule. The unit benches give the same
+cycle counts with the slices (`make unit T=bconv BUILD=small`,
+`make unit T=sksc BUILD=small`). The base-conversion matrix stays in
+flops, in bxm_bconv_const inside the bxm_bconv parent and in the
+bxm_sksc_const block. The parent selects one entry per cycle into the
+operand register that feeds every lane.
+
+The paths from one block to another were reviewed in the RTL. The
+constant tables of bxm_sksc drive the lane slices from registers, and
+each lane registers the modulus and mu it receives. The twiddle tables of
+bxm_ntt drive bxm_ntt_compute from registers through at most a two-way
+select. The issue and prefetch controls of bxm_ntt_compute reach the
+tables through logic on both sides. Registering them would move every
+table read by a cycle, so they are left to the parent's run, which times
+them against the blocks' timing models.
+
+bxm_spad was not laid out whole because its 47,987 cells and 192 RAM
+macros (about 0.65 mm2 of macros) are expected to need about 14 GB,
+from the runs above (about 7.5 GB at 25,000 cells and 18 GB at 60,000).
+The largest runs of the split are bxm_ntt_table, bxm_sksc_const and the
+bxm_spad parent, expected at 10 to 12 GB each by the same rule, so no
+two of them should run at once on this machine. These are estimates, and
+no layout of any block or parent in the table has been run.
+
 ## Reduced build
 
 `BUILD=reduced` is a third parameter set of the same RTL, for the
