@@ -627,9 +627,8 @@ cells, against 47,321, 69,711, 85,988 and 130,096 flat.
 Each MAC lane of bxm_bconv and bxm_sksc now sits in a slice module
 (bxm_bconv_slice, bxm_sksc_slice) with its bxm_bconv_lane, its own
 overflow, z, v or gamma registers and its operand select, so one block
-serves every lane. Those registers used to stay in the parent, which
-then kept 57,686 cells of its own in bxm_bconv and 52,653 in bxm_sksc
-(the flow's synthesis step with every submodule kept). The cycle counts
+serves every lane. Those registers used to stay in the parent and made
+up most of its own cells. The cycle counts
 of `make unit T=bconv` and `make unit T=sksc` on the small build are
 unchanged, and the small-build cases ctmul_n4096_l4, ctmul_n8192_l4,
 moddrop_n4096_l2, moddrop_n8192_l4, ptmul_n4096_l1, ptmul_n8192_l4,
