@@ -632,7 +632,7 @@ up most of its own cells. The cycle counts
 of `make unit T=bconv` and `make unit T=sksc` on the small build are
 unchanged, and the small-build cases ctmul_n4096_l4, ctmul_n8192_l4,
 moddrop_n4096_l2, moddrop_n8192_l4, ptmul_n4096_l1, ptmul_n8192_l4,
-two_in_flight and c1_reused_result pass (`make case`). The base-conversion
+two_in_flight, c1_reused_result and stream_mix pass (`make case`). The base-conversion
 matrix stays in flops, in bxm_bconv_const inside the bxm_bconv parent
 and in the bxm_sksc_const block, and the parent selects one entry per
 cycle into the operand register that feeds every lane.
