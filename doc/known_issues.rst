@@ -75,14 +75,12 @@ Figures name the make target that measured them.
        would use. The leaves need new runs with the platform's block
        grid before bxm_mmul and bxm_ksw can be laid out that way.
        bxm_ntt_bfly was started and not finished, and bxm_regs (34,407
-       cells, small build) was not started. bxm_cmd, bxm_dma and bxm_auto
-       are split into blocks of fewer than 40,000 cells each, and none of
-       those blocks or parents has been laid out. bxm_spad (47,321),
-       bxm_bconv (69,711), bxm_sksc (85,988) and bxm_ntt (130,096) stay
-       above 40,000 cells of their own at the reduced size and are not
-       split yet. Cell counts are from the synthesis step of ``make
-       synth`` and ``make synth-blocks`` at the reduced size, as the
-       README's layout section describes.
+       cells, small build) was not started. bxm_cmd, bxm_dma, bxm_auto,
+       bxm_spad, bxm_bconv, bxm_sksc and bxm_ntt are split into blocks of
+       fewer than 40,000 cells each, and none of those blocks or parents
+       has been laid out. Cell counts are from the synthesis step of
+       ``make synth`` and ``make synth-blocks`` at the reduced size, as
+       the README's layout section describes.
    * - Completion bounds proved on a model of the jobs and of bxm_dma
      - ``make formal`` proves unbounded that no ring command is lost or
        duplicated, that one writer owns the scratchpad banks per cycle,
@@ -180,3 +178,11 @@ Figures name the make target that measured them.
        floorplan of bxm_dma_pool. The flow does not check that every
        macro's supply pins are joined. Paths between two blocks are timed
        only in the parent's run, against the blocks' Liberty models.
+   * - Controls between two layout blocks of bxm_ntt are not registered
+     - In the block split of bxm_ntt, the issue and prefetch controls of
+       bxm_ntt_compute reach the twiddle tables (bxm_ntt_table) through
+       logic on both sides of the block pins. Each block run budgets its
+       half of the path with the port delays of syn/bxm.sdc, and only the
+       run of the bxm_ntt parent times the whole path. Registering the
+       controls would move every table read by a cycle. No layout of the
+       split has been run.

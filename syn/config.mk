@@ -49,14 +49,26 @@ export VERILOG_TOP_PARAMS = $(foreach k,$(KEYS_$(UNIT)),$(if $(call param_value,
 # have no build parameter and run at full size, every other block at the
 # build of its unit, with the parameters its instances get there.
 LAYOUT_LEAVES       := ntt_bfly mmul_lane bconv_lane ksw_lane mulred
-LAYOUT_BLOCKS_ntt   := ntt_bfly mulred
 LAYOUT_BLOCKS_mmul  := mmul_lane
-LAYOUT_BLOCKS_bconv := bconv_lane
-LAYOUT_BLOCKS_sksc  := bconv_lane mulred
 LAYOUT_BLOCKS_ksw   := ksw_lane
 LAYOUT_BLOCKS_cmd   := cmd_sb cmd_prog cmd_dispatch cmd_ctl cmd_fetch cmd_reject
 LAYOUT_BLOCKS_dma   := dma_ingest dma_wr dma_pool
 LAYOUT_BLOCKS_auto  := auto_sign auto_net
+
+# The datapath units split along their own modules. bxm_ntt keeps its
+# constants and batch buffer, bxm_bconv and bxm_sksc their program walk,
+# input stage and working RAMs, and bxm_spad its pipeline and SECDED. One
+# slice run serves every MAC lane, one table run both twiddle tables and one
+# bank run all sixteen banks.
+LAYOUT_BLOCKS_ntt         := ntt_table ntt_compute ntt_port
+LAYOUT_BLOCKS_ntt_table   := mulred
+LAYOUT_BLOCKS_ntt_compute := ntt_bfly mulred
+LAYOUT_BLOCKS_bconv       := bconv_slice
+LAYOUT_BLOCKS_bconv_slice := bconv_lane
+LAYOUT_BLOCKS_sksc        := sksc_slice sksc_const
+LAYOUT_BLOCKS_sksc_slice  := bconv_lane
+LAYOUT_BLOCKS_sksc_const  := mulred
+LAYOUT_BLOCKS_spad        := spad_arb ram_sp
 
 LAYOUT_PARENTS    = $(patsubst LAYOUT_BLOCKS_%,%,$(filter LAYOUT_BLOCKS_%,$(.VARIABLES)))
 LAYOUT_ALL_BLOCKS = $(sort $(foreach parent,$(LAYOUT_PARENTS),$(LAYOUT_BLOCKS_$(parent))))

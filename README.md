@@ -548,25 +548,19 @@ count after the flow's synthesis.
 | bxm_ntt_bfly, bxm_mmul_lane, bxm_bconv_lane, bxm_ksw_lane, bxm_mulred | 24,292 to 27,383 | | full | whole | bxm_mulred, bxm_mmul_lane and bxm_ksw_lane passed, bxm_bconv_lane failed (out of memory), bxm_ntt_bfly not finished |
 | bxm_mmul | 15,539 | 16 bxm_mmul_lane, 18 RAM macros | reduced | lanes as macros | failed at the power grid of the lane macros |
 | bxm_ksw | 13,426 | 16 bxm_ksw_lane, 21 RAM macros | reduced | lanes as macros | not run past synthesis, same power grid |
-| bxm_spad | 47,321 | 192 RAM macros | reduced | does not fit | |
-| bxm_bconv | 69,711 | 8 bxm_bconv_lane, 28 RAM macros | reduced | does not fit | |
-| bxm_sksc | 85,988 | 8 bxm_bconv_lane, 1 bxm_mulred, 33 RAM macros | reduced | does not fit | |
-| bxm_ntt | 130,096 | 16 bxm_ntt_bfly, 20 bxm_mulred, 36 RAM macros | reduced | does not fit | |
 
 The counts of bxm_check, bxm_regs and the leaves are those of
 `make synth BUILD=small` in the Synthesis section. The reduced counts
 were measured by the synthesis step of
 `make synth BUILD=reduced SYN_UNITS=<unit>` (the flow's Yosys run with
-the lanes as black boxes), without its timing step. The reduced size
-does not bring bxm_spad, bxm_bconv, bxm_sksc or bxm_ntt under 40,000
-cells, and they have not been split yet.
+the lanes as black boxes), without its timing step.
 
 The units that are split into blocks are listed below. Own cells are
 the standard cells that a block or a parent keeps after the flow's
 synthesis at the reduced size, without its blocks and RAM macros, and a
 block's count is that of one instance. Every row was measured by
 `make synth-blocks UNIT=<unit> BUILD=reduced`, which took at most
-1.6 minutes and 0.4 GB per run.
+2.1 minutes and 0.4 GB per run.
 
 | Unit | Run | Instances | Own cells | RAM macros | Layout |
 |---|---|---|---|---|---|
@@ -584,6 +578,18 @@ block's count is that of one instance. Every row was measured by
 | bxm_auto | bxm_auto (parent) | 1 | 17,681 | 51 | not run |
 | bxm_auto | bxm_auto_sign | 2 | 13,906 | 0 | not run |
 | bxm_auto | bxm_auto_net | 4 | 10,728 | 0 | not run |
+| bxm_spad | bxm_spad (parent) | 1 | 31,314 | 0 | not run |
+| bxm_spad | bxm_spad_arb | 1 | 9,076 | 0 | not run |
+| bxm_spad | bxm_ram_sp | 16 | 369 | 12 | not run |
+| bxm_bconv | bxm_bconv (parent) | 1 | 18,386 | 28 | not run |
+| bxm_bconv | bxm_bconv_slice | 8 | 6,215 | 0 | not run |
+| bxm_sksc | bxm_sksc (parent) | 1 | 11,379 | 33 | not run |
+| bxm_sksc | bxm_sksc_const | 1 | 30,913 | 0 | not run |
+| bxm_sksc | bxm_sksc_slice | 8 | 5,604 | 0 | not run |
+| bxm_ntt | bxm_ntt (parent) | 1 | 25,007 | 36 | not run |
+| bxm_ntt | bxm_ntt_table | 2 | 35,740 | 0 | not run |
+| bxm_ntt | bxm_ntt_compute | 1 | 21,706 | 0 | not run |
+| bxm_ntt | bxm_ntt_port | 1 | 15,470 | 0 | not run |
 
 Synthesized flat before the split, the reduced units had 66,296
 (bxm_cmd), 84,893 (bxm_dma) and 86,674 (bxm_auto) cells. Split, they
@@ -605,6 +611,41 @@ block serves every slice of a kind. The cycle counts of
 and all 18 of the large one, the
 small-build cases rotate_n4096_l1 and rotate_n8192_l4 pass (`make case`),
 and `make lint` and `make elab` pass on all three builds.
+
+bxm_spad keeps its pipeline, lane rotation and SECDED and places its
+arbiter and its 16 banks, one bxm_ram_sp block of 12 RAM macros serving
+every bank. Whole, it holds 47,321 cells beside 192 RAM macros (about
+0.65 mm2), which the runs above (about 7.5 GB at 25,000 cells and 18 GB
+at 60,000) put at about 14 GB. bxm_ntt keeps its constants and
+batch buffer and places its two twiddle tables, its compute stage and
+its port. bxm_ntt_table places two bxm_mulred leaves and bxm_ntt_compute
+its 16 bxm_ntt_bfly and 16 bxm_mulred. bxm_sksc_const places the fold
+multiplier (bxm_mulred). Split, the reduced units have 46,294
+(bxm_spad), 68,106 (bxm_bconv), 87,124 (bxm_sksc) and 133,663 (bxm_ntt)
+cells, against 47,321, 69,711, 85,988 and 130,096 flat.
+
+Each MAC lane of bxm_bconv and bxm_sksc now sits in a slice module
+(bxm_bconv_slice, bxm_sksc_slice) with its bxm_bconv_lane, its own
+overflow, z, v or gamma registers and its operand select, so one block
+serves every lane. Those registers used to stay in the parent and made
+up most of its own cells. The cycle counts
+of `make unit T=bconv` and `make unit T=sksc` on the small build are
+unchanged, and the small-build cases ctmul_n4096_l4, ctmul_n8192_l4,
+moddrop_n4096_l2, moddrop_n8192_l4, ptmul_n4096_l1, ptmul_n8192_l4,
+two_in_flight, c1_reused_result and stream_mix pass (`make case`). The base-conversion
+matrix stays in flops, in bxm_bconv_const inside the bxm_bconv parent
+and in the bxm_sksc_const block, and the parent selects one entry per
+cycle into the operand register that feeds every lane.
+
+The paths from one block to another in these four units were reviewed
+in the RTL. The constant tables of bxm_sksc drive the slices from
+registers, and each lane registers the modulus and mu it receives. The
+twiddle tables of bxm_ntt drive bxm_ntt_compute from registers through
+at most a two-way select. The issue and prefetch controls of
+bxm_ntt_compute reach the tables through logic on both sides, which is
+listed in doc/known_issues.rst. The largest layout runs of the split are
+bxm_ntt_table, bxm_sksc_const and the bxm_spad parent, expected at 10 to
+12 GB each by the same rule, so no two of them should run at once.
 
 ## Reduced build
 
