@@ -385,6 +385,31 @@ synth-all:
 	@$(MAKE) --no-print-directory BUILD=large synth
 
 # ----------------------------------------------------------------------------
+# Equivalence: make gl-equiv, each lane leaf netlist against its RTL
+# ----------------------------------------------------------------------------
+# syn/equiv.sh proves one leaf with dsec and writes its PASS or FAIL line.
+# The netlists come from make synth, or from EQUIV_NETLISTS, a folder of
+# bxm_<leaf>.v files. EQUIV_WRAP goes in front of each proof, for a job
+# queue or a memory cap.
+.PHONY: gl-equiv
+
+EQUIV_LEAVES   ?= $(SYN_LEAVES)
+EQUIV_NETLISTS ?=
+EQUIV_SECONDS  ?= 900
+EQUIV_WRAP     ?=
+EQUIV_OUT      := $(CURDIR)/build/equiv
+EQUIV_NET       = $(if $(EQUIV_NETLISTS),$(EQUIV_NETLISTS)/bxm_$(1).v,$(call SYN_NET,$(1)))
+
+gl-equiv:
+	@mkdir -p $(EQUIV_OUT)
+	@for pair in $(foreach leaf,$(EQUIV_LEAVES),$(leaf):$(call EQUIV_NET,$(leaf))); do \
+	  leaf=$${pair%%:*}; rm -f $(EQUIV_OUT)/$$leaf/result.txt; \
+	  $(EQUIV_WRAP) syn/equiv.sh $$leaf $${pair#*:} $(EQUIV_OUT)/$$leaf $(EQUIV_SECONDS) > /dev/null; \
+	  cat $(EQUIV_OUT)/$$leaf/result.txt 2> /dev/null || echo "FAIL equiv $$leaf no result"; \
+	done | tee $(EQUIV_OUT)/results.txt
+	@test $$(grep -c "^PASS" $(EQUIV_OUT)/results.txt) -eq $(words $(EQUIV_LEAVES))
+
+# ----------------------------------------------------------------------------
 # Gate level: make gl GL_UNIT=<unit>, the unit's netlist in the top level
 # ----------------------------------------------------------------------------
 # The netlists of the units in GL_UNIT (make synth, or a layout's final
@@ -497,11 +522,15 @@ gl-prep:
 	  > $(GL_OUT)/commit.txt
 
 gl-reset: $(if $(GL_PREPARED),,gl-prep)
-	@iverilog -g2012 -Irtl/include -o $(GL_OUT)/reset.vvp -s bxm_gl_reset_tb \
-	  $(addprefix -Pbxm_gl_reset_tb.,$(PARAMS)) -f $(GL_OUT)/rtl.f $(GL_OUT)/netlist.v \
+	@rm -f $(GL_OUT)/reset.vvp $(GL_OUT)/reset.log
+	@/usr/bin/time -v -o $(GL_OUT)/reset.build.time iverilog -g2012 -Irtl/include -o $(GL_OUT)/reset.vvp \
+	  -s bxm_gl_reset_tb $(addprefix -Pbxm_gl_reset_tb.,$(PARAMS)) -f $(GL_OUT)/rtl.f $(GL_OUT)/netlist.v \
 	  $(wildcard $(ASAP7_CELLS)/*RVT*.v) $(ASAP7_CELLS)/empty.v $(GL_MACROS) dv/gl/bxm_gl_reset_tb.v \
-	  > $(GL_OUT)/reset.build.log 2>&1 || (tail -20 $(GL_OUT)/reset.build.log; exit 1)
-	@vvp -n $(GL_OUT)/reset.vvp > $(GL_OUT)/reset.log 2>&1; grep -v "^reads" $(GL_OUT)/reset.log | tail -4; \
+	  > $(GL_OUT)/reset.build.log 2>&1 || { tail -20 $(GL_OUT)/reset.build.log; \
+	  echo "FAIL gl_reset $(GL_NAME) $(BUILD)" | tee -a $(GL_OUT)/results.txt; exit 1; }
+	@$(call GL_TIME,reset_build,$(GL_OUT)/reset.build.time)
+	@/usr/bin/time -v -o $(GL_OUT)/reset.time vvp -n $(GL_OUT)/reset.vvp > $(GL_OUT)/reset.log 2>&1; \
+	  $(call GL_TIME,reset,$(GL_OUT)/reset.time); grep -v "^reads" $(GL_OUT)/reset.log | tail -4; \
 	  if grep -q "TEST PASSED" $(GL_OUT)/reset.log; then echo "PASS gl_reset $(GL_NAME) $(BUILD)"; \
 	  else echo "FAIL gl_reset $(GL_NAME) $(BUILD)"; fi | tee -a $(GL_OUT)/results.txt; \
 	  grep -q "TEST PASSED" $(GL_OUT)/reset.log
