@@ -387,7 +387,7 @@ synth-all:
 # ----------------------------------------------------------------------------
 # Equivalence: make gl-equiv, each lane leaf netlist against its RTL
 # ----------------------------------------------------------------------------
-# syn/equiv.sh proves one leaf with dsec and writes its PASS or FAIL line.
+# syn/equiv.sh proves one leaf with cec and writes its PASS or FAIL line.
 # The netlists come from make synth, or from EQUIV_NETLISTS, a folder of
 # bxm_<leaf>.v files. EQUIV_WRAP goes in front of each proof, for a job
 # queue or a memory cap.
