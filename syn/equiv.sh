@@ -47,11 +47,18 @@ cut="read_liberty -lib $seq
 # ----------------------------------------------------------------------------
 # The RTL goes through the flow's own synthesis script up to the cell
 # mapping, so both sides carry the same multiplier and adder structure and
-# the SAT sweep can match their internal nodes.
+# the SAT sweep can match their internal nodes. The design is written and
+# read back as the flow does between its two steps, because the order of
+# the wires decides which name rename -wire gives a register.
 files=$(grep '\.v$' rtl/bxm.f | tr '\n' ' ')
 yosys -q -l "$out/rtl.log" -p "
   read_slang -D SYNTHESIS --keep-hierarchy --compat=vcs --ignore-assertions -Irtl/include --top $top $files
   setattr -unset init
+  hierarchy -check -top $top
+  opt_clean -purge
+  write_rtlil $out/rtl.il
+  design -reset
+  read_rtlil $out/rtl.il
   hierarchy -check -top $top
   synth -flatten -run :fine -noabc -extra-map $flow/platforms/common/lcu_kogge_stone.v
   synth -top $top -run fine: -noabc -extra-map $flow/platforms/common/lcu_kogge_stone.v
