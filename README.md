@@ -623,6 +623,32 @@ of the stream, and every malformed job reports its own status.
 | bxm_sksc | reduced | flow, reduced, 8 bxm_bconv_lane leaves and one bxm_mulred | 85,988 (33) plus 8 x 25,221 and 24,292 | pass | - |
 | bxm_ntt | reduced | `make synth` | 130,024 (36) plus 16 x 27,383 and 20 x 24,292 | - | - |
 
+### Leaf equivalence
+
+`make gl-equiv` proves each lane leaf netlist of `make synth` equal to
+its RTL with ABC's `cec`, the flip-flops of both sides paired by name
+(doc/verification.rst, section 5.7). Each leaf writes a PASS or FAIL
+line to `build/equiv/results.txt`, and the target fails on any FAIL.
+The leaves and their netlists are listed below.
+
+| Leaf | Standard cells | Flip-flops | Result | cec time | Commit | Measured by |
+|---|---|---|---|---|---|---|
+| bxm_ntt_bfly | 27,383 | 1,355 | pass | 39.7 s | 700713c | `make gl-equiv` |
+| bxm_mmul_lane | 25,377 | 979 | pass | 29.6 s | 700713c | `make gl-equiv` |
+| bxm_bconv_lane | 25,433 | 960 | pass | 25.9 s | 700713c | `make gl-equiv` |
+| bxm_ksw_lane | 26,035 | 917 | pass | 58.2 s | 700713c | `make gl-equiv` |
+| bxm_mulred | 24,292 | 731 | pass | 36.3 s | 700713c | `make gl-equiv` |
+
+The netlists are those of the synthesis step of `make synth` on commit
+85ef3b5, whose leaf RTL is unchanged at 700713c. Each proof took under a
+minute of `cec` time, and the RTL synthesis and netlist reading before
+it took about 30 s more. A copy of the bxm_mulred netlist with one
+XNOR2 cell changed to XOR2 fails the same check as not equivalent.
+`dsec` on the same netlists, which has to find the register pairs
+itself, aborted in its min-register retiming on bxm_ntt_bfly and, with
+retiming off, was still undecided after 900 s, so the target cuts the
+registers and compares combinational logic instead.
+
 ## Documents
 
 - doc/interface.rst: ports, registers, memory formats, status codes.
