@@ -623,6 +623,29 @@ of the stream, and every malformed job reports its own status.
 | bxm_sksc | reduced | flow, reduced, 8 bxm_bconv_lane leaves and one bxm_mulred | 85,988 (33) plus 8 x 25,221 and 24,292 | pass | - |
 | bxm_ntt | reduced | `make synth` | 130,024 (36) plus 16 x 27,383 and 20 x 24,292 | - | - |
 
+### Reset from X
+
+The reset checks of `make gl-reset` on the present RTL are listed below.
+Each run compiles the top level in Icarus with the unit's netlist and
+its leaf netlists and passes when all 120 control outputs are known on
+each of the 64 cycles after reset. The lane unit netlists are those of
+`make synth`, and the leaf netlists those of the Leaf equivalence
+table. Compile memory is the peak resident memory of
+iverilog, and both figures come from `times.txt` of the run folder.
+bxm_ntt with all 36 leaf netlists would need roughly twice the compile
+memory of bxm_ksw, so it ran with the netlist in the first instance of
+each leaf (`GL_LANES=1`) and RTL in the other 15 butterflies and 19
+multipliers.
+
+| Unit | Build | Standard cells (macros) | Leaf netlists | Reset from X | Compile | Run | Commit | Measured by |
+|---|---|---|---|---|---|---|---|---|
+| bxm_check, bxm_regs, in one build | small | 14,923 and 34,544 (32) | none | pass | 16 CPU-s, 0.7 GB | 10 CPU-s | 3ece56d | `make gl-reset GL_UNIT="check regs" BUILD=small` |
+| bxm_bconv | reduced | 69,953 (28) | 8 of 8 bxm_bconv_lane | pass | 54 CPU-s, 2.6 GB | 39 CPU-s | 700713c | `make gl-reset GL_UNIT=bconv BUILD=reduced` |
+| bxm_sksc | reduced | 86,353 (33) | 8 of 8 bxm_bconv_lane, 1 of 1 bxm_mulred | pass | 64 CPU-s, 3.0 GB | 45 CPU-s | 3ece56d | `make gl-reset GL_UNIT=sksc BUILD=reduced` |
+| bxm_mmul | reduced | 15,539 (18) | 16 of 16 bxm_mmul_lane | pass | 73 CPU-s, 3.8 GB | 52 CPU-s | 3ece56d | `make gl-reset GL_UNIT=mmul BUILD=reduced` |
+| bxm_ksw | reduced | 13,426 (21) | 16 of 16 bxm_ksw_lane | pass | 71 CPU-s, 3.9 GB | 62 CPU-s | 3ece56d | `make gl-reset GL_UNIT=ksw BUILD=reduced` |
+| bxm_ntt | reduced | 130,024 (36) | 1 of 16 bxm_ntt_bfly, 1 of 20 bxm_mulred | pass | 48 CPU-s, 1.9 GB | 26 CPU-s | 3ece56d | `make gl-reset GL_UNIT=ntt BUILD=reduced GL_LANES=1` |
+
 ### Leaf equivalence
 
 `make gl-equiv` proves each lane leaf netlist of `make synth` equal to
