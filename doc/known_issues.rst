@@ -193,12 +193,18 @@ Figures name the make target that measured them.
        bxm_ksw, bxm_bconv, bxm_sksc and bxm_ntt have therefore run no
        gate-level case, and the reduced netlists of bxm_bconv and
        bxm_sksc were not made again.
-       The reset check from X passed in earlier runs on every unit but bxm_ntt, one unit per
-       build. The Icarus build of bxm_mmul and bxm_ksw together grew past
-       6.5 GB and was stopped, so the reset check was not repeated for
-       the lane units. The bxm_spad netlist cannot run the 200-job
-       stream, because its scratchpad bit flips reach into the RTL bank
-       wrappers, so it runs the multiply only.
+       On the present RTL the reset check from X passes for bxm_check
+       and bxm_regs together on the small build, for bxm_cmd, bxm_dma,
+       bxm_spad and bxm_auto on the reduced build, and for bxm_bconv,
+       bxm_sksc, bxm_mmul and bxm_ksw on the reduced build with every
+       lane leaf as a netlist (``make gl-reset``). bxm_ntt passes it
+       with one instance of each leaf as a netlist
+       (``make gl-reset GL_UNIT=ntt BUILD=reduced GL_LANES=1``). With all
+       36 leaf netlists it has about 1.05 million cells, 2.4 times those
+       of bxm_ksw, whose compile took 3.9 GB, so it was not tried within
+       the 6 GiB that one gate-level job may use. The bxm_spad netlist
+       cannot run the 200-job stream, because its scratchpad bit flips
+       reach into the RTL bank wrappers, so it runs the multiply only.
    * - bxm_cmd and bxm_dma stay above 40,000 cells in the reduced build
      - With CMD_LPS=32, UOP_DEPTH=2 and UOP_TRACK=2, bxm_cmd has 66,296
        cells at the reduced size (``make synth BUILD=reduced

@@ -1648,8 +1648,8 @@ runs with ``+verilator+rand+reset+2``, so every flop of a netlist starts
 at a random value and only reset clears it. The bound checkers of the
 units that keep their RTL stay in, and those of the units in
 ``GL_UNIT`` are left out. The CPU seconds, wall-clock time and largest
-process of the build and of each case are written to ``times.txt`` in
-the run folder.
+process of the Verilator build, of each case and of the Icarus compile
+and run of ``gl-reset`` are written to ``times.txt`` in the run folder.
 
 The testbench commands that reach into the scratchpad bank wrappers
 (``ecc_flip``, ``ecc_flip_span``, ``spad_snapshot``,

@@ -589,14 +589,14 @@ status.
 
 | Unit | Build | Standard cells (macros) | Reset from X | Case | Build CPU time | Build memory | Case CPU time | Commit | Measured by |
 |---|---|---|---|---|---|---|---|---|---|
-| bxm_check, bxm_regs, in one build | small | 14,923 and 34,544 (32) | pass | stream: pass | 393 CPU-s, 4.0 min | 2.7 GiB (1.3 GiB) | 204 CPU-s | 8680ee5 | `make gl GL_UNIT="check regs" BUILD=small` |
-| bxm_spad | reduced | 48,100 (192) | pass (ab0a9d5) | ctmul_n4096_l2_t257: pass, 141,374 cycles | 350 CPU-s, 4.1 min | 2.4 GiB (1.2 GiB) | 21 CPU-s | dad2b15 | `make gl-case GL_UNIT=spad BUILD=reduced`, reset by `make gl-reset GL_UNIT=spad BUILD=reduced` |
-| bxm_mmul | reduced | 15,539 (18) plus 16 x 25,377 | - | - | stopped at the memory limit after 3.5 min | over 5 GiB | - | 5c3ebf4 | `make gl-case GL_UNIT=mmul BUILD=reduced` |
+| bxm_check, bxm_regs, in one build | small | 14,923 and 34,544 (32) | pass (3ece56d) | stream: pass | 393 CPU-s, 4.0 min | 2.7 GiB (1.3 GiB) | 204 CPU-s | 8680ee5 | `make gl GL_UNIT="check regs" BUILD=small` |
+| bxm_spad | reduced | 48,100 (192) | pass (08dff18) | ctmul_n4096_l2_t257: pass, 141,374 cycles | 350 CPU-s, 4.1 min | 2.4 GiB (1.2 GiB) | 21 CPU-s | dad2b15 | `make gl-case GL_UNIT=spad BUILD=reduced`, reset as listed under Reset from X |
+| bxm_mmul | reduced | 15,539 (18) plus 16 x 25,377 | pass (3ece56d) | - | stopped at the memory limit after 3.5 min | over 5 GiB | - | 5c3ebf4 | `make gl-case GL_UNIT=mmul BUILD=reduced` |
 | bxm_mmul, bxm_ksw, in one build | reduced | 15,539 (18) plus 16 x 25,377, and 13,426 (21) plus 16 x 26,035 | - | - | stopped at the memory limit after 3.7 min | over 5 GiB | - | 8680ee5 | `make gl-case GL_UNIT="mmul ksw" BUILD=reduced` |
 | bxm_ksw, bxm_bconv, bxm_sksc, bxm_ntt | reduced | lane units, not built | - | - | - | - | - | | |
-| bxm_cmd | reduced | 66,296 | - | stream: pass | 401 CPU-s, 5.0 min | 2.7 GiB (1.4 GiB) | 210 CPU-s | 58f09c7 | `make gl-case GL_UNIT=cmd BUILD=reduced` |
-| bxm_auto | reduced | 86,674 (51) | - | rotate_n4096_l2: pass, 34,813 cycles | 586 CPU-s, 7.3 min | 3.3 GiB (1.8 GiB) | 8 CPU-s | 58f09c7 | `make gl-case GL_UNIT=auto BUILD=reduced` |
-| bxm_dma | reduced | 84,947 (35) | - | stream: pass | 606 CPU-s, 6.6 min | 3.2 GiB (1.6 GiB) | 258 CPU-s | 58f09c7 | `make gl-case GL_UNIT=dma BUILD=reduced` |
+| bxm_cmd | reduced | 66,296 | pass (08dff18) | stream: pass | 401 CPU-s, 5.0 min | 2.7 GiB (1.4 GiB) | 210 CPU-s | 58f09c7 | `make gl-case GL_UNIT=cmd BUILD=reduced` |
+| bxm_auto | reduced | 86,674 (51) | pass (08dff18) | rotate_n4096_l2: pass, 34,813 cycles | 586 CPU-s, 7.3 min | 3.3 GiB (1.8 GiB) | 8 CPU-s | 58f09c7 | `make gl-case GL_UNIT=auto BUILD=reduced` |
+| bxm_dma | reduced | 84,947 (35) | pass (08dff18) | stream: pass | 606 CPU-s, 6.6 min | 3.2 GiB (1.6 GiB) | 258 CPU-s | 58f09c7 | `make gl-case GL_UNIT=dma BUILD=reduced` |
 
 The earlier runs are listed below, one unit per build, with coverage
 counters in the Verilator build. Since they were made, the RTL of
@@ -628,18 +628,23 @@ of the stream, and every malformed job reports its own status.
 The reset checks of `make gl-reset` on the present RTL are listed below.
 Each run compiles the top level in Icarus with the unit's netlist and
 its leaf netlists and passes when all 120 control outputs are known on
-each of the 64 cycles after reset. The lane unit netlists are those of
-`make synth`, and the leaf netlists those of the Leaf equivalence
-table. Compile memory is the peak resident memory of
+each of the 64 cycles after reset. Every unit netlist is that of the
+synthesis step of `make synth`, and the leaf netlists are those of the
+Leaf equivalence table. Compile memory is the peak resident memory of
 iverilog, and both figures come from `times.txt` of the run folder.
-bxm_ntt with all 36 leaf netlists would need roughly twice the compile
-memory of bxm_ksw, so it ran with the netlist in the first instance of
+bxm_ntt with all 36 leaf netlists has about 1.05 million cells, 2.4
+times those of bxm_ksw, so it was not tried within the 6 GiB that one
+gate-level job may use and ran with the netlist in the first instance of
 each leaf (`GL_LANES=1`) and RTL in the other 15 butterflies and 19
 multipliers.
 
 | Unit | Build | Standard cells (macros) | Leaf netlists | Reset from X | Compile | Run | Commit | Measured by |
 |---|---|---|---|---|---|---|---|---|
 | bxm_check, bxm_regs, in one build | small | 14,923 and 34,544 (32) | none | pass | 16 CPU-s, 0.7 GB | 10 CPU-s | 3ece56d | `make gl-reset GL_UNIT="check regs" BUILD=small` |
+| bxm_cmd | reduced | 66,296 | none | pass | 20 CPU-s, 0.8 GB | 8 CPU-s | 08dff18 | `make gl-reset GL_UNIT=cmd BUILD=reduced` |
+| bxm_auto | reduced | 86,674 (51) | none | pass | 21 CPU-s, 1.0 GB | 11 CPU-s | 08dff18 | `make gl-reset GL_UNIT=auto BUILD=reduced` |
+| bxm_dma | reduced | 84,947 (35) | none | pass | 22 CPU-s, 0.9 GB | 9 CPU-s | 08dff18 | `make gl-reset GL_UNIT=dma BUILD=reduced` |
+| bxm_spad | reduced | 48,100 (192) | none | pass | 25 CPU-s, 0.7 GB | 8 CPU-s | 08dff18 | `make gl-reset GL_UNIT=spad BUILD=reduced` |
 | bxm_bconv | reduced | 69,953 (28) | 8 of 8 bxm_bconv_lane | pass | 54 CPU-s, 2.6 GB | 39 CPU-s | 700713c | `make gl-reset GL_UNIT=bconv BUILD=reduced` |
 | bxm_sksc | reduced | 86,353 (33) | 8 of 8 bxm_bconv_lane, 1 of 1 bxm_mulred | pass | 64 CPU-s, 3.0 GB | 45 CPU-s | 3ece56d | `make gl-reset GL_UNIT=sksc BUILD=reduced` |
 | bxm_mmul | reduced | 15,539 (18) | 16 of 16 bxm_mmul_lane | pass | 73 CPU-s, 3.8 GB | 52 CPU-s | 3ece56d | `make gl-reset GL_UNIT=mmul BUILD=reduced` |
