@@ -724,19 +724,19 @@ every malformed job reports its own status.
 
 | Unit | Build | Standard cells (macros) | Reset from X | Case | Build CPU time | Build memory | Case CPU time | Commit | Measured by |
 |---|---|---|---|---|---|---|---|---|---|
-| bxm_check, bxm_regs, in one build | small | 14,923 and 34,544 (32) | pass | stream: pass | 393 CPU-s, 4.0 min | 2.7 GiB (1.3 GiB) | 204 CPU-s | 8680ee5 | `make gl GL_UNIT="check regs" BUILD=small` |
-| bxm_spad | reduced | 48,100 (192) | pass (ab0a9d5) | ctmul_n4096_l2_t257: pass, 141,374 cycles | 350 CPU-s, 4.1 min | 2.4 GiB (1.2 GiB) | 21 CPU-s | dad2b15 | `make gl-case GL_UNIT=spad BUILD=reduced`, reset by `make gl-reset GL_UNIT=spad BUILD=reduced` |
-| bxm_mmul | reduced | 15,539 (18) plus 16 x 25,377 | - | - | stopped at the memory limit after 3.5 min | over 5 GiB | - | 5c3ebf4 | `make gl-case GL_UNIT=mmul BUILD=reduced` |
+| bxm_check, bxm_regs, in one build | small | 14,923 and 34,544 (32) | pass (3ece56d) | stream: pass | 393 CPU-s, 4.0 min | 2.7 GiB (1.3 GiB) | 204 CPU-s | 8680ee5 | `make gl GL_UNIT="check regs" BUILD=small` |
+| bxm_spad | reduced | 48,100 (192) | pass (08dff18) | ctmul_n4096_l2_t257: pass, 141,374 cycles | 350 CPU-s, 4.1 min | 2.4 GiB (1.2 GiB) | 21 CPU-s | dad2b15 | `make gl-case GL_UNIT=spad BUILD=reduced`, reset as listed under Reset from X |
+| bxm_mmul | reduced | 15,539 (18) plus 16 x 25,377 | pass (3ece56d) | - | stopped at the memory limit after 3.5 min | over 5 GiB | - | 5c3ebf4 | `make gl-case GL_UNIT=mmul BUILD=reduced` |
 | bxm_mmul, bxm_ksw, in one build | reduced | 15,539 (18) plus 16 x 25,377, and 13,426 (21) plus 16 x 26,035 | - | - | stopped at the memory limit after 3.7 min | over 5 GiB | - | 8680ee5 | `make gl-case GL_UNIT="mmul ksw" BUILD=reduced` |
-| bxm_ntt, one bxm_ntt_bfly and one bxm_mulred as netlists | reduced | 130,024 (36) plus 27,383 and 24,292, with 15 bxm_ntt_bfly and 19 bxm_mulred as RTL | - | ctmul_n4096_l2_t257: pass, 141,374 cycles | 1,100 CPU-s, 13.5 min | 5.64 GiB (3.54 GiB) | 39 CPU-s | 717e4fd | `make gl-case GL_UNIT=ntt GL_LANES=1 BUILD=reduced` |
-| bxm_sksc, one bxm_bconv_lane and its bxm_mulred as netlists | reduced | 86,353 (33) plus 25,433 and 24,292, with 7 bxm_bconv_lane as RTL | - | ctmul_n4096_l2_t257: pass, 141,374 cycles | 1,010 CPU-s, 12.5 min | 4.34 GiB (2.61 GiB) | 37 CPU-s | 717e4fd | `make gl-case GL_UNIT=sksc GL_LANES=1 BUILD=reduced` |
-| bxm_bconv, all 8 lanes as netlists | reduced | 69,953 (28) plus 8 x 25,433 | - | ctmul_n4096_l2_t257: pass, 141,374 cycles | 1,481 CPU-s, 16.2 min | 3.59 GiB (3.64 GiB) | 75 CPU-s | 53d6218 | `make gl-case GL_UNIT=bconv BUILD=reduced` |
-| bxm_bconv, lane 0 as netlist | reduced | 69,953 (28) plus 25,433, with 7 bxm_bconv_lane as RTL | - | ctmul_n4096_l2_t257: pass, 141,374 cycles | 570 CPU-s, 6.6 min | 3.23 GiB (1.87 GiB) | 23 CPU-s | 717e4fd | `make gl-case GL_UNIT=bconv GL_LANES=1 BUILD=reduced` |
-| bxm_mmul, lane 0 as netlist | reduced | 15,539 (18) plus 25,377, with 15 bxm_mmul_lane as RTL | - | ctmul_n4096_l2_t257: pass, 141,374 cycles | 365 CPU-s, 4.2 min | 2.19 GiB (1.04 GiB) | 20 CPU-s | 717e4fd | `make gl-case GL_UNIT=mmul GL_LANES=1 BUILD=reduced` |
-| bxm_ksw, lane 0 as netlist | reduced | 13,426 (21) plus 26,035, with 15 bxm_ksw_lane as RTL | - | rotate_n4096_l2: pass, 34,813 cycles | 342 CPU-s, 3.9 min | 2.10 GiB (1.02 GiB) | 6 CPU-s | 717e4fd | `make gl-case GL_UNIT=ksw GL_LANES=1 BUILD=reduced` |
-| bxm_cmd | reduced | 66,296 | - | stream: pass | 401 CPU-s, 5.0 min | 2.7 GiB (1.4 GiB) | 210 CPU-s | 58f09c7 | `make gl-case GL_UNIT=cmd BUILD=reduced` |
-| bxm_auto | reduced | 86,674 (51) | - | rotate_n4096_l2: pass, 34,813 cycles | 586 CPU-s, 7.3 min | 3.3 GiB (1.8 GiB) | 8 CPU-s | 58f09c7 | `make gl-case GL_UNIT=auto BUILD=reduced` |
-| bxm_dma | reduced | 84,947 (35) | - | stream: pass | 606 CPU-s, 6.6 min | 3.2 GiB (1.6 GiB) | 258 CPU-s | 58f09c7 | `make gl-case GL_UNIT=dma BUILD=reduced` |
+| bxm_ntt, one bxm_ntt_bfly and one bxm_mulred as netlists | reduced | 130,024 (36) plus 27,383 and 24,292, with 15 bxm_ntt_bfly and 19 bxm_mulred as RTL | pass, see Reset from X | ctmul_n4096_l2_t257: pass, 141,374 cycles | 1,100 CPU-s, 13.5 min | 5.64 GiB (3.54 GiB) | 39 CPU-s | 717e4fd | `make gl-case GL_UNIT=ntt GL_LANES=1 BUILD=reduced` |
+| bxm_sksc, one bxm_bconv_lane and its bxm_mulred as netlists | reduced | 86,353 (33) plus 25,433 and 24,292, with 7 bxm_bconv_lane as RTL | pass, see Reset from X | ctmul_n4096_l2_t257: pass, 141,374 cycles | 1,010 CPU-s, 12.5 min | 4.34 GiB (2.61 GiB) | 37 CPU-s | 717e4fd | `make gl-case GL_UNIT=sksc GL_LANES=1 BUILD=reduced` |
+| bxm_bconv, all 8 lanes as netlists | reduced | 69,953 (28) plus 8 x 25,433 | pass, see Reset from X | ctmul_n4096_l2_t257: pass, 141,374 cycles | 1,481 CPU-s, 16.2 min | 3.59 GiB (3.64 GiB) | 75 CPU-s | 53d6218 | `make gl-case GL_UNIT=bconv BUILD=reduced` |
+| bxm_bconv, lane 0 as netlist | reduced | 69,953 (28) plus 25,433, with 7 bxm_bconv_lane as RTL | pass, see Reset from X | ctmul_n4096_l2_t257: pass, 141,374 cycles | 570 CPU-s, 6.6 min | 3.23 GiB (1.87 GiB) | 23 CPU-s | 717e4fd | `make gl-case GL_UNIT=bconv GL_LANES=1 BUILD=reduced` |
+| bxm_mmul, lane 0 as netlist | reduced | 15,539 (18) plus 25,377, with 15 bxm_mmul_lane as RTL | pass, see Reset from X | ctmul_n4096_l2_t257: pass, 141,374 cycles | 365 CPU-s, 4.2 min | 2.19 GiB (1.04 GiB) | 20 CPU-s | 717e4fd | `make gl-case GL_UNIT=mmul GL_LANES=1 BUILD=reduced` |
+| bxm_ksw, lane 0 as netlist | reduced | 13,426 (21) plus 26,035, with 15 bxm_ksw_lane as RTL | pass, see Reset from X | rotate_n4096_l2: pass, 34,813 cycles | 342 CPU-s, 3.9 min | 2.10 GiB (1.02 GiB) | 6 CPU-s | 717e4fd | `make gl-case GL_UNIT=ksw GL_LANES=1 BUILD=reduced` |
+| bxm_cmd | reduced | 66,296 | pass (08dff18) | stream: pass | 401 CPU-s, 5.0 min | 2.7 GiB (1.4 GiB) | 210 CPU-s | 58f09c7 | `make gl-case GL_UNIT=cmd BUILD=reduced` |
+| bxm_auto | reduced | 86,674 (51) | pass (08dff18) | rotate_n4096_l2: pass, 34,813 cycles | 586 CPU-s, 7.3 min | 3.3 GiB (1.8 GiB) | 8 CPU-s | 58f09c7 | `make gl-case GL_UNIT=auto BUILD=reduced` |
+| bxm_dma | reduced | 84,947 (35) | pass (08dff18) | stream: pass | 606 CPU-s, 6.6 min | 3.2 GiB (1.6 GiB) | 258 CPU-s | 58f09c7 | `make gl-case GL_UNIT=dma BUILD=reduced` |
 
 The lane units' netlists were made by the synthesis step of
 `make synth BUILD=reduced SYN_UNITS=<unit>`, and their leaf netlists by
@@ -772,6 +772,60 @@ of the stream, and every malformed job reports its own status.
 | bxm_bconv | reduced | flow, reduced, and 8 bxm_bconv_lane leaves | 69,711 (28) plus 8 x 25,221 | pass | - |
 | bxm_sksc | reduced | flow, reduced, 8 bxm_bconv_lane leaves and one bxm_mulred | 85,988 (33) plus 8 x 25,221 and 24,292 | pass | - |
 | bxm_ntt | reduced | `make synth` | 130,024 (36) plus 16 x 27,383 and 20 x 24,292 | - | - |
+
+### Reset from X
+
+The reset checks of `make gl-reset` on the present RTL are listed below.
+Each run compiles the top level in Icarus with the unit's netlist and
+its leaf netlists and passes when all 120 control outputs are known on
+each of the 64 cycles after reset. Every unit netlist is that of the
+synthesis step of `make synth`, and the leaf netlists are those of the
+Leaf equivalence table. Compile memory is the peak resident memory of
+iverilog, and both figures come from `times.txt` of the run folder.
+bxm_ntt with all 36 leaf netlists has about 1.05 million cells, 2.4
+times those of bxm_ksw, so it was not tried within the 6 GiB that one
+gate-level job may use and ran with the netlist in the first instance of
+each leaf (`GL_LANES=1`) and RTL in the other 15 butterflies and 19
+multipliers.
+
+| Unit | Build | Standard cells (macros) | Leaf netlists | Reset from X | Compile | Run | Commit | Measured by |
+|---|---|---|---|---|---|---|---|---|
+| bxm_check, bxm_regs, in one build | small | 14,923 and 34,544 (32) | none | pass | 16 CPU-s, 0.7 GB | 10 CPU-s | 3ece56d | `make gl-reset GL_UNIT="check regs" BUILD=small` |
+| bxm_cmd | reduced | 66,296 | none | pass | 20 CPU-s, 0.8 GB | 8 CPU-s | 08dff18 | `make gl-reset GL_UNIT=cmd BUILD=reduced` |
+| bxm_auto | reduced | 86,674 (51) | none | pass | 21 CPU-s, 1.0 GB | 11 CPU-s | 08dff18 | `make gl-reset GL_UNIT=auto BUILD=reduced` |
+| bxm_dma | reduced | 84,947 (35) | none | pass | 22 CPU-s, 0.9 GB | 9 CPU-s | 08dff18 | `make gl-reset GL_UNIT=dma BUILD=reduced` |
+| bxm_spad | reduced | 48,100 (192) | none | pass | 25 CPU-s, 0.7 GB | 8 CPU-s | 08dff18 | `make gl-reset GL_UNIT=spad BUILD=reduced` |
+| bxm_bconv | reduced | 69,953 (28) | 8 of 8 bxm_bconv_lane | pass | 54 CPU-s, 2.6 GB | 39 CPU-s | 700713c | `make gl-reset GL_UNIT=bconv BUILD=reduced` |
+| bxm_sksc | reduced | 86,353 (33) | 8 of 8 bxm_bconv_lane, 1 of 1 bxm_mulred | pass | 64 CPU-s, 3.0 GB | 45 CPU-s | 3ece56d | `make gl-reset GL_UNIT=sksc BUILD=reduced` |
+| bxm_mmul | reduced | 15,539 (18) | 16 of 16 bxm_mmul_lane | pass | 73 CPU-s, 3.8 GB | 52 CPU-s | 3ece56d | `make gl-reset GL_UNIT=mmul BUILD=reduced` |
+| bxm_ksw | reduced | 13,426 (21) | 16 of 16 bxm_ksw_lane | pass | 71 CPU-s, 3.9 GB | 62 CPU-s | 3ece56d | `make gl-reset GL_UNIT=ksw BUILD=reduced` |
+| bxm_ntt | reduced | 130,024 (36) | 1 of 16 bxm_ntt_bfly, 1 of 20 bxm_mulred | pass | 48 CPU-s, 1.9 GB | 26 CPU-s | 3ece56d | `make gl-reset GL_UNIT=ntt BUILD=reduced GL_LANES=1` |
+
+### Leaf equivalence
+
+`make gl-equiv` proves each lane leaf netlist of `make synth` equal to
+its RTL with ABC's `cec`, the flip-flops of both sides paired by name
+(doc/verification.rst, section 5.7). Each leaf writes a PASS or FAIL
+line to `build/equiv/results.txt`, and the target fails on any FAIL.
+The leaves and their netlists are listed below.
+
+| Leaf | Standard cells | Flip-flops | Result | cec time | Commit | Measured by |
+|---|---|---|---|---|---|---|
+| bxm_ntt_bfly | 27,383 | 1,355 | pass | 39.7 s | 700713c | `make gl-equiv` |
+| bxm_mmul_lane | 25,377 | 979 | pass | 29.6 s | 700713c | `make gl-equiv` |
+| bxm_bconv_lane | 25,433 | 960 | pass | 25.9 s | 700713c | `make gl-equiv` |
+| bxm_ksw_lane | 26,035 | 917 | pass | 58.2 s | 700713c | `make gl-equiv` |
+| bxm_mulred | 24,292 | 731 | pass | 36.3 s | 700713c | `make gl-equiv` |
+
+The netlists are those of the synthesis step of `make synth` on commit
+85ef3b5, whose leaf RTL is unchanged at 700713c. Each proof took under a
+minute of `cec` time, and the RTL synthesis and netlist reading before
+it took about 30 s more. A copy of the bxm_mulred netlist with one
+XNOR2 cell changed to XOR2 fails the same check as not equivalent.
+`dsec` on the same netlists, which has to find the register pairs
+itself, aborted in its min-register retiming on bxm_ntt_bfly and, with
+retiming off, was still undecided after 900 s, so the target cuts the
+registers and compares combinational logic instead.
 
 ## Documents
 
