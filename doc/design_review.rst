@@ -352,7 +352,9 @@ below, with the failing case that showed each one.
        specification, section 3.5).
      - ``make formal`` (cpl proof with a verdict possible in every
        cycle), ``unit_cmd`` (reject flood), ``bxm_cmd_cpl_sva`` in
-       ``unit_cmd`` and every top-level case
+       ``unit_cmd`` and every top-level case, ``cpl_behind_rejects``
+       on both builds (a multiply's completion among malformed commands
+       on three rings, with write backpressure)
 
 5 Items found sound
 ===================
