@@ -65,16 +65,23 @@ Figures name the make target that measured them.
        full size (worst setup +392.4, +407.6 and +391.0 ps at the slow
        corner, worst hold +25.1 ps over both corners, ``make pnr
        UNIT=<leaf>``) and bxm_check on the small build (+1,123.6 ps,
-       ``make pnr UNIT=check BUILD=small``). The first runs of
-       bxm_check, bxm_ksw_lane and bxm_bconv_lane were ended in detailed
-       routing by the out-of-memory killer of the shared machine, and
-       bxm_bconv_lane was not run again. bxm_mmul at the reduced size
-       with its lanes as macros stopped at the power grid (PDN-0006),
-       because the leaf runs place their supply pins on M6 and route up
-       to M7, so the lane abstracts block every layer the unit's grid
-       would use. The leaves need new runs with the platform's block
-       grid before bxm_mmul and bxm_ksw can be laid out that way.
-       bxm_ntt_bfly was started and not finished, and bxm_regs (34,407
+       ``make pnr UNIT=check BUILD=small``). bxm_mmul_lane and
+       bxm_ksw_lane also pass on the platform's block grid, which the
+       units that place them need (+398.3 and +357.2 ps, ``make pnr
+       UNIT=<leaf>``). bxm_mmul and bxm_ksw at the reduced size, with
+       those lanes as macros, fail in clock tree synthesis: their clock
+       trees reach the RAM macros and flops 0.75 to 1.6 ns after the
+       clock port, the inputs keep 50 ps of minimum delay from the port's
+       clock, and hold repair stops at its buffer limit with -1,378 and
+       -1,570 ps left (RSZ-0060, ``make pnr UNIT=mmul BUILD=reduced`` and
+       ``UNIT=ksw``). The port delays of a parent have to be budgeted
+       against its clock insertion, or its tree made shorter. The first
+       runs of bxm_check, bxm_ksw_lane and bxm_bconv_lane and the first
+       block-grid run of bxm_mmul_lane were ended in detailed routing by
+       the out-of-memory killer of the shared machine, and
+       bxm_bconv_lane was not run again.
+       bxm_ntt_bfly and bxm_bconv_lane have not been laid out on the
+       block grid, bxm_mulred only on the flat grid, and bxm_regs (34,407
        cells, small build) was not started. bxm_cmd, bxm_dma, bxm_auto,
        bxm_spad, bxm_bconv, bxm_sksc and bxm_ntt are split into blocks of
        fewer than 40,000 cells each, and none of those blocks or parents

@@ -473,8 +473,10 @@ the grid of each parent must be inspected in its first run. The
 floorplan of the bxm_dma_pool block (the flow's `floorplan` target on the
 folder of `make synth-blocks UNIT=dma BUILD=reduced`) joined each of its
 20 register-file macros to the M5 straps with 88 to 132 vias per supply
-net. No parent has been floorplanned, because a parent needs the LEF
-abstracts of its blocks.
+net. The parents bxm_mmul and bxm_ksw have been floorplanned and
+placed with their lane leaves as macros (Runs below), and no parent of
+a split unit has, because a parent needs the LEF abstracts of its
+blocks.
 
 `make synth-blocks UNIT=<unit> BUILD=reduced` runs the flow's synthesis
 step as `make pnr` would, for each block of the unit and then for the
@@ -502,25 +504,58 @@ and tap cells, and slack is in picoseconds.
 | bxm_ksw_lane (leaf) | full | 26,802 | 8,492 | 41.2% | +391.0 | +45.2 | +1,281.9 | +27.3 | 0 | 1,118 | 86.5 min | 7.9 GB | pass | 7ba8cfa | `make pnr UNIT=ksw_lane` |
 | bxm_bconv_lane (leaf) | full | 25,433 after synthesis | | | | | | | | | 47.5 min | 4.4 GB | failed in detailed routing, machine out of memory | 7ba8cfa | `make pnr UNIT=bconv_lane` |
 | bxm_mmul | reduced | 15,573 after synthesis, 16 bxm_mmul_lane macros | | | | | | | | | 5.4 min | 0.5 GB | failed in floorplan, power grid blocked at the lane macros | 7ba8cfa | `make pnr UNIT=mmul BUILD=reduced` |
+| bxm_mmul_lane (leaf, block grid) | full | | | | | | | | | | 55.8 min | 8.6 GB | failed in detailed routing, machine out of memory | 85ef3b5 | `make pnr UNIT=mmul_lane` |
+| bxm_ksw_lane (leaf, block grid) | full | 27,093 | 9,678 | 36.4% | +357.2 | +56.4 | +1,255.9 | +26.1 | 0 | 1,418 | 69.1 min | 8.2 GB | pass | 85ef3b5 | `make pnr UNIT=ksw_lane` |
+| bxm_mmul_lane (leaf, block grid) | full | 25,624 | 9,490 | 35.7% | +398.3 | +57.1 | +1,274.5 | +26.7 | 0 | 745 | 51.3 min | 8.4 GB | pass | 85ef3b5 | `make pnr UNIT=mmul_lane` |
+| bxm_ksw | reduced | 13,463 after synthesis, 16 bxm_ksw_lane macros | | | | | | | | | 4.5 min | 0.4 GB | failed in floorplan, ring of the grid for blocks outside the die (PDN-0351) | 85ef3b5 | `make pnr UNIT=ksw BUILD=reduced` |
+| bxm_ksw | reduced | 13,463 after synthesis | | | | | | | | | | | stopped in placement, the platform's grid for blocks leaves the M4 supply pins of the RAM macros unjoined | 5d705b9 | `make pnr UNIT=ksw BUILD=reduced` |
+| bxm_ksw | reduced | 13,463 after synthesis | | | | | | | | | 28.4 min | 2.8 GB | failed in detailed placement, 13 cells in the 4 um channels between lane macros (DPL-0036) | da7227b | `make pnr UNIT=ksw BUILD=reduced` |
+| bxm_mmul | reduced | 15,573 after synthesis | | | | | | | | | | | stopped in global placement, the same 4 um channels between lane macros | da7227b | `make pnr UNIT=mmul BUILD=reduced` |
+| bxm_mmul | reduced | 15,573 after synthesis | | | | | | | | 12,534 | 21.9 min | 2.6 GB | failed in clock tree synthesis, hold repair reached its buffer limit at -1,378 ps (RSZ-0060) | 9bdb5e5 | `make pnr UNIT=mmul BUILD=reduced` |
+| bxm_ksw | reduced | 13,463 after synthesis | | | | | | | | 12,926 | 30.4 min | 2.7 GB | failed in clock tree synthesis, hold repair reached its buffer limit at -1,570 ps (RSZ-0060) | 9bdb5e5 | `make pnr UNIT=ksw BUILD=reduced` |
 
-The first bxm_check run and the first runs of bxm_ksw_lane and
-bxm_bconv_lane were ended in detailed routing by the kernel's
-out-of-memory killer when the machine as a whole ran out of memory, at
-5.5, 6.1 and 4.4 GB. They are failed runs. The reruns of bxm_check and
-bxm_ksw_lane passed, and bxm_bconv_lane was not run again.
+The first bxm_check run, the first runs of bxm_ksw_lane and
+bxm_bconv_lane and the first block-grid run of bxm_mmul_lane were ended
+in detailed routing by the kernel's out-of-memory killer when the
+machine as a whole ran out of memory, at 5.5, 6.1, 4.4 and 8.6 GB. They
+are failed runs. The reruns of bxm_check, bxm_ksw_lane and
+bxm_mmul_lane passed, and bxm_bconv_lane was not run again.
 
 bxm_mmul at the reduced size, with its 16 lanes placed as macros from
-the bxm_mmul_lane run, stopped in floorplanning at the power grid
-(PDN-0006, VSS on M6 blocked by obstructions on M7 at
-`g_lane[0].u_lane`). A leaf run builds its power grid with pins on M6
-and routes signals up to M7, so its abstract blocks M1 to M7 and the
-unit's grid cannot reach the lane's supply pins. The leaves have to be
-laid out with the platform's block grid (power pins on M5, signals
-below the unit's straps) and the unit with the matching grid for
-blocks, which means new leaf runs. bxm_ksw at the reduced size was
-queued behind the same change and was not run past synthesis.
-bxm_ntt_bfly was started and had not finished when these results were
-written, and bxm_regs was not started.
+the first bxm_mmul_lane run, stopped in floorplanning at the power grid
+(PDN-0006), because that leaf run had its supply pins on M6 and routed
+signals up to M7. The leaves were therefore laid out again on the
+platform's block grid (supply pins on M5, signals at M5 and below), and
+bxm_mmul_lane and bxm_ksw_lane passed that way (the rows marked block
+grid). Their abstracts have obstructions on M1 to M5 only.
+
+The reduced bxm_ksw and bxm_mmul with those lanes as macros then ran
+into four faults of the parent setup, each fixed in syn/config.mk or
+syn/pdn.tcl before the next run. The ring of a parent's grid sits
+outside its core and did not fit in the default margin (PDN-0351), so
+a parent's core is now 2 um inside its die. The platform's grid for
+blocks joins every macro from M6 to M5, which leaves the M4 supply pins
+of the RAM macros unjoined, so syn/pdn.tcl now joins each macro from
+the strap layer above its own supply pins, and that run was stopped by
+hand. With the flat macro halo of 2 um the macro placer left 4 um
+channels between lane macros, whose rows the grid's halo removes, and
+13 cells placed in them could not be legalized (DPL-0036), so blocks
+are now 20 um apart. In the last runs the power grid step built a
+macro grid for each of the 16 lanes (M5 to M6) and each of the 18 and
+21 RAM macros (M4 to M5) without an error, and placement passed, but clock tree synthesis failed on both units. The clock tree
+across the parent's die (about 650 um on a side) reaches the RAM macros
+and flops 0.75 to 1.6 ns after the clock port, while the inputs are
+constrained at 50 ps of minimum delay from the port's clock, so the
+paths from the input ports to the RAM write data and the staging
+registers had hold slack of -1,378 ps (bxm_mmul) and -1,570 ps
+(bxm_ksw), and hold repair stopped at its buffer limit (RSZ-0060). The
+latencies were measured on the placed bxm_mmul by a separate clock
+tree synthesis outside `make pnr`, with clock net repair and a buffer
+every 60 um, whose worst hold slack was -1,346 ps. The port delays
+of a parent have to be budgeted against its clock insertion, or the
+tree made shorter, before bxm_mmul and bxm_ksw can close. bxm_ntt_bfly,
+bxm_bconv_lane, bxm_mulred on the block grid, bxm_regs and every block
+of the split units have not been laid out.
 
 Most hold buffers sit on input registers. The 50 ps minimum input delay
 is measured from the clock at the port, while the capturing flops see
@@ -545,9 +580,9 @@ count after the flow's synthesis.
 |---|---|---|---|---|---|
 | bxm_check | 15,099 | | small | whole | see the runs above |
 | bxm_regs | 34,407 | | small | whole | not started |
-| bxm_ntt_bfly, bxm_mmul_lane, bxm_bconv_lane, bxm_ksw_lane, bxm_mulred | 24,292 to 27,383 | | full | whole | bxm_mulred, bxm_mmul_lane and bxm_ksw_lane passed, bxm_bconv_lane failed (out of memory), bxm_ntt_bfly not finished |
-| bxm_mmul | 15,539 | 16 bxm_mmul_lane, 18 RAM macros | reduced | lanes as macros | failed at the power grid of the lane macros |
-| bxm_ksw | 13,426 | 16 bxm_ksw_lane, 21 RAM macros | reduced | lanes as macros | not run past synthesis, same power grid |
+| bxm_ntt_bfly, bxm_mmul_lane, bxm_bconv_lane, bxm_ksw_lane, bxm_mulred | 24,292 to 27,383 | | full | whole, block grid | bxm_mmul_lane and bxm_ksw_lane passed on the block grid, bxm_mulred passed on the flat grid only, bxm_bconv_lane and bxm_ntt_bfly not laid out |
+| bxm_mmul | 15,539 | 16 bxm_mmul_lane, 18 RAM macros | reduced | lanes as macros | failed in clock tree synthesis (hold at the input ports) |
+| bxm_ksw | 13,426 | 16 bxm_ksw_lane, 21 RAM macros | reduced | lanes as macros | failed in clock tree synthesis (hold at the input ports) |
 
 The counts of bxm_check, bxm_regs and the leaves are those of
 `make synth BUILD=small` in the Synthesis section. The reduced counts
