@@ -769,9 +769,17 @@ every malformed job reports its own status.
 | bxm_bconv, lane 0 as netlist | reduced | 69,953 (28) plus 25,433, with 7 bxm_bconv_lane as RTL | pass, see Reset from X | ctmul_n4096_l2_t257: pass, 141,374 cycles | 570 CPU-s, 6.6 min | 3.23 GiB (1.87 GiB) | 23 CPU-s | 717e4fd | `make gl-case GL_UNIT=bconv GL_LANES=1 BUILD=reduced` |
 | bxm_mmul, lane 0 as netlist | reduced | 15,539 (18) plus 25,377, with 15 bxm_mmul_lane as RTL | pass, see Reset from X | ctmul_n4096_l2_t257: pass, 141,374 cycles | 365 CPU-s, 4.2 min | 2.19 GiB (1.04 GiB) | 20 CPU-s | 717e4fd | `make gl-case GL_UNIT=mmul GL_LANES=1 BUILD=reduced` |
 | bxm_ksw, lane 0 as netlist | reduced | 13,426 (21) plus 26,035, with 15 bxm_ksw_lane as RTL | pass, see Reset from X | rotate_n4096_l2: pass, 34,813 cycles | 342 CPU-s, 3.9 min | 2.10 GiB (1.02 GiB) | 6 CPU-s | 717e4fd | `make gl-case GL_UNIT=ksw GL_LANES=1 BUILD=reduced` |
+| bxm_bconv, lane 0 as netlist, lanes in bxm_bconv_slice | reduced | 69,524 (28) plus 25,433, with 7 bxm_bconv_lane as RTL | pass (407ef07) | ctmul_n4096_l2_t257: pass | 496 CPU-s, 6.0 min | largest process 1.9 GB | 27 CPU-s | 407ef07 | `make gl GL_UNIT=bconv GL_LANES=1 BUILD=reduced` |
+| bxm_sksc, one bxm_bconv_lane and its bxm_mulred as netlists, lanes in bxm_sksc_slice | reduced | 85,381 (33) plus 25,433 and 24,292, with 7 bxm_bconv_lane as RTL | pass (407ef07) | ctmul_n4096_l2_t257: pass | 771 CPU-s, 9.5 min | largest process 2.6 GB | 45 CPU-s | 407ef07 | `make gl GL_UNIT=sksc GL_LANES=1 BUILD=reduced` |
 | bxm_cmd | reduced | 66,296 | pass (08dff18) | stream: pass | 401 CPU-s, 5.0 min | 2.7 GiB (1.4 GiB) | 210 CPU-s | 58f09c7 | `make gl-case GL_UNIT=cmd BUILD=reduced` |
 | bxm_auto | reduced | 86,674 (51) | pass (08dff18) | rotate_n4096_l2: pass, 34,813 cycles | 586 CPU-s, 7.3 min | 3.3 GiB (1.8 GiB) | 8 CPU-s | 58f09c7 | `make gl-case GL_UNIT=auto BUILD=reduced` |
 | bxm_dma | reduced | 84,947 (35) | pass (08dff18) | stream: pass | 606 CPU-s, 6.6 min | 3.2 GiB (1.6 GiB) | 258 CPU-s | 58f09c7 | `make gl-case GL_UNIT=dma BUILD=reduced` |
+
+The last two rows were run after the MAC lanes of bxm_bconv and
+bxm_sksc moved into their slice modules, with unit netlists from the
+flow's synthesis step on that commit and the leaf netlists of the Leaf
+equivalence table. Their build memory is the largest single process
+from `times.txt`, because the cgroup was not sampled.
 
 The lane units' netlists were made by the synthesis step of
 `make synth BUILD=reduced SYN_UNITS=<unit>`, and their leaf netlists by
