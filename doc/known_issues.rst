@@ -113,21 +113,18 @@ Figures name the make target that measured them.
        idle after t_H, so the case checks the count of other control
        writes (four and five against the limit of eight) but not the
        cycle rule.
-   * - Per-landing CI time above its aim
+   * - Per-landing CPU time above its aim
      - ``.ci/run`` is meant to take about half an hour on 8 cores and at
        most about 60 CPU-minutes, so that a two-core machine finishes well
-       inside the landing limit. The best complete run, on a clean clone
-       of the merged tree with the stages side by side on one job pool,
-       took 69.0 minutes and 143.8 CPU-minutes (large 58.2, small 59.8,
-       mutants 24.2, formal 1.1, ``.ci/run`` stage lines), on 8 cores
-       that also ran two layouts, a gate-level build and a synthesis. The
-       earlier run with the stages in series took 52.6 minutes and 181.3
-       CPU-minutes on a less loaded machine. The two testbench builds
-       (1,903 and 788 CPU-s) and the unit benches and cases of both
-       builds set most of the CPU time, and no single simulation passed
-       300 CPU-s. On two cores the same work would take about 72 minutes
-       of CPU per core, inside the 120-minute landing limit but not well
-       inside it.
+       inside the landing limit. On a clean clone of the merged tree with
+       nothing else running it took 19.5 minutes and 141.5 CPU-minutes
+       (large 56.2, small 50.7, mutants 32.5, formal 1.6, ``.ci/run``
+       stage lines), with an empty ccache. The wall-clock aim is met and
+       the CPU-time aim is missed. The large testbench build (1,737 CPU-s),
+       the unit benches and cases of both builds and the mutant table set
+       most of the CPU time, and no single simulation passed 300 CPU-s.
+       On two cores the same work would take about 71 minutes of CPU per
+       core, inside the 120-minute landing limit but not well inside it.
    * - Oversized programs only reachable in the unit bench
      - The slot load limits the size of B to L + 2, so no loaded slot yields a
        program larger than the scratchpad, and the limb-count rule for

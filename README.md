@@ -121,36 +121,28 @@ list moves to the full list of its build or to a named release target.
 | Exhaustive Shenoy-Kumaresan sweep | | `make sksc_full` |
 
 The per-landing run time is given below, read from the stage lines of
-`.ci/run` on a clean clone of the merged tree. The last row is the
-present structure, in which the large, small, formal and mutant stages
-share one pool of eight jobs, each testbench build compiles every
-generated C++ file on its own, and mutant copies are built without
-coverage counters (doc/verification.rst, section 5.5). That run
-(commit f3d2d8a) shared the 8 cores with two layout runs of four threads
-each, a gate-level testbench build and a synthesis, so its wall-clock
-time is long and its CPU time somewhat inflated.
+`.ci/run` on a clean clone of the merged tree. The large, small, formal
+and mutant stages share one pool of eight jobs, each testbench build
+compiles every generated C++ file on its own, and mutant copies are
+built without coverage counters (doc/verification.rst, section 5.5).
+The earlier runs shared the 8 cores with layout, gate-level and
+synthesis jobs, so their wall-clock times are long and their CPU times
+somewhat inflated. The last row was measured with nothing else running
+on the machine, on a clone whose ccache was empty.
 
 | Run | Wall-clock | CPU time | Aim | Measured by |
 |---|---|---|---|---|
 | Per-landing CI, earlier lists | 51.1 min | 151.5 CPU-min (large 89.0, small 45.7, mutants 16.7) | 60 CPU-min | `.ci/run` (stage lines) |
 | Per-landing CI, lists before coverage | 52.6 min | 109.0 CPU-min (large 60.2, small 27.1, mutants 21.4, setup 0.3) | 60 CPU-min | `.ci/run` (stage lines) |
 | Per-landing CI, coverage in every simulation, stages in series | 52.6 min | 181.3 CPU-min (large 76.5, small 66.2, mutants 37.2, formal 0.7, coverage 0.1, setup 0.6) | 30 min, 60 CPU-min | `.ci/run` (stage lines) |
-| Per-landing CI, present lists, stages side by side | 69.0 min | 143.8 CPU-min (checks 143.2, of which large 58.2, small 59.8, mutants 24.2, formal 1.1, and coverage 0.1, setup 0.4) | 30 min, 60 CPU-min | `.ci/run` (stage lines) |
+| Per-landing CI, stages side by side, loaded machine | 69.0 min | 143.8 CPU-min (checks 143.2, of which large 58.2, small 59.8, mutants 24.2, formal 1.1, and coverage 0.1, setup 0.4) | 30 min, 60 CPU-min | `.ci/run` (stage lines) |
+| Per-landing CI, present lists, nothing else running | 19.5 min | 141.5 CPU-min (checks 140.9, of which large 56.2, small 50.7, mutants 32.5, formal 1.6, and coverage 0.1, setup 0.5) | 30 min, 60 CPU-min | `.ci/run` (stage lines), commit 09b1c6e |
 
-The last run passed 194 checks with 2 known failures and failed two.
-The coverage of rtl/include/bxm_ntt_defs.vh was 61.0% of lines and
-58.7% of branches, because its `element` function had lost its last
-caller with the fixed lane wiring of bxm_ntt. Every missed line and
-branch of that file was in the function, which has since been removed.
-Four mutant rows (M24, M32, M33, M35) did not finish within the
-wall-clock limits of dv/mutants/run.py, which a build or proof on the
-loaded machine passed, so they counted as not killed. The limits have
-since been raised (2,400 s per row, 3,600 s per proof), and the four
-rows were run again alone. The testbench builds took 1,903 CPU-s
-(large) and 788 CPU-s (small), against 2,388 and 1,217 before, and the
-longest simulations were stream_mix at 284 CPU-s (large) and 297 CPU-s
-(small). Both aims are still missed, and the miss is listed in
-doc/known_issues.rst.
+The last run passed all 201 checks with no known failure. Its testbench
+builds took 1,737 CPU-s (large) and 531 CPU-s (small), and the longest
+simulations were stream_mix at 242 CPU-s (large) and 300 CPU-s (small).
+The wall-clock aim of 30 minutes is met on 8 cores, and the CPU-time aim
+of 60 CPU-minutes is missed, which is listed in doc/known_issues.rst.
 
 The cost of the coverage counters was measured on the small build,
 from the checks of `make test BUILD=small PAR=3` and from single runs of
@@ -228,37 +220,36 @@ register, the multiply took 680,643 cycles on the large build and
 438,030 on the small one, seed 1 each, with lane use 96.7% and 97.7%
 (same make targets as above). They are unchanged after the reduction
 constants of the conversion lanes gained their register and the input
-stage of bxm_bconv_io its constant selects.
+stage of bxm_bconv_io its constant selects, and again in the `.ci/run`
+of commit 09b1c6e, after the control queue of bxm_cmd became
+round-robin and the MAC lanes of bxm_bconv and bxm_sksc moved into
+slice modules.
 
 ### Coverage
 
 The coverage of the RTL is listed below, merged by `make coverage` in
-the `.ci/run` of the merged tree (commit f3d2d8a) from the unit benches
+the `.ci/run` of the merged tree (commit 09b1c6e) from the unit benches
 and the per-landing cases of both builds, all of which passed, with the
 six constant-function exclusions of dv/coverage_exclude.txt. Every unit
-folder but include meets the goal of 90% of lines and 90% of branches.
-Every missed line and branch of include was in the `element` function of
-rtl/include/bxm_ntt_defs.vh, which no module called any more and which
-has since been removed, so the remaining 25 lines and 27 branches of
-that file were all hit. The two cover points that were missed are
-listed in doc/known_issues.rst.
+folder meets the goal of 90% of lines and 90% of branches, and every
+cover point of the test plan was hit.
 
 | Unit folder | Lines | Branches |
 |---|---|---|
-| auto | 133 of 135 (98.5%) | 175 of 177 (98.9%) |
-| bconv | 375 of 378 (99.2%) | 455 of 461 (98.7%) |
+| auto | 138 of 140 (98.6%) | 183 of 185 (98.9%) |
+| bconv | 379 of 382 (99.2%) | 460 of 466 (98.7%) |
 | check | 313 of 313 (100%) | 388 of 388 (100%) |
-| cmd | 1,226 of 1,236 (99.2%) | 1,445 of 1,464 (98.7%) |
+| cmd | 1,237 of 1,247 (99.2%) | 1,464 of 1,480 (98.9%) |
 | common | 205 of 205 (100%) | 243 of 243 (100%) |
 | dma | 619 of 620 (99.8%) | 766 of 768 (99.7%) |
-| include | 25 of 41 (61.0%) | 27 of 46 (58.7%) |
+| include | 25 of 25 (100%) | 27 of 27 (100%) |
 | ksw | 260 of 263 (98.9%) | 318 of 321 (99.1%) |
 | mmul | 262 of 262 (100%) | 286 of 286 (100%) |
 | ntt | 503 of 503 (100%) | 634 of 634 (100%) |
 | regs | 379 of 380 (99.7%) | 458 of 462 (99.1%) |
-| sksc | 260 of 261 (99.6%) | 319 of 320 (99.7%) |
+| sksc | 263 of 264 (99.6%) | 323 of 324 (99.7%) |
 | spad | 265 of 266 (99.6%) | 304 of 306 (99.3%) |
-| All RTL | 4,825 of 4,863 (99.2%) | 5,818 of 5,876 (99.0%) |
+| All RTL | 4,848 of 4,870 (99.5%) | 5,854 of 5,890 (99.4%) |
 
 ## Arrays kept in flops
 
