@@ -2060,8 +2060,8 @@ from the tracker count of bxm_cmd_ctl. The helper assertions tie the
 bxm_dma model to the live entries of the control-queue tracker, the
 pointers of the reject queue to the rejected completions pending and
 tracked in the control queue, and the job model to the state and the
-queued writes of its write-back unit. The helper that makes the bounds
-inductive keeps each credit above the own cycles that its completion can
+queued writes of its write-back unit. The auxiliary invariant that makes
+the bounds inductive keeps each credit above the own cycles that its completion can
 still need from where it stands. These are two for each write ahead of
 it in the control queue, one less once the head has been seen, and the
 header's settling cycles or the start cycle of an aborted job. A second
@@ -2071,10 +2071,10 @@ starts at the body response that brings the answered count of the
 write-back to its total.
 
 The limits on A rest on the turn register of bxm_cmd_ctl. While a
-completion waits, the helpers bound A plus the sources that the turn
+completion waits, auxiliary invariants bound A plus the sources that the turn
 still asks before its own. For a rejected command each unsent
 completion ahead of it counts three. For a job's result header or completion
-the helpers also follow the cycles in which a write may be taken before
+they also follow the cycles in which a write may be taken before
 it is offered: the cycle after the last body response, the two settling
 cycles of the header, or the start cycle after an abort. The
 count of writes issued after a job's header equals the writes tracked
@@ -2084,7 +2084,7 @@ queue count plus the A still allowed.
 With the header base lowered to 8, or the body, kill or reject base to
 7, the proof still passes, so these bounds carry at least one cycle of
 margin. With the header base at 7, A limits of 10, 2 or 1, or the count
-after the header at 7, a helper is no longer inductive, which leaves
+after the header at 7, an auxiliary invariant is no longer inductive, which leaves
 those cases undecided. The cover task reaches A of 2 for a result
 header, 3 for a job's completion after write-back and 2 after an abort,
 so those three limits are exact. With the control queue of the earlier fixed priority, a
