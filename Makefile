@@ -347,7 +347,9 @@ formal:
 # copy of the leaf netlist per lane instead, which only the small build fits.
 # syn/report.py prints the table and fails on a missing or unparsed report.
 FLOW_HOME     ?= /opt/orfs/flow
-SYN_LEAVES    ?= ntt_bfly mmul_lane bconv_lane ksw_lane mulred
+# The leaf list is the one syn/config.mk lays out as blocks
+LAYOUT_LEAVES := $(shell sed -n 's/^LAYOUT_LEAVES *:= *//p' syn/config.mk)
+SYN_LEAVES    ?= $(LAYOUT_LEAVES)
 SYN_UNITS     ?= $(SYN_LEAVES) regs cmd dma check spad ntt mmul bconv sksc ksw auto
 SYN_CORES     ?= 4
 SYN_LEAF_VIEW ?= model
