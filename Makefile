@@ -416,7 +416,8 @@ gl-equiv:
 # ----------------------------------------------------------------------------
 # The netlists of the units in GL_UNIT (make synth, or a layout's final
 # netlists in GL_NETLIST, in the same order) and of their lane leaves replace
-# their RTL. gl-reset starts the top level from X in Icarus and checks that
+# their RTL. GL_BLOCKS=1 takes a split unit as make synth-blocks leaves it,
+# a parent netlist with its blocks as black boxes and one netlist per block. gl-reset starts the top level from X in Icarus and checks that
 # the control outputs are known after reset. gl-build builds the top-level
 # testbench with Verilator, and gl-case runs each case of GL_CASE on it.
 # gl-all runs the groups of GL_RUNS, each at its own build, with the units
@@ -427,9 +428,10 @@ gl-equiv:
 ASAP7_CELLS := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GL_UNIT     ?= check
 GL_NAME      = $(subst $(eval) ,+,$(strip $(GL_UNIT)))
-GL_NETLIST  ?= $(foreach unit,$(GL_UNIT),$(call SYN_NET,$(unit)))
+GL_BLOCKS   ?=
+GL_NETLIST  ?= $(foreach unit,$(GL_UNIT),$(if $(GL_BLOCKS),$(call BLOCK_NET,$(unit)),$(call SYN_NET,$(unit))))
 GL_LANES    ?=
-GL_OUT       = $(CURDIR)/build/gl/$(BUILD)-$(GL_NAME)$(if $(GL_LANES),-lanes$(GL_LANES))
+GL_OUT       = $(CURDIR)/build/gl/$(BUILD)-$(GL_NAME)$(if $(GL_BLOCKS),-blocks)$(if $(GL_LANES),-lanes$(GL_LANES))
 
 # Verilator gives every cell instance its own scope, so the reduced units
 # are built one at a time. bxm_mmul alone with 16 lane netlists took the
@@ -453,14 +455,16 @@ GL_VFLAGS   := --main --exe --timing --assert -j $(GL_JOBS) -Irtl/include -Wno-f
                --x-assign unique --x-initial unique --output-split 20000 --output-split-cfuncs 2000
 GL_CFLAGS   := -j $(GL_JOBS) $(foreach opt,OPT_FAST OPT_SLOW OPT_GLOBAL,$(opt)=$(GL_OPT))
 
-# Lane leaves, black boxes in their units' netlists
-GL_LEAVES_ntt   := ntt_bfly mulred
-GL_LEAVES_mmul  := mmul_lane
-GL_LEAVES_bconv := bconv_lane
-GL_LEAVES_sksc  := bconv_lane mulred
-GL_LEAVES_ksw   := ksw_lane
-GL_LEAVES        = $(sort $(foreach unit,$(GL_UNIT),$(GL_LEAVES_$(unit))))
+# Lane leaves and blocks, black boxes in the netlists that place them. The
+# leaves are those of the units' block trees in syn/config.mk. Each block's
+# run folder holds the parameters it was synthesized with.
+GL_TREE          = $(sort $(foreach unit,$(GL_UNIT),$(call BLOCK_TREE,$(unit))))
+GL_LEAVES        = $(filter $(SYN_LEAVES),$(GL_TREE))
 GL_LEAF_NETLISTS ?= $(foreach leaf,$(GL_LEAVES),$(call SYN_NET,$(leaf)))
+GL_BLOCK_LIST    = $(if $(GL_BLOCKS),$(filter-out $(SYN_LEAVES),$(GL_TREE)))
+GL_BLOCK_NETLISTS ?= $(foreach block,$(GL_BLOCK_LIST),$(call BLOCK_NET,$(block)))
+GL_BLOCK_PARAMS  ?= $(foreach block,$(GL_BLOCK_LIST),$(BLOCK_OUT)/$(BUILD)_$(block)/params.txt)
+GL_BLOCK_MODULES = $(addprefix bxm_,$(GL_BLOCK_LIST))
 
 # A case in which the unit does work
 GL_CASE_regs  := stream
@@ -482,19 +486,61 @@ GL_COMB     := $(filter-out %SEQ_RVT_TT_220101.v,$(wildcard $(ASAP7_CELLS)/*RVT*
 GL_MACROS   := $(sort $(wildcard dv/macro/*.v))
 
 # Each unit's netlist gets its parameter names declared, so the top level's
-# overrides find them, and its RTL file is left out. The leaf netlists are
-# renamed with a _gl suffix, and so are the units' leaf instances, whose
-# parameter lists are dropped because each leaf was synthesized at its
-# defaults. Other units keep their RTL lanes.
+# overrides find them, and its RTL file is left out. The leaf and block
+# netlists are renamed with a _gl suffix, and so are their instances in the
+# netlists that place them, whose parameter lists are dropped. A leaf was
+# synthesized at its defaults and a block with the parameters of its
+# instances, which blocks.txt lists and gl-prep compares with the block's
+# own run. Other units keep their RTL lanes and blocks.
 GL_LEAF_MODULES = $(addprefix bxm_,$(GL_LEAVES))
 
 # GL_LANES=<n> gives the leaf netlist to the first n instances of each leaf
-# in each unit netlist, in netlist order, and the rest keep the leaf's RTL.
-# Yosys lists every parameter of a black box, local ones too, so an RTL
-# instance keeps only those its module declares. lanes.txt names the form
-# of every instance.
+# in each netlist, in netlist order, and the rest keep the leaf's RTL. Every
+# block instance takes its netlist. Yosys lists every parameter of a black
+# box, local ones too, so an RTL instance keeps only those its module
+# declares. lanes.txt names the form of every instance.
 GL_LEAF_PARAMS  = $(foreach leaf,$(GL_LEAF_MODULES),$(addprefix $(leaf).,$(shell \
                     grep -ho 'parameter [A-Z_0-9]*' $(filter %/$(leaf).v,$(file < rtl/bxm.f)) | cut -d' ' -f2)))
+
+# Substitution in one netlist, $(1) its module and $(2) the parameter names
+# to declare
+GL_SUBST     = awk -v params="$(2)" -v leaves="$(GL_LEAF_MODULES)" -v blocks="$(GL_BLOCK_MODULES)" \
+                 -v lanes="$(GL_LANES)" -v unit=$(1) -v declared="$(GL_LEAF_PARAMS)" \
+                 -v record=$(GL_OUT)/lanes.txt -v found=$(GL_OUT)/blocks.txt ' \
+  BEGIN { count = split(leaves, name, " "); for (i = 1; i <= count; i++) leaf[name[i]] = 1; \
+    count = split(blocks, name, " "); for (i = 1; i <= count; i++) { leaf[name[i]] = 1; block[name[i]] = 1 }; \
+    count = split(declared, name, " "); for (i = 1; i <= count; i++) known[name[i]] = 1 } \
+  function netlist(instance) { gate = (type in block) || lanes == "" || taken[type] < lanes; taken[type] += gate; \
+    print unit, instance, type, (gate ? "netlist" : "rtl") > record; \
+    if (type in block) print type, instance, given > found; return gate } \
+  skip && /^ *\) / { if (netlist($$2)) { sub(/^ *\) /, "  " type "_gl "); print } \
+    else { print "  " type " \#("; for (i = 1; i <= kept; i++) print value[i] (i < kept ? "," : ""); print }; \
+    skip = 0; next } \
+  skip { line = $$0; sub(/,$$/, "", line); key = line; sub(/^ *\./, "", key); sub(/\(.*/, "", key); \
+    setting = line; sub(/^ *\.[A-Za-z_0-9]*\(/, "", setting); sub(/\) *$$/, "", setting); \
+    given = given " " key "=" setting; if ((type "." key) in known) value[++kept] = line; next } \
+  ($$1 in leaf) && $$2 == "\#(" { type = $$1; skip = 1; kept = 0; given = ""; next } \
+  ($$1 in leaf) { type = $$1; given = ""; if (netlist($$2)) sub($$1, $$1 "_gl") } \
+  { print } \
+  !done && /^module / { header = 1 } \
+  header && /\);[ \t]*$$/ { count = split(params, name, " "); \
+    for (i = 1; i <= count; i++) print "  parameter " name[i] " = 0;"; header = 0; done = 1 }'
+
+# Every instance of block $(1) has the parameters of $(2), the block's run.
+# Netlist constants may be binary, octal, decimal or hex.
+GL_BLOCK_CHECK = awk -v module=$(1) ' \
+  function number(text,  base, digits, result, i) { gsub(/[ _]/, "", text); \
+    if (text !~ /'"'"'/) { base = 10; digits = text } \
+    else { sub(/^[0-9]*'"'"'[sS]?/, "", text); base = index("bodh", tolower(substr(text, 1, 1))); \
+      base = base == 1 ? 2 : base == 2 ? 8 : base == 3 ? 10 : 16; digits = substr(text, 2) } \
+    if (digits ~ /^-/) return -number(substr(digits, 2)); \
+    for (i = 1; i <= length(digits); i++) result = result * base + index("0123456789abcdef", tolower(substr(digits, i, 1))) - 1; \
+    return result } \
+  FNR == NR { for (i = 1; i < NF; i += 2) want[$$i] = $$(i + 1); next } \
+  $$1 == module { seen++; delete have; for (i = 3; i <= NF; i++) { split($$i, pair, "="); have[pair[1]] = pair[2] }; \
+    for (key in want) if (!(key in have) || number(have[key]) != number(want[key])) { \
+      print "FAIL " module " " $$2 ": " key " is " (key in have ? have[key] : "not set") ", block run has " want[key]; bad = 1 } } \
+  END { if (!seen) { print "FAIL no instance of " module; bad = 1 } exit bad }' $(2) $(GL_OUT)/blocks.txt
 
 # The units' bound checkers are left out, and so are the top level's cover
 # points, which read bxm_cmd's internal state and are not counted here.
@@ -510,42 +556,41 @@ GL_TIME      = awk -F': ' -v step="$(1)" '/User time/ { cpu += $$2 } /System tim
 
 gl-prep:
 	@test $(words $(GL_UNIT)) -eq $(words $(GL_NETLIST)) || { echo "FAIL one netlist per unit: $(GL_NETLIST)"; exit 1; }
-	@for net in $(GL_NETLIST) $(GL_LEAF_NETLISTS); do test -f $$net || { echo "FAIL no netlist $$net"; exit 1; }; done
+	@test $(words $(GL_BLOCK_LIST)) -eq $(words $(GL_BLOCK_NETLISTS)) -a \
+	  $(words $(GL_BLOCK_LIST)) -eq $(words $(GL_BLOCK_PARAMS)) || \
+	  { echo "FAIL one netlist and one parameter file per block of $(GL_BLOCK_LIST)"; exit 1; }
+	@for file in $(GL_NETLIST) $(GL_BLOCK_NETLISTS) $(GL_BLOCK_PARAMS) $(GL_LEAF_NETLISTS); do \
+	  test -f $$file || { echo "FAIL no netlist or parameter file $$file"; exit 1; }; done
 	@test -d $(ASAP7_CELLS) || { echo "FAIL no ASAP7 cell models in $(ASAP7_CELLS)"; exit 1; }
-	@mkdir -p $(GL_OUT) && cd $(GL_OUT) && rm -rf netlist.v netlists.txt lanes.txt results.txt times.txt case-*
+	@mkdir -p $(GL_OUT) && cd $(GL_OUT) && rm -rf netlist.v netlists.txt lanes.txt blocks.txt results.txt times.txt case-*
+
+# Unit netlists, then block netlists under their _gl names
 	@set -- $(GL_NETLIST); for unit in $(GL_UNIT); do \
 	  params=$$(grep -ho 'parameter [A-Z_0-9]*' rtl/*/bxm_$$unit.v | cut -d' ' -f2 | sort -u | tr '\n' ' '); \
-	  awk -v params="$$params" -v leaves="$(GL_LEAF_MODULES)" -v lanes="$(GL_LANES)" -v unit=bxm_$$unit \
-	    -v declared="$(GL_LEAF_PARAMS)" -v record=$(GL_OUT)/lanes.txt ' \
-	    BEGIN { count = split(leaves, name, " "); for (i = 1; i <= count; i++) leaf[name[i]] = 1; \
-	      count = split(declared, name, " "); for (i = 1; i <= count; i++) known[name[i]] = 1 } \
-	    function netlist(instance) { gate = lanes == "" || taken[type] < lanes; taken[type] += gate; \
-	      print unit, instance, type, (gate ? "netlist" : "rtl") > record; return gate } \
-	    skip && /^ *\) / { if (netlist($$2)) { sub(/^ *\) /, "  " type "_gl "); print } \
-	      else { print "  " type " #("; for (i = 1; i <= kept; i++) print value[i] (i < kept ? "," : ""); print }; \
-	      skip = 0; next } \
-	    skip { line = $$0; sub(/,$$/, "", line); key = line; sub(/^ *\./, "", key); sub(/\(.*/, "", key); \
-	      if ((type "." key) in known) value[++kept] = line; next } \
-	    ($$1 in leaf) && $$2 == "#(" { type = $$1; skip = 1; kept = 0; next } \
-	    ($$1 in leaf) { type = $$1; if (netlist($$2)) sub($$1, $$1 "_gl") } \
-	    { print } \
-	    !done && /^module / { header = 1 } \
-	    header && /\);[ \t]*$$/ { count = split(params, name, " "); \
-	      for (i = 1; i <= count; i++) print "  parameter " name[i] " = 0;"; header = 0; done = 1 }' \
-	    $$1 >> $(GL_OUT)/netlist.v; shift; done
+	  $(call GL_SUBST,bxm_$$unit,$$params) $$1 >> $(GL_OUT)/netlist.v; shift; done
+	@set -- $(GL_BLOCK_NETLISTS); for block in $(GL_BLOCK_LIST); do \
+	  $(call GL_SUBST,bxm_$$block,) $$1 | sed 's/^module \(bxm_[a-z_0-9]*\)(/module \1_gl(/' \
+	    >> $(GL_OUT)/netlist.v; shift; done
 	@! grep -E '^ +bxm_[a-z_0-9]+ ' $(GL_OUT)/netlist.v | grep -v '_gl ' \
 	  $(if $(GL_LANES),| grep -v -E '^ +($(subst $(eval) ,|,$(strip $(GL_LEAF_MODULES)))) ') \
-	  | sort -u | sed 's/^ */FAIL leaf without a netlist: /' | grep .
+	  | sort -u | sed 's/^ */FAIL instance without a netlist: /' | grep .
 	@test ! -f $(GL_OUT)/lanes.txt || awk '{ total[$$1 " " $$3]++; gate[$$1 " " $$3] += $$4 == "netlist" } \
 	  END { for (key in total) print key ": " gate[key] " of " total[key] " as netlist" }' $(GL_OUT)/lanes.txt | sort
+	@set -- $(GL_BLOCK_PARAMS); status=0; for block in $(GL_BLOCK_LIST); do \
+	  $(call GL_BLOCK_CHECK,bxm_$$block,$$1) || status=1; shift; done; exit $$status
+
+# Leaf netlists, and no module defined twice or also left in the RTL
 	@for net in $(GL_LEAF_NETLISTS); do \
 	  sed 's/^module \(bxm_[a-z_0-9]*\)(/module \1_gl(/' $$net >> $(GL_OUT)/netlist.v; done
-	@for net in $(GL_NETLIST) $(GL_LEAF_NETLISTS); do \
-	  echo "$$(sed -n 's/^module \([A-Za-z0-9_]*\).*/\1/p' $$net | head -1) $$net"; done | tee $(GL_OUT)/netlists.txt
+	@for net in $(GL_NETLIST) $(GL_BLOCK_NETLISTS) $(GL_LEAF_NETLISTS); do \
+	  echo "$$(sed -n 's/^module \([A-Za-z0-9_]*\).*/\1/p' $$net | tr '\n' ' ')$$net"; done | tee $(GL_OUT)/netlists.txt
 	@grep -v -E "/bxm_($(subst +,|,$(GL_NAME)))\.v$$" rtl/bxm.f > $(GL_OUT)/rtl.f
+	@{ sed -n 's/^module \([A-Za-z0-9_]*\).*/\1/p' $(GL_OUT)/netlist.v; \
+	  sed -n 's/^module \([A-Za-z0-9_]*\).*/\1/p' $$(grep '\.v$$' $(GL_OUT)/rtl.f) | sort -u; } \
+	  | sort | uniq -d | sed 's/^/FAIL module defined twice: /' | { ! grep .; }
 	@grep -v -E -e "dv/sva/bxm_($(subst +,|,$(GL_NAME)))(_[a-z]+)?_sva\.sv" -e dv/sva/bxm_top_cover.sv \
 	  dv/tb/files.f > $(GL_OUT)/tb.f
-	@echo "$$(git rev-parse --short HEAD)$$(git diff --quiet HEAD -- rtl dv Makefile || echo -modified)" \
+	@echo "$$(git rev-parse --short HEAD)$$(git diff --quiet HEAD -- rtl dv syn Makefile || echo -modified)" \
 	  > $(GL_OUT)/commit.txt
 
 gl-reset: $(if $(GL_PREPARED),,gl-prep)
@@ -643,13 +688,15 @@ pnr-all:
 # Block split of one unit: make synth-blocks UNIT=<unit> BUILD=reduced
 # runs the flow's synthesis step as make pnr would, for every block the unit
 # places (and the blocks they place) and then the unit with its blocks as
-# black boxes, in build/syn/blocks. syn/block_report.py prints each one's
+# black boxes, in build/syn/blocks. params.txt in each run folder keeps the
+# parameters it was synthesized with. syn/block_report.py prints each one's
 # own standard cells and macros and fails on a missing report or a block
 # over BLOCK_CELLS.
 BLOCK_CELLS ?= 40000
 BLOCK_OUT    = $(CURDIR)/build/syn/blocks
 BLOCK_LIST   = $(shell sed -n 's/^LAYOUT_BLOCKS_$(1) *:= *//p' syn/config.mk)
 BLOCK_TREE   = $(foreach block,$(call BLOCK_LIST,$(1)),$(call BLOCK_TREE,$(block)) $(block))
+BLOCK_NET    = $(BLOCK_OUT)/$(BUILD)_$(1)/results/asap7/bxm_$(BUILD)_$(1)/base/1_2_yosys.v
 
 synth-blocks:
 	@test -n "$(UNIT)" || (echo "usage: make synth-blocks UNIT=<unit> BUILD=reduced" && exit 2)
@@ -657,6 +704,9 @@ synth-blocks:
 	@names="$(filter-out $(SYN_LEAVES),$(call BLOCK_TREE,$(UNIT))) $(UNIT)"; for unit in $$names; do \
 	  size=$(BUILD); out=$(BLOCK_OUT)/$${size}_$$unit; \
 	  echo "synth-blocks $$size $$unit"; rm -rf $$out && mkdir -p $$out; \
+	  $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+	    WORK_HOME=$$out BUILD=$$size UNIT=$$unit LAYOUT=1 print-VERILOG_TOP_PARAMS \
+	    | sed -n 's/^VERILOG_TOP_PARAMS: *//p' > $$out/params.txt; \
 	  /usr/bin/time -v -o $$out/time.txt $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 	    DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$$out BUILD=$$size UNIT=$$unit LAYOUT=1 \
 	    NUM_CORES=$(SYN_CORES) $$out/results/asap7/bxm_$${size}_$$unit/base/1_2_yosys.v > $$out/flow.log 2>&1 || \
