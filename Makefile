@@ -421,7 +421,8 @@ gl-equiv:
 # the control outputs are known after reset. gl-build builds the top-level
 # testbench with Verilator, and gl-case runs each case of GL_CASE on it.
 # gl-all runs the groups of GL_RUNS, each at its own build, with the units
-# of a group joined by + and an optional GL_LANES after a second colon.
+# of a group joined by +, an optional GL_LANES after a second colon and an
+# optional blocks after a third, for GL_BLOCKS=1.
 # GL_WRAP prefixes the Verilator build, for a job queue.
 .PHONY: gl gl-reset gl-build gl-case gl-prep gl-all
 
@@ -439,7 +440,8 @@ GL_OUT       = $(CURDIR)/build/gl/$(BUILD)-$(GL_NAME)$(if $(GL_BLOCKS),-blocks)$
 # as a netlist.
 GL_RUNS     ?= check+regs:small spad:reduced mmul:reduced:1 ksw:reduced:1 auto:reduced \
                bconv:reduced sksc:reduced:1 cmd:reduced dma:reduced ntt:reduced:1
-GL_RUN_OUT   = build/gl/$(word 2,$(1))-$(word 1,$(1))$(if $(word 3,$(1)),-lanes$(word 3,$(1)))
+GL_RUN_OUT   = build/gl/$(word 2,$(1))-$(word 1,$(1))$(if $(filter blocks,$(1)),-blocks)$\
+               $(if $(filter-out blocks,$(word 3,$(1))),-lanes$(word 3,$(1)))
 
 GL_WRAP     ?=
 GL_JOBS     ?= 2
@@ -638,8 +640,9 @@ gl: gl-prep
 	  test $$reset -eq 0 && test $$case -eq 0
 
 gl-all:
-	@status=0; for run in $(GL_RUNS); do set -- $$(echo $$run | tr : ' '); \
-	  $(MAKE) --no-print-directory gl GL_UNIT="$$(echo $$1 | tr + ' ')" BUILD=$$2 GL_LANES=$$3 || status=1; \
+	@status=0; for run in $(GL_RUNS); do IFS=:; set -- $$run; IFS=' '; \
+	  $(MAKE) --no-print-directory gl GL_UNIT="$$(echo $$1 | tr + ' ')" BUILD=$$2 GL_LANES=$$3 \
+	    GL_BLOCKS=$$(test "$$4" = blocks && echo 1) || status=1; \
 	done; \
 	cat $(foreach run,$(GL_RUNS),$(call GL_RUN_OUT,$(subst :, ,$(run)))/results.txt) \
 	  || status=1; exit $$status
