@@ -438,8 +438,8 @@ GL_OUT       = $(CURDIR)/build/gl/$(BUILD)-$(GL_NAME)$(if $(GL_BLOCKS),-blocks)$
 # are built one at a time. bxm_mmul alone with 16 lane netlists took the
 # build past 5 GB, so the larger lane units run with one lane of each leaf
 # as a netlist.
-GL_RUNS     ?= check+regs:small spad:reduced mmul:reduced:1 ksw:reduced:1 auto:reduced \
-               bconv:reduced sksc:reduced:1 cmd:reduced dma:reduced ntt:reduced:1
+GL_RUNS     ?= check+regs:small spad:reduced::blocks mmul:reduced:1 ksw:reduced:1 auto:reduced::blocks \
+               bconv:reduced sksc:reduced:1 cmd:reduced::blocks dma:reduced::blocks ntt:reduced:1
 GL_RUN_OUT   = build/gl/$(word 2,$(1))-$(word 1,$(1))$(if $(filter blocks,$(1)),-blocks)$\
                $(if $(filter-out blocks,$(word 3,$(1))),-lanes$(word 3,$(1)))
 

@@ -175,6 +175,12 @@ Figures name the make target that measured them.
        the 6 GiB that one gate-level job may use. The bxm_spad netlist
        cannot run the 200-job stream, because its scratchpad bit flips
        reach into the RTL bank wrappers, so it runs the multiply only.
+       In the block form of their layout, with the parent and block
+       netlists of ``make synth-blocks`` (``GL_BLOCKS=1``), bxm_cmd and
+       bxm_dma pass the stream, bxm_auto passes ``rotate_n4096_l2`` and
+       bxm_spad passes ``ctmul_n4096_l2_t257``, and all four pass the
+       reset check (``make gl GL_UNIT=<unit> GL_BLOCKS=1 BUILD=reduced``).
+       bxm_bconv, bxm_sksc and bxm_ntt have not been run in that form.
    * - Block split of bxm_cmd, bxm_dma and bxm_auto not yet laid out
      - ``make synth-blocks BUILD=reduced`` puts every block and parent of
        the three units under 40,000 standard cells (largest: the bxm_cmd
@@ -188,6 +194,10 @@ Figures name the make target that measured them.
        floorplan of bxm_dma_pool. The flow does not check that every
        macro's supply pins are joined. Paths between two blocks are timed
        only in the parent's run, against the blocks' Liberty models.
+       The synthesized parent and block netlists of the three units pass
+       the gate-level reset check and one top-level case together
+       (``make gl GL_UNIT=<unit> GL_BLOCKS=1 BUILD=reduced``), which
+       checks their logic but not the layout.
    * - Controls between two layout blocks of bxm_ntt are not registered
      - In the block split of bxm_ntt, the issue and prefetch controls of
        bxm_ntt_compute reach the twiddle tables (bxm_ntt_table) through

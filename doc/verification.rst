@@ -1690,6 +1690,17 @@ with them, once for all the units that place them. A netlist has no
 parameters, so the target declares each unit's parameter names in a copy
 of it, which the top level's overrides then find.
 
+With ``GL_BLOCKS=1`` a unit that is laid out in blocks runs in the form
+that ``make synth-blocks`` gives it. The parent netlist, synthesized
+with its blocks as black boxes, takes the place of the unit, and every
+block of the unit's tree in ``syn/config.mk`` is read from its own
+netlist, nested blocks included, with all instances of a block bound to
+that one netlist. Each block run records the parameters it was
+synthesized with in ``params.txt``. The target fails when a block
+instance in the netlist that places it has other parameter values, or
+when a module is defined twice among the netlists and the RTL that is
+read.
+
 By default every leaf instance takes its leaf's netlist. With
 ``GL_LANES=<n>`` only the first n instances of each leaf in each unit's
 netlist take it, in netlist order, and the others keep the leaf's RTL
@@ -1755,22 +1766,24 @@ runs only the multiply.
 
 ``make gl-all`` runs every group of ``GL_RUNS`` in turn, and the units
 of a group share one build and run the cases of all of them. The groups,
-their builds, their ``GL_LANES`` and their cases are listed below.
+their builds, their ``GL_LANES``, their form and their cases are listed
+below. A group in block form takes its netlists from
+``make synth-blocks``, and the others from ``make synth``.
 
-==================== ======= ======== ===================
-Units                Build   GL_LANES Case
-==================== ======= ======== ===================
-bxm_check, bxm_regs  small            stream
-bxm_spad             reduced          ctmul_n4096_l2_t257
-bxm_mmul             reduced 1        ctmul_n4096_l2_t257
-bxm_ksw              reduced 1        rotate_n4096_l2
-bxm_auto             reduced          rotate_n4096_l2
-bxm_bconv            reduced          ctmul_n4096_l2_t257
-bxm_sksc             reduced 1        ctmul_n4096_l2_t257
-bxm_cmd              reduced          stream
-bxm_dma              reduced          stream
-bxm_ntt              reduced 1        ctmul_n4096_l2_t257
-==================== ======= ======== ===================
+==================== ======= ======== ====== ===================
+Units                Build   GL_LANES Form   Case
+==================== ======= ======== ====== ===================
+bxm_check, bxm_regs  small            whole  stream
+bxm_spad             reduced          blocks ctmul_n4096_l2_t257
+bxm_mmul             reduced 1        whole  ctmul_n4096_l2_t257
+bxm_ksw              reduced 1        whole  rotate_n4096_l2
+bxm_auto             reduced          blocks rotate_n4096_l2
+bxm_bconv            reduced          whole  ctmul_n4096_l2_t257
+bxm_sksc             reduced 1        whole  ctmul_n4096_l2_t257
+bxm_cmd              reduced          blocks stream
+bxm_dma              reduced          blocks stream
+bxm_ntt              reduced 1        whole  ctmul_n4096_l2_t257
+==================== ======= ======== ====== ===================
 
 Verilator gives every cell instance of a netlist its own scope, so the
 memory of a build grows with the cell instances rather than with the

@@ -715,6 +715,17 @@ name others. The gate-level testbench is built without coverage
 counters, at `-O1`, with two compile jobs. Neither target is part of
 `make ci`.
 
+With `GL_BLOCKS=1` a unit that is laid out in blocks (Hierarchical
+layout above) runs as `make synth-blocks UNIT=<unit> BUILD=reduced`
+leaves it. The parent netlist, synthesized with its blocks as black
+boxes, replaces the unit, and each block's netlist serves every instance
+of that block, nested blocks included. Each block run records its
+parameters in `params.txt`, and `make gl-prep` fails when a block
+instance in the parent netlist has other values, so a block netlist
+made with other parameters is refused. `GL_BLOCK_NETLISTS` and
+`GL_BLOCK_PARAMS` name other netlists, such as those of a layout, in the
+alphabetical order of the block names.
+
 bxm_bconv ran with every lane as a netlist. bxm_ntt, bxm_mmul, bxm_sksc
 and bxm_ksw ran with their own netlists and one instance of each lane
 leaf as a netlist (`GL_LANES=1`), and their other lanes kept the leaf's
@@ -766,7 +777,7 @@ every malformed job reports its own status.
 | bxm_auto | reduced | 86,674 (51) | pass (08dff18) | rotate_n4096_l2: pass, 34,813 cycles | 586 CPU-s, 7.3 min | 3.3 GiB (1.8 GiB) | 8 CPU-s | 58f09c7 | `make gl-case GL_UNIT=auto BUILD=reduced` |
 | bxm_dma | reduced | 84,947 (35) | pass (08dff18) | stream: pass | 606 CPU-s, 6.6 min | 3.2 GiB (1.6 GiB) | 258 CPU-s | 58f09c7 | `make gl-case GL_UNIT=dma BUILD=reduced` |
 
-The last two rows were run after the MAC lanes of bxm_bconv and
+The two rows with lanes in slices were run after the MAC lanes of bxm_bconv and
 bxm_sksc moved into their slice modules, with unit netlists from the
 flow's synthesis step on that commit and the leaf netlists of the Leaf
 equivalence table. Their build memory is the largest single process
@@ -781,6 +792,31 @@ end of verilation, during the C++ compile, while Verilator still held
 its largest size. For bxm_bconv with all lanes the samples fell below
 the largest process, whose peak lasted less than the two seconds between
 them.
+
+The split units were also run in their block form (`GL_BLOCKS=1`), and
+those runs are listed below with the same columns. Every block instance
+took its block's netlist, so no RTL of these units was left. The
+standard cells (macros) are given per netlist, the parent first and
+then each block's netlist, which serves all its instances. The parent
+and block netlists were made by `make synth-blocks UNIT=<unit>
+BUILD=reduced` on the commit of the run. The steps of `make gl`
+(gl-prep, gl-reset, gl-build and gl-case) were called one after another
+under one memory cgroup, whose `total_rss` was sampled every two seconds
+during the Verilator build, and the largest process of `times.txt` is
+given in parentheses.
+
+| Unit | Build | Standard cells (macros) | Reset from X | Case | Build CPU time | Build memory | Case CPU time | Commit | Measured by |
+|---|---|---|---|---|---|---|---|---|---|
+| bxm_cmd, parent and 6 blocks | reduced | 32,249 parent, 19,186 bxm_cmd_sb, 9,198 bxm_cmd_prog, 5,788 bxm_cmd_dispatch, 4,238 bxm_cmd_ctl, 3,893 bxm_cmd_fetch, 2,857 bxm_cmd_reject (77,409 in all) | pass (8b5ad9d) | stream: pass | 392 CPU-s, 4.7 min | 1.61 GiB (1.62 GiB) | 213 CPU-s | 8b5ad9d | `make gl GL_UNIT=cmd GL_BLOCKS=1 BUILD=reduced` |
+| bxm_dma, parent and 3 blocks | reduced | 25,117 (12) parent, 27,789 bxm_dma_ingest, 18,228 (20) bxm_dma_pool, 18,055 (3) bxm_dma_wr (89,189 and 35 in all) | pass (8b5ad9d) | stream: pass | 592 CPU-s, 7.5 min | 1.67 GiB (1.68 GiB) | 244 CPU-s | 8b5ad9d | `make gl GL_UNIT=dma GL_BLOCKS=1 BUILD=reduced` |
+| bxm_auto, parent, 2 bxm_auto_sign and 4 bxm_auto_net | reduced | 17,681 (51) parent, 13,906 bxm_auto_sign, 10,728 bxm_auto_net (88,405 and 51 in all) | pass (8b5ad9d) | rotate_n4096_l2: pass, 34,813 cycles | 398 CPU-s, 4.6 min | 1.37 GiB (1.39 GiB) | 7 CPU-s | 8b5ad9d | `make gl GL_UNIT=auto GL_BLOCKS=1 BUILD=reduced` |
+| bxm_spad, parent, bxm_spad_arb and 16 bxm_ram_sp | reduced | 31,314 parent, 9,076 bxm_spad_arb, 369 (12) bxm_ram_sp (46,294 and 192 in all) | pass (8b5ad9d) | ctmul_n4096_l2_t257: pass, 141,374 cycles | 327 CPU-s, 3.7 min | 1.18 GiB (1.11 GiB) | 15 CPU-s | 8b5ad9d | `make gl GL_UNIT=spad GL_BLOCKS=1 BUILD=reduced` |
+
+For bxm_cmd, bxm_dma and bxm_auto the samples fell just below the
+largest process, which is Verilator and whose peak lasted less than the
+two seconds between them. For bxm_spad a sample lay above it. The
+bxm_cmd_ctl netlist of these runs has 4,238 cells, where the table in
+Units and sizes gives 4,658, and the cause was not looked into.
 
 The earlier runs are listed below, one unit per build, with coverage
 counters in the Verilator build. Since they were made, the RTL of
@@ -834,6 +870,14 @@ multipliers.
 | bxm_mmul | reduced | 15,539 (18) | 16 of 16 bxm_mmul_lane | pass | 73 CPU-s, 3.8 GB | 52 CPU-s | 3ece56d | `make gl-reset GL_UNIT=mmul BUILD=reduced` |
 | bxm_ksw | reduced | 13,426 (21) | 16 of 16 bxm_ksw_lane | pass | 71 CPU-s, 3.9 GB | 62 CPU-s | 3ece56d | `make gl-reset GL_UNIT=ksw BUILD=reduced` |
 | bxm_ntt | reduced | 130,024 (36) | 1 of 16 bxm_ntt_bfly, 1 of 20 bxm_mulred | pass | 48 CPU-s, 1.9 GB | 26 CPU-s | 3ece56d | `make gl-reset GL_UNIT=ntt BUILD=reduced GL_LANES=1` |
+| bxm_cmd, block form | reduced | 32,249 parent, 6 blocks of 2,857 to 19,186 | 6 of 6 blocks | pass | 19 CPU-s, 0.9 GB | 12 CPU-s | 8b5ad9d | `make gl-reset GL_UNIT=cmd GL_BLOCKS=1 BUILD=reduced` |
+| bxm_dma, block form | reduced | 25,117 (12) parent, 3 blocks of 18,055 to 27,789 (23) | 3 of 3 blocks | pass | 28 CPU-s, 1.0 GB | 16 CPU-s | 8b5ad9d | `make gl-reset GL_UNIT=dma GL_BLOCKS=1 BUILD=reduced` |
+| bxm_auto, block form | reduced | 17,681 (51) parent, 2 x 13,906 and 4 x 10,728 | 6 of 6 block instances | pass | 23 CPU-s, 1.0 GB | 11 CPU-s | 8b5ad9d | `make gl-reset GL_UNIT=auto GL_BLOCKS=1 BUILD=reduced` |
+| bxm_spad, block form | reduced | 31,314 parent, 9,076 and 16 x 369 (192) | 17 of 17 block instances | pass | 15 CPU-s, 0.7 GB | 10 CPU-s | 8b5ad9d | `make gl-reset GL_UNIT=spad GL_BLOCKS=1 BUILD=reduced` |
+
+The last four rows ran the parent and block netlists of
+`make synth-blocks UNIT=<unit> BUILD=reduced` with `GL_BLOCKS=1`, as the
+first step of the block-form runs in Gate level above.
 
 ### Leaf equivalence
 
