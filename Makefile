@@ -417,8 +417,9 @@ gl-equiv:
 # The netlists of the units in GL_UNIT (make synth, or a layout's final
 # netlists in GL_NETLIST, in the same order) and of their lane leaves replace
 # their RTL. GL_BLOCKS=1 takes a split unit as make synth-blocks leaves it,
-# a parent netlist with its blocks as black boxes and one netlist per block. gl-reset starts the top level from X in Icarus and checks that
-# the control outputs are known after reset. gl-build builds the top-level
+# a parent netlist with its blocks as black boxes and one netlist per block.
+# gl-reset starts the top level from X in Icarus and checks that the control
+# outputs are known after reset. gl-build builds the top-level
 # testbench with Verilator, and gl-case runs each case of GL_CASE on it.
 # gl-all runs the groups of GL_RUNS, each at its own build, with the units
 # of a group joined by +, an optional GL_LANES after a second colon and an
@@ -538,7 +539,7 @@ GL_BLOCK_CHECK = awk -v module=$(1) ' \
     if (digits ~ /^-/) return -number(substr(digits, 2)); \
     for (i = 1; i <= length(digits); i++) result = result * base + index("0123456789abcdef", tolower(substr(digits, i, 1))) - 1; \
     return result } \
-  FNR == NR { for (i = 1; i < NF; i += 2) want[$$i] = $$(i + 1); next } \
+  FILENAME == ARGV[1] { for (i = 1; i < NF; i += 2) want[$$i] = $$(i + 1); next } \
   $$1 == module { seen++; delete have; for (i = 3; i <= NF; i++) { split($$i, pair, "="); have[pair[1]] = pair[2] }; \
     for (key in want) if (!(key in have) || number(have[key]) != number(want[key])) { \
       print "FAIL " module " " $$2 ": " key " is " (key in have ? have[key] : "not set") ", block run has " want[key]; bad = 1 } } \
