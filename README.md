@@ -816,7 +816,11 @@ For bxm_cmd, bxm_dma and bxm_auto the samples fell just below the
 largest process, which is Verilator and whose peak lasted less than the
 two seconds between them. For bxm_spad a sample lay above it. The
 bxm_cmd_ctl netlist of these runs has 4,238 cells, where the table in
-Units and sizes gives 4,658, and the cause was not looked into.
+Units and sizes gives 4,658, and the cause was not looked into. A copy
+of the bxm_auto_net netlist with one NAND2 cell of its level 3 data path
+changed to AND2, named with `GL_BLOCK_NETLISTS`, fails rotate_n4096_l2
+with 16,385 result words differing, so the block netlists are on the
+checked path.
 
 The earlier runs are listed below, one unit per build, with coverage
 counters in the Verilator build. Since they were made, the RTL of
