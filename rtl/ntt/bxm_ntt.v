@@ -302,15 +302,11 @@ module bxm_ntt #(
   wire [5:0] base_rounds;
   wire [1:0] table_done;
   wire [1:0] table_busy;
-  wire issue;
-  wire issue_ctx;
+  wire [1:0] issue;
   wire [4:0] issue_index;
   wire [2:0] issue_loge;
   wire [2:0] issue_stage;
-  wire issue_stride;
-  wire issue_scale;
-  wire prefetch;
-  wire prefetch_ctx;
+  wire [1:0] prefetch;
   wire [4:0] prefetch_index;
   wire [2:0] prefetch_loge;
   wire [2:0] prefetch_stage;
@@ -332,13 +328,11 @@ module bxm_ntt #(
           .base_rounds     (base_rounds[entry*3+:3]),
           .table_done      (table_done[entry]),
           .busy            (table_busy[entry]),
-          .issue           (issue && (issue_ctx == entry)),
+          .issue           (issue[entry]),
           .issue_index     (issue_index),
           .issue_loge      (issue_loge),
           .issue_stage     (issue_stage),
-          .issue_stride    (issue_stride),
-          .issue_scale     (issue_scale),
-          .prefetch        (prefetch && (prefetch_ctx == entry)),
+          .prefetch        (prefetch[entry]),
           .prefetch_index  (prefetch_index),
           .prefetch_loge   (prefetch_loge),
           .prefetch_stage  (prefetch_stage),
@@ -353,6 +347,7 @@ module bxm_ntt #(
   // Compute
   // --------------------------------------------------------------------------
   wire lanes_empty;
+  wire result_valid;
   wire read_valid;
   wire read_two;
   wire read_buffer;
@@ -401,14 +396,10 @@ module bxm_ntt #(
       .lanes_empty      (lanes_empty),
       .fire             (ntt_fire),
       .issue            (issue),
-      .issue_ctx        (issue_ctx),
       .issue_index      (issue_index),
       .issue_loge       (issue_loge),
       .issue_stage      (issue_stage),
-      .issue_stride     (issue_stride),
-      .issue_scale      (issue_scale),
       .prefetch         (prefetch),
-      .prefetch_ctx     (prefetch_ctx),
       .prefetch_index   (prefetch_index),
       .prefetch_loge    (prefetch_loge),
       .prefetch_stage   (prefetch_stage),
@@ -421,7 +412,7 @@ module bxm_ntt #(
       .read_row_b       (read_row_b),
       .read_data_a      (read_data_a),
       .read_data_b      (read_data_b),
-      .write_valid      (write_valid),
+      .write_valid      (result_valid),
       .write_two        (write_two),
       .write_buffer     (write_buffer),
       .write_copy       (write_copy),
@@ -432,11 +423,14 @@ module bxm_ntt #(
       .write_data_b     (write_data_b)
   );
 
-  assign ntt_active = held_any || flush_reg;
+  assign ntt_active  = held_any || flush_reg;
 
   // --------------------------------------------------------------------------
   // Batch buffers
   // --------------------------------------------------------------------------
+  // Results of a killed job stop here
+  assign write_valid = result_valid && !flush_reg;
+
   bxm_ntt_buffer #(
       .LANES(LANES)
   ) u_buffer (

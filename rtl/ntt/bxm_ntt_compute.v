@@ -33,16 +33,12 @@ module bxm_ntt_compute #(
     output wire [              3:0] compute_done,
     output wire                     lanes_empty,
     output wire                     fire,
-    // Butterfly operations, to the tables
-    output wire                     issue,
-    output wire                     issue_ctx,
+    // Contiguous operations, to the tables
+    output wire [              1:0] issue,
     output wire [              4:0] issue_index,
     output wire [              2:0] issue_loge,
     output wire [              2:0] issue_stage,
-    output wire                     issue_stride,
-    output wire                     issue_scale,
-    output wire                     prefetch,
-    output wire                     prefetch_ctx,
+    output wire [              1:0] prefetch,
     output wire [              4:0] prefetch_index,
     output wire [              2:0] prefetch_loge,
     output wire [              2:0] prefetch_stage,
@@ -154,12 +150,11 @@ module bxm_ntt_compute #(
   // Lanes take p and mu from lane_p_reg, so a batch of another modulus waits
   // until the butterflies are empty
   reg [WB_LAT-1:0] op_valid_pipe_reg;
+  reg lanes_empty_reg;
   wire same_modulus = (p_value[next_ctx] == lane_p_reg) && (mu_value[next_ctx] == lane_mu_reg);
   wire compute_start = !compute_busy_reg && !flush && (compute_seq_reg != load_done) &&
                        ctx_const[next_ctx] && (next_stride || table_done[next_ctx]) &&
-                       (lanes_empty || same_modulus);
-
-  assign lanes_empty = (op_valid_pipe_reg == {WB_LAT{1'b0}});
+                       (lanes_empty_reg || same_modulus);
 
   // Operation pipeline: twiddle multiply, butterfly, write-back
   reg [WB_LAT-1:0] op_last_pipe_reg;
@@ -191,7 +186,6 @@ module bxm_ntt_compute #(
   wire [2:0] lanes_loge = op_loge_pipe_reg[TW_LAT-1];
   wire       write_valid_any = op_valid_pipe_reg[WB_LAT-1];
   wire       write_last = op_last_pipe_reg[WB_LAT-1];
-  wire [4:0] write_index = op_index_pipe_reg[WB_LAT-1];
   wire [1:0] write_mode = op_mode_pipe_reg[WB_LAT-1];
   wire [2:0] write_loge = op_loge_pipe_reg[WB_LAT-1];
 
@@ -215,9 +209,11 @@ module bxm_ntt_compute #(
       compute_op_reg     <= 5'd0;
       op_valid_pipe_reg  <= {WB_LAT{1'b0}};
       op_last_pipe_reg   <= {WB_LAT{1'b0}};
+      lanes_empty_reg    <= 1'b1;
     end else begin
       op_valid_pipe_reg <= {op_valid_pipe_reg[WB_LAT-2:0], issue_fire};
       op_last_pipe_reg  <= {op_last_pipe_reg[WB_LAT-2:0], issue_last};
+      lanes_empty_reg   <= (op_valid_pipe_reg[WB_LAT-2:0] == {(WB_LAT - 1) {1'b0}}) && !issue_fire;
       if (write_valid_any && write_last) compute_done_reg <= compute_done_reg + ONE_SEQ;
       if (compute_start) begin
         compute_busy_reg   <= 1'b1;
@@ -253,38 +249,32 @@ module bxm_ntt_compute #(
   end
 
   // --------------------------------------------------------------------------
-  // Next operation
+  // Table controls
   // --------------------------------------------------------------------------
-  // The sequencer state of the next cycle, so the tables can read the group
-  // scales of a contiguous operation one cycle ahead of its issue
+  // The tables take registers only. A group-scale step needs the contiguous
+  // operation of its cycle and the group-scale read the one of the next
+  // cycle, so both are decided a cycle early from the sequencer state of the
+  // next cycle.
   reg       after_busy;
   reg       after_ctx;
   reg       after_second;
   reg [2:0] after_step;
-  reg [4:0] after_op;
 
   always @(*) begin
     after_busy   = compute_busy_reg && !flush;
     after_ctx    = compute_ctx_reg;
     after_second = compute_second_reg;
     after_step   = compute_step_reg;
-    after_op     = compute_op_reg;
     if (compute_start) begin
       after_busy   = 1'b1;
       after_ctx    = next_ctx;
       after_second = next_second;
       after_step   = 3'd0;
-      after_op     = 5'd0;
-    end else if (issue_fire) begin
-      if (compute_op_reg != compute_op_last) begin
-        after_op = compute_op_reg + 5'd1;
+    end else if (issue_fire && (compute_op_reg == compute_op_last)) begin
+      if (compute_step_last) begin
+        after_busy = 1'b0;
       end else begin
-        after_op = 5'd0;
-        if (compute_step_last) begin
-          after_busy = 1'b0;
-        end else begin
-          after_step = compute_step_reg + 3'd1;
-        end
+        after_step = compute_step_reg + 3'd1;
       end
     end
   end
@@ -293,21 +283,66 @@ module bxm_ntt_compute #(
   wire after_stride = after_inverse ? after_second : !after_second;
   wire [2:0] after_loge = group_log(after_stride, logn[after_ctx]);
 
-  assign prefetch       = after_busy && !after_stride;
-  assign prefetch_ctx   = after_ctx;
-  assign prefetch_index = after_op;
-  assign prefetch_loge  = after_loge;
-  assign prefetch_stage = after_inverse ? after_loge - 3'd1 - after_step : after_step;
+  // The read looks one operation further, assuming the next cycle issues or
+  // starts a batch: the second operation of a starting batch, two on in a
+  // running batch, or the first of the batch that the pass list holds next
+  // once the sequencer goes idle. A read that no issue follows is harmless,
+  // and the tables drop reads until they are built.
+  wire batch_end = issue_fire && (compute_op_reg == compute_op_last) && compute_step_last;
+  wire [1:0] ahead_ptr = (batch_end && compute_batch_last) ? compute_ptr_reg + 2'd1 : compute_ptr_reg;
+  wire ahead_ctx = pass_ctx[ahead_ptr];
+  wire ahead_second = pass_second[ahead_ptr];
+  wire ahead_inverse = ctx_inverse[ahead_ctx];
+  wire ahead_first = !compute_busy_reg || batch_end;
+  wire [4:0] later_op = {1'b0, compute_op_reg[3:0]} + 5'd2;
+  wire [2:0] later_step = compute_step_reg + {2'b00, later_op[4]};
+  wire later_valid = issue_fire && !compute_stride &&
+                     !((compute_op_reg == 5'd14) && compute_step_last);
 
-  assign issue          = issue_fire;
-  assign issue_ctx      = compute_ctx_reg;
+  wire prefetch_next = ahead_first ? (ahead_inverse != ahead_second) : later_valid;
+  wire prefetch_ctx_next = ahead_first ? ahead_ctx : compute_ctx_reg;
+  wire prefetch_inverse_next = ahead_first ? ahead_inverse : compute_inverse;
+  wire [2:0] prefetch_step_next = ahead_first ? 3'd0 : later_step;
+  wire [2:0] prefetch_loge_next = group_log(1'b0, logn[prefetch_ctx_next]);
+
+  reg [1:0] issue_reg;
+  reg [2:0] issue_loge_reg;
+  reg [2:0] issue_stage_reg;
+  reg [1:0] prefetch_reg;
+  reg [4:0] prefetch_index_reg;
+  reg [2:0] prefetch_loge_reg;
+  reg [2:0] prefetch_stage_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      issue_reg    <= 2'b00;
+      prefetch_reg <= 2'b00;
+    end else begin
+      issue_reg    <= {2{after_busy && !after_stride}} & {after_ctx, !after_ctx};
+      prefetch_reg <= {2{prefetch_next}} & {prefetch_ctx_next, !prefetch_ctx_next};
+    end
+  end
+
+  always @(posedge clk) begin
+    issue_loge_reg <= after_loge;
+    issue_stage_reg <= after_inverse ? after_loge - 3'd1 - after_step : after_step;
+    prefetch_index_reg <= ahead_first ? {4'd0, compute_start} : {1'b0, later_op[3:0]};
+    prefetch_loge_reg <= prefetch_loge_next;
+    prefetch_stage_reg <= prefetch_inverse_next ? prefetch_loge_next - 3'd1 - prefetch_step_next :
+                                                  prefetch_step_next;
+  end
+
+  assign issue          = issue_reg;
   assign issue_index    = compute_op_reg;
-  assign issue_loge     = compute_loge;
-  assign issue_stage    = compute_stage;
-  assign issue_stride   = compute_stride;
-  assign issue_scale    = compute_scale;
+  assign issue_loge     = issue_loge_reg;
+  assign issue_stage    = issue_stage_reg;
+  assign prefetch       = prefetch_reg;
+  assign prefetch_index = prefetch_index_reg;
+  assign prefetch_loge  = prefetch_loge_reg;
+  assign prefetch_stage = prefetch_stage_reg;
   assign compute_seq    = compute_seq_reg;
   assign compute_done   = compute_done_reg;
+  assign lanes_empty    = lanes_empty_reg;
 
   // --------------------------------------------------------------------------
   // Twiddles
@@ -340,32 +375,61 @@ module bxm_ntt_compute #(
   // --------------------------------------------------------------------------
   assign fire = lanes_valid;
 
-  // Operand fetch, one cycle ahead of the butterfly
-  wire [4:0] fetch_index = op_index_pipe_reg[TW_LAT-2];
-  wire [1:0] fetch_mode = op_mode_pipe_reg[TW_LAT-2];
-  wire [2:0] fetch_loge = op_loge_pipe_reg[TW_LAT-2];
+  // Rows and banks are worked out a stage early and registered, so the
+  // buffer sees registers only. Operands are fetched one cycle ahead of the
+  // butterfly.
+  wire [4:0] fetch_index = op_index_pipe_reg[TW_LAT-3];
+  wire [1:0] fetch_mode = op_mode_pipe_reg[TW_LAT-3];
+  wire [2:0] fetch_loge = op_loge_pipe_reg[TW_LAT-3];
   wire [4:0] fetch_half_row = half_row(fetch_index, fetch_loge);
+  wire [4:0] fetch_row_a = (fetch_mode == MODE_CT) ? fetch_half_row :
+                           (fetch_mode == MODE_GS) ? {fetch_index[3:0], 1'b0} : fetch_index;
 
-  assign read_valid = op_valid_pipe_reg[TW_LAT-2];
-  assign read_two = (fetch_mode != MODE_SCALE);
-  assign read_buffer = op_buffer_pipe_reg[TW_LAT-2];
-  assign read_copy = op_copy_pipe_reg[TW_LAT-2];
-  assign read_logc = logc_of(fetch_loge);
-  assign read_row_a = (fetch_mode == MODE_CT) ? fetch_half_row :
-                      (fetch_mode == MODE_GS) ? {fetch_index[3:0], 1'b0} : fetch_index;
-  assign read_row_b = read_row_a + ((fetch_mode == MODE_CT) ? row_step(fetch_loge) : 5'd1);
+  wire [4:0] result_index = op_index_pipe_reg[WB_LAT-2];
+  wire [1:0] result_mode = op_mode_pipe_reg[WB_LAT-2];
+  wire [2:0] result_loge = op_loge_pipe_reg[WB_LAT-2];
+  wire [4:0] result_half_row = half_row(result_index, result_loge);
+  wire [4:0] result_row_a = (result_mode == MODE_GS) ? result_half_row :
+                            (result_mode == MODE_CT) ? {result_index[3:0], 1'b0} : result_index;
 
-  // Result rows
-  wire [4:0] write_half_row = half_row(write_index, write_loge);
+  reg read_two_reg;
+  reg [1:0] read_logc_reg;
+  reg [4:0] read_row_a_reg;
+  reg [4:0] read_row_b_reg;
+  reg write_two_reg;
+  reg write_copy_reg;
+  reg [1:0] write_logc_reg;
+  reg [4:0] write_row_a_reg;
+  reg [4:0] write_row_b_reg;
 
-  assign write_valid = write_valid_any && !flush;
-  assign write_two = (write_mode != MODE_SCALE);
+  always @(posedge clk) begin
+    read_two_reg    <= (fetch_mode != MODE_SCALE);
+    read_logc_reg   <= logc_of(fetch_loge);
+    read_row_a_reg  <= fetch_row_a;
+    read_row_b_reg  <= fetch_row_a + ((fetch_mode == MODE_CT) ? row_step(fetch_loge) : 5'd1);
+    write_two_reg   <= (result_mode != MODE_SCALE);
+    write_copy_reg  <= !op_copy_pipe_reg[WB_LAT-2];
+    write_logc_reg  <= logc_of(result_loge);
+    write_row_a_reg <= result_row_a;
+    write_row_b_reg <= result_row_a + ((result_mode == MODE_GS) ? row_step(result_loge) : 5'd1);
+  end
+
+  assign read_valid   = op_valid_pipe_reg[TW_LAT-2];
+  assign read_two     = read_two_reg;
+  assign read_buffer  = op_buffer_pipe_reg[TW_LAT-2];
+  assign read_copy    = op_copy_pipe_reg[TW_LAT-2];
+  assign read_logc    = read_logc_reg;
+  assign read_row_a   = read_row_a_reg;
+  assign read_row_b   = read_row_b_reg;
+
+  // Results of a killed job are dropped by the parent, at the buffer
+  assign write_valid  = write_valid_any;
+  assign write_two    = write_two_reg;
   assign write_buffer = op_buffer_pipe_reg[WB_LAT-1];
-  assign write_copy = !op_copy_pipe_reg[WB_LAT-1];
-  assign write_logc = logc_of(write_loge);
-  assign write_row_a = (write_mode == MODE_GS) ? write_half_row :
-                       (write_mode == MODE_CT) ? {write_index[3:0], 1'b0} : write_index;
-  assign write_row_b = write_row_a + ((write_mode == MODE_GS) ? row_step(write_loge) : 5'd1);
+  assign write_copy   = write_copy_reg;
+  assign write_logc   = write_logc_reg;
+  assign write_row_a  = write_row_a_reg;
+  assign write_row_b  = write_row_b_reg;
 
   // --------------------------------------------------------------------------
   // Lanes

@@ -69,6 +69,7 @@ module bxm_ntt_port #(
   // --------------------------------------------------------------------------
   localparam integer MW = `BXM_MW;
   localparam integer LPW = `BXM_LP_W;
+  localparam integer ROW_W = LANES * MW;
   localparam integer LOG_LANES = $clog2(LANES);
   localparam integer LOG_BEAT = LOG_LANES + 1;
   localparam integer LOG_BUF = LOG_BEAT + 4;
@@ -151,6 +152,7 @@ module bxm_ntt_port #(
   reg [BW-1:0] port_batch_reg;
   reg [4:0] port_row_reg;
   reg hold_reg;
+  reg idle_reg;
 
   wire port_inverse = ctx_inverse[port_ctx_reg];
   wire [3:0] port_logn = logn[port_ctx_reg];
@@ -231,16 +233,16 @@ module bxm_ntt_port #(
   // --------------------------------------------------------------------------
   // Loaded rows
   // --------------------------------------------------------------------------
-  wire          rows_ctx = tag_ctx_reg[RD_LAT-1];
-  wire          rows_red = tag_first_reg[RD_LAT-1] && (xform[rows_ctx] == XFORM_RED);
-  wire          rows_lift = tag_first_reg[RD_LAT-1] && (xform[rows_ctx] == XFORM_LIFT);
-  wire [MW-1:0] rows_p = p_value[rows_ctx];
-  wire [  31:0] rows_t = plain_t[rows_ctx];
-
-  assign load_valid  = tag_valid_reg[RD_LAT-1] && rd_valid;
-  assign load_buffer = tag_buffer_reg[RD_LAT-1];
-  assign load_row    = tag_row_reg[RD_LAT-1];
-  assign load_logc   = tag_logc_reg[RD_LAT-1];
+  // Rows are registered after the load transform, so the buffer write starts
+  // at a register. The butterflies first read a batch several cycles after
+  // its last row arrives, which covers the extra cycle, and a row that lands
+  // after a kill has drained the port is never read.
+  wire             rows_ctx = tag_ctx_reg[RD_LAT-1];
+  wire             rows_red = tag_first_reg[RD_LAT-1] && (xform[rows_ctx] == XFORM_RED);
+  wire             rows_lift = tag_first_reg[RD_LAT-1] && (xform[rows_ctx] == XFORM_LIFT);
+  wire [   MW-1:0] rows_p = p_value[rows_ctx];
+  wire [     31:0] rows_t = plain_t[rows_ctx];
+  wire [ROW_W-1:0] rows_data;
 
   // Load transforms, one conditional subtract or the centred lift from t
   genvar load_lane;
@@ -250,10 +252,29 @@ module bxm_ntt_port #(
       wire [  MW:0] reduced = {1'b0, word} - {1'b0, rows_p};
       wire [MW-1:0] lifted = word + rows_p - {4'd0, rows_t};
       wire          upper = ({word, 1'b0} > {5'd0, rows_t});
-      assign load_data[load_lane*MW+:MW] = (rows_red && !reduced[MW]) ? reduced[MW-1:0] :
+      assign rows_data[load_lane*MW+:MW] = (rows_red && !reduced[MW]) ? reduced[MW-1:0] :
                                            (rows_lift && upper) ? lifted : word;
     end
   endgenerate
+
+  reg             load_valid_reg;
+  reg             load_buffer_reg;
+  reg [      4:0] load_row_reg;
+  reg [      1:0] load_logc_reg;
+  reg [ROW_W-1:0] load_data_reg;
+
+  always @(posedge clk) begin
+    load_buffer_reg <= tag_buffer_reg[RD_LAT-1];
+    load_row_reg    <= tag_row_reg[RD_LAT-1];
+    load_logc_reg   <= tag_logc_reg[RD_LAT-1];
+    load_data_reg   <= rows_data;
+  end
+
+  assign load_valid  = load_valid_reg;
+  assign load_buffer = load_buffer_reg;
+  assign load_row    = load_row_reg;
+  assign load_logc   = load_logc_reg;
+  assign load_data   = load_data_reg;
 
   // --------------------------------------------------------------------------
   // Control state
@@ -284,7 +305,13 @@ module bxm_ntt_port #(
       tag_valid_reg      <= {RD_LAT{1'b0}};
       tag_last_reg       <= {RD_LAT{1'b0}};
       tag_first_reg      <= {RD_LAT{1'b0}};
+      load_valid_reg     <= 1'b0;
+      idle_reg           <= 1'b1;
     end else begin
+      load_valid_reg <= tag_valid_reg[RD_LAT-1] && rd_valid;
+      idle_reg       <= (tag_valid_reg[RD_LAT-2:0] == {(RD_LAT - 1) {1'b0}}) &&
+                        !(grant && !port_store_reg) && !(req_valid && !req_ready);
+
       if (pass_push) begin
         load_open_reg   <= 1'b1;
         load_ctx_reg    <= push_ctx;
@@ -361,7 +388,7 @@ module bxm_ntt_port #(
   assign retire       = store_finish && port_pass_last_reg && port_second_reg;
   assign first_stored = store_finish && port_pass_last_reg && !port_second_reg;
   assign port_ctx     = port_ctx_reg;
-  assign idle         = (tag_valid_reg == {RD_LAT{1'b0}}) && !hold_reg;
+  assign idle         = idle_reg;
 
   // Row bits beyond the scratchpad row field
   /* verilator lint_off UNUSEDSIGNAL */

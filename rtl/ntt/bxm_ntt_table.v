@@ -19,13 +19,11 @@ module bxm_ntt_table #(
     output wire [           2:0] base_rounds,
     output wire                  table_done,
     output wire                  busy,
-    // Butterfly operations of this micro-op
+    // Contiguous operation of this micro-op in this cycle, for the step
     input  wire                  issue,
     input  wire [           4:0] issue_index,
     input  wire [           2:0] issue_loge,
     input  wire [           2:0] issue_stage,
-    input  wire                  issue_stride,
-    input  wire                  issue_scale,
     // Contiguous operation of the next cycle, for the group-scale read
     input  wire                  prefetch,
     input  wire [           4:0] prefetch_index,
@@ -114,6 +112,7 @@ module bxm_ntt_table #(
   reg [4:0] base_item_reg;
   reg [3:0] base_count_reg;
   reg base_done_reg;
+  reg [2:0] base_rounds_reg;
 
   reg group_busy_reg;
   reg group_seeding_reg;
@@ -138,31 +137,39 @@ module bxm_ntt_table #(
   // Results of a round are written back before the next round reads them
   wire base_wait_over = (base_count_reg == SCALAR_LAT[3:0]);
   wire group_wait_over = (group_count_reg == SCALAR_LAT[3:0]);
+  wire base_round_last = (base_round_reg == 3'd5);
+  wire group_round_last = (group_round_reg == contig_groups_log - 3'd1);
+  wire base_finish = base_busy_reg && base_wait_reg && base_wait_over && base_round_last;
+  wire group_finish = group_busy_reg && !group_seeding_reg && group_wait_reg && group_wait_over &&
+                      group_round_last;
 
   // Base table
   always @(posedge clk) begin
     if (rst || abort) begin
-      base_busy_reg  <= 1'b0;
-      base_wait_reg  <= 1'b0;
-      base_round_reg <= 3'd0;
-      base_item_reg  <= 5'd0;
-      base_count_reg <= 4'd0;
-      base_done_reg  <= 1'b0;
+      base_busy_reg   <= 1'b0;
+      base_wait_reg   <= 1'b0;
+      base_round_reg  <= 3'd0;
+      base_item_reg   <= 5'd0;
+      base_count_reg  <= 4'd0;
+      base_done_reg   <= 1'b0;
+      base_rounds_reg <= 3'd0;
     end else if (init) begin
-      base_busy_reg  <= 1'b1;
-      base_wait_reg  <= 1'b0;
-      base_round_reg <= 3'd0;
-      base_item_reg  <= 5'd0;
-      base_count_reg <= 4'd0;
-      base_done_reg  <= 1'b0;
+      base_busy_reg   <= 1'b1;
+      base_wait_reg   <= 1'b0;
+      base_round_reg  <= 3'd0;
+      base_item_reg   <= 5'd0;
+      base_count_reg  <= 4'd0;
+      base_done_reg   <= 1'b0;
+      base_rounds_reg <= 3'd0;
     end else if (base_busy_reg) begin
       if (base_wait_reg) begin
         base_count_reg <= base_count_reg + 4'd1;
         if (base_wait_over) begin
-          base_wait_reg  <= 1'b0;
-          base_count_reg <= 4'd0;
-          base_round_reg <= base_round_reg + 3'd1;
-          if (base_round_reg == 3'd5) begin
+          base_wait_reg   <= 1'b0;
+          base_count_reg  <= 4'd0;
+          base_round_reg  <= base_round_reg + 3'd1;
+          base_rounds_reg <= base_round_last ? 3'd7 : base_round_reg + 3'd1;
+          if (base_round_last) begin
             base_busy_reg <= 1'b0;
             base_done_reg <= 1'b1;
           end
@@ -210,7 +217,7 @@ module bxm_ntt_table #(
           group_wait_reg  <= 1'b0;
           group_count_reg <= 4'd0;
           group_round_reg <= group_round_reg + 3'd1;
-          if (group_round_reg == contig_groups_log - 3'd1) begin
+          if (group_round_last) begin
             group_busy_reg <= 1'b0;
             group_done_reg <= 1'b1;
           end
@@ -229,6 +236,17 @@ module bxm_ntt_table #(
     end
   end
 
+  // Both builds complete
+  reg table_done_reg;
+
+  always @(posedge clk) begin
+    if (rst || abort || init) begin
+      table_done_reg <= 1'b0;
+    end else begin
+      table_done_reg <= (base_done_reg || base_finish) && (group_done_reg || group_finish);
+    end
+  end
+
   // --------------------------------------------------------------------------
   // Group-scale RAMs
   // --------------------------------------------------------------------------
@@ -237,17 +255,19 @@ module bxm_ntt_table #(
   // operation of one group uses the bank of its slot. The scales of a
   // contiguous operation are read in the cycle before its issue, so they
   // reach the twiddle lanes with the issue. A build read is one cycle ahead
-  // of its multiply instead.
+  // of its multiply instead. The sequencer also asks for reads that no issue
+  // follows, which are dropped until both builds are complete, so they never
+  // meet a build write.
   wire [2:0] issue_gpb_log = (issue_loge < LOG_BEAT[2:0]) ? LOG_BEAT[2:0] - issue_loge : 3'd0;
   wire issue_two = (issue_gpb_log != 3'd0);
   wire [3:0] issue_groups_log = LOG_BUF[3:0] - {1'b0, issue_loge};
   wire [3:0] step_seed = {1'b0, issue_loge} - {1'b0, issue_stage} + issue_groups_log;
-  wire group_step = issue && !issue_stride && !issue_scale;
+  wire group_step = issue && !abort;
   wire prefetch_two = (prefetch_loge < LOG_BEAT[2:0]);
   wire [LOG_TAB-1:0] prefetch_slot = group_slot(prefetch_index, prefetch_loge, 0);
   wire [BANK_AW-1:0] prefetch_addr = {prefetch_stage, prefetch_slot[LOG_TAB-1:1]};
   wire [BANK_AW-1:0] build_addr = {group_stage_reg, group_item_reg[LOG_TAB-2:0]};
-  wire group_read = group_issue || prefetch;
+  wire group_read = group_issue || (prefetch && table_done_reg && !abort);
   wire [BANK_AW-1:0] read_addr = group_issue ? build_addr : prefetch_addr;
 
   // Read cycle
@@ -319,7 +339,7 @@ module bxm_ntt_table #(
                                 group_from + group_wide[LOG_TAB+2:0];
 
       reg valid_reg;
-      reg [MUL_LAT-1:0] valid_pipe_reg;
+      reg [MUL_LAT-2:0] valid_pipe_reg;
       reg from_base_reg;
       reg [MW-1:0] base_operand_reg;
       reg [MW-1:0] seed_operand_reg;
@@ -337,10 +357,10 @@ module bxm_ntt_table #(
       always @(posedge clk) begin
         if (rst) begin
           valid_reg      <= 1'b0;
-          valid_pipe_reg <= {MUL_LAT{1'b0}};
+          valid_pipe_reg <= {(MUL_LAT - 1) {1'b0}};
         end else begin
           valid_reg      <= base_build || group_build;
-          valid_pipe_reg <= {valid_pipe_reg[MUL_LAT-2:0], valid_reg || step};
+          valid_pipe_reg <= {valid_pipe_reg[MUL_LAT-3:0], valid_reg || step};
         end
       end
 
@@ -410,15 +430,28 @@ module bxm_ntt_table #(
     end
   endgenerate
 
-  assign group_scale_low = slot_low;
+  assign group_scale_low  = slot_low;
   assign group_scale_high = slot_high;
 
+  // Busy while a scalar multiplier holds an operation. The flag is a
+  // register, so each valid pipe stops one stage short of the result.
+  reg busy_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      busy_reg <= 1'b0;
+    end else begin
+      busy_reg <= base_issue || group_issue || group_step ||
+                  g_scalar[0].valid_reg || g_scalar[1].valid_reg ||
+                  (g_scalar[0].valid_pipe_reg != {(MUL_LAT - 1) {1'b0}}) ||
+                  (g_scalar[1].valid_pipe_reg != {(MUL_LAT - 1) {1'b0}});
+    end
+  end
+
   // Stage s of the stride pass may issue once rounds 0 to s-1 are written
-  assign base_rounds = base_done_reg ? 3'd7 : base_round_reg;
-  assign table_done = base_done_reg && group_done_reg;
-  assign busy             = g_scalar[0].valid_reg || g_scalar[1].valid_reg ||
-                            (g_scalar[0].valid_pipe_reg != {MUL_LAT{1'b0}}) ||
-                            (g_scalar[1].valid_pipe_reg != {MUL_LAT{1'b0}});
+  assign base_rounds = base_rounds_reg;
+  assign table_done  = table_done_reg;
+  assign busy        = busy_reg;
 
   /* verilator lint_off UNUSEDSIGNAL */
   wire unused_ok = &{1'b0, MODE_CT, MODE_GS, MODE_SCALE};
