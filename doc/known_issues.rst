@@ -188,11 +188,19 @@ Figures name the make target that measured them.
        floorplan of bxm_dma_pool. The flow does not check that every
        macro's supply pins are joined. Paths between two blocks are timed
        only in the parent's run, against the blocks' Liberty models.
-   * - Controls between two layout blocks of bxm_ntt are not registered
-     - In the block split of bxm_ntt, the issue and prefetch controls of
-       bxm_ntt_compute reach the twiddle tables (bxm_ntt_table) through
-       logic on both sides of the block pins. Each block run budgets its
-       half of the path with the port delays of syn/bxm.sdc, and only the
-       run of the bxm_ntt parent times the whole path. Registering the
-       controls would move every table read by a cycle. No layout of the
-       split has been run.
+   * - Some paths between the layout blocks of bxm_ntt pass logic on both
+       sides of a block pin
+     - The compute stage and the twiddle tables of bxm_ntt drive each
+       other and the batch buffers from registers or from a select of
+       registers. Three groups of paths still pass logic on both sides.
+       The store read-ahead (store_fetch, store_row) and the retire and
+       first-pass flags of bxm_ntt_port follow the scratchpad grant of
+       the same cycle, which only a row of holding registers would
+       remove. The pass order (pass_push), the table start (table_init)
+       and the end of a kill drain (clear) are decoded in the parent from
+       its own registers, the kill input and registered block flags. The
+       butterfly results reach the buffer through the result select of
+       bxm_ntt_compute and the bank select of the parent. Each block run
+       budgets its side of these paths with the port delays of
+       syn/bxm.sdc, and only the run of the bxm_ntt parent times them
+       whole. No layout of the split has been run.

@@ -129,6 +129,20 @@ stage log2 LANES this is a fixed entry of each lane, and above it the
 beat selects one of at most four, so a twiddle lane picks its entry by
 stage and never from the whole table.
 
+The unit is laid out as four blocks (two twiddle tables, the compute
+stage and the scratchpad port) in a parent that keeps the constants and
+the batch buffers. The signals that the compute stage passes to the
+tables and to the buffers leave it from registers. A table reads the
+group scales of a contiguous operation in the cycle before the operation
+issues and steps them on in the issue cycle, and the sequencer decides
+both a cycle early from its own next state. It requests the read for the
+operation that follows if the next cycle issues or starts a batch, so
+some reads are never used. A table ignores read requests until both of
+its builds are complete. Loaded rows are registered after the load
+transform and reach the buffer a cycle later, which is still several
+cycles before the first operand fetch of the batch. These registers
+add no cycle to any operation.
+
 2.2 bxm_mmul
 ------------
 

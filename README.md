@@ -612,10 +612,10 @@ block's count is that of one instance. Every row was measured by
 | bxm_sksc | bxm_sksc (parent) | 1 | 11,379 | 33 | not run |
 | bxm_sksc | bxm_sksc_const | 1 | 30,913 | 0 | not run |
 | bxm_sksc | bxm_sksc_slice | 8 | 5,604 | 0 | not run |
-| bxm_ntt | bxm_ntt (parent) | 1 | 25,007 | 36 | not run |
-| bxm_ntt | bxm_ntt_table | 2 | 35,740 | 0 | not run |
-| bxm_ntt | bxm_ntt_compute | 1 | 21,706 | 0 | not run |
-| bxm_ntt | bxm_ntt_port | 1 | 15,470 | 0 | not run |
+| bxm_ntt | bxm_ntt (parent) | 1 | 25,001 | 36 | not run |
+| bxm_ntt | bxm_ntt_table | 2 | 35,300 | 0 | not run |
+| bxm_ntt | bxm_ntt_compute | 1 | 21,378 | 0 | not run |
+| bxm_ntt | bxm_ntt_port | 1 | 15,257 | 0 | not run |
 
 Synthesized flat before the split, the reduced units had 66,296
 (bxm_cmd), 84,893 (bxm_dma) and 86,674 (bxm_auto) cells. Split, they
@@ -647,8 +647,8 @@ batch buffer and places its two twiddle tables, its compute stage and
 its port. bxm_ntt_table places two bxm_mulred leaves and bxm_ntt_compute
 its 16 bxm_ntt_bfly and 16 bxm_mulred. bxm_sksc_const places the fold
 multiplier (bxm_mulred). Split, the reduced units have 46,294
-(bxm_spad), 68,106 (bxm_bconv), 87,124 (bxm_sksc) and 133,663 (bxm_ntt)
-cells, against 47,321, 69,711, 85,988 and 130,096 flat.
+(bxm_spad), 68,106 (bxm_bconv), 87,124 (bxm_sksc) and 132,236 (bxm_ntt)
+cells, against 47,321, 69,711, 85,988 and 129,901 flat.
 
 Each MAC lane of bxm_bconv and bxm_sksc now sits in a slice module
 (bxm_bconv_slice, bxm_sksc_slice) with its bxm_bconv_lane, its own
@@ -667,9 +667,18 @@ The paths from one block to another in these four units were reviewed
 in the RTL. The constant tables of bxm_sksc drive the slices from
 registers, and each lane registers the modulus and mu it receives. The
 twiddle tables of bxm_ntt drive bxm_ntt_compute from registers through
-at most a two-way select. The issue and prefetch controls of
-bxm_ntt_compute reach the tables through logic on both sides, which is
-listed in doc/known_issues.rst. The largest layout runs of the split are
+at most a two-way select, and bxm_ntt_compute drives the tables and the
+batch buffers from registers. Its sequencer decides the group-scale step
+and read a cycle early, and bxm_ntt_port registers its loaded rows after
+the load transform, which costs no cycle. The unit bench prints the same
+cycle counts and lane use as before these registers
+(`make unit T=ntt BUILD=small` with SEED=1 to 4, and `BUILD=large`), and
+the small-build cases ctmul_n4096_l4, ctmul_n8192_l4, rotate_n8192_l4,
+ptmul_n8192_l4 and stream_mix give the same doorbell-to-completion
+cycles for every job (`make case C=<case> BUILD=small`, 438,030 cycles
+for ctmul_n8192_l4). The paths of bxm_ntt that still pass logic on both
+sides of a block pin are listed in doc/known_issues.rst. The largest
+layout runs of the split are
 bxm_ntt_table, bxm_sksc_const and the bxm_spad parent, expected at 10 to
 12 GB each by the same rule, so no two of them should run at once.
 
