@@ -676,7 +676,8 @@ cycle counts and lane use as before these registers
 the small-build cases ctmul_n4096_l4, ctmul_n8192_l4, rotate_n8192_l4,
 ptmul_n8192_l4 and stream_mix give the same doorbell-to-completion
 cycles for every job (`make case C=<case> BUILD=small`, 438,030 cycles
-for ctmul_n8192_l4). The paths of bxm_ntt that still pass logic on both
+for ctmul_n8192_l4). ctmul_n8192_l4 and stream_mix give the same cycles
+with the RAM macro models (`RAM=macro`). The paths of bxm_ntt that still pass logic on both
 sides of a block pin are listed in doc/known_issues.rst. The largest
 layout runs of the split are
 bxm_ntt_table, bxm_sksc_const and the bxm_spad parent, expected at 10 to
