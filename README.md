@@ -208,9 +208,13 @@ design.
 |---|---|---|---|---|
 | Lane use, back-to-back NTTs, full grant | 91.0% to 97.7% | 97.4% to 98.3% | 75% | `make unit T=ntt BUILD=large`, `make unit T=ntt BUILD=small` |
 | Command rejected at its check (malformed command, unloaded slot, Galois element) in the 200-job stream, last fetch beat to completion, latency 20 to 400 cycles with reordering and 10% backpressure | 42 cycles at most (32 commands) | 35 cycles at most (32 commands) | 20,000 | `make case C=stream BUILD=large`, `make case C=stream BUILD=small` |
-| Any malformed job of that stream, detection to completion | 914 cycles at most (86 bounds) | 883 cycles at most (86 bounds) | 20,000 | same runs |
+| Any malformed job of that stream, detection to completion | 914 cycles at most (86 bounds) | 875 cycles at most (86 bounds), commit 160c426 | 20,000 | same runs |
 | AXI4 read rate inside a stream of 4 LPs with interleaved responses (ingest, key stream and both at once) | 1.00 beats per cycle | 1.00 | 1 | `make unit T=dma BUILD=large`, `make unit T=dma BUILD=small` |
 | AXI4 read rate of one lone LP | 0.86 interleaved, 1.00 in order | 0.87 to 0.89 interleaved, 0.99 to 1.00 in order | | same runs |
+
+The small-build figure for malformed jobs was measured again on commit
+160c426 (`make case C=stream BUILD=small`), and the large-build figure
+has not been measured since the earlier design.
 
 Every listed top-level case that is not on the known-failure list is
 bit-exact with the reference model, and every malformed class reports
