@@ -264,18 +264,25 @@ first, because the request was issued before the response arrived.
 ``cpl_after_header`` applies the completion rules at the ports of the
 interface specification (section 3.5) to the job of a ``wb_watch``. An
 AW counts as a control write when it goes to a completion queue or to
-the result header of a posted command. t_H is the first cycle by which
-the job's last header write and every write whose AW was taken before it
-have their responses. From t_H up to the completion's AW handshake the
-bench counts the cycles in which AWVALID and WVALID are low and no write
-burst waits for its response. The run stops when more than WRITES
-control writes were taken between the AW of the header and that of the
-completion, or when the counted cycles exceed BASE + PW n + PB m, where
-n is the number of those control writes and m the number of AW
-handshakes after t_H that are not control writes. The rule on cycles
-holds only while the other job is not aborted, so a case shows with
-``wb_idle`` that every job it expects to abort has completed before the
-write-back began.
+the result header of a posted command. The watched completion is the AW
+whose W beat has strobes on the entry, because a completion beat of the
+entry below may start at the same address, and every count is taken as
+it stood at that AW. t_H is the first cycle by which the job's last
+header write and every write whose AW was taken before it have their
+responses. From t_H up to the completion's AW handshake the bench counts
+the cycles in which AWVALID and WVALID are low and no write burst waits
+for its response. The run stops when more than WRITES control writes
+were taken between the AW of the header and that of the completion, or
+when the counted cycles exceed BASE + PW n + PB m, where n is the number
+of those control writes and m the number of AW handshakes in the same
+interval that are not control writes. A cycle in which a write response
+arrives counts as answered for that burst, as t_H does for the header.
+``cpl_measured`` stops the run when fewer than MIN of the completions
+checked so far had a counted cycle, so a case that means to measure the
+rule on cycles cannot pass on a write channel that was never idle. The
+rule on cycles holds only while the other job is not aborted, so a case
+shows with ``wb_idle`` that every job it expects to abort has completed
+before the write-back began.
 
 ``wb_expect`` then checks the counts. A job that aborts before
 write-back issues no header or body write, and n write-backs of one
@@ -357,6 +364,7 @@ Command                                        Action
 ``wb_idle NAME``                               no header or body write of ``wb_watch`` NAME seen yet
 ``cpl_after_header NAME WRITES BASE PW PB``    completion of ``wb_watch`` NAME against the rules at the ports
                                                (section 1.5), all decimal
+``cpl_measured MIN``                           at least MIN completions checked with counted cycles, decimal
 ``order NAME1 NAME2``                          watched read NAME2 seen after watched read NAME1
 ``wait_watch NAME TIMEOUT``                    waits until the event of watch NAME is seen, decimal cycles
 ``wait_reads MIN TIMEOUT``                     waits until at least MIN read bursts are outstanding, decimal
@@ -708,6 +716,25 @@ listed below.
        phase of its pass, each check-stage rejection completes within
        20,000 cycles of its fetch, and the last command of each ring
        completes after the job.
+     - existing
+   * - top_cpl_rule_idle, top_cpl_rule_pause
+     - cpl_rule_idle, cpl_rule_pause
+     - nine ADD, SUB and PTADD jobs of one or two limbs at N = 4,096 on
+       ring 0, posted in six groups of one or two, while rings 1, 2 and
+       3 of 128 entries post only commands that the command check
+       rejects, 21 waves of 32 per ring of the kinds of
+       top_cpl_behind_rejects without the fetch error. The younger job
+       of a pair has more limbs, so its body writes can fall between the
+       older job's header and completion, and the next group is posted
+       before the last one is checked. No job is aborted. Reads take 8 to
+       24 cycles with reordering and write responses 1 to 8, so the write
+       channel idles after t_H. cpl_rule_idle has no backpressure, and
+       every completion must have counted cycles (``cpl_measured``).
+       cpl_rule_pause stalls every channel 25% of cycles, and at least
+       one completion must have counted cycles. Every result is exact,
+       every completion meets both rules at the ports
+       (``cpl_after_header``), and every rejected command reports its
+       own status at its own entry within 20,000 cycles of its fetch.
      - existing
    * - top_ctmul_back_to_back
      - ctmul_back_to_back

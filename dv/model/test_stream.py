@@ -90,3 +90,32 @@ def test_cpl_behind_rejects_folder(tmp_path):
             checked.add(int(words[1], 16))
         if words[0] == "load":
             assert checked
+
+
+def test_cpl_rule_folders(tmp_path):
+    for name in ("cpl_rule_idle", "cpl_rule_pause"):
+        out = tmp_path / name
+        assert cases.main([name, "--build", "small", "--out", str(out)]) == 0
+        script = script_of(out)
+        case = stream.generate(name, "small", 1)
+
+        # Valid jobs on ring 0 only, none of them aborted, every other
+        # command rejected at the check
+        valid = [job for job in case.jobs if job.status == "ok"]
+        assert {job.ring for job in valid} == {0}
+        assert len(valid) == sum(len(members) for _, members in stream.RULE_GROUPS)
+        assert all(job.status in ("slot", "malformed", "limbs", "galois")
+                   for job in case.jobs if job.ring != 0)
+
+        # Each job has its own watch, checked once after its completion,
+        # and the case needs the rule on cycles measured
+        rules = [line.split() for line in script if line.startswith("cpl_after_header")]
+        assert len(rules) == len(valid)
+        assert all(words[2:] == ["8", "128", "8", "32"] for words in rules)
+        assert len({words[1] for words in rules}) == len(valid)
+        measured = [line for line in script if line.startswith("cpl_measured")]
+        assert measured == ["cpl_measured %d" % (1 if name == "cpl_rule_pause" else len(valid))]
+
+        # Writes answered quickly, pauses only in the second case
+        assert "write_latency 1 8" in script
+        assert ("backpressure 25" in script) == (name == "cpl_rule_pause")

@@ -377,6 +377,8 @@ module bxm_tb #(
   bit              watch_on_b                      [string];
   int              commands = 0;
   int              jobs_measured = 0;
+  int              cpl_rules_checked = 0;
+  int              cpl_rules_measured = 0;
   longint          worst_job_cycles = 0;
 
   // Ring registers as last written by the host, for the latency report
@@ -593,7 +595,7 @@ module bxm_tb #(
     int              cq_at_header;
     longint          header_done;
     int              idle_cycles;
-    int              bodies_after_done;
+    int              bodies_after_header;
     longint          cpl_offer_cycle;
     longint          cpl_aw_cycle;
     int              control_between;
@@ -616,6 +618,39 @@ module bxm_tb #(
   longint           aw_offer = -1;
   int               write_seq            [int] [$];
   bit               seq_open             [int];
+
+  // An AW that reaches a watched completion entry, as it stood at the
+  // handshake. Its W strobes decide whether it wrote that entry, because
+  // a completion beat may start at the entry below in the same beat.
+  typedef struct {
+    int     watch;
+    longint offer_cycle;
+    longint aw_cycle;
+    int     control_between;
+    int     cq_between;
+    int     idle_cycles;
+    int     bodies_after_header;
+    int     header_open;
+    int     body_open;
+    int     header_responses;
+    bit     hit;
+  } cpl_candidate_t;
+
+  typedef struct {
+    longint unsigned addr;
+    int              beats;
+    cpl_candidate_t  candidates[$];
+  } w_burst_t;
+
+  typedef struct {
+    logic [AXI_DW/8-1:0] strb;
+    bit                  last;
+  } w_beat_t;
+
+  // Write bursts waiting for their data in AW order, and W beats taken
+  // ahead of their AW
+  w_burst_t w_bursts[$];
+  w_beat_t  w_beats [$];
 
   function automatic bit in_ring_cq(input longint unsigned addr);
     for (int r = 0; r < RINGS; r++) begin
@@ -651,10 +686,15 @@ module bxm_tb #(
     longint unsigned        hi = addr + longint'(len + 1) * BEAT_BYTES;
     logic            [63:0] touch = '0;
     logic            [63:0] header_word;
+    w_burst_t               burst;
+    cpl_candidate_t         candidate;
+
+    burst.addr  = addr;
+    burst.beats = 0;
 
     foreach (wb_watches[w]) begin
-      if (wb_watches[w].header_done >= 0 && wb_watches[w].cpl_aw_cycle < 0 && !control)
-        wb_watches[w].bodies_after_done++;
+      if (wb_watches[w].header_writes != 0 && wb_watches[w].cpl_aw_cycle < 0 && !control)
+        wb_watches[w].bodies_after_header++;
 
       if (overlap(addr, hi, wb_watches[w].header, wb_watches[w].header + 64)) begin
         if (wb_watches[w].body_open != 0)
@@ -663,12 +703,12 @@ module bxm_tb #(
         touch[w] = 1'b1;
         wb_watches[w].header_writes++;
         wb_watches[w].header_open++;
-        wb_watches[w].header_seq        = aw_total - 1;
-        wb_watches[w].control_at_header = aw_control_total;
-        wb_watches[w].cq_at_header      = aw_cq_total;
-        wb_watches[w].header_done       = -1;
-        wb_watches[w].idle_cycles       = 0;
-        wb_watches[w].bodies_after_done = 0;
+        wb_watches[w].header_seq          = aw_total - 1;
+        wb_watches[w].control_at_header   = aw_control_total;
+        wb_watches[w].cq_at_header        = aw_cq_total;
+        wb_watches[w].header_done         = -1;
+        wb_watches[w].idle_cycles         = 0;
+        wb_watches[w].bodies_after_header = 0;
       end
 
       if (overlap(addr, hi, wb_watches[w].header + 64, wb_watches[w].body_end)) begin
@@ -685,24 +725,72 @@ module bxm_tb #(
       if (wb_watches[w].cpl != 0 && overlap(
               addr, hi, wb_watches[w].cpl, wb_watches[w].cpl + 16
           )) begin
-        if (wb_watches[w].header_open != 0 || wb_watches[w].body_open != 0)
-          wb_fail(w, $sformatf(
-                  "completion write with %0d header and %0d body writes unanswered",
-                  wb_watches[w].header_open,
-                  wb_watches[w].body_open
-                  ));
-        if (wb_watches[w].cpl_writes == 0) begin
-          wb_watches[w].cpl_offer_cycle = aw_offer;
-          wb_watches[w].cpl_aw_cycle = now();
-          wb_watches[w].control_between =
-              aw_control_total - int'(control) - wb_watches[w].control_at_header;
-          wb_watches[w].cq_between = aw_cq_total - 1 - wb_watches[w].cq_at_header;
-        end
-        wb_watches[w].cpl_writes++;
-        wb_watches[w].header_responses_at_cpl = wb_watches[w].header_responses;
+        candidate.watch = w;
+        candidate.offer_cycle = aw_offer;
+        candidate.aw_cycle = now();
+        candidate.control_between     =
+            aw_control_total - int'(control) - wb_watches[w].control_at_header;
+        candidate.cq_between = aw_cq_total - 1 - wb_watches[w].cq_at_header;
+        candidate.idle_cycles = wb_watches[w].idle_cycles;
+        candidate.bodies_after_header = wb_watches[w].bodies_after_header;
+        candidate.header_open = wb_watches[w].header_open;
+        candidate.body_open = wb_watches[w].body_open;
+        candidate.header_responses = wb_watches[w].header_responses;
+        candidate.hit = 1'b0;
+        burst.candidates.push_back(candidate);
       end
     end
     write_touch[id].push_back(touch);
+    w_bursts.push_back(burst);
+  endfunction
+
+  // The completion write of a watch, once its strobes show it
+  function automatic void wb_completion(input cpl_candidate_t candidate);
+    int w = candidate.watch;
+    if (candidate.header_open != 0 || candidate.body_open != 0)
+      wb_fail(w, $sformatf(
+              "completion write with %0d header and %0d body writes unanswered",
+              candidate.header_open,
+              candidate.body_open
+              ));
+    if (wb_watches[w].cpl_writes == 0) begin
+      wb_watches[w].cpl_offer_cycle     = candidate.offer_cycle;
+      wb_watches[w].cpl_aw_cycle        = candidate.aw_cycle;
+      wb_watches[w].control_between     = candidate.control_between;
+      wb_watches[w].cq_between          = candidate.cq_between;
+      wb_watches[w].idle_cycles         = candidate.idle_cycles;
+      wb_watches[w].bodies_after_header = candidate.bodies_after_header;
+    end
+    wb_watches[w].cpl_writes++;
+    wb_watches[w].header_responses_at_cpl = candidate.header_responses;
+  endfunction
+
+  // W beats follow AW order. A candidate whose burst ends without a strobe
+  // on its entry belonged to a neighbouring entry and is dropped.
+  function automatic void wb_data();
+    w_beat_t         beat;
+    longint unsigned beat_lo;
+    longint unsigned offset;
+    int              w;
+
+    while (w_beats.size() != 0 && w_bursts.size() != 0) begin
+      beat = w_beats.pop_front();
+      beat_lo = (w_bursts[0].addr & ~longint'(BEAT_BYTES - 1)) +
+          longint'(w_bursts[0].beats) * BEAT_BYTES;
+      foreach (w_bursts[0].candidates[c]) begin
+        w = w_bursts[0].candidates[c].watch;
+        if (wb_watches[w].cpl >= beat_lo && wb_watches[w].cpl < beat_lo + BEAT_BYTES) begin
+          offset = wb_watches[w].cpl - beat_lo;
+          if (beat.strb[offset+:16] != '0) w_bursts[0].candidates[c].hit = 1'b1;
+        end
+      end
+      w_bursts[0].beats++;
+      if (beat.last) begin
+        foreach (w_bursts[0].candidates[c])
+        if (w_bursts[0].candidates[c].hit) wb_completion(w_bursts[0].candidates[c]);
+        void'(w_bursts.pop_front());
+      end
+    end
   endfunction
 
   function automatic void wb_response(input int id);
@@ -747,6 +835,8 @@ module bxm_tb #(
       write_touch.delete();
       write_seq.delete();
       seq_open.delete();
+      w_bursts.delete();
+      w_beats.delete();
       reads_open  = 0;
       writes_open = 0;
       aw_offer    = -1;
@@ -767,6 +857,12 @@ module bxm_tb #(
         wb_address(int'(m_awid), longint'(m_awaddr), int'(m_awlen), control);
         writes_open++;
         aw_offer = -1;
+      end
+      if (m_wvalid && m_wready) begin
+        w_beats.push_back('{strb: m_wstrb, last: m_wlast});
+        wb_data();
+      end else if (m_awvalid && m_awready) begin
+        wb_data();
       end
       if (m_bvalid && m_bready) begin
         wb_response(int'(m_bid));
@@ -1800,13 +1896,13 @@ module bxm_tb #(
         if (wb_watches[w].header_done < 0)
           fail($sformatf("write-back %s: completion before t_H", words[1]));
         allowed = dec(words[3]) + dec(words[4]) * wb_watches[w].control_between +
-            dec(words[5]) * wb_watches[w].bodies_after_done;
+            dec(words[5]) * wb_watches[w].bodies_after_header;
         $display(
-            "write-back %s: t_H at cycle %0d, completion offered at %0d and taken at %0d, %0d cycles counted of %0d allowed, %0d other control writes (%0d completions), %0d body bursts after t_H",
+            "write-back %s: t_H at cycle %0d, completion offered at %0d and taken at %0d, %0d cycles counted of %0d allowed, %0d other control writes (%0d completions), %0d body bursts after the header's AW",
             words[1], wb_watches[w].header_done, wb_watches[w].cpl_offer_cycle,
             wb_watches[w].cpl_aw_cycle, wb_watches[w].idle_cycles, allowed,
             wb_watches[w].control_between, wb_watches[w].cq_between,
-            wb_watches[w].bodies_after_done);
+            wb_watches[w].bodies_after_header);
         if (wb_watches[w].control_between > int'(dec(words[2])))
           fail($sformatf(
                "write-back %s: %0d other control writes between the header's AW and the completion's, limit %s",
@@ -1820,6 +1916,21 @@ module bxm_tb #(
                words[1],
                wb_watches[w].idle_cycles,
                allowed
+               ));
+        cpl_rules_checked++;
+        if (wb_watches[w].idle_cycles != 0) cpl_rules_measured++;
+      end
+
+      // A rule on cycles checked over no counted cycle proves nothing
+      "cpl_measured": begin
+        need(words, 1);
+        $display("%0d of %0d completions checked at the ports had counted cycles",
+                 cpl_rules_measured, cpl_rules_checked);
+        if (cpl_rules_measured < int'(dec(words[1])))
+          fail($sformatf(
+               "%0d completions measured with counted cycles, the case needs %s",
+               cpl_rules_measured,
+               words[1]
                ));
       end
 

@@ -1043,6 +1043,127 @@ def case_cpl_behind_rejects(case):
 
 
 # ----------------------------------------------------------------------------
+# Completion rules at the ports with the write channel idle after t_H
+# ----------------------------------------------------------------------------
+# Jobs posted on ring 0 in groups, by the wave at which each group is posted.
+# A group of two keeps both in-flight indices busy, so the older job's
+# completion can meet the younger job's header and body writes.
+# The younger job of a pair has more limbs, so its body writes can still
+# run while the older job's completion waits.
+RULE_GROUPS = ((0, (("add", 1),)),
+               (3, (("sub", 1), ("ptadd", 2))),
+               (6, (("add", 2),)),
+               (9, (("ptadd", 1), ("add", 2))),
+               (12, (("sub", 2), ("add", 1))),
+               (15, (("add", 1),)))
+RULE_FINISH_AFTER = 3
+RULE_WAVES = 21
+RULE_PAUSES = 25
+
+
+def case_cpl_rule(case, pauses):
+    """Completions of linear jobs while rings 1 to 3 hold only rejects."""
+    n = STREAM_N
+    ps = params.ParamSet(n, STREAM_L, STREAM_T, psid=1 + case.seed % 200,
+                         seed=case.seed)
+    one_limb = params.ParamSet(n, 1, 65537, psid=(ps.psid + 100) % 256,
+                               seed=case.seed + 1)
+
+    # Quick reads keep the fetches dense. Writes are answered within a few
+    # cycles, so the channel idles between bursts.
+    case.line("latency", 8, 24)
+    case.line("write_latency", 1, 8)
+    case.line("reorder", 1)
+    if pauses:
+        case.line("backpressure", RULE_PAUSES)
+    case.wrap_rings(range(4), FLOOD_RING_LOG2)
+    case.load_slot(0, ps)
+    case.load_slot(FLOOD_LOAD_SLOT, one_limb)
+    case.enable()
+    sk = fhe.SecretKey(ps, case.rng)
+
+    # Objects named by the rejected commands. None is read, and the key is
+    # a real one, so that no range rule fires ahead of the intended one.
+    key_addr, _ = case.put_key(ps, fhe.relin_key(ps, sk, STREAM_L, case.rng))
+    check_objects = (case.put_ct(ps, fresh_ct(case, ps, sk, 1))[0],
+                     case.put_ct(ps, fresh_ct(case, ps, sk, 1))[0],
+                     key_addr, case.put_result(1, n))
+
+    def reject(ring, position):
+        tag = (ring << 12) | position
+        kind = CHECK_KINDS[(position + ring) % len(CHECK_KINDS)]
+        words = check_command(kind, n, tag, check_objects)
+        job = flood_job(case, ring, words, CHECK_STATUS.get(kind, "malformed"),
+                        tag)
+        command_event(case, job, kind)
+        return job
+
+    def build(wave):
+        jobs = []
+        if wave >= FLOOD_AHEAD:
+            case.open_load()
+        for ring in (1, 2, 3):
+            for position in range(wave * FLOOD_WAVE, (wave + 1) * FLOOD_WAVE):
+                jobs.append(reject(ring, position))
+        if wave >= FLOOD_AHEAD:
+            case.close_load("wave%d" % wave)
+        return jobs
+
+    def post(jobs):
+        for job in jobs:
+            watch_events(case, job)
+        for ring in (1, 2, 3):
+            state = case.rings[ring]
+            tail = max(job.index for job in jobs if job.ring == ring) + 1
+            case.write(ring_reg(ring, "TAIL"), tail % state["size"])
+        return jobs
+
+    def post_group(number, members):
+        group = []
+        for k, (op, limbs) in enumerate(members):
+            job, _ = run_linear(case, ps, sk, op, limbs, ring=0,
+                                tag=0x0A00 | (number << 4) | k)
+            job.watch = "group%d_%d" % (number, k)
+            wb_watch(case, job.watch, job.result, limbs, n, job.cpl)
+            group.append(job)
+        case.doorbell(0)
+        return group
+
+    def finish_group(group):
+        for job in group:
+            case.finish(job)
+            case.line("wb_expect", job.watch, 1)
+            case.line("cpl_after_header", job.watch, CPL_WRITES_MAX,
+                      CPL_BASE_CYCLES, CPL_WRITE_CYCLES, CPL_BODY_CYCLES)
+
+    # Rings 1 to 3 never run dry while a group is open
+    groups = {wave: (number, members)
+              for number, (wave, members) in enumerate(RULE_GROUPS)}
+    open_groups = {}
+    posted = [build(wave) for wave in range(FLOOD_AHEAD)]
+    for jobs in posted:
+        post(jobs)
+    for wave in range(RULE_WAVES):
+        if wave in groups:
+            open_groups[wave + RULE_FINISH_AFTER] = post_group(*groups[wave])
+        if wave in open_groups:
+            finish_group(open_groups.pop(wave))
+        jobs = posted.pop(0)
+        for job in jobs:
+            expect_cpl_line(case, job)
+        for job in jobs:
+            bound_events(case, job)
+        if wave + FLOOD_AHEAD < RULE_WAVES:
+            posted.append(post(build(wave + FLOOD_AHEAD)))
+    assert not open_groups and not posted
+
+    # Without pauses every completion must have been measured. Pauses may
+    # leave a job without an idle cycle after t_H, but not every job.
+    jobs = sum(len(members) for _, members in RULE_GROUPS)
+    case.line("cpl_measured", 1 if pauses else jobs)
+
+
+# ----------------------------------------------------------------------------
 # Registry
 # ----------------------------------------------------------------------------
 CASES = {
@@ -1059,6 +1180,8 @@ CASES = {
     "reject_limbs_l1": case_reject_limbs_l1,
     "reject_cpl_bus": case_reject_cpl_bus,
     "cpl_behind_rejects": case_cpl_behind_rejects,
+    "cpl_rule_idle": lambda case: case_cpl_rule(case, pauses=False),
+    "cpl_rule_pause": lambda case: case_cpl_rule(case, pauses=True),
 }
 
 
