@@ -110,9 +110,21 @@ Figures name the make target that measured them.
        structure of bxm_dma, not proved.
        In ``cpl_behind_rejects`` (``make case C=cpl_behind_rejects``,
        ``BUILD=small`` and ``BUILD=large``) the write channel is never
-       idle after t_H, so the case checks the count of other control
-       writes (four and five against the limit of eight) but not the
-       cycle rule.
+       idle after t_H, so that case counts no cycle and checks only the
+       count of other control writes (four on both builds against the
+       limit of eight). ``cpl_rule_idle`` and ``cpl_rule_pause`` leave
+       the write channel idle after t_H and check both rules at nine job
+       completions each among rejected commands, without and with 25%
+       stalls on every channel (``make case C=cpl_rule_idle`` and
+       ``C=cpl_rule_pause``, ``BUILD=small`` and ``BUILD=large``, seed
+       1). Every completion met both rules. At most 9 cycles were counted
+       against limits of 128 and 136, every completion had counted cycles
+       except one of the large build's ``cpl_rule_pause``, and at most one
+       other control write and no body burst fell between a header and
+       its completion. The allowances of 8 per write and 32 per body
+       burst are therefore exercised only at n of 1 and m of 0, and no
+       case checks the rules beside an aborted other job or a software
+       reset, under which they do not hold.
    * - Per-landing CPU time above its aim
      - ``.ci/run`` is meant to take about half an hour on 8 cores and at
        most about 60 CPU-minutes, so that a two-core machine finishes well

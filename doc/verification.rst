@@ -723,18 +723,17 @@ listed below.
        ring 0, posted in six groups of one or two, while rings 1, 2 and
        3 of 128 entries post only commands that the command check
        rejects, 21 waves of 32 per ring of the kinds of
-       top_cpl_behind_rejects without the fetch error. The younger job
-       of a pair has more limbs, so its body writes can fall between the
-       older job's header and completion, and the next group is posted
-       before the last one is checked. No job is aborted. Reads take 8 to
-       24 cycles with reordering and write responses 1 to 8, so the write
-       channel idles after t_H. cpl_rule_idle has no backpressure, and
-       every completion must have counted cycles (``cpl_measured``).
-       cpl_rule_pause stalls every channel 25% of cycles, and at least
-       one completion must have counted cycles. Every result is exact,
-       every completion meets both rules at the ports
-       (``cpl_after_header``), and every rejected command reports its
-       own status at its own entry within 20,000 cycles of its fetch.
+       top_cpl_behind_rejects without the fetch error. The next group is
+       posted before the last one is checked, and no job is aborted.
+       Reads take 8 to 24 cycles with reordering and write responses 1
+       to 8, so the write channel idles after t_H. cpl_rule_idle has no
+       backpressure, and every completion must have counted cycles
+       (``cpl_measured``). cpl_rule_pause stalls every channel 25% of
+       cycles, and at least one completion must have counted cycles.
+       Every result is exact, every completion meets both rules at the
+       ports (``cpl_after_header``), and every rejected command reports
+       its own status at its own entry within 20,000 cycles of its
+       fetch.
      - existing
    * - top_ctmul_back_to_back
      - ctmul_back_to_back
@@ -1449,9 +1448,9 @@ run in each landing on the small build, for the cover points of section
 4.5, and are in the full list of the large build. So do mal_class_ops,
 watchdog_expiry, barrier_both_busy, reset_write_back and
 soft_reset_write_back, which hit the points that no other per-landing
-case reaches. reset_ids_full, which hits ``c_read_ids_all``, and
-cpl_behind_rejects run in each landing on both builds. The split is
-given below.
+case reaches. reset_ids_full, which hits ``c_read_ids_all``,
+cpl_behind_rejects, cpl_rule_idle and cpl_rule_pause run in each
+landing on both builds. The split is given below.
 
 ============================== ============================================= =====================================
 Cases                          Per-landing list                              Full list

@@ -1048,8 +1048,6 @@ def case_cpl_behind_rejects(case):
 # Jobs posted on ring 0 in groups, by the wave at which each group is posted.
 # A group of two keeps both in-flight indices busy, so the older job's
 # completion can meet the younger job's header and body writes.
-# The younger job of a pair has more limbs, so its body writes can still
-# run while the older job's completion waits.
 RULE_GROUPS = ((0, (("add", 1),)),
                (3, (("sub", 1), ("ptadd", 2))),
                (6, (("add", 2),)),
