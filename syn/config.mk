@@ -196,8 +196,20 @@ export CORE_MARGIN        = 2
 # setting leaves lose their rows to the macro grid halo and trap the cells
 # placed in them (DPL-0036).
 export MACRO_PLACE_HALO   = 10 10
+# The clock tree of a parent runs from the middle of its bottom edge, and
+# the lane and RAM macros are clustered eight at a time, which took the
+# spread of the macro clock arrivals in bxm_mmul from 990-1,670 ps to
+# 790-1,180 ps at the slow corner.
+export PRE_IO_PLACEMENT_TCL = $(SYN_DIR)/clock_pin.tcl
+export CTS_ARGS           = -sink_clustering_enable -repair_clock_nets \
+                            -macro_clustering_size 8 -macro_clustering_max_diameter 400
+# Port clock latency of bxm.sdc, the median slow-corner clock arrival at the
+# parent's own flops after clock tree synthesis with the settings above
+export PORT_CLOCK_LATENCY = $(PORT_CLOCK_LATENCY_$(UNIT))
 endif
 endif
+PORT_CLOCK_LATENCY_mmul  := 1020
+PORT_CLOCK_LATENCY_ksw   := 1070
 
 # Block views come from the block runs in BLOCK_LAYOUTS
 BLOCK_LAYOUTS ?= $(REPO_DIR)/build/pnr
