@@ -197,9 +197,9 @@ export CORE_MARGIN        = 2
 # placed in them (DPL-0036).
 export MACRO_PLACE_HALO   = 10 10
 # The clock tree of a parent runs from the middle of its bottom edge, and
-# the lane and RAM macros are clustered eight at a time, which took the
-# spread of the macro clock arrivals in bxm_mmul from 990-1,670 ps to
-# 790-1,180 ps at the slow corner.
+# the lane and RAM macros are clustered eight at a time. In bxm_mmul this
+# narrowed the spread of the macro clock arrivals at the slow corner from
+# 680 ps to 390 ps.
 export PRE_IO_PLACEMENT_TCL = $(SYN_DIR)/clock_pin.tcl
 export CTS_ARGS           = -sink_clustering_enable -repair_clock_nets \
                             -macro_clustering_size 8 -macro_clustering_max_diameter 400
