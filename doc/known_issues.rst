@@ -69,17 +69,25 @@ Figures name the make target that measured them.
        bxm_ksw_lane also pass on the platform's block grid, which the
        units that place them need (+398.3 and +357.2 ps, ``make pnr
        UNIT=<leaf>``). bxm_mmul and bxm_ksw at the reduced size, with
-       those lanes as macros, fail in clock tree synthesis: their clock
-       trees reach the RAM macros and flops 0.75 to 1.6 ns after the
-       clock port, the inputs keep 50 ps of minimum delay from the port's
-       clock, and hold repair stops at its buffer limit with -1,378 and
-       -1,570 ps left (RSZ-0060, ``make pnr UNIT=mmul BUILD=reduced`` and
-       ``UNIT=ksw``). The port delays of a parent have to be budgeted
-       against its clock insertion, or its tree made shorter. The first
-       runs of bxm_check, bxm_ksw_lane and bxm_bconv_lane and the first
-       block-grid run of bxm_mmul_lane were ended in detailed routing by
-       the out-of-memory killer of the shared machine, and
-       bxm_bconv_lane was not run again.
+       those lanes as macros, failed in clock tree synthesis while their
+       ports were timed from the clock at the port. Their trees reach
+       the RAM macros and flops about a nanosecond later, and hold
+       repair stopped at its buffer limit with -1,378 and -1,570 ps left
+       (RSZ-0060, ``make pnr UNIT=mmul BUILD=reduced`` and
+       ``UNIT=ksw``). The port delays of a parent are now given against
+       a virtual clock with the parent's own insertion delay at the slow
+       corner (1,020 and 1,070 ps). One latency serves both corners, so
+       the fast-corner hold check of a parent's input is optimistic by
+       about 250 ps. With it, bxm_mmul closed hold in clock tree
+       synthesis with 1,915 buffers, but the paths from ``p_reg`` to the
+       lane inputs across the die had -114 ps of setup slack in global
+       routing when the run was stopped by hand, and detailed routing
+       was not reached (``make pnr UNIT=mmul BUILD=reduced``). bxm_ksw
+       has not been run with the change. The first runs of bxm_check,
+       bxm_ksw_lane and bxm_bconv_lane and the first block-grid run of
+       bxm_mmul_lane were ended in detailed routing by the out-of-memory
+       killer of the shared machine, and bxm_bconv_lane was not run
+       again.
        bxm_ntt_bfly and bxm_bconv_lane have not been laid out on the
        block grid, bxm_mulred only on the flat grid, and bxm_regs (34,407
        cells, small build) was not started. bxm_cmd, bxm_dma, bxm_auto,

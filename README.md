@@ -410,7 +410,9 @@ same syn/config.mk and syn/bxm.sdc as `make synth` and writes the run to
 build/pnr/<size>_<unit>. Timing after routing is taken on extracted
 parasitics at the slow corner (WC) and the fast corner (BC), at the
 2,500 ps clock and with the port delays of syn/bxm.sdc (inputs 500 ps
-maximum and 50 ps minimum, outputs 500 ps and 0 ps). The false path on
+maximum and 50 ps minimum, outputs 500 ps and 0 ps). A unit that
+places blocks takes those delays from a virtual clock with its own
+clock insertion delay (Hierarchical layout below). The false path on
 rst holds through synthesis, floorplan and placement only, where the
 reset is still one unbuffered net. From clock tree synthesis on,
 syn/reset_timed.tcl removes it, so the buffered reset tree is timed
@@ -464,10 +466,29 @@ the grid of each parent must be inspected in its first run. The
 floorplan of the bxm_dma_pool block (the flow's `floorplan` target on the
 folder of `make synth-blocks UNIT=dma BUILD=reduced`) joined each of its
 20 register-file macros to the M5 straps with 88 to 132 vias per supply
-net. The parents bxm_mmul and bxm_ksw have been floorplanned and
-placed with their lane leaves as macros (Runs below), and no parent of
-a split unit has, because a parent needs the LEF abstracts of its
-blocks.
+net. The parents bxm_mmul and bxm_ksw have been floorplanned and placed
+with their lane leaves as macros, and bxm_mmul has been taken through
+clock tree synthesis into global routing (Runs below). No parent of a
+split unit has, because a parent needs the LEF abstracts of its blocks.
+
+A parent's die is about 630 um on a side, so its clock tree is long.
+Its clock pin is fixed at the middle of the bottom edge by
+syn/clock_pin.tcl before pin placement, and clock tree synthesis
+clusters the lane and RAM macros eight at a time (CTS_ARGS). The ports
+of a parent meet other units' registers, which a chip-level tree
+reaches at about the same insertion delay as the parent's own flops.
+syn/bxm.sdc therefore gives the port delays of a parent against clk_io,
+a virtual clock with that insertion delay as its source latency
+(PORT_CLOCK_LATENCY in syn/config.mk). The values are 1,020 ps for
+bxm_mmul and 1,070 ps for bxm_ksw, the median slow-corner clock arrival
+at their flops (Runs below). Until the tree is built, clk carries the
+same latency as an ideal estimate. The input and output delays are
+unchanged, so setup at the ports still leaves a fifth of the cycle to
+the far side. One latency serves both corners, while the tree is about
+a quarter shorter at the fast corner, so the fast-corner hold check of
+a parent's input is optimistic by about 250 ps and that of an output
+pessimistic by as much. Leaf and block runs keep their port delays on
+clk.
 
 `make synth-blocks UNIT=<unit> BUILD=reduced` runs the flow's synthesis
 step as `make pnr` would, for each block of the unit and then for the
@@ -479,7 +500,7 @@ and fails on a missing report, a failed step or more than BLOCK_CELLS
 ### Runs
 
 The runs are listed below. Each was started with `make pnr` under a
-memory limit of 9 to 12 GiB with NUM_CORES=5 (the first three rows) or
+memory limit of 7 to 12 GiB with NUM_CORES=5 (the first three rows) or
 NUM_CORES=4 (the rest, two runs at a time), on a machine shared with
 other synthesis and simulation jobs, so the wall times are long for the
 cell counts. Cells are the standard cells of the final netlist without fill
@@ -504,6 +525,8 @@ and tap cells, and slack is in picoseconds.
 | bxm_mmul | reduced | 15,573 after synthesis | | | | | | | | | | | stopped in global placement, the same 4 um channels between lane macros | da7227b | `make pnr UNIT=mmul BUILD=reduced` |
 | bxm_mmul | reduced | 15,573 after synthesis | | | | | | | | 12,534 | 21.9 min | 2.6 GB | failed in clock tree synthesis, hold repair reached its buffer limit at -1,378 ps (RSZ-0060) | 9bdb5e5 | `make pnr UNIT=mmul BUILD=reduced` |
 | bxm_ksw | reduced | 13,463 after synthesis | | | | | | | | 12,926 | 30.4 min | 2.7 GB | failed in clock tree synthesis, hold repair reached its buffer limit at -1,570 ps (RSZ-0060) | 9bdb5e5 | `make pnr UNIT=ksw BUILD=reduced` |
+| bxm_mmul | reduced | 15,573 after synthesis | | | | | | | | | 26.5 min | 2.7 GB | stopped by hand in clock tree synthesis, setup repair at -220 ps from `p_reg` to the lane inputs | c84f7c2 | `make pnr UNIT=mmul BUILD=reduced` |
+| bxm_mmul | reduced | 15,573 after synthesis | | | | | | | | 1,915 | 74.6 min | 5.3 GB | stopped by hand in global routing to end the working session, setup repair at -114 ps into the lane inputs | c84f7c2 | `make pnr UNIT=mmul BUILD=reduced` |
 
 The first bxm_check run, the first runs of bxm_ksw_lane and
 bxm_bconv_lane and the first block-grid run of bxm_mmul_lane were ended
@@ -533,20 +556,64 @@ channels between lane macros, whose rows the grid's halo removes, and
 13 cells placed in them could not be legalized (DPL-0036), so blocks
 are now 20 um apart. In the last runs the power grid step built a
 macro grid for each of the 16 lanes (M5 to M6) and each of the 18 and
-21 RAM macros (M4 to M5) without an error, and placement passed, but clock tree synthesis failed on both units. The clock tree
-across the parent's die (about 650 um on a side) reaches the RAM macros
-and flops 0.75 to 1.6 ns after the clock port, while the inputs are
-constrained at 50 ps of minimum delay from the port's clock, so the
-paths from the input ports to the RAM write data and the staging
-registers had hold slack of -1,378 ps (bxm_mmul) and -1,570 ps
-(bxm_ksw), and hold repair stopped at its buffer limit (RSZ-0060). The
-latencies were measured on the placed bxm_mmul by a separate clock
-tree synthesis outside `make pnr`, with clock net repair and a buffer
-every 60 um, whose worst hold slack was -1,346 ps. The port delays
-of a parent have to be budgeted against its clock insertion, or the
-tree made shorter, before bxm_mmul and bxm_ksw can close. bxm_ntt_bfly,
-bxm_bconv_lane, bxm_mulred on the block grid, bxm_regs and every block
-of the split units have not been laid out.
+21 RAM macros (M4 to M5) without an error, and placement passed, but
+clock tree synthesis failed on both units. The clock tree across the
+parent's die (633 um on a side) reaches the RAM macros and flops 0.75
+to 1.6 ns after the clock port, while the inputs were constrained at
+50 ps of minimum delay from the port's clock, so the paths from the
+input ports to the RAM write data and the staging registers had hold
+slack of -1,378 ps (bxm_mmul) and -1,570 ps (bxm_ksw), and hold repair
+stopped at its buffer limit (RSZ-0060).
+
+The trees of those runs were rebuilt on the placed databases by clock
+tree synthesis in openroad, outside `make pnr`, with the flow's
+settings and placement parasitics. The figures below are clock arrivals
+at the slow corner. The pin placer had put clk at a corner of the die,
+so the tree took about 550 ps to reach its root buffer. The macro clock
+net, clustered four macros at a time over up to 195 um, reached the
+lane macros between 990 and 1,670 ps and the RAM macros between 1,050
+and 1,400 ps, against 1,190 to 1,540 ps at the flops. A buffer every 40
+um and level balancing changed these by less than 35 ps, because the
+delay is in the distance from the port. With clk at the middle of the
+bottom edge every arrival fell by about 210 ps, and with the macros
+clustered eight at a time over up to 400 um the lanes took 790 to 1,180
+ps and the RAM macros 930 to 1,130 ps. The median at the flops was then
+1,020 ps in bxm_mmul and 1,070 ps in bxm_ksw. The lane Liberty models
+add a clock tree path of 159 to 203 ps inside each lane.
+
+A tree of about a nanosecond is what this die gets, so the port
+constraints of a parent were changed instead (Hierarchical layout
+above).
+
+With the new tree, the placed database of the first bxm_mmul run with
+the change had a worst hold slack of -247 ps before repair, on 128
+endpoints at the slow corner and 274 at the fast corner. The database
+of the failed bxm_ksw run, with the port latency at 1,000 ps, had -325
+ps on 599 and 1,590 endpoints and setup paths of -275 ps into the
+lanes. Its flops reached up to 1,490 ps. The first bxm_mmul run with
+the change placed the path
+from `p_reg` through its decrement `p_minus_one` and the `y_word`
+multiplexers to the `in_y` inputs of the lane macros at -566 ps of
+setup slack (-68 ps in the run before), and setup repair in clock tree
+synthesis had brought it to -220 ps when the run was stopped by hand to
+examine that path. The default macro clustering gave -561 ps on the
+same placement, so the second run kept the settings.
+
+The second run repaired hold in clock tree synthesis with 1,915
+buffers, where the run at 9bdb5e5 had stopped at 12,534, and ended
+that step at +0.1 ps of hold slack over both corners. It left 26 setup
+endpoints at the lane inputs with -216 ps. After global routing, setup
+repair had 148 endpoints at -114 ps when the run was stopped by hand
+to end the working session, so detailed routing and the final report
+were not reached. The failing paths run from `p_reg` to the `p` and
+`in_y` inputs of lanes across the die, the latter through the
+decrement. They are internal to bxm_mmul and do not depend on the port
+constraints. A register for `p_minus_one` would take the decrement out
+of them and a smaller die would shorten their wires, but neither was
+tried. bxm_ksw was not run again.
+
+bxm_ntt_bfly, bxm_bconv_lane, bxm_mulred on the block grid, bxm_regs
+and every block of the split units have not been laid out.
 
 Most hold buffers sit on input registers. The 50 ps minimum input delay
 is measured from the clock at the port, while the capturing flops see
@@ -572,8 +639,8 @@ count after the flow's synthesis.
 | bxm_check | 15,099 | | small | whole | see the runs above |
 | bxm_regs | 34,407 | | small | whole | not started |
 | bxm_ntt_bfly, bxm_mmul_lane, bxm_bconv_lane, bxm_ksw_lane, bxm_mulred | 24,292 to 27,383 | | full | whole, block grid | bxm_mmul_lane and bxm_ksw_lane passed on the block grid, bxm_mulred passed on the flat grid only, bxm_bconv_lane and bxm_ntt_bfly not laid out |
-| bxm_mmul | 15,539 | 16 bxm_mmul_lane, 18 RAM macros | reduced | lanes as macros | failed in clock tree synthesis (hold at the input ports) |
-| bxm_ksw | 13,426 | 16 bxm_ksw_lane, 21 RAM macros | reduced | lanes as macros | failed in clock tree synthesis (hold at the input ports) |
+| bxm_mmul | 15,539 | 16 bxm_mmul_lane, 18 RAM macros | reduced | lanes as macros | hold closed with the port clock, setup -114 ps into the lanes when stopped in global routing |
+| bxm_ksw | 13,426 | 16 bxm_ksw_lane, 21 RAM macros | reduced | lanes as macros | failed in clock tree synthesis (hold at the input ports), not run with the port clock |
 
 The counts of bxm_check, bxm_regs and the leaves are those of
 `make synth BUILD=small` in the Synthesis section. The reduced counts
