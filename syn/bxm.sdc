@@ -14,7 +14,7 @@ set port_latency [expr {[info exists ::env(PORT_CLOCK_LATENCY)] ? $::env(PORT_CL
 create_clock -name clk -period $clk_period [get_ports clk]
 
 # Port clock
-# A parent that places blocks spans about 650 um, and its own tree reaches
+# A parent that places blocks spans about 630 um, and its own tree reaches
 # its flops about a nanosecond after the clock port. A chip-level tree would
 # reach the registers on the far side of its ports as late, so the port
 # delays of a parent are given against clk_io, a virtual clock with that
