@@ -387,29 +387,45 @@ synth-all:
 	@$(MAKE) --no-print-directory BUILD=large synth
 
 # ----------------------------------------------------------------------------
-# Equivalence: make gl-equiv, each lane leaf netlist against its RTL
+# Equivalence: make gl-equiv, each lane leaf or block netlist against its RTL
 # ----------------------------------------------------------------------------
-# syn/equiv.sh proves one leaf with cec and writes its PASS or FAIL line.
-# The netlists come from make synth, or from EQUIV_NETLISTS, a folder of
-# bxm_<leaf>.v files. EQUIV_WRAP goes in front of each proof, for a job
-# queue or a memory cap.
+# syn/equiv.sh proves one module with cec and writes its PASS or FAIL line.
+# By default it proves the lane leaves of make synth. EQUIV_UNIT=<units>
+# proves instead the blocks and the parent of each unit from
+# make synth-blocks at BUILD, each at the parameters and with the black boxes
+# that the flow's configuration gives its run. EQUIV_NETLISTS names a folder
+# of bxm_<module>.v files in place of either. EQUIV_WRAP goes in front of
+# each proof, for a job queue or a memory cap.
 .PHONY: gl-equiv
 
+EQUIV_UNIT     ?=
 EQUIV_LEAVES   ?= $(SYN_LEAVES)
 EQUIV_NETLISTS ?=
 EQUIV_SECONDS  ?= 900
 EQUIV_WRAP     ?=
 EQUIV_OUT      := $(CURDIR)/build/equiv
-EQUIV_NET       = $(if $(EQUIV_NETLISTS),$(EQUIV_NETLISTS)/bxm_$(1).v,$(call SYN_NET,$(1)))
+EQUIV_NAMES     = $(if $(EQUIV_UNIT),$(foreach unit,$(EQUIV_UNIT),$\
+                    $(filter-out $(SYN_LEAVES),$(call BLOCK_TREE,$(unit))) $(unit)),$(EQUIV_LEAVES))
+EQUIV_DIR       = $(EQUIV_OUT)/$(if $(EQUIV_UNIT),$(BUILD)_)$(1)
+EQUIV_RESULTS   = $(EQUIV_OUT)/results$(if $(EQUIV_UNIT),-$(BUILD)-$(subst $(eval) ,+,$(strip $(EQUIV_UNIT)))).txt
+EQUIV_NET       = $(if $(EQUIV_NETLISTS),$(EQUIV_NETLISTS)/bxm_$(1).v,$(if $(EQUIV_UNIT),$\
+                    $(BLOCK_OUT)/$(BUILD)_$(1)/results/asap7/bxm_$(BUILD)_$(1)/base/1_2_yosys.v,$\
+                    $(call SYN_NET,$(1))))
+EQUIV_FLOW      = $(MAKE) --no-print-directory -s -f $(FLOW_HOME)/Makefile \
+                  DESIGN_CONFIG=$(CURDIR)/syn/config.mk BUILD=$(BUILD) UNIT=$$name LAYOUT=1 \
+                  print-VERILOG_TOP_PARAMS print-SYNTH_BLACKBOXES
 
 gl-equiv:
 	@mkdir -p $(EQUIV_OUT)
-	@for pair in $(foreach leaf,$(EQUIV_LEAVES),$(leaf):$(call EQUIV_NET,$(leaf))); do \
-	  leaf=$${pair%%:*}; rm -f $(EQUIV_OUT)/$$leaf/result.txt; \
-	  $(EQUIV_WRAP) syn/equiv.sh $$leaf $${pair#*:} $(EQUIV_OUT)/$$leaf $(EQUIV_SECONDS) > /dev/null; \
-	  cat $(EQUIV_OUT)/$$leaf/result.txt 2> /dev/null || echo "FAIL equiv $$leaf no result"; \
-	done | tee $(EQUIV_OUT)/results.txt
-	@test $$(grep -c "^PASS" $(EQUIV_OUT)/results.txt) -eq $(words $(EQUIV_LEAVES))
+	@for pair in $(foreach name,$(EQUIV_NAMES),$(name):$(call EQUIV_NET,$(name))); do \
+	  name=$${pair%%:*}; out=$(call EQUIV_DIR,$$name); rm -f $$out/result.txt; \
+	  vars=$$($(EQUIV_FLOW)) || { echo "FAIL equiv $$name no flow configuration"; continue; }; \
+	  params=$$(echo "$$vars" | sed -n 's/^VERILOG_TOP_PARAMS: *//p'); \
+	  boxes=$$(echo "$$vars" | sed -n 's/^SYNTH_BLACKBOXES: *//p'); \
+	  $(EQUIV_WRAP) syn/equiv.sh $$name $${pair#*:} $$out $(EQUIV_SECONDS) "$$params" "$$boxes" > /dev/null; \
+	  cat $$out/result.txt 2> /dev/null || echo "FAIL equiv $$name no result"; \
+	done | tee $(EQUIV_RESULTS)
+	@test $$(grep -c "^PASS" $(EQUIV_RESULTS)) -eq $(words $(EQUIV_NAMES))
 
 # ----------------------------------------------------------------------------
 # Gate level: make gl GL_UNIT=<unit>, the unit's netlist in the top level
