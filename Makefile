@@ -392,10 +392,12 @@ synth-all:
 # syn/equiv.sh proves one module with cec and writes its PASS or FAIL line.
 # By default it proves the lane leaves of make synth. EQUIV_UNIT=<units>
 # proves instead the blocks and the parent of each unit from
-# make synth-blocks at BUILD, each at the parameters and with the black boxes
-# that the flow's configuration gives its run. EQUIV_NETLISTS names a folder
-# of bxm_<module>.v files in place of either. EQUIV_WRAP goes in front of
-# each proof, for a job queue or a memory cap.
+# make synth-blocks at BUILD, each at the parameters in its run's params.txt
+# and with the blocks it places as black boxes. The flow's first synthesis
+# step reads the RTL for each proof, as it did for the netlist, in a run
+# folder of its own. EQUIV_NETLISTS names a folder of bxm_<module>.v files
+# in place of the netlists. EQUIV_WRAP goes in front of each proof, for a
+# job queue or a memory cap.
 .PHONY: gl-equiv
 
 EQUIV_UNIT     ?=
@@ -406,24 +408,30 @@ EQUIV_WRAP     ?=
 EQUIV_OUT      := $(CURDIR)/build/equiv
 EQUIV_NAMES     = $(if $(EQUIV_UNIT),$(foreach unit,$(EQUIV_UNIT),$\
                     $(filter-out $(SYN_LEAVES),$(call BLOCK_TREE,$(unit))) $(unit)),$(EQUIV_LEAVES))
-EQUIV_DIR       = $(EQUIV_OUT)/$(if $(EQUIV_UNIT),$(BUILD)_)$(1)
 EQUIV_RESULTS   = $(EQUIV_OUT)/results$(if $(EQUIV_UNIT),-$(BUILD)-$(subst $(eval) ,+,$(strip $(EQUIV_UNIT)))).txt
-EQUIV_NET       = $(if $(EQUIV_NETLISTS),$(EQUIV_NETLISTS)/bxm_$(1).v,$(if $(EQUIV_UNIT),$\
-                    $(BLOCK_OUT)/$(BUILD)_$(1)/results/asap7/bxm_$(BUILD)_$(1)/base/1_2_yosys.v,$\
-                    $(call SYN_NET,$(1))))
-EQUIV_FLOW      = $(MAKE) --no-print-directory -s -f $(FLOW_HOME)/Makefile \
-                  DESIGN_CONFIG=$(CURDIR)/syn/config.mk BUILD=$(BUILD) UNIT=$$name LAYOUT=1 \
-                  print-VERILOG_TOP_PARAMS print-SYNTH_BLACKBOXES
+EQUIV_NET       = $(if $(EQUIV_NETLISTS),$(EQUIV_NETLISTS)/bxm_$(1).v,$\
+                    $(if $(EQUIV_UNIT),$(call BLOCK_NET,$(1)),$(call SYN_NET,$(1))))
+
+# Name, netlist, folder, flow run name, parameter file and black boxes of
+# one proof. A leaf is read as make synth reads it, and a block or parent as
+# make synth-blocks does.
+EQUIV_RUN       = $(1):$(call EQUIV_NET,$(1)):$(EQUIV_OUT)/$(if $(EQUIV_UNIT),$(BUILD)_)$(1):$\
+                  bxm_$(if $(EQUIV_UNIT),$(BUILD)_)$(1):$(if $(EQUIV_UNIT),$(BLOCK_OUT)/$(BUILD)_$(1)/params.txt):$\
+                  $(subst $(eval) ,+,$(addprefix bxm_,$(call BLOCK_LIST,$(1))))
+EQUIV_READ      = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+                  WORK_HOME=$$3/flow BUILD=$(BUILD) UNIT=$$1 $\
+                  $(if $(EQUIV_UNIT),LAYOUT=1 VERILOG_TOP_PARAMS="$$(cat $$5)",LEAVES="$(SYN_LEAVES)") \
+                  $$3/flow/results/asap7/$$4/base/1_1_yosys_canonicalize.rtlil
 
 gl-equiv:
 	@mkdir -p $(EQUIV_OUT)
-	@for pair in $(foreach name,$(EQUIV_NAMES),$(name):$(call EQUIV_NET,$(name))); do \
-	  name=$${pair%%:*}; out=$(call EQUIV_DIR,$$name); rm -f $$out/result.txt; \
-	  vars=$$($(EQUIV_FLOW)) || { echo "FAIL equiv $$name no flow configuration"; continue; }; \
-	  params=$$(echo "$$vars" | sed -n 's/^VERILOG_TOP_PARAMS: *//p'); \
-	  boxes=$$(echo "$$vars" | sed -n 's/^SYNTH_BLACKBOXES: *//p'); \
-	  $(EQUIV_WRAP) syn/equiv.sh $$name $${pair#*:} $$out $(EQUIV_SECONDS) "$$params" "$$boxes" > /dev/null; \
-	  cat $$out/result.txt 2> /dev/null || echo "FAIL equiv $$name no result"; \
+	@for run in $(foreach name,$(EQUIV_NAMES),$(call EQUIV_RUN,$(name))); do \
+	  IFS=:; set -- $$run; IFS=' '; rm -rf $$3/result.txt $$3/flow; mkdir -p $$3; \
+	  if [ -n "$$5" ] && [ ! -f "$$5" ]; then echo "FAIL equiv $$1 no parameter file $$5"; continue; fi; \
+	  $(EQUIV_READ) > $$3/read.log 2>&1 || { echo "FAIL equiv $$1 RTL not read, see $$3/read.log"; continue; }; \
+	  $(EQUIV_WRAP) syn/equiv.sh $$1 $$3/flow/results/asap7/$$4/base/1_1_yosys_canonicalize.rtlil $$2 $$3 \
+	    $(EQUIV_SECONDS) "$$(echo $$6 | tr + ' ')" > /dev/null; \
+	  cat $$3/result.txt 2> /dev/null || echo "FAIL equiv $$1 no result"; \
 	done | tee $(EQUIV_RESULTS)
 	@test $$(grep -c "^PASS" $(EQUIV_RESULTS)) -eq $(words $(EQUIV_NAMES))
 

@@ -2,13 +2,13 @@
 # ============================================================================
 # equiv.sh : block netlist against its RTL, registers matched by name
 # ============================================================================
-# usage: syn/equiv.sh <module> <netlist> <folder> <seconds> ["KEY VALUE ..."] ["black boxes"]
+# usage: syn/equiv.sh <module> <RTLIL of the flow's first step> <netlist> <folder> <seconds> ["black boxes"]
 set -u
 name=$1
-netlist=$2
-out=$3
-limit=$4
-params=${5:-}
+rtlil=$2
+netlist=$3
+out=$4
+limit=$5
 boxes=${6:-}
 top=bxm_$name
 flow=${FLOW_HOME:-/opt/orfs/flow}
@@ -16,7 +16,7 @@ libs=$flow/platforms/asap7/lib/NLDM
 seq=$libs/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
 dont_use="-dont_use *x1p*_ASAP7* -dont_use *xp*_ASAP7* -dont_use SDF* -dont_use ICG*"
 mkdir -p "$out"
-rm -f "$out/rtl.aig" "$out/netlist.aig" "$out/boxes.v" "$out/cells.txt" "$out/cec.log" "$out/result.txt"
+rm -f "$out/rtl.aig" "$out/netlist.aig" "$out/netlist.v" "$out/boxes.v" "$out/cells.txt" "$out/cec.log" "$out/result.txt"
 
 verdict() {
   echo "$1 equiv $name $2" | tee "$out/result.txt"
@@ -24,23 +24,31 @@ verdict() {
 }
 
 test -f "$netlist" || { verdict FAIL "no netlist $netlist"; exit 1; }
+test -f "$rtlil" || { verdict FAIL "no RTLIL $rtlil"; exit 1; }
 
-# RAM macros and the blocks that the module places stay black boxes, as in
-# the flow
+# RAM macros and the blocks that the module places stay black boxes
 macros=$(ls "$libs"/fakeram*.lib "$libs"/fakeregfile*.lib)
 read_macros=$(for lib in $macros; do echo "read_liberty -lib $lib"; done)
-slang_boxes=$(for cell in $(sed -n 's/^ *cell *( *\([A-Za-z0-9_]*\).*/\1/p' $macros) $boxes; do
-  echo "--blackboxed-module $cell"; done)
-slang_params=$(set -- $params; while [ $# -ge 2 ]; do echo "-G $1=$2"; shift 2; done)
 box_cells=$(for box in $boxes; do echo "$top/t:$box"; done)
 write_boxes=
 read_boxes=
 if [ -n "$boxes" ]; then
-  write_boxes="select -none $(for box in $boxes; do echo "=$box"; done)
+  write_boxes="select $(for box in $boxes; do echo "=$box"; done)
   write_verilog -blackboxes -selected -noattr $out/boxes.v
   select -clear"
   read_boxes="read_verilog -lib $out/boxes.v"
 fi
+
+# The netlist lists every parameter of a placed block, local ones too, which
+# the port-only black box does not declare, so the lists are dropped.
+drop_params() {
+  awk -v boxes="$boxes" '
+    BEGIN { count = split(boxes, name, " "); for (i = 1; i <= count; i++) box[name[i]] = 1 }
+    ($1 in box) && $2 == "#(" { type = $1; skip = 1; next }
+    skip && /^ *\) / { sub(/^ *\) /, "  " type " "); skip = 0; print; next }
+    skip { next }
+    { print }' "$1"
+}
 
 # ----------------------------------------------------------------------------
 # Flip-flops and black boxes as cut points
@@ -51,7 +59,7 @@ fi
 # register bit it drives (rename -wire), and the RTL side repeats that
 # step, so the cut points pair up by name. A register or instance that one
 # side lacks leaves an unmatched name, which fails.
-cut="read_liberty -lib $seq
+cut="read_liberty -overwrite -lib $seq
   hierarchy -check -top $top
   flatten
   expose -evert $top/t:DFF* $top/t:fake* $box_cells
@@ -65,22 +73,15 @@ cut="read_liberty -lib $seq
 # ----------------------------------------------------------------------------
 # RTL side
 # ----------------------------------------------------------------------------
-# The RTL goes through the flow's own synthesis script up to the cell
-# mapping, so both sides carry the same multiplier and adder structure and
-# the SAT sweep can match their internal nodes. The design is written and
-# read back as the flow does between its two steps, because the order of
-# the wires decides which name rename -wire gives a register.
-files=$(grep '\.v$' rtl/bxm.f | tr '\n' ' ')
+# The RTL is read by the flow's own first step, and a new Yosys process
+# takes it through the flow's synthesis script up to the cell mapping, as
+# the flow's second step does. Both sides then carry the same multiplier and
+# adder structure, so the SAT sweep can match their internal nodes. A
+# process that had read the RTL itself would hold its names in another
+# order, and the choice of one name for two merged registers and the name
+# that rename -wire gives a register both follow that order.
 yosys -q -l "$out/rtl.log" -p "
-  $read_macros
-  read_slang -D SYNTHESIS --keep-hierarchy --compat=vcs --ignore-assertions -Irtl/include --top $top \
-    $(echo $slang_params $slang_boxes) $files
-  setattr -unset init
-  hierarchy -check -top $top
-  opt_clean -purge
-  write_rtlil $out/rtl.il
-  design -reset
-  read_rtlil $out/rtl.il
+  read_rtlil $rtlil
   hierarchy -check -top $top
   synth -flatten -run :fine -noabc -extra-map $flow/platforms/common/lcu_kogge_stone.v
   synth -top $top -run fine: -noabc -extra-map $flow/platforms/common/lcu_kogge_stone.v
@@ -99,6 +100,7 @@ yosys -q -l "$out/rtl.log" -p "
 # ----------------------------------------------------------------------------
 # Combinational cells take their functions from the Liberty files. Fill,
 # tap and decap cells of a placed netlist have no function and are deleted.
+drop_params "$netlist" > "$out/netlist.v"
 yosys -q -l "$out/netlist.log" -p "
   read_liberty -ignore_miss_func $libs/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz
   read_liberty -ignore_miss_func $libs/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz
@@ -106,10 +108,10 @@ yosys -q -l "$out/netlist.log" -p "
   read_liberty -ignore_miss_func $libs/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz
   $read_macros
   $read_boxes
-  read_verilog $netlist
+  read_verilog $out/netlist.v
   delete t:TAPCELL* t:FILLER* t:DECAP*
-  tee -q -o $out/cells.txt select -count t:* t:bxm_* %d t:fake* %d
-  tee -q -a $out/cells.txt select -count t:DFF*
+  tee -q -o $out/cells.txt select -count $top/t:* $top/t:bxm_* %d $top/t:fake* %d
+  tee -q -a $out/cells.txt select -count $top/t:DFF*
   $cut
   write_aiger -symbols $out/netlist.aig" || { verdict FAIL "netlist not read, see $out/netlist.log"; exit 1; }
 
