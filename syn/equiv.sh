@@ -33,7 +33,7 @@ box_cells=$(for box in $boxes; do echo "$top/t:$box"; done)
 write_boxes=
 read_boxes=
 if [ -n "$boxes" ]; then
-  write_boxes="select $(for box in $boxes; do echo "=$box"; done)
+  write_boxes="select $(for box in $boxes; do printf '=%s ' $box; done)
   write_verilog -blackboxes -selected -noattr $out/boxes.v
   select -clear"
   read_boxes="read_verilog -lib $out/boxes.v"
@@ -59,10 +59,16 @@ drop_params() {
 # register bit it drives (rename -wire), and the RTL side repeats that
 # step, so the cut points pair up by name. A register or instance that one
 # side lacks leaves an unmatched name, which fails.
+#
+# A flip-flop that drives no named wire, such as the read register of a
+# memory kept in flops, keeps an internal name that the netlist writer
+# renumbers. Such flip-flops are not cut. They stay registers with a zero
+# start on both sides, and the proof becomes sequential (below).
 cut="read_liberty -overwrite -lib $seq
   hierarchy -check -top $top
   flatten
-  expose -evert $top/t:DFF* $top/t:fake* $box_cells
+  expose -evert $top/t:DFF* $top/n:*\$_*_ %i $top/t:fake* $box_cells
+  read_liberty -overwrite -ignore_miss_func $seq
   hierarchy -top $top
   flatten
   techmap
@@ -120,11 +126,43 @@ yosys -q -l "$out/netlist.log" -p "
 # ----------------------------------------------------------------------------
 # cec pairs inputs and outputs by name and fails on any name without a
 # partner. dsec, which has to find the register pairs itself, did not
-# decide bxm_ntt_bfly within 900 s.
-timeout $((limit + 60)) yosys-abc -c "cec -v -T $limit -C 1000000 $out/rtl.aig $out/netlist.aig" \
-  > "$out/cec.log" 2>&1
+# decide bxm_ntt_bfly within 900 s, so it runs only where registers are
+# left, and pairs the inputs and outputs by name as well.
+latches() {
+  head -1 "$1" | awk '$1 == "aig" { print $4 }'
+}
+kept="$(latches "$out/rtl.aig") $(latches "$out/netlist.aig")"
+
+# A register named after an output port clashes with it in ABC's check, and
+# registers are not paired by name anyway, so their names are dropped.
+drop_latch_names() {
+  python3 - "$1" << 'EOF'
+import sys
+data = open(sys.argv[1], "rb").read()
+start = data.index(b"\n") + 1
+_, _, _, latches, outputs, ands = data[:start].split()[:6]
+pos = start
+for _ in range(int(latches) + int(outputs)):
+    pos = data.index(b"\n", pos) + 1
+for _ in range(2 * int(ands)):
+    while data[pos] & 0x80:
+        pos += 1
+    pos += 1
+symbols = [line for line in data[pos:].split(b"\n") if not line.startswith(b"l")]
+open(sys.argv[1], "wb").write(data[:pos] + b"\n".join(symbols))
+EOF
+}
+case "$kept" in
+  "0 0") check="cec -v -T $limit -C 1000000" ;;
+  [0-9]*" "[0-9]*) check="dsec -v -r -m -T $limit"
+    drop_latch_names "$out/rtl.aig" && drop_latch_names "$out/netlist.aig" ||
+      { verdict FAIL "register names not dropped"; exit 1; } ;;
+  *) verdict FAIL "AIGER files not read"; exit 1 ;;
+esac
+timeout $((limit + 60)) yosys-abc -c "$check $out/rtl.aig $out/netlist.aig" > "$out/cec.log" 2>&1
 rc=$?
 size=$(grep -o '[0-9]* objects' "$out/cells.txt" | awk '{ n[NR] = $1 } END { print n[1] " cells, " n[2] " flip-flops" }')
+test "$kept" = "0 0" || size="$size, registers kept $(echo $kept | tr ' ' /)"
 if [ $rc -eq 0 ] && grep -q "^Networks are equivalent" "$out/cec.log"; then
   verdict PASS "in $(grep -o 'Time = .*' "$out/cec.log" | tail -1 | tr -s ' ' | cut -d' ' -f3-), $size"
 elif grep -q "NOT EQUIVALENT" "$out/cec.log"; then
