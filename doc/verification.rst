@@ -1798,30 +1798,47 @@ README.
 ``make gl-equiv`` proves that each lane leaf netlist (bxm_ntt_bfly,
 bxm_mmul_lane, bxm_bconv_lane, bxm_ksw_lane and bxm_mulred) implements
 its RTL. The netlists are those of the synthesis step of ``make synth``,
-and ``EQUIV_NETLISTS`` names a folder of others. ``syn/equiv.sh`` takes the RTL through the
-flow's own Yosys script up to the cell mapping, so that the 36x36
-multipliers of both sides share their adder structure, and maps its
-flip-flops with the same Liberty file and dont-use list as the flow. The
-netlist's combinational cells take their functions from the platform's
-Liberty files. Fill, tap and decap cells, which only a placed netlist
-holds, are deleted.
+and ``EQUIV_NETLISTS`` names a folder of others. With
+``EQUIV_UNIT=<units>`` the target proves instead every block and the
+parent of each unit named, from the netlists of
+``make synth-blocks`` at ``BUILD``. Each block is read at the parameters
+recorded in ``params.txt`` of its synthesis run, and the blocks and lane
+leaves that it places are black boxes on both sides, as in the flow.
+
+For each proof the flow's own first synthesis step reads the RTL into a
+run folder of the proof, and ``syn/equiv.sh`` takes the result through
+the flow's Yosys script up to the cell mapping in a new process, as the
+flow's second step does, so that the 36x36 multipliers of both sides
+share their adder structure. Its flip-flops are mapped with the same
+Liberty file and dont-use list as the flow. The netlist's combinational
+cells take their functions from the platform's Liberty files. Fill, tap
+and decap cells, which only a placed netlist holds, are deleted.
 
 The flow names every flip-flop after the register bit that it drives,
-and the RTL side repeats that step. On both sides each flip-flop is then
-cut into an input and an output that carry its name, and ABC's ``cec``
-compares the two combinational networks with inputs and outputs paired
-by name. A register that is missing or renamed on either side leaves a
+and the RTL side repeats that step. Because Yosys picks names and merges
+equal registers in the order in which a process first met each name, the
+RTL side must not read the RTL itself. On both sides each flip-flop, RAM
+macro and placed block is then cut into inputs and outputs that carry
+its instance name and port, and ABC's ``cec`` compares the two
+combinational networks with inputs and outputs paired by name. A
+register or instance that is missing or renamed on either side leaves a
 name without a partner, and the check fails. A pass therefore shows
 that the netlist holds the RTL's registers with the same next-state and
 output functions, which implies sequential equivalence from any common
-start state. A proof that is undecided or runs past ``EQUIV_SECONDS``
-(900 s by default) fails. Each leaf writes one PASS or FAIL line to
-``build/equiv/results.txt``, and the target fails unless all five pass.
-Both sides are read by the same slang front end and coarse Yosys steps,
-so the proof covers the cell mapping, the flip-flop mapping and the
-cell functions, and a misreading of the RTL shared by both sides would
-not be found by it. Such a misreading is left to the gate-level cases,
-which check the netlists against the reference model.
+start state. A flip-flop that drives no named wire (the read register
+of a memory kept in flops) gets a number in place of its name when the
+netlist is written, so it cannot be paired. Such flip-flops stay
+registers on both sides, starting at zero, and ABC's ``dsec`` proves
+the two sequential networks equal with the other cut points still paired
+by name. A proof that is undecided or runs past ``EQUIV_SECONDS`` (900 s
+by default) fails. Each module writes one PASS or FAIL line to
+``build/equiv/results.txt``, or to ``results-<build>-<units>.txt`` for
+blocks, and the target fails unless every module passes. Both sides are
+read by the same slang front end and coarse Yosys steps, so the proof
+covers the cell mapping, the flip-flop mapping and the cell functions,
+and a misreading of the RTL shared by both sides would not be found by
+it. Such a misreading is left to the gate-level cases, which check the
+netlists against the reference model.
 
 6 Formal proofs
 ===============

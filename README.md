@@ -715,6 +715,18 @@ name others. The gate-level testbench is built without coverage
 counters, at `-O1`, with two compile jobs. Neither target is part of
 `make ci`.
 
+With `GL_BLOCKS=1` a unit that is split into blocks runs as its layout
+would hold it, with the parent netlist of `make synth-blocks`, one
+netlist for each block that serves every instance of it, and the lane
+leaf netlists. The block runs of bxm_bconv, bxm_sksc and bxm_ntt are
+the rows marked blocks below and under Reset from X. bxm_ntt with every
+leaf as a netlist has about 1.06 million cell instances, so it ran with
+`GL_LANES=1`. Every block instance then takes its netlist, and only the
+first instance of each leaf within each block netlist does, which gives
+each twiddle table one bxm_mulred netlist and bxm_ntt_compute one
+bxm_ntt_bfly and one bxm_mulred. Each block netlist is also proved equal
+to its RTL (Netlist equivalence below).
+
 bxm_bconv ran with every lane as a netlist. bxm_ntt, bxm_mmul, bxm_sksc
 and bxm_ksw ran with their own netlists and one instance of each lane
 leaf as a netlist (`GL_LANES=1`), and their other lanes kept the leaf's
@@ -762,6 +774,8 @@ every malformed job reports its own status.
 | bxm_ksw, lane 0 as netlist | reduced | 13,426 (21) plus 26,035, with 15 bxm_ksw_lane as RTL | pass, see Reset from X | rotate_n4096_l2: pass, 34,813 cycles | 342 CPU-s, 3.9 min | 2.10 GiB (1.02 GiB) | 6 CPU-s | 717e4fd | `make gl-case GL_UNIT=ksw GL_LANES=1 BUILD=reduced` |
 | bxm_bconv, lane 0 as netlist, lanes in bxm_bconv_slice | reduced | 69,524 (28) plus 25,433, with 7 bxm_bconv_lane as RTL | pass (407ef07) | ctmul_n4096_l2_t257: pass | 496 CPU-s, 6.0 min | largest process 1.9 GB | 27 CPU-s | 407ef07 | `make gl GL_UNIT=bconv GL_LANES=1 BUILD=reduced` |
 | bxm_sksc, one bxm_bconv_lane and its bxm_mulred as netlists, lanes in bxm_sksc_slice | reduced | 85,381 (33) plus 25,433 and 24,292, with 7 bxm_bconv_lane as RTL | pass (407ef07) | ctmul_n4096_l2_t257: pass | 771 CPU-s, 9.5 min | largest process 2.6 GB | 45 CPU-s | 407ef07 | `make gl GL_UNIT=sksc GL_LANES=1 BUILD=reduced` |
+| bxm_bconv, blocks, all 8 slices and 8 lanes as netlists | reduced | 18,386 (28) plus 8 x 6,215 and 8 x 25,433 | pass (f15aa08) | ctmul_n4096_l2_t257: pass, 141,374 cycles | 1,349 CPU-s, 14.2 min | largest process 3.43 GiB | 109 CPU-s | f15aa08 | `make gl GL_UNIT=bconv GL_BLOCKS=1 BUILD=reduced` |
+| bxm_ntt, blocks, every block as netlist, one bxm_ntt_bfly and one bxm_mulred per block netlist | reduced | 25,007 (36) plus 2 x 35,740, 21,706 and 15,470, and 27,383 and 3 x 24,292, with 15 bxm_ntt_bfly and 17 bxm_mulred as RTL | pass (fddd852) | ctmul_n4096_l2_t257: pass, 141,374 cycles | 1,305 CPU-s, 16.6 min | largest process 3.63 GiB | 64 CPU-s | fddd852 | `make gl GL_UNIT=ntt GL_BLOCKS=1 GL_LANES=1 BUILD=reduced` |
 | bxm_cmd | reduced | 66,296 | pass (08dff18) | stream: pass | 401 CPU-s, 5.0 min | 2.7 GiB (1.4 GiB) | 210 CPU-s | 58f09c7 | `make gl-case GL_UNIT=cmd BUILD=reduced` |
 | bxm_auto | reduced | 86,674 (51) | pass (08dff18) | rotate_n4096_l2: pass, 34,813 cycles | 586 CPU-s, 7.3 min | 3.3 GiB (1.8 GiB) | 8 CPU-s | 58f09c7 | `make gl-case GL_UNIT=auto BUILD=reduced` |
 | bxm_dma | reduced | 84,947 (35) | pass (08dff18) | stream: pass | 606 CPU-s, 6.6 min | 3.2 GiB (1.6 GiB) | 258 CPU-s | 58f09c7 | `make gl-case GL_UNIT=dma BUILD=reduced` |
@@ -813,8 +827,9 @@ The reset checks of `make gl-reset` on the present RTL are listed below.
 Each run compiles the top level in Icarus with the unit's netlist and
 its leaf netlists and passes when all 120 control outputs are known on
 each of the 64 cycles after reset. Every unit netlist is that of the
-synthesis step of `make synth`, and the leaf netlists are those of the
-Leaf equivalence table. Compile memory is the peak resident memory of
+synthesis step of `make synth`, or of `make synth-blocks` for the rows
+marked blocks, and the leaf netlists are those of the Netlist
+equivalence tables. Compile memory is the peak resident memory of
 iverilog, and both figures come from `times.txt` of the run folder.
 bxm_ntt with all 36 leaf netlists has about 1.05 million cells, 2.4
 times those of bxm_ksw, so it was not tried within the 6 GiB that one
@@ -834,8 +849,10 @@ multipliers.
 | bxm_mmul | reduced | 15,539 (18) | 16 of 16 bxm_mmul_lane | pass | 73 CPU-s, 3.8 GB | 52 CPU-s | 3ece56d | `make gl-reset GL_UNIT=mmul BUILD=reduced` |
 | bxm_ksw | reduced | 13,426 (21) | 16 of 16 bxm_ksw_lane | pass | 71 CPU-s, 3.9 GB | 62 CPU-s | 3ece56d | `make gl-reset GL_UNIT=ksw BUILD=reduced` |
 | bxm_ntt | reduced | 130,024 (36) | 1 of 16 bxm_ntt_bfly, 1 of 20 bxm_mulred | pass | 48 CPU-s, 1.9 GB | 26 CPU-s | 3ece56d | `make gl-reset GL_UNIT=ntt BUILD=reduced GL_LANES=1` |
+| bxm_bconv, blocks | reduced | 18,386 (28) plus 8 x 6,215 | 8 of 8 bxm_bconv_lane | pass | 51 CPU-s, 2.5 GB | 38 CPU-s | f15aa08 | `make gl-reset GL_UNIT=bconv GL_BLOCKS=1 BUILD=reduced` |
+| bxm_ntt, blocks | reduced | 25,007 (36) plus 2 x 35,740, 21,706 and 15,470 | 1 of 16 bxm_ntt_bfly, 3 of 20 bxm_mulred | pass | 55 CPU-s, 2.3 GB | 29 CPU-s | fddd852 | `make gl-reset GL_UNIT=ntt GL_BLOCKS=1 GL_LANES=1 BUILD=reduced` |
 
-### Leaf equivalence
+### Netlist equivalence
 
 `make gl-equiv` proves each lane leaf netlist of `make synth` equal to
 its RTL with ABC's `cec`, the flip-flops of both sides paired by name
