@@ -29,7 +29,7 @@ test -f "$rtlil" || { verdict FAIL "no RTLIL $rtlil"; exit 1; }
 # RAM macros and the blocks that the module places stay black boxes
 macros=$(ls "$libs"/fakeram*.lib "$libs"/fakeregfile*.lib)
 read_macros=$(for lib in $macros; do echo "read_liberty -lib $lib"; done)
-box_cells=$(for box in $boxes; do echo "$top/t:$box"; done)
+box_cells=$(for box in $boxes; do printf "%s " "$top/t:$box"; done)
 write_boxes=
 read_boxes=
 if [ -n "$boxes" ]; then
