@@ -175,6 +175,11 @@ Figures name the make target that measured them.
        the 6 GiB that one gate-level job may use. The bxm_spad netlist
        cannot run the 200-job stream, because its scratchpad bit flips
        reach into the RTL bank wrappers, so it runs the multiply only.
+       With their block netlists (``GL_BLOCKS=1``), bxm_bconv and
+       bxm_sksc pass the reset check and ``ctmul_n4096_l2_t257`` with
+       every block and leaf as a netlist, and bxm_ntt passes both with
+       every block and one instance of each leaf in each block netlist
+       (``GL_LANES=1``).
    * - Block split of bxm_cmd, bxm_dma and bxm_auto not yet laid out
      - ``make synth-blocks BUILD=reduced`` puts every block and parent of
        the three units under 40,000 standard cells (largest: the bxm_cmd
@@ -196,3 +201,25 @@ Figures name the make target that measured them.
        run of the bxm_ntt parent times the whole path. Registering the
        controls would move every table read by a cycle. No layout of the
        split has been run.
+   * - Equivalence proof of the bxm_ntt parent netlist fails on two names
+     - ``make gl-equiv EQUIV_UNIT=ntt BUILD=reduced`` proves the three
+       block netlists of bxm_ntt but fails on the parent. Each entry of
+       ``ctx_logn_reg`` holds bits equal to the same entry of
+       ``ctx_logn_code_reg``, and synthesis merges each such pair into one
+       flip-flop. For entry 1 the flow's netlist names the two merged
+       flip-flops after ``ctx_logn_code_reg`` and the RTL side after
+       ``ctx_logn_reg``, so two cut points have no partner and ``dsec``
+       stops before it starts. Every other register of the parent pairs
+       up. The proof has to pair such merged registers by function, or
+       keep them as registers as it does for unnamed ones, before it can
+       decide the parent. The parent netlist passes its reset check and
+       ``ctmul_n4096_l2_t257`` at gate level
+       (``make gl GL_UNIT=ntt GL_BLOCKS=1 GL_LANES=1 BUILD=reduced``).
+   * - Gate-level record of leaf instances holds one netlist only
+     - With ``GL_BLOCKS=1``, ``lanes.txt`` of the run folder, and the
+       count that ``gl-prep`` prints from it, list the leaf instances of
+       the last block netlist only, because each netlist is read by its
+       own awk run, which opens the file anew. The netlist that is built
+       is not affected. In the bxm_ntt run it listed 1 of 2 bxm_mulred of
+       bxm_ntt_table, and ``netlist.v`` holds the netlists of one
+       bxm_ntt_bfly and one bxm_mulred of bxm_ntt_compute as well.

@@ -1815,9 +1815,10 @@ cells take their functions from the platform's Liberty files. Fill, tap
 and decap cells, which only a placed netlist holds, are deleted.
 
 The flow names every flip-flop after the register bit that it drives,
-and the RTL side repeats that step. Because Yosys picks names and merges
-equal registers in the order in which a process first met each name, the
-RTL side must not read the RTL itself. On both sides each flip-flop, RAM
+and the RTL side repeats that step. Which name survives when two equal
+registers are merged depends on the state of the Yosys process, so the
+RTL side is read by the flow's steps in a process of its own rather than
+by the proof's own Yosys run. On both sides each flip-flop, RAM
 macro and placed block is then cut into inputs and outputs that carry
 its instance name and port, and ABC's ``cec`` compares the two
 combinational networks with inputs and outputs paired by name. A

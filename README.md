@@ -719,7 +719,8 @@ With `GL_BLOCKS=1` a unit that is split into blocks runs as its layout
 would hold it, with the parent netlist of `make synth-blocks`, one
 netlist for each block that serves every instance of it, and the lane
 leaf netlists. The block runs of bxm_bconv, bxm_sksc and bxm_ntt are
-the rows marked blocks below and under Reset from X. bxm_ntt with every
+the rows marked blocks below and under Reset from X, and bxm_bconv and
+bxm_sksc ran with every block and leaf as a netlist. bxm_ntt with every
 leaf as a netlist has about 1.06 million cell instances, so it ran with
 `GL_LANES=1`. Every block instance then takes its netlist, and only the
 first instance of each leaf within each block netlist does, which gives
@@ -775,6 +776,7 @@ every malformed job reports its own status.
 | bxm_bconv, lane 0 as netlist, lanes in bxm_bconv_slice | reduced | 69,524 (28) plus 25,433, with 7 bxm_bconv_lane as RTL | pass (407ef07) | ctmul_n4096_l2_t257: pass | 496 CPU-s, 6.0 min | largest process 1.9 GB | 27 CPU-s | 407ef07 | `make gl GL_UNIT=bconv GL_LANES=1 BUILD=reduced` |
 | bxm_sksc, one bxm_bconv_lane and its bxm_mulred as netlists, lanes in bxm_sksc_slice | reduced | 85,381 (33) plus 25,433 and 24,292, with 7 bxm_bconv_lane as RTL | pass (407ef07) | ctmul_n4096_l2_t257: pass | 771 CPU-s, 9.5 min | largest process 2.6 GB | 45 CPU-s | 407ef07 | `make gl GL_UNIT=sksc GL_LANES=1 BUILD=reduced` |
 | bxm_bconv, blocks, all 8 slices and 8 lanes as netlists | reduced | 18,386 (28) plus 8 x 6,215 and 8 x 25,433 | pass (f15aa08) | ctmul_n4096_l2_t257: pass, 141,374 cycles | 1,349 CPU-s, 14.2 min | largest process 3.43 GiB | 109 CPU-s | f15aa08 | `make gl GL_UNIT=bconv GL_BLOCKS=1 BUILD=reduced` |
+| bxm_sksc, blocks, all 8 slices, bxm_sksc_const, 8 lanes and the fold bxm_mulred as netlists | reduced | 11,379 (33) plus 30,913, 8 x 5,604, 8 x 25,433 and 24,292 | pass (0d9757f) | ctmul_n4096_l2_t257: pass, 141,374 cycles | 1,584 CPU-s, 17.1 min | largest process 4.16 GiB | 104 CPU-s | 0d9757f | `make gl GL_UNIT=sksc GL_BLOCKS=1 BUILD=reduced` |
 | bxm_ntt, blocks, every block as netlist, one bxm_ntt_bfly and one bxm_mulred per block netlist | reduced | 25,007 (36) plus 2 x 35,740, 21,706 and 15,470, and 27,383 and 3 x 24,292, with 15 bxm_ntt_bfly and 17 bxm_mulred as RTL | pass (fddd852) | ctmul_n4096_l2_t257: pass, 141,374 cycles | 1,305 CPU-s, 16.6 min | largest process 3.63 GiB | 64 CPU-s | fddd852 | `make gl GL_UNIT=ntt GL_BLOCKS=1 GL_LANES=1 BUILD=reduced` |
 | bxm_cmd | reduced | 66,296 | pass (08dff18) | stream: pass | 401 CPU-s, 5.0 min | 2.7 GiB (1.4 GiB) | 210 CPU-s | 58f09c7 | `make gl-case GL_UNIT=cmd BUILD=reduced` |
 | bxm_auto | reduced | 86,674 (51) | pass (08dff18) | rotate_n4096_l2: pass, 34,813 cycles | 586 CPU-s, 7.3 min | 3.3 GiB (1.8 GiB) | 8 CPU-s | 58f09c7 | `make gl-case GL_UNIT=auto BUILD=reduced` |
@@ -850,15 +852,21 @@ multipliers.
 | bxm_ksw | reduced | 13,426 (21) | 16 of 16 bxm_ksw_lane | pass | 71 CPU-s, 3.9 GB | 62 CPU-s | 3ece56d | `make gl-reset GL_UNIT=ksw BUILD=reduced` |
 | bxm_ntt | reduced | 130,024 (36) | 1 of 16 bxm_ntt_bfly, 1 of 20 bxm_mulred | pass | 48 CPU-s, 1.9 GB | 26 CPU-s | 3ece56d | `make gl-reset GL_UNIT=ntt BUILD=reduced GL_LANES=1` |
 | bxm_bconv, blocks | reduced | 18,386 (28) plus 8 x 6,215 | 8 of 8 bxm_bconv_lane | pass | 51 CPU-s, 2.5 GB | 38 CPU-s | f15aa08 | `make gl-reset GL_UNIT=bconv GL_BLOCKS=1 BUILD=reduced` |
+| bxm_sksc, blocks | reduced | 11,379 (33) plus 30,913 and 8 x 5,604 | 8 of 8 bxm_bconv_lane, 1 of 1 bxm_mulred | pass | 64 CPU-s, 3.0 GB | 43 CPU-s | 0d9757f | `make gl-reset GL_UNIT=sksc GL_BLOCKS=1 BUILD=reduced` |
 | bxm_ntt, blocks | reduced | 25,007 (36) plus 2 x 35,740, 21,706 and 15,470 | 1 of 16 bxm_ntt_bfly, 3 of 20 bxm_mulred | pass | 55 CPU-s, 2.3 GB | 29 CPU-s | fddd852 | `make gl-reset GL_UNIT=ntt GL_BLOCKS=1 GL_LANES=1 BUILD=reduced` |
 
 ### Netlist equivalence
 
 `make gl-equiv` proves each lane leaf netlist of `make synth` equal to
 its RTL with ABC's `cec`, the flip-flops of both sides paired by name
-(doc/verification.rst, section 5.7). Each leaf writes a PASS or FAIL
-line to `build/equiv/results.txt`, and the target fails on any FAIL.
-The leaves and their netlists are listed below.
+(doc/verification.rst, section 5.7). `make gl-equiv EQUIV_UNIT=<units>
+BUILD=reduced` proves the block and parent netlists of
+`make synth-blocks` in the same way, each at the parameters that its
+synthesis run recorded and with the blocks and RAM macros that it
+places as black boxes on both sides. Each netlist writes a PASS or FAIL
+line to `build/equiv/results.txt` (`results-<build>-<units>.txt` for
+blocks), and the target fails on any FAIL. The leaves and their
+netlists are listed below.
 
 | Leaf | Standard cells | Flip-flops | Result | cec time | Commit | Measured by |
 |---|---|---|---|---|---|---|
@@ -877,6 +885,45 @@ XNOR2 cell changed to XOR2 fails the same check as not equivalent.
 itself, aborted in its min-register retiming on bxm_ntt_bfly and, with
 retiming off, was still undecided after 900 s, so the target cuts the
 registers and compares combinational logic instead.
+
+The three leaves that the split units place were proved again after the
+RTL side moved to the flow's own first step, on netlists of
+`make synth SYN_UNITS="bconv_lane mulred ntt_bfly" BUILD=reduced` at
+commit d2a99a6. bxm_bconv_lane, bxm_mulred and bxm_ntt_bfly passed in
+31.6, 32.9 and 32.3 s of `cec` time with the cell and flip-flop counts
+above (`make gl-equiv EQUIV_LEAVES="bconv_lane mulred ntt_bfly"`, commit
+0d9757f).
+
+The block and parent netlists of bxm_bconv, bxm_sksc and bxm_ntt at the
+reduced size are listed below. Each was made by
+`make synth-blocks UNIT=<unit> BUILD=reduced` on commit d2a99a6, whose
+RTL is unchanged at the commit of the proof. The black boxes are the
+blocks and lane leaves that the netlist places, and the time is that of
+the `cec` or `dsec` step alone.
+
+| Netlist | Parameters | Standard cells | Flip-flops | Black boxes | Result | Proof time | Commit | Measured by |
+|---|---|---|---|---|---|---|---|---|
+| bxm_bconv_slice | MW=36 | 6,215 | 1,152 | 1 bxm_bconv_lane | pass | 1.4 s | fddd852 | `make gl-equiv EQUIV_UNIT=bconv BUILD=reduced` |
+| bxm_bconv (parent) | LANES=16, MAC_LANES=8, LMAX=2 | 18,386 | 3,474 | 8 bxm_bconv_slice, 28 RAM macros | pass | 8.0 s | fddd852 | same run |
+| bxm_sksc_slice | MW=36 | 5,604 | 872 | 1 bxm_bconv_lane | pass | 1.5 s | 0d9757f | `make gl-equiv EQUIV_UNIT="sksc ntt" BUILD=reduced` |
+| bxm_sksc_const | LMAX=2, MW=36 | 30,913 | 5,805 | 1 bxm_mulred | pass with `dsec`, 4 flip-flops kept as registers | 2.6 s | 0d9757f | same run |
+| bxm_sksc (parent) | LANES=16, MAC_LANES=8, LMAX=2 | 11,379 | 945 | 1 bxm_sksc_const, 8 bxm_sksc_slice, 33 RAM macros | pass | 4.3 s | 0d9757f | same run |
+| bxm_ntt_table | LANES=16 | 35,740 | 5,004 | 2 bxm_mulred | pass | 28.8 s | 0d9757f | same run |
+| bxm_ntt_compute | LANES=16, BW=4 | 21,706 | 318 | 16 bxm_ntt_bfly, 16 bxm_mulred | pass | 9.0 s | 0d9757f | same run |
+| bxm_ntt_port | LANES=16, BW=4 | 15,470 | 155 | none | pass | 21.1 s | 0d9757f | same run |
+| bxm_ntt (parent) | LANES=16, LOGN_MAX=12 | 25,007 | 1,414 | 2 bxm_ntt_table, bxm_ntt_compute, bxm_ntt_port, 36 RAM macros | fail, 2 merged flip-flops named differently | - | 0d9757f | same run |
+
+bxm_sksc_const keeps the inverse table `hqinv_reg` in flops, and its
+read register drives no named wire, so its 4 flip-flops are numbered in
+the netlist and stay registers in the proof, which `dsec` then decides
+with every other cut point paired by name. The bxm_ntt parent fails
+because two flip-flops that synthesis merged from equal bits of
+`ctx_logn_reg` and `ctx_logn_code_reg` carry one name in the netlist and
+the other on the RTL side (doc/known_issues.rst). The blocks of bxm_cmd,
+bxm_dma, bxm_auto and bxm_spad have not been proved. The six proofs of
+bxm_sksc and bxm_ntt took 4.6 minutes together, with the flow's first
+step and both Yosys runs of each, and their largest process held
+0.5 GB.
 
 ## Documents
 
