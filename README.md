@@ -903,7 +903,7 @@ the `cec` or `dsec` step alone.
 
 | Netlist | Parameters | Standard cells | Flip-flops | Black boxes | Result | Proof time | Commit | Measured by |
 |---|---|---|---|---|---|---|---|---|
-| bxm_bconv_slice | MW=36 | 6,215 | 1,152 | 1 bxm_bconv_lane | pass | 1.4 s | fddd852 | `make gl-equiv EQUIV_UNIT=bconv BUILD=reduced` |
+| bxm_bconv_slice | MW=36 | 6,215 | 1,152 | 1 bxm_bconv_lane | pass | 1.4 s | fddd852 | `make gl-equiv EQUIV_UNIT="bconv sksc ntt" BUILD=reduced` |
 | bxm_bconv (parent) | LANES=16, MAC_LANES=8, LMAX=2 | 18,386 | 3,474 | 8 bxm_bconv_slice, 28 RAM macros | pass | 8.0 s | fddd852 | same run |
 | bxm_sksc_slice | MW=36 | 5,604 | 872 | 1 bxm_bconv_lane | pass | 1.5 s | 0d9757f | `make gl-equiv EQUIV_UNIT="sksc ntt" BUILD=reduced` |
 | bxm_sksc_const | LMAX=2, MW=36 | 30,913 | 5,805 | 1 bxm_mulred | pass with `dsec`, 4 flip-flops kept as registers | 2.6 s | 0d9757f | same run |
