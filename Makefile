@@ -387,29 +387,53 @@ synth-all:
 	@$(MAKE) --no-print-directory BUILD=large synth
 
 # ----------------------------------------------------------------------------
-# Equivalence: make gl-equiv, each lane leaf netlist against its RTL
+# Equivalence: make gl-equiv, each lane leaf or block netlist against its RTL
 # ----------------------------------------------------------------------------
-# syn/equiv.sh proves one leaf with cec and writes its PASS or FAIL line.
-# The netlists come from make synth, or from EQUIV_NETLISTS, a folder of
-# bxm_<leaf>.v files. EQUIV_WRAP goes in front of each proof, for a job
-# queue or a memory cap.
+# syn/equiv.sh proves one module with cec and writes its PASS or FAIL line.
+# By default it proves the lane leaves of make synth. EQUIV_UNIT=<units>
+# proves instead the blocks and the parent of each unit from
+# make synth-blocks at BUILD, each at the parameters in its run's params.txt
+# and with the blocks it places as black boxes. The flow's first synthesis
+# step reads the RTL for each proof, as it did for the netlist, in a run
+# folder of its own. EQUIV_NETLISTS names a folder of bxm_<module>.v files
+# in place of the netlists. EQUIV_WRAP goes in front of each proof, for a
+# job queue or a memory cap.
 .PHONY: gl-equiv
 
+EQUIV_UNIT     ?=
 EQUIV_LEAVES   ?= $(SYN_LEAVES)
 EQUIV_NETLISTS ?=
 EQUIV_SECONDS  ?= 900
 EQUIV_WRAP     ?=
 EQUIV_OUT      := $(CURDIR)/build/equiv
-EQUIV_NET       = $(if $(EQUIV_NETLISTS),$(EQUIV_NETLISTS)/bxm_$(1).v,$(call SYN_NET,$(1)))
+EQUIV_NAMES     = $(if $(EQUIV_UNIT),$(foreach unit,$(EQUIV_UNIT),$\
+                    $(filter-out $(SYN_LEAVES),$(call BLOCK_TREE,$(unit))) $(unit)),$(EQUIV_LEAVES))
+EQUIV_RESULTS   = $(EQUIV_OUT)/results$(if $(EQUIV_UNIT),-$(BUILD)-$(subst $(eval) ,+,$(strip $(EQUIV_UNIT)))).txt
+EQUIV_NET       = $(if $(EQUIV_NETLISTS),$(EQUIV_NETLISTS)/bxm_$(1).v,$\
+                    $(if $(EQUIV_UNIT),$(call BLOCK_NET,$(1)),$(call SYN_NET,$(1))))
+
+# Name, netlist, folder, flow run name, parameter file and black boxes of
+# one proof. A leaf is read as make synth reads it, and a block or parent as
+# make synth-blocks does.
+EQUIV_RUN       = $(1):$(call EQUIV_NET,$(1)):$(EQUIV_OUT)/$(if $(EQUIV_UNIT),$(BUILD)_)$(1):$\
+                  bxm_$(if $(EQUIV_UNIT),$(BUILD)_)$(1):$(if $(EQUIV_UNIT),$(BLOCK_OUT)/$(BUILD)_$(1)/params.txt):$\
+                  $(subst $(eval) ,+,$(addprefix bxm_,$(call BLOCK_LIST,$(1))))
+EQUIV_READ      = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+                  WORK_HOME=$$3/flow BUILD=$(BUILD) UNIT=$$1 $\
+                  $(if $(EQUIV_UNIT),LAYOUT=1 VERILOG_TOP_PARAMS="$$(cat $$5)",LEAVES="$(SYN_LEAVES)") \
+                  $$3/flow/results/asap7/$$4/base/1_1_yosys_canonicalize.rtlil
 
 gl-equiv:
 	@mkdir -p $(EQUIV_OUT)
-	@for pair in $(foreach leaf,$(EQUIV_LEAVES),$(leaf):$(call EQUIV_NET,$(leaf))); do \
-	  leaf=$${pair%%:*}; rm -f $(EQUIV_OUT)/$$leaf/result.txt; \
-	  $(EQUIV_WRAP) syn/equiv.sh $$leaf $${pair#*:} $(EQUIV_OUT)/$$leaf $(EQUIV_SECONDS) > /dev/null; \
-	  cat $(EQUIV_OUT)/$$leaf/result.txt 2> /dev/null || echo "FAIL equiv $$leaf no result"; \
-	done | tee $(EQUIV_OUT)/results.txt
-	@test $$(grep -c "^PASS" $(EQUIV_OUT)/results.txt) -eq $(words $(EQUIV_LEAVES))
+	@for run in $(foreach name,$(EQUIV_NAMES),$(call EQUIV_RUN,$(name))); do \
+	  IFS=:; set -- $$run; IFS=' '; rm -rf $$3/result.txt $$3/flow; mkdir -p $$3; \
+	  if [ -n "$$5" ] && [ ! -f "$$5" ]; then echo "FAIL equiv $$1 no parameter file $$5"; continue; fi; \
+	  $(EQUIV_READ) > $$3/read.log 2>&1 || { echo "FAIL equiv $$1 RTL not read, see $$3/read.log"; continue; }; \
+	  $(EQUIV_WRAP) syn/equiv.sh $$1 $$3/flow/results/asap7/$$4/base/1_1_yosys_canonicalize.rtlil $$2 $$3 \
+	    $(EQUIV_SECONDS) "$$(echo $$6 | tr + ' ')" > /dev/null; \
+	  cat $$3/result.txt 2> /dev/null || echo "FAIL equiv $$1 no result"; \
+	done | tee $(EQUIV_RESULTS)
+	@test $$(grep -c "^PASS" $(EQUIV_RESULTS)) -eq $(words $(EQUIV_NAMES))
 
 # ----------------------------------------------------------------------------
 # Gate level: make gl GL_UNIT=<unit>, the unit's netlist in the top level
@@ -514,8 +538,8 @@ GL_SUBST     = awk -v params="$(2)" -v leaves="$(GL_LEAF_MODULES)" -v blocks="$(
     count = split(blocks, name, " "); for (i = 1; i <= count; i++) { leaf[name[i]] = 1; block[name[i]] = 1 }; \
     count = split(declared, name, " "); for (i = 1; i <= count; i++) known[name[i]] = 1 } \
   function netlist(instance) { gate = (type in block) || lanes == "" || taken[type] < lanes; taken[type] += gate; \
-    print unit, instance, type, (gate ? "netlist" : "rtl") > record; \
-    if (type in block) print type, instance, given > found; return gate } \
+    print unit, instance, type, (gate ? "netlist" : "rtl") >> record; \
+    if (type in block) print type, instance, given >> found; return gate } \
   skip && /^ *\) / { if (netlist($$2)) { sub(/^ *\) /, "  " type "_gl "); print } \
     else { print "  " type " \#("; for (i = 1; i <= kept; i++) print value[i] (i < kept ? "," : ""); print }; \
     skip = 0; next } \

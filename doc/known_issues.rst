@@ -200,7 +200,11 @@ Figures name the make target that measured them.
        bxm_dma pass the stream, bxm_auto passes ``rotate_n4096_l2`` and
        bxm_spad passes ``ctmul_n4096_l2_t257``, and all four pass the
        reset check (``make gl GL_UNIT=<unit> GL_BLOCKS=1 BUILD=reduced``).
-       bxm_bconv, bxm_sksc and bxm_ntt have not been run in that form.
+       With their block netlists (``GL_BLOCKS=1``), bxm_bconv and
+       bxm_sksc pass the reset check and ``ctmul_n4096_l2_t257`` with
+       every block and leaf as a netlist, and bxm_ntt passes both with
+       every block and one instance of each leaf in each block netlist
+       (``GL_LANES=1``).
    * - Block split of bxm_cmd, bxm_dma and bxm_auto not yet laid out
      - ``make synth-blocks BUILD=reduced`` puts every block and parent of
        the three units under 40,000 standard cells (largest: the bxm_cmd
@@ -234,3 +238,17 @@ Figures name the make target that measured them.
        budgets its side of these paths with the port delays of
        syn/bxm.sdc, and only the run of the bxm_ntt parent times them
        whole. No layout of the split has been run.
+   * - Equivalence proof of the bxm_ntt parent netlist fails on two names
+     - ``make gl-equiv EQUIV_UNIT=ntt BUILD=reduced`` proves the three
+       block netlists of bxm_ntt but fails on the parent. Each entry of
+       ``ctx_logn_reg`` holds bits equal to the same entry of
+       ``ctx_logn_code_reg``, and synthesis merges each such pair into one
+       flip-flop. For entry 1 the flow's netlist names the two merged
+       flip-flops after ``ctx_logn_code_reg`` and the RTL side after
+       ``ctx_logn_reg``, so two cut points have no partner and ``dsec``
+       stops before it starts. Every other register of the parent pairs
+       up. The proof has to pair such merged registers by function, or
+       keep them as registers as it does for unnamed ones, before it can
+       decide the parent. The parent netlist passes its reset check and
+       ``ctmul_n4096_l2_t257`` at gate level
+       (``make gl GL_UNIT=ntt GL_BLOCKS=1 GL_LANES=1 BUILD=reduced``).
