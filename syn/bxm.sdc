@@ -46,4 +46,6 @@ set_output_delay -min $out_min -clock $port_clock [all_outputs]
 # Before placement only data pins are timed. The synchronous reset is not yet
 # buffered, so its fanout of many thousand flops would swamp every report.
 # It is timed again after placement, once the reset tree exists.
-set_false_path -from [get_ports rst]
+if {[llength [get_ports -quiet rst]] > 0} {
+  set_false_path -from [get_ports rst]
+}
