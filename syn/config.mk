@@ -174,7 +174,8 @@ endif
 # included) from the strap layer above its supply pins. Its top strap
 # layer, which also holds the run's supply pins, is M5 for a block, M6 for
 # a block that places blocks, and one layer above its blocks' pins for a
-# parent. A block routes no signal above that layer.
+# parent. A block routes no signal above that layer. A block with more
+# pins than its die edges hold at that utilization gets a larger die.
 PLACES_NESTED = $(strip $(foreach block,$(LEAVES),$(LAYOUT_BLOCKS_$(block))))
 ifeq ($(LAYOUT),1)
 ifneq ($(filter $(UNIT),$(LAYOUT_LEAVES)),)
@@ -186,6 +187,7 @@ export PDN_TCL            = $(SYN_DIR)/pdn.tcl
 export PDN_TOP_LAYER      = $(if $(LEAVES),M6,M5)
 export MAX_ROUTING_LAYER  = $(PDN_TOP_LAYER)
 export CORE_UTILIZATION   = 35
+export PRE_FLOORPLAN_TCL  = $(SYN_DIR)/block_floorplan.tcl
 else ifneq ($(LEAVES),)
 export PDN_TCL            = $(SYN_DIR)/pdn.tcl
 export PDN_TOP_LAYER      = $(if $(PLACES_NESTED),M7,M6)
