@@ -19,8 +19,11 @@ foreach inst [$block getInsts] {
 }
 
 # Side of a square die that holds them
-set pitch_h [expr {double([[$tech findLayer $::env(IO_PLACER_H)] getPitch]) / $dbu}]
-set pitch_v [expr {double([[$tech findLayer $::env(IO_PLACER_V)] getPitch]) / $dbu}]
+# The floorplan step drops IO_PLACER_H and IO_PLACER_V, so config.mk passes
+# them again in BLOCK_PIN_LAYERS.
+lassign $::env(BLOCK_PIN_LAYERS) layer_h layer_v
+set pitch_h [expr {double([[$tech findLayer $layer_h] getPitch]) / $dbu}]
+set pitch_v [expr {double([[$tech findLayer $layer_v] getPitch]) / $dbu}]
 set slots   [expr {1.25 * $pins + 64}]
 set side    [expr {$slots / (1.0 / (2 * $pitch_h) + 1.0 / (2 * $pitch_v)) / 2}]
 set core    [expr {$side - 2 * [lindex $::env(CORE_MARGIN) 0]}]

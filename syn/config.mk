@@ -188,6 +188,7 @@ export PDN_TOP_LAYER      = $(if $(LEAVES),M6,M5)
 export MAX_ROUTING_LAYER  = $(PDN_TOP_LAYER)
 export CORE_UTILIZATION   = 35
 export PRE_FLOORPLAN_TCL  = $(SYN_DIR)/block_floorplan.tcl
+export BLOCK_PIN_LAYERS   = $(IO_PLACER_H) $(IO_PLACER_V)
 else ifneq ($(LEAVES),)
 export PDN_TCL            = $(SYN_DIR)/pdn.tcl
 export PDN_TOP_LAYER      = $(if $(PLACES_NESTED),M7,M6)
