@@ -446,6 +446,14 @@ the run stops if two instances differ, because one macro serves every
 instance. A layout run of a submodule that no list names also stops,
 so that nothing is laid out at its RTL defaults.
 
+A block is floorplanned at CORE_UTILIZATION 35 unless its ports need
+longer edges. The pin placer keeps two tracks between pins on M4 and
+M5, so a block with many ports and few cells can have more pins than
+its edges hold (PPL-0024). syn/block_floorplan.tcl runs before the
+floorplan of every block other than a leaf and lowers the utilization
+until the die edges have 1.25 pin slots per port, which is about the
+share with which bxm_cmd_fetch routed (1,352 pins on 1,684 slots).
+
 The power grids are nested as listed below. A block keeps its signals
 at or below its top strap layer, so the parent's straps above it reach
 its supply pins. Each macro is joined from the strap layer just above
@@ -479,7 +487,7 @@ and fails on a missing report, a failed step or more than BLOCK_CELLS
 ### Runs
 
 The runs are listed below. Each was started with `make pnr` under a
-memory limit of 9 to 12 GiB with NUM_CORES=5 (the first three rows) or
+memory limit of 8 to 12 GiB with NUM_CORES=5 (the first three rows) or
 NUM_CORES=4 (the rest, two runs at a time), on a machine shared with
 other synthesis and simulation jobs, so the wall times are long for the
 cell counts. Cells are the standard cells of the final netlist without fill
@@ -504,6 +512,12 @@ and tap cells, and slack is in picoseconds.
 | bxm_mmul | reduced | 15,573 after synthesis | | | | | | | | | | | stopped in global placement, the same 4 um channels between lane macros | da7227b | `make pnr UNIT=mmul BUILD=reduced` |
 | bxm_mmul | reduced | 15,573 after synthesis | | | | | | | | 12,534 | 21.9 min | 2.6 GB | failed in clock tree synthesis, hold repair reached its buffer limit at -1,378 ps (RSZ-0060) | 9bdb5e5 | `make pnr UNIT=mmul BUILD=reduced` |
 | bxm_ksw | reduced | 13,463 after synthesis | | | | | | | | 12,926 | 30.4 min | 2.7 GB | failed in clock tree synthesis, hold repair reached its buffer limit at -1,570 ps (RSZ-0060) | 9bdb5e5 | `make pnr UNIT=ksw BUILD=reduced` |
+| bxm_cmd_reject (block of bxm_cmd) | reduced | 3,113 | 1,242 | 37.5% | +1,272.6 | +10.8 | +1,500.0 | +25.8 | 0 | 217 | 10.6 min | 2.2 GB | pass | d2a99a6 | `make pnr UNIT=cmd_reject BUILD=reduced` |
+| bxm_cmd_fetch (block of bxm_cmd) | reduced | 5,967 | 1,760 | 45.6% | +789.9 | +13.2 | +1,434.7 | +28.1 | 0 | 977 | 21.8 min | 3.5 GB | pass | d2a99a6 | `make pnr UNIT=cmd_fetch BUILD=reduced` |
+| bxm_cmd_ctl (block of bxm_cmd) | reduced | 4,238 after synthesis | 1,551 | | | | | | | | 2.4 min | 0.3 GB | failed in pin placement, 2,634 pins on 1,580 slots (PPL-0024) | d2a99a6 | `make pnr UNIT=cmd_ctl BUILD=reduced` |
+| bxm_cmd_ctl (block of bxm_cmd) | reduced | 4,238 after synthesis | | | | | | | | | | | failed in floorplan, syn/block_floorplan.tcl read IO_PLACER_H, which that step does not keep | 6f8796f | `make pnr UNIT=cmd_ctl BUILD=reduced` |
+| bxm_cmd_ctl (block of bxm_cmd) | reduced | 6,630 | 6,495 | 11.0% | +900.4 | +10.3 | +1,308.4 | +19.7 | 0 | 55 | 28.0 min | 4.9 GB | pass | 46b2d5a | `make pnr UNIT=cmd_ctl BUILD=reduced` |
+| bxm_cmd_dispatch (block of bxm_cmd) | reduced | 7,668 | 2,280 | 42.3% | +957.8 | +10.4 | +1,431.3 | +20.4 | 0 | 774 | 25.3 min | 4.3 GB | pass | 46b2d5a | `make pnr UNIT=cmd_dispatch BUILD=reduced` |
 
 The first bxm_check run, the first runs of bxm_ksw_lane and
 bxm_bconv_lane and the first block-grid run of bxm_mmul_lane were ended
@@ -544,9 +558,29 @@ latencies were measured on the placed bxm_mmul by a separate clock
 tree synthesis outside `make pnr`, with clock net repair and a buffer
 every 60 um, whose worst hold slack was -1,346 ps. The port delays
 of a parent have to be budgeted against its clock insertion, or the
-tree made shorter, before bxm_mmul and bxm_ksw can close. bxm_ntt_bfly,
-bxm_bconv_lane, bxm_mulred on the block grid, bxm_regs and every block
-of the split units have not been laid out.
+tree made shorter, before bxm_mmul and bxm_ksw can close.
+
+The blocks of bxm_cmd were laid out next at the reduced size, smallest
+first, each on syn/pdn.tcl with its top straps and supply pins on M5.
+bxm_cmd_reject, bxm_cmd_fetch, bxm_cmd_ctl and bxm_cmd_dispatch passed,
+and each run wrote the LEF abstract and the WC and BC Liberty models
+that the bxm_cmd parent needs. In every one of those abstracts the
+supply pins are on M5 and the metal obstructions on M1 to M5 only, and
+no routed DEF has a signal wire above M5. The first run of
+bxm_cmd_ctl, whose 4,238 cells after synthesis have 2,634 ports,
+stopped in pin placement on a 39 um die (PPL-0024), so
+syn/block_floorplan.tcl was added (Hierarchical layout above). Its
+first version read the pin layers from IO_PLACER_H and IO_PLACER_V,
+which the floorplan step does not keep, and that run stopped in the
+floorplan. syn/config.mk now passes them in BLOCK_PIN_LAYERS.
+bxm_cmd_ctl then passed on an 81 um die, started at 7.9% utilization
+and finished at 11.0%. The flow puts a buffer on every port, and those
+port buffers make up most of the cells that its layout adds.
+bxm_cmd_dispatch (1,385 ports) kept the 35% utilization.
+
+bxm_ntt_bfly, bxm_bconv_lane, bxm_mulred on the block grid, bxm_regs,
+the blocks bxm_cmd_prog and bxm_cmd_sb, every block of the other split
+units and every parent have not been laid out.
 
 Most hold buffers sit on input registers. The 50 ps minimum input delay
 is measured from the clock at the port, while the capturing flops see
@@ -593,10 +627,10 @@ block's count is that of one instance. Every row was measured by
 | bxm_cmd | bxm_cmd (parent) | 1 | 32,249 | 0 | not run |
 | bxm_cmd | bxm_cmd_sb | 1 | 19,186 | 0 | not run |
 | bxm_cmd | bxm_cmd_prog | 1 | 9,198 | 0 | not run |
-| bxm_cmd | bxm_cmd_dispatch | 1 | 5,788 | 0 | not run |
-| bxm_cmd | bxm_cmd_ctl | 1 | 4,658 | 0 | not run |
-| bxm_cmd | bxm_cmd_fetch | 1 | 3,893 | 0 | not run |
-| bxm_cmd | bxm_cmd_reject | 1 | 2,857 | 0 | not run |
+| bxm_cmd | bxm_cmd_dispatch | 1 | 5,788 | 0 | passed |
+| bxm_cmd | bxm_cmd_ctl | 1 | 4,658 | 0 | passed |
+| bxm_cmd | bxm_cmd_fetch | 1 | 3,893 | 0 | passed |
+| bxm_cmd | bxm_cmd_reject | 1 | 2,857 | 0 | passed |
 | bxm_dma | bxm_dma (parent) | 1 | 25,117 | 12 | not run |
 | bxm_dma | bxm_dma_ingest | 1 | 27,789 | 0 | not run |
 | bxm_dma | bxm_dma_wr | 1 | 18,055 | 3 | not run |
