@@ -59,7 +59,7 @@ Figures name the make target that measured them.
        147,413,303 residue tuples of three primes below 2^10 takes
        about 18 minutes and runs only with ``make sksc_full``.
    * - Layout sign-off incomplete
-     - ``make pnr`` has laid out eight blocks to sign-off, each with every
+     - ``make pnr`` has laid out nine blocks to sign-off, each with every
        net routed, no DRC violation and no negative setup or hold slack
        at either corner: bxm_mulred, bxm_mmul_lane and bxm_ksw_lane at
        full size (worst setup +392.4, +407.6 and +391.0 ps at the slow
@@ -84,11 +84,12 @@ Figures name the make target that measured them.
        block grid, bxm_mulred only on the flat grid, and bxm_regs (34,407
        cells, small build) was not started. bxm_cmd, bxm_dma, bxm_auto,
        bxm_spad, bxm_bconv, bxm_sksc and bxm_ntt are split into blocks of
-       fewer than 40,000 cells each. Four blocks of bxm_cmd pass at the
+       fewer than 40,000 cells each. Five blocks of bxm_cmd pass at the
        reduced size with their abstracts written: bxm_cmd_reject,
-       bxm_cmd_fetch, bxm_cmd_ctl and bxm_cmd_dispatch (worst setup
-       +789.9 ps at the slow corner, worst hold +10.3 ps over both
-       corners, ``make pnr UNIT=<block> BUILD=reduced``). bxm_cmd_ctl
+       bxm_cmd_fetch, bxm_cmd_ctl, bxm_cmd_dispatch and bxm_cmd_prog
+       (worst setup +668.9 ps at the slow corner, worst hold +10.3 ps
+       over both corners, ``make pnr UNIT=<block> BUILD=reduced``).
+       bxm_cmd_ctl
        has 2,634 ports and is laid out on a die sized for its pins, at
        7.9% utilization. The other blocks and every parent have not been
        laid out. Cell counts are from the synthesis step of

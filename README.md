@@ -518,6 +518,7 @@ and tap cells, and slack is in picoseconds.
 | bxm_cmd_ctl (block of bxm_cmd) | reduced | 4,238 after synthesis | | | | | | | | | | | failed in floorplan, syn/block_floorplan.tcl read IO_PLACER_H, which that step does not keep | 6f8796f | `make pnr UNIT=cmd_ctl BUILD=reduced` |
 | bxm_cmd_ctl (block of bxm_cmd) | reduced | 6,630 | 6,495 | 11.0% | +900.4 | +10.3 | +1,308.4 | +19.7 | 0 | 55 | 28.0 min | 4.9 GB | pass | 46b2d5a | `make pnr UNIT=cmd_ctl BUILD=reduced` |
 | bxm_cmd_dispatch (block of bxm_cmd) | reduced | 7,668 | 2,280 | 42.3% | +957.8 | +10.4 | +1,431.3 | +20.4 | 0 | 774 | 25.3 min | 4.3 GB | pass | 46b2d5a | `make pnr UNIT=cmd_dispatch BUILD=reduced` |
+| bxm_cmd_prog (block of bxm_cmd) | reduced | 9,049 | 3,188 | 35.4% | +668.9 | +40.2 | +1,114.2 | +35.0 | 0 | 3 | 36.7 min | 3.9 GB | pass | 46b2d5a | `make pnr UNIT=cmd_prog BUILD=reduced` |
 
 The first bxm_check run, the first runs of bxm_ksw_lane and
 bxm_bconv_lane and the first block-grid run of bxm_mmul_lane were ended
@@ -562,8 +563,8 @@ tree made shorter, before bxm_mmul and bxm_ksw can close.
 
 The blocks of bxm_cmd were laid out next at the reduced size, smallest
 first, each on syn/pdn.tcl with its top straps and supply pins on M5.
-bxm_cmd_reject, bxm_cmd_fetch, bxm_cmd_ctl and bxm_cmd_dispatch passed,
-and each run wrote the LEF abstract and the WC and BC Liberty models
+bxm_cmd_reject, bxm_cmd_fetch, bxm_cmd_ctl, bxm_cmd_dispatch and
+bxm_cmd_prog passed, and each run wrote the LEF abstract and the WC and BC Liberty models
 that the bxm_cmd parent needs. In every one of those abstracts the
 supply pins are on M5 and the metal obstructions on M1 to M5 only, and
 no routed DEF has a signal wire above M5. The first run of
@@ -576,11 +577,12 @@ floorplan. syn/config.mk now passes them in BLOCK_PIN_LAYERS.
 bxm_cmd_ctl then passed on an 81 um die, started at 7.9% utilization
 and finished at 11.0%. The flow puts a buffer on every port, and those
 port buffers make up most of the cells that its layout adds.
-bxm_cmd_dispatch (1,385 ports) kept the 35% utilization.
+bxm_cmd_dispatch (1,385 ports) and bxm_cmd_prog (596) kept the 35%
+utilization.
 
 bxm_ntt_bfly, bxm_bconv_lane, bxm_mulred on the block grid, bxm_regs,
-the blocks bxm_cmd_prog and bxm_cmd_sb, every block of the other split
-units and every parent have not been laid out.
+the block bxm_cmd_sb, every block of the other split units and every
+parent have not been laid out.
 
 Most hold buffers sit on input registers. The 50 ps minimum input delay
 is measured from the clock at the port, while the capturing flops see
@@ -626,7 +628,7 @@ block's count is that of one instance. Every row was measured by
 |---|---|---|---|---|---|
 | bxm_cmd | bxm_cmd (parent) | 1 | 32,249 | 0 | not run |
 | bxm_cmd | bxm_cmd_sb | 1 | 19,186 | 0 | not run |
-| bxm_cmd | bxm_cmd_prog | 1 | 9,198 | 0 | not run |
+| bxm_cmd | bxm_cmd_prog | 1 | 9,198 | 0 | passed |
 | bxm_cmd | bxm_cmd_dispatch | 1 | 5,788 | 0 | passed |
 | bxm_cmd | bxm_cmd_ctl | 1 | 4,658 | 0 | passed |
 | bxm_cmd | bxm_cmd_fetch | 1 | 3,893 | 0 | passed |
