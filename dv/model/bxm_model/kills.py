@@ -1,0 +1,292 @@
+# ============================================================================
+# kills.py : kills and parameter changes around the NTT
+# ============================================================================
+from . import cases as base
+from . import fhe, images, params
+
+D = base.D
+
+SPAD_NTT = 0
+FLIP_BITS = (3, 17)
+REG_ECC_ULOG = 0x00A0
+LOG_VALID = 1 << 31
+OP_EXTRA = {"ptmul": 400_000, "ctmul": 2_000_000, "rotate": 1_500_000}
+T_SMALL = 257
+YOUNGER_GAP = 0x80_0000
+
+# Cycles from the doorbell to the flip of the next NTT read, chosen to fall
+# from the first batch of the first transform to the INTTs of the job
+KILL_DELAYS = (0, 3_000, 9_000, 18_000, 30_000)
+
+
+def max_n(case):
+    return 1 << case.cfg["logn_max"]
+
+
+def other_params(case, n, limbs, step, t=base.T_DEFAULT):
+    """A parameter set with its own primes and its own ID."""
+    ps = params.ParamSet(n, limbs, t, psid=1 + (case.seed + 40 * step) % 200,
+                         seed=case.seed + step)
+    return ps
+
+
+def load_other(case, slot, ps):
+    case.load_slot(slot, ps)
+    return fhe.SecretKey(ps, case.rng)
+
+
+def heavy_job(case, ps, sk, op, limbs, slot, ring, tag, g=None, status=None):
+    """PTMUL, CTMUL or rotation, expected exact unless a status is given."""
+    n = ps.n
+    a_ct = base.fresh_ct(case, ps, sk, limbs)
+    a_addr, _ = case.put_ct(ps, a_ct)
+    b_addr = key_addr = galois = 0
+    b_est = None
+    if op == "ptmul":
+        pt = fhe.Plaintext(base.message(case, ps))
+        b_addr, _ = case.put_pt(ps, pt)
+    elif op == "ctmul":
+        b_ct = base.fresh_ct(case, ps, sk, limbs)
+        b_est = b_ct.est
+        b_addr, _ = case.put_ct(ps, b_ct)
+        key = fhe.relin_key(ps, sk, limbs, case.rng)
+        key_addr, key_len = case.put_key(ps, key)
+    else:
+        galois = 2 * n - 1 if g is None else g
+        key = fhe.galois_key(ps, sk, galois, limbs, case.rng)
+        key_addr, key_len = case.put_key(ps, key)
+    r_addr = case.put_result(limbs, n)
+    est, ok = fhe.estimate(ps, op, limbs, a_ct.est, b_est)
+    assert ok, "%s at N = %d with %d limbs leaves no budget" % (op, n, limbs)
+    timeout = case.timeout_for(6 * limbs * n, OP_EXTRA[op])
+    if status:
+        job = case.job(ring, op, slot, tag, a=a_addr, b=b_addr, key=key_addr,
+                       result=r_addr, galois=galois, status=status,
+                       timeout=timeout)
+        case.expect_zero_header(job)
+    else:
+        if op == "ptmul":
+            res = fhe.op_ptmul(ps, a_ct, pt)
+        elif op == "ctmul":
+            res = fhe.op_ctmul(ps, a_ct, b_ct, key)
+        else:
+            res = fhe.op_rotate(ps, a_ct, galois, key)
+        res.est = est
+        job = case.job(ring, op, slot, tag, a=a_addr, b=b_addr, key=key_addr,
+                       result=r_addr, galois=galois, est=est, timeout=timeout)
+        case.expect_result(job, ps, res)
+    if key_addr:
+        job.key = (key_addr, key_len)
+    return job
+
+
+# ----------------------------------------------------------------------------
+# Kill in an NTT batch, next job on other moduli
+# ----------------------------------------------------------------------------
+def case_kill_ntt_batch(case):
+    """A PTMUL killed by a double-bit error on an NTT read, at five delays.
+
+    The job behind it is posted with it, so its first transform follows the
+    kill at once, on another slot with other primes and, every other time,
+    another N.
+    """
+    limbs = case.cfg["lmax"]
+    ps = base.new_params(case, 4096, limbs=limbs)
+    sk = base.start(case, ps)
+    small_t = other_params(case, 4096, 2, 1, t=T_SMALL)
+    large_n = other_params(case, max_n(case), 2, 2)
+    assert not set(small_t.q) & set(ps.q)
+    keys = {1: load_other(case, 1, small_t), 2: load_other(case, 2, large_n)}
+    sets = {0: ps, 1: small_t, 2: large_n}
+    keys[0] = sk
+    followers = (("ctmul", 1), ("rotate", 2), ("ptmul", 1), ("ptmul", 2),
+                 ("rotate", 1))
+    case.read(REG_ECC_ULOG, 0)
+    for k, (delay, (op, slot)) in enumerate(zip(KILL_DELAYS, followers)):
+        bad = heavy_job(case, ps, sk, "ptmul", limbs, 0, 0, 0x40 + k,
+                        status="ecc")
+        good = heavy_job(case, sets[slot], keys[slot], op, 2, slot, 0,
+                         0x50 + k)
+        case.doorbell(0)
+        if delay:
+            case.cycles(delay)
+        name = "ntt_read_%d" % k
+        lane = (5 * k + 3) % case.cfg["lanes"]
+        case.line("spad_read_flip", name, SPAD_NTT, lane, bad.timeout,
+                  *FLIP_BITS)
+        case.finish(bad)
+        case.line("bound", name, "%x" % bad.cpl, 20000)
+        case.line("expect_log", "%x" % REG_ECC_ULOG, name)
+        case.write(REG_ECC_ULOG, LOG_VALID)
+        case.finish(good)
+
+    # The killed job's own slot afterwards
+    last = heavy_job(case, ps, sk, "ptmul", limbs, 0, 0, 0x4F)
+    case.doorbell(0)
+    case.finish(last)
+
+
+# ----------------------------------------------------------------------------
+# Abort in the key switch, next job on other moduli
+# ----------------------------------------------------------------------------
+def case_kill_key_switch(case):
+    """Rotations aborted by a SLVERR key beat of each target limb.
+
+    The digit transforms of a target limb run between its key beats, so the
+    kills land among them. A rotation or multiply on other primes follows
+    each one at once.
+    """
+    n = 4096
+    limbs = case.cfg["lmax"]
+    ps = base.new_params(case, n, limbs=limbs)
+    sk = base.start(case, ps)
+    small_t = other_params(case, n, 2, 1, t=T_SMALL)
+    sk_t = load_other(case, 1, small_t)
+    for target in range(limbs + 1):
+        bad = heavy_job(case, ps, sk, "rotate", limbs, 0, 0, 0x60 + target,
+                        status="bus")
+        key_addr, _ = bad.key
+        digit = target % limbs
+        position = (n // (limbs + 1)) * target + 17
+        event = key_addr + 64 + 8 * (((target * limbs + digit) * 2 + 1) * n
+                                     + position)
+        case.line("error_window", "%x" % event, "%x" % (event + 64), "slverr",
+                  "read")
+        name = "key_fault_%d" % target
+        case.line("watch", name, "%x" % event)
+        op = ("ctmul", "rotate")[target % 2]
+        good = heavy_job(case, small_t, sk_t, op, 2, 1, 0, 0x70 + target,
+                         g=3 if op == "rotate" else None)
+        case.doorbell(0)
+        case.finish(bad)
+        case.line("bound", name, "%x" % bad.cpl, 20000)
+        case.finish(good)
+        case.line("error_clear")
+
+
+# ----------------------------------------------------------------------------
+# Younger jobs killed while the older one transforms
+# ----------------------------------------------------------------------------
+def younger_faults(case, choices, count, tag):
+    """Range errors spread over the body, and one CRC mismatch at the end.
+
+    The jobs take their slot from choices in turn, as (slot, params, key).
+    """
+    jobs = []
+    for k in range(count):
+        slot, ps, sk = choices[k % len(choices)]
+        n = ps.n
+        a_ct = base.fresh_ct(case, ps, sk, 1)
+        b_ct = base.fresh_ct(case, ps, sk, 1)
+        status = "range"
+        b_kw = {}
+        if k == count - 1:
+            status = "crc"
+            b_kw["crc_value"] = images.crc.crc32c_words(b_ct.body()) ^ 1
+        else:
+            position = (2 * n * k) // (count - 1) + 1
+            b_ct = base.corrupt_ct_word(b_ct, position // n, 0, position % n,
+                                        ps.q[0] + k)
+        a_addr, _ = case.put_ct(ps, a_ct)
+        b_addr, _ = case.put_ct(ps, b_ct, **b_kw)
+        r_addr = case.put_result(1, n)
+        job = case.job(1, "add", slot, tag + k, a=a_addr, b=b_addr,
+                       result=r_addr, status=status,
+                       timeout=case.timeout_for(12 * n, 400_000))
+        case.expect_zero_header(job)
+        jobs.append(job)
+    return jobs
+
+
+def case_kill_beside_ntt(case):
+    """Younger jobs on ring 1 aborted in ingest while the older job runs.
+
+    Every kill reaches bxm_ntt for a job it holds nothing of while it
+    transforms for the older job, whose result must stay exact. The older
+    job is a PTMUL and a rotation at the build's largest N, then a PTMUL at
+    N = 4,096. The younger jobs alternate between the older job's slot and
+    a slot with other primes, and the older job must still be running
+    when the first two have completed.
+    """
+    limbs = case.cfg["lmax"]
+    ps = base.new_params(case, 4096, limbs=limbs)
+    sk = base.start(case, ps, rings=(0, 1))
+    young = other_params(case, 4096, 1, 1)
+    sk_young = load_other(case, 1, young)
+    large_n = other_params(case, max_n(case), limbs, 2)
+    sk_large = load_other(case, 2, large_n)
+    both = (1 << D["BXM_STATUS_JOB0"]) | (1 << D["BXM_STATUS_JOB1"])
+    rounds = ((large_n, sk_large, "ptmul", 2),
+              (large_n, sk_large, "rotate", 2),
+              (ps, sk, "ptmul", 0))
+    for index, (older_ps, older_sk, op, slot) in enumerate(rounds):
+        older = heavy_job(case, older_ps, older_sk, op, limbs, slot, 0,
+                          0x80 + index)
+
+        # The wait between jobs may take conservative object lengths, so a
+        # gap keeps the younger objects clear of every older range
+        case.alloc(YOUNGER_GAP)
+        choices = ((slot, older_ps, older_sk), (1, young, sk_young))
+        youngers = younger_faults(case, choices, 6, 0x100 + 16 * index)
+        case.doorbell(0)
+        case.cycles(20)
+        case.doorbell(1)
+        case.poll(base.REG_STATUS, both, both, 50_000)
+        for job in youngers[:2]:
+            case.finish(job)
+        label = "older_pending_%d" % index
+        case.line("expect_mem", base.expect_pending(case, older, label))
+        for job in youngers[2:]:
+            case.finish(job)
+        case.finish(older)
+
+
+# ----------------------------------------------------------------------------
+# Rotations and multiplies back to back on other parameter sets
+# ----------------------------------------------------------------------------
+def case_ring_switch_chain(case):
+    """Jobs on three slots with other primes and N, posted on four rings.
+
+    Every ring holds two jobs, so consecutive jobs nearly always change
+    slot. After an idle gap one more transform job on each slot follows.
+    """
+    ps0 = base.new_params(case, 4096, limbs=2)
+    sk0 = base.start(case, ps0, rings=(0, 1, 2, 3))
+    ps1 = other_params(case, 4096, 2, 1, t=T_SMALL)
+    sk1 = load_other(case, 1, ps1)
+    ps2 = other_params(case, max_n(case), 2, 2)
+    sk2 = load_other(case, 2, ps2)
+    sets = {0: (ps0, sk0), 1: (ps1, sk1), 2: (ps2, sk2)}
+    plan = ((0, "rotate", 0, 3), (0, "ctmul", 1, None),
+            (1, "ctmul", 1, None), (1, "rotate", 2, 5),
+            (2, "ptmul", 2, None), (2, "rotate", 1, None),
+            (3, "ptmul", 0, None), (3, "ctmul", 1, None))
+    jobs = []
+    for k, (ring, op, slot, g) in enumerate(plan):
+        ps, sk = sets[slot]
+        jobs.append(heavy_job(case, ps, sk, op, 2, slot, ring, 0xA0 + k,
+                              g=g))
+    for ring in range(4):
+        case.doorbell(ring)
+    for job in jobs:
+        case.finish(job)
+
+    case.cycles(30_000)
+    tail = [heavy_job(case, ps2, sk2, "ptmul", 2, 2, 0, 0xB0),
+            heavy_job(case, ps1, sk1, "rotate", 2, 1, 0, 0xB1, g=3),
+            heavy_job(case, ps0, sk0, "ptmul", 2, 0, 0, 0xB2)]
+    case.doorbell(0)
+    for job in tail:
+        case.finish(job)
+
+
+def names(build):
+    return list(GENERATORS)
+
+
+GENERATORS = {
+    "kill_ntt_batch": case_kill_ntt_batch,
+    "kill_key_switch": case_kill_key_switch,
+    "kill_beside_ntt": case_kill_beside_ntt,
+    "ring_switch_chain": case_ring_switch_chain,
+}
