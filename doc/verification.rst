@@ -731,6 +731,16 @@ listed below.
        reports BUS within 20,000 cycles, and the CTMUL or rotation posted
        with it, on a slot with other primes and t = 257, is exact.
      - existing
+   * - top_kill_key_sweep
+     - kill_key_sweep
+     - sixteen rotations of two limbs at N = 4,096, each aborted by a
+       SLVERR on one key word, the words stepping through the key in
+       sixteenths. The rotations alternate between two slots with other
+       primes and are posted in pairs, so the job behind each abort
+       starts its transforms on the other primes at once. Each reports
+       BUS within 20,000 cycles, and one rotation on each slot afterwards
+       is exact.
+     - existing
    * - top_kill_beside_ntt
      - kill_beside_ntt
      - six one-limb adds on ring 1, aborted in ingest by a coefficient at

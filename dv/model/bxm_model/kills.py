@@ -13,6 +13,7 @@ LOG_VALID = 1 << 31
 OP_EXTRA = {"ptmul": 400_000, "ctmul": 2_000_000, "rotate": 1_500_000}
 T_SMALL = 257
 YOUNGER_GAP = 0x80_0000
+KEY_SWEEP_POINTS = 16
 
 # Cycles from the doorbell to the flip of the next NTT read, chosen to fall
 # from the first batch of the first transform to the INTTs of the job
@@ -165,6 +166,52 @@ def case_kill_key_switch(case):
 
 
 # ----------------------------------------------------------------------------
+# Aborts swept over the key stream, alternating primes
+# ----------------------------------------------------------------------------
+def case_kill_key_sweep(case):
+    """Two-limb rotations aborted at points spread over the whole key.
+
+    The bad key beats step through the key in equal parts, so the kills
+    fall at many points of the digit transforms and their table builds.
+    The rotations alternate between two slots with other primes and are
+    posted in pairs, so the job behind each abort starts its transforms
+    at once on the other primes. One good rotation on each slot follows.
+    """
+    n = 4096
+    limbs = 2
+    points = KEY_SWEEP_POINTS
+    ps = base.new_params(case, n, limbs=limbs)
+    sk = base.start(case, ps)
+    other = other_params(case, n, limbs, 3)
+    sk_other = load_other(case, 1, other)
+    sets = ((0, ps, sk), (1, other, sk_other))
+    key_words = (limbs + 1) * limbs * 2 * n
+    for pair in range(points // 2):
+        jobs = []
+        for k in (2 * pair, 2 * pair + 1):
+            slot, job_ps, job_sk = sets[k % 2]
+            bad = heavy_job(case, job_ps, job_sk, "rotate", limbs, slot, 0,
+                            0xC0 + k, status="bus")
+            key_addr, _ = bad.key
+            word = (key_words * k) // points + 37 * k + 5
+            event = key_addr + 64 + 8 * word
+            case.line("error_window", "%x" % event, "%x" % (event + 8),
+                      "slverr", "read")
+            case.line("watch", "sweep_%d" % k, "%x" % event)
+            jobs.append((bad, "sweep_%d" % k))
+        case.doorbell(0)
+        for bad, name in jobs:
+            case.finish(bad)
+            case.line("bound", name, "%x" % bad.cpl, 20000)
+        case.line("error_clear")
+    good = [heavy_job(case, job_ps, job_sk, "rotate", limbs, slot, 0,
+                      0xE0 + slot) for slot, job_ps, job_sk in sets]
+    case.doorbell(0)
+    for job in good:
+        case.finish(job)
+
+
+# ----------------------------------------------------------------------------
 # Younger jobs killed while the older one transforms
 # ----------------------------------------------------------------------------
 def younger_faults(case, choices, count, tag):
@@ -287,6 +334,7 @@ def names(build):
 GENERATORS = {
     "kill_ntt_batch": case_kill_ntt_batch,
     "kill_key_switch": case_kill_key_switch,
+    "kill_key_sweep": case_kill_key_sweep,
     "kill_beside_ntt": case_kill_beside_ntt,
     "ring_switch_chain": case_ring_switch_chain,
 }
