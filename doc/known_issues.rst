@@ -214,3 +214,15 @@ Figures name the make target that measured them.
        budgets its side of these paths with the port delays of
        syn/bxm.sdc, and only the run of the bxm_ntt parent times them
        whole. No layout of the split has been run.
+   * - Younger job reads wait for the older job's checks
+     - In ``kill_beside_ntt`` (``make case C=kill_beside_ntt
+       BUILD=small``) a one-limb add dispatched beside a PTMUL of four
+       limbs at N = 8,192 read its first body word only after the PTMUL's
+       checks had passed (T_DETECT 71,077 against 62,156), with 8 MiB
+       between their objects and both programs well inside the
+       scratchpad. Beside a CTMUL of four limbs at N = 4,096, whose key
+       is checked as it streams, the add waited about 198,000 cycles.
+       The interface specification (section 3.3) names only overlapping
+       ranges and the barrier flag as waits before a job's first read.
+       The wait also means that no top-level case kills a younger job
+       while the older one streams its key.

@@ -747,9 +747,12 @@ listed below.
        q_0 at points spread over the body or by a CRC mismatch, while the
        older job on ring 0 transforms, so bxm_ntt gets kills for a job it
        holds nothing of. The older job is a PTMUL and a rotation of L
-       limbs at N = 8,192, then a PTMUL at N = 4,096 on another slot. The
+       limbs at N = 8,192, then a PTMUL and a CTMUL of L limbs at
+       N = 4,096 on another slot. The
        adds alternate between the older job's slot and a slot with other
-       primes. Every add reports its class, the older job has not
+       primes. The adds read nothing until the older job's checks have
+       passed, so their kills fall in its transforms after its last
+       operand word. Every add reports its class, the older job has not
        completed when the first two adds have, and its result is exact.
      - existing
    * - top_ring_switch_chain

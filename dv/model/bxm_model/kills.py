@@ -250,8 +250,8 @@ def case_kill_beside_ntt(case):
 
     Every kill reaches bxm_ntt for a job it holds nothing of while it
     transforms for the older job, whose result must stay exact. The older
-    job is a PTMUL and a rotation at the build's largest N, then a PTMUL at
-    N = 4,096. The younger jobs alternate between the older job's slot and
+    job is a PTMUL and a rotation at the build's largest N, then a PTMUL and
+    a CTMUL at N = 4,096. The younger jobs alternate between the older job's slot and
     a slot with other primes, and the older job must still be running
     when the first two have completed.
     """
@@ -265,7 +265,8 @@ def case_kill_beside_ntt(case):
     both = (1 << D["BXM_STATUS_JOB0"]) | (1 << D["BXM_STATUS_JOB1"])
     rounds = ((large_n, sk_large, "ptmul", 2),
               (large_n, sk_large, "rotate", 2),
-              (ps, sk, "ptmul", 0))
+              (ps, sk, "ptmul", 0),
+              (ps, sk, "ctmul", 0))
     for index, (older_ps, older_sk, op, slot) in enumerate(rounds):
         older = heavy_job(case, older_ps, older_sk, op, limbs, slot, 0,
                           0x80 + index)
