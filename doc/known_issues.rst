@@ -216,13 +216,17 @@ Figures name the make target that measured them.
        whole. No layout of the split has been run.
    * - Younger job reads wait for the older job's checks
      - In ``kill_beside_ntt`` (``make case C=kill_beside_ntt
-       BUILD=small``) a one-limb add dispatched beside a PTMUL of four
-       limbs at N = 8,192 read its first body word only after the PTMUL's
-       checks had passed (T_DETECT 71,077 against 62,156), with 8 MiB
-       between their objects and both programs well inside the
-       scratchpad. Beside a CTMUL of four limbs at N = 4,096, whose key
-       is checked as it streams, the add waited about 198,000 cycles.
-       The interface specification (section 3.3) names only overlapping
-       ranges and the barrier flag as waits before a job's first read.
-       The wait also means that no top-level case kills a younger job
-       while the older one streams its key.
+       BUILD=small``, seed 1) a one-limb add at N = 8,192, dispatched
+       beside a PTMUL of four limbs at N = 8,192 and faulty in the second
+       word of operand B, reported RANGE 71,077 cycles after its dispatch,
+       while the PTMUL's checks passed 62,156 cycles after its own. The
+       objects of the two jobs lie 8 MiB apart and both programs fit the
+       scratchpad together (13 and 4 of 48 limb polynomials). In the
+       same case a one-limb add at N = 4,096 beside a CTMUL of four limbs
+       at N = 4,096, whose key is checked as it streams, reported RANGE
+       197,883 cycles after its dispatch, against 191,963 for the CTMUL's
+       checks. The younger job's reads therefore appear to wait
+       for the older job's checks, a wait that the interface
+       specification (section 3.3) does not name among the waits before
+       a job's first read. It also means that no top-level case kills a
+       younger job while the older one streams its key.
