@@ -717,12 +717,12 @@ listed below.
      - kill_ntt_batch
      - a PTMUL at N = 4,096 with L limbs, killed by bits 3 and 17 of the
        word of the next bxm_ntt read 0, 3,000, 9,000, 18,000 and 30,000
-       cycles after the doorbell, so the kills fall from the first batch
-       of the first transform to the INTTs. Each reports ECC within
-       20,000 cycles with ECC_ULOG naming the read, and the job posted
-       with it (CTMUL, rotation or PTMUL on a slot with other primes, and
-       every other time N = 8,192) is exact. A PTMUL on the first slot
-       is exact afterwards.
+       cycles after the doorbell. On the small build the kills fall from
+       the first batch of the first transform to the INTTs. Each reports
+       ECC within 20,000 cycles with ECC_ULOG naming the read, and the
+       job posted with it (CTMUL, rotation or PTMUL on a slot with other
+       primes, every other time at the build's largest N) is exact. A
+       PTMUL on the first slot is exact afterwards.
      - existing
    * - top_kill_key_switch
      - kill_key_switch
@@ -747,21 +747,21 @@ listed below.
        q_0 at points spread over the body or by a CRC mismatch, while the
        older job on ring 0 transforms, so bxm_ntt gets kills for a job it
        holds nothing of. The older job is a PTMUL and a rotation of L
-       limbs at N = 8,192, then a PTMUL and a CTMUL of L limbs at
-       N = 4,096 on another slot. The
-       adds alternate between the older job's slot and a slot with other
-       primes. The adds read nothing until the older job's checks have
-       passed, so their kills fall in its transforms after its last
-       operand word. Every add reports its class, the older job has not
-       completed when the first two adds have, and its result is exact.
+       limbs at the build's largest N, then a PTMUL and a CTMUL of L
+       limbs at N = 4,096 on another slot. The adds alternate between the
+       older job's slot and a slot with other primes. They read nothing
+       until the older job's checks have passed, so their kills fall in
+       its transforms after its last operand or key word. Every add
+       reports its class, the older job has not completed when the first
+       two adds have, and its result is exact.
      - existing
    * - top_ring_switch_chain
      - ring_switch_chain
      - eight rotations, CTMULs and PTMULs of two limbs posted together on
        four rings over three slots (N = 4,096 with t = 65,537, N = 4,096
-       with other primes and t = 257, N = 8,192), so consecutive jobs
-       change slot, then after 30,000 idle cycles one transform job on
-       each slot. Every result is exact.
+       with other primes and t = 257, and the build's largest N), so
+       consecutive jobs change slot, then after 30,000 idle cycles one
+       transform job on each slot. Every result is exact.
      - existing
    * - top_max_disorder
      - ctmul_n16384_l8_rb, rotate_n16384_l8_rb, ctmul_n8192_l4_rb,
