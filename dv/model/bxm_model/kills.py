@@ -26,9 +26,9 @@ def max_n(case):
 
 def other_params(case, n, limbs, step, t=base.T_DEFAULT):
     """A parameter set with its own primes and its own ID."""
-    ps = params.ParamSet(n, limbs, t, psid=1 + (case.seed + 40 * step) % 200,
-                         seed=case.seed + step)
-    return ps
+    return params.ParamSet(n, limbs, t,
+                           psid=1 + (case.seed + 40 * step) % 200,
+                           seed=case.seed + step)
 
 
 def load_other(case, slot, ps):
@@ -97,9 +97,9 @@ def case_kill_ntt_batch(case):
     small_t = other_params(case, 4096, 2, 1, t=T_SMALL)
     large_n = other_params(case, max_n(case), 2, 2)
     assert not set(small_t.q) & set(ps.q)
-    keys = {1: load_other(case, 1, small_t), 2: load_other(case, 2, large_n)}
+    keys = {0: sk, 1: load_other(case, 1, small_t),
+            2: load_other(case, 2, large_n)}
     sets = {0: ps, 1: small_t, 2: large_n}
-    keys[0] = sk
     followers = (("ctmul", 1), ("rotate", 2), ("ptmul", 1), ("ptmul", 2),
                  ("rotate", 1))
     case.read(REG_ECC_ULOG, 0)
