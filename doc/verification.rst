@@ -717,12 +717,14 @@ listed below.
      - kill_ntt_batch
      - a PTMUL at N = 4,096 with L limbs, killed by bits 3 and 17 of the
        word of the next bxm_ntt read 0, 3,000, 9,000, 18,000 and 30,000
-       cycles after the doorbell. On the small build the kills fall from
-       the first batch of the first transform to the INTTs. Each reports
-       ECC within 20,000 cycles with ECC_ULOG naming the read, and the
-       job posted with it (CTMUL, rotation or PTMUL on a slot with other
-       primes, every other time at the build's largest N) is exact. A
-       PTMUL on the first slot is exact afterwards.
+       cycles after the doorbell (0, 1,500, 4,500, 9,000 and 15,000 on
+       the large build, whose transforms are four times as fast). The
+       first kill falls on the job's first NTT read and the others later
+       in the job. Each reports ECC within 20,000 cycles with ECC_ULOG
+       naming the read, and the job posted with it (CTMUL, rotation or
+       PTMUL on a slot with other primes, every other time at the
+       build's largest N) is exact. A PTMUL on the first slot is exact
+       afterwards.
      - existing
    * - top_kill_key_switch
      - kill_key_switch
@@ -1504,8 +1506,9 @@ review cases, small            all                                           non
 stream2000                     none                                          neither, both builds run through
                                                                              ``make stream2000``
 stream_mix                     both builds                                   none
-kill and slot-change cases     none                                          small build
-around the NTT
+kill and slot-change cases     none                                          small build, and on the large build
+around the NTT                                                               kill_ntt_batch, kill_key_switch and
+                                                                             kill_key_sweep
 stream, chain_sum,             none                                          both builds
 chain_equality
 target multiply with           none                                          both builds, seeds 1, 2 and 3

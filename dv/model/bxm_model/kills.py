@@ -15,9 +15,12 @@ T_SMALL = 257
 YOUNGER_GAP = 0x80_0000
 KEY_SWEEP_POINTS = 16
 
-# Cycles from the doorbell to the flip of the next NTT read, chosen to fall
-# from the first batch of the first transform to the INTTs of the job
-KILL_DELAYS = (0, 3_000, 9_000, 18_000, 30_000)
+# Cycles from the doorbell to the flip of the next NTT read. Every delay
+# must end before the killed job's last NTT read, or the flip lands on the
+# job behind it, so the faster large build has shorter ones.
+KILL_DELAYS = {"large": (0, 1_500, 4_500, 9_000, 15_000),
+               "small": (0, 3_000, 9_000, 18_000, 30_000),
+               "reduced": (0, 3_000, 9_000, 18_000, 30_000)}
 
 
 def max_n(case):
@@ -103,7 +106,8 @@ def case_kill_ntt_batch(case):
     followers = (("ctmul", 1), ("rotate", 2), ("ptmul", 1), ("ptmul", 2),
                  ("rotate", 1))
     case.read(REG_ECC_ULOG, 0)
-    for k, (delay, (op, slot)) in enumerate(zip(KILL_DELAYS, followers)):
+    delays = KILL_DELAYS[case.build]
+    for k, (delay, (op, slot)) in enumerate(zip(delays, followers)):
         bad = heavy_job(case, ps, sk, "ptmul", limbs, 0, 0, 0x40 + k,
                         status="ecc")
         good = heavy_job(case, sets[slot], keys[slot], op, 2, slot, 0,
