@@ -1506,8 +1506,8 @@ review cases, small            all                                           non
 stream2000                     none                                          neither, both builds run through
                                                                              ``make stream2000``
 stream_mix                     both builds                                   none
-kill and slot-change cases     none                                          small build, and on the large build
-around the NTT                                                               kill_ntt_batch, kill_key_switch and
+kill cases around the NTT      none                                          small build, and on the large build
+                                                                             kill_ntt_batch, kill_key_switch and
                                                                              kill_key_sweep
 stream, chain_sum,             none                                          both builds
 chain_equality
