@@ -259,3 +259,19 @@ Figures name the make target that measured them.
        decide the parent. The parent netlist passes its reset check and
        ``ctmul_n4096_l2_t257`` at gate level
        (``make gl GL_UNIT=ntt GL_BLOCKS=1 GL_LANES=1 BUILD=reduced``).
+   * - Younger job reads wait for the older job's checks
+     - In ``kill_beside_ntt`` (``make case C=kill_beside_ntt
+       BUILD=small``, seed 1) a one-limb add at N = 8,192, dispatched
+       beside a PTMUL of four limbs at N = 8,192 and faulty in the second
+       word of operand B, reported RANGE 71,077 cycles after its dispatch,
+       while the PTMUL's checks passed 62,156 cycles after its own. The
+       objects of the two jobs lie 8 MiB apart and both programs fit the
+       scratchpad together (13 and 4 of 48 limb polynomials). In the
+       same case a one-limb add at N = 4,096 beside a CTMUL of four limbs
+       at N = 4,096, whose key is checked as it streams, reported RANGE
+       197,883 cycles after its dispatch, against 191,963 for the CTMUL's
+       checks. The younger job's reads therefore appear to wait
+       for the older job's checks, a wait that the interface
+       specification (section 3.3) does not name among the waits before
+       a job's first read. It also means that no top-level case kills a
+       younger job while the older one streams its key.
