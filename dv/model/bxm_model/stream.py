@@ -901,6 +901,41 @@ def flood_job(case, ring, words, status, tag, noise=0, expect=None):
     return job
 
 
+def flood_reject(case, ring, position, n, check_objects):
+    """One command of the check classes, rejected at its check."""
+    tag = (ring << 12) | position
+    kind = CHECK_KINDS[(position + ring) % len(CHECK_KINDS)]
+    words = check_command(kind, n, tag, check_objects)
+    job = flood_job(case, ring, words, CHECK_STATUS.get(kind, "malformed"),
+                    tag)
+    command_event(case, job, kind)
+    return job
+
+
+def flood_wave(case, reject, wave):
+    """Commands of rings 1 to 3 for one wave of entries."""
+    jobs = []
+    if wave >= FLOOD_AHEAD:
+        case.open_load()
+    for ring in (1, 2, 3):
+        for position in range(wave * FLOOD_WAVE, (wave + 1) * FLOOD_WAVE):
+            jobs.append(reject(ring, position))
+    if wave >= FLOOD_AHEAD:
+        case.close_load("wave%d" % wave)
+    return jobs
+
+
+def flood_post(case, jobs):
+    """Doorbells of rings 1 to 3 for the jobs of one wave."""
+    for job in jobs:
+        watch_events(case, job)
+    for ring in (1, 2, 3):
+        state = case.rings[ring]
+        tail = max(job.index for job in jobs if job.ring == ring) + 1
+        case.write(ring_reg(ring, "TAIL"), tail % state["size"])
+    return jobs
+
+
 def case_cpl_behind_rejects(case):
     """CTMUL on ring 0 while rings 1 to 3 post only malformed commands."""
     n = STREAM_N
@@ -973,43 +1008,21 @@ def case_cpl_behind_rejects(case):
                 "CMD_TAG", tag)
             return flood_job(case, ring, words, first.status, tag,
                              first.noise, first.expect)
-        kind = CHECK_KINDS[(position + ring) % len(CHECK_KINDS)]
-        words = check_command(kind, n, tag, check_objects)
-        job = flood_job(case, ring, words, CHECK_STATUS.get(kind, "malformed"),
-                        tag)
-        command_event(case, job, kind)
-        return job
-
-    def build(wave):
-        jobs = []
-        if wave >= FLOOD_AHEAD:
-            case.open_load()
-        for ring in (1, 2, 3):
-            for position in range(wave * FLOOD_WAVE, (wave + 1) * FLOOD_WAVE):
-                jobs.append(reject(ring, position))
-        if wave >= FLOOD_AHEAD:
-            case.close_load("wave%d" % wave)
-        return jobs
+        return flood_reject(case, ring, position, n, check_objects)
 
     def post(jobs):
         while windows:
             lo, hi, kind_name, direction = windows.pop(0)
             case.line("error_window", "%x" % lo, "%x" % hi, kind_name,
                       direction)
-        for job in jobs:
-            watch_events(case, job)
-        for ring in (1, 2, 3):
-            state = case.rings[ring]
-            tail = max(job.index for job in jobs if job.ring == ring) + 1
-            case.write(ring_reg(ring, "TAIL"), tail % state["size"])
-        return jobs
+        return flood_post(case, jobs)
 
     # Rings 1 to 3 never run dry. Each wave is checked before the wave that
     # reuses its entries is posted.
     bus_entry = case.rings[FLOOD_BUS_RING]["base"] + 64 * FLOOD_BUS_ENTRY
     case.line("error_window", "%x" % bus_entry, "%x" % (bus_entry + 64),
               "slverr", "read")
-    posted = [build(wave) for wave in range(FLOOD_AHEAD)]
+    posted = [flood_wave(case, reject, wave) for wave in range(FLOOD_AHEAD)]
     case.doorbell(0)
     for jobs in posted:
         post(jobs)
@@ -1031,7 +1044,7 @@ def case_cpl_behind_rejects(case):
         if wave == FLOOD_JOB_WAVES - 1:
             case.line("wb_idle", "long_job")
         if wave + FLOOD_AHEAD < waves:
-            posted.append(post(build(wave + FLOOD_AHEAD)))
+            posted.append(post(flood_wave(case, reject, wave + FLOOD_AHEAD)))
 
     # The job itself, and rejected completions on every ring after it
     case.finish(long_job)
@@ -1088,33 +1101,7 @@ def case_cpl_rule(case, pauses):
                      key_addr, case.put_result(1, n))
 
     def reject(ring, position):
-        tag = (ring << 12) | position
-        kind = CHECK_KINDS[(position + ring) % len(CHECK_KINDS)]
-        words = check_command(kind, n, tag, check_objects)
-        job = flood_job(case, ring, words, CHECK_STATUS.get(kind, "malformed"),
-                        tag)
-        command_event(case, job, kind)
-        return job
-
-    def build(wave):
-        jobs = []
-        if wave >= FLOOD_AHEAD:
-            case.open_load()
-        for ring in (1, 2, 3):
-            for position in range(wave * FLOOD_WAVE, (wave + 1) * FLOOD_WAVE):
-                jobs.append(reject(ring, position))
-        if wave >= FLOOD_AHEAD:
-            case.close_load("wave%d" % wave)
-        return jobs
-
-    def post(jobs):
-        for job in jobs:
-            watch_events(case, job)
-        for ring in (1, 2, 3):
-            state = case.rings[ring]
-            tail = max(job.index for job in jobs if job.ring == ring) + 1
-            case.write(ring_reg(ring, "TAIL"), tail % state["size"])
-        return jobs
+        return flood_reject(case, ring, position, n, check_objects)
 
     def post_group(number, members):
         group = []
@@ -1138,9 +1125,9 @@ def case_cpl_rule(case, pauses):
     groups = {wave: (number, members)
               for number, (wave, members) in enumerate(RULE_GROUPS)}
     open_groups = {}
-    posted = [build(wave) for wave in range(FLOOD_AHEAD)]
+    posted = [flood_wave(case, reject, wave) for wave in range(FLOOD_AHEAD)]
     for jobs in posted:
-        post(jobs)
+        flood_post(case, jobs)
     for wave in range(RULE_WAVES):
         if wave in groups:
             open_groups[wave + RULE_FINISH_AFTER] = post_group(*groups[wave])
@@ -1152,7 +1139,8 @@ def case_cpl_rule(case, pauses):
         for job in jobs:
             bound_events(case, job)
         if wave + FLOOD_AHEAD < RULE_WAVES:
-            posted.append(post(build(wave + FLOOD_AHEAD)))
+            wave_jobs = flood_wave(case, reject, wave + FLOOD_AHEAD)
+            posted.append(flood_post(case, wave_jobs))
     assert not open_groups and not posted
 
     # Without pauses every completion must have been measured. Pauses may
