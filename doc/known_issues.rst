@@ -59,50 +59,63 @@ Figures name the make target that measured them.
        147,413,303 residue tuples of three primes below 2^10 takes
        about 18 minutes and runs only with ``make sksc_full``.
    * - Layout sign-off incomplete
-     - ``make pnr`` has laid out nine blocks to sign-off, each with every
-       net routed, no DRC violation and no negative setup or hold slack
-       at either corner: bxm_mulred, bxm_mmul_lane and bxm_ksw_lane at
-       full size (worst setup +392.4, +407.6 and +391.0 ps at the slow
-       corner, worst hold +25.1 ps over both corners, ``make pnr
-       UNIT=<leaf>``) and bxm_check on the small build (+1,123.6 ps,
-       ``make pnr UNIT=check BUILD=small``). bxm_mmul_lane and
-       bxm_ksw_lane also pass on the platform's block grid, which the
-       units that place them need (+398.3 and +357.2 ps, ``make pnr
-       UNIT=<leaf>``). bxm_mmul and bxm_ksw at the reduced size, with
-       those lanes as macros, failed in clock tree synthesis while their
-       ports were timed from the clock at the port. Their trees reach
-       the RAM macros and flops about a nanosecond later, and hold
-       repair stopped at its buffer limit with -1,378 and -1,570 ps left
-       (RSZ-0060, ``make pnr UNIT=mmul BUILD=reduced`` and
-       ``UNIT=ksw``). The port delays of a parent are now given against
-       a virtual clock with the parent's own insertion delay at the slow
-       corner (1,020 and 1,070 ps). One latency serves both corners, so
-       the fast-corner hold check of a parent's input is optimistic by
-       about 250 ps. With it, bxm_mmul closed hold in clock tree
-       synthesis with 1,915 buffers, but the paths from ``p_reg`` to the
-       lane inputs across the die had -114 ps of setup slack in global
-       routing when the run was stopped by hand, and detailed routing
-       was not reached (``make pnr UNIT=mmul BUILD=reduced``). bxm_ksw
-       has not been run with the change. The first runs of bxm_check,
-       bxm_ksw_lane and bxm_bconv_lane and the first block-grid run of
-       bxm_mmul_lane were ended in detailed routing by the out-of-memory
-       killer of the shared machine, and bxm_bconv_lane was not run
-       again.
-       bxm_ntt_bfly and bxm_bconv_lane have not been laid out on the
-       block grid, bxm_mulred only on the flat grid, and bxm_regs (34,407
-       cells, small build) was not started. bxm_cmd, bxm_dma, bxm_auto,
-       bxm_spad, bxm_bconv, bxm_sksc and bxm_ntt are split into blocks of
-       fewer than 40,000 cells each. Five blocks of bxm_cmd pass at the
-       reduced size with their abstracts written: bxm_cmd_reject,
-       bxm_cmd_fetch, bxm_cmd_ctl, bxm_cmd_dispatch and bxm_cmd_prog
-       (worst setup +668.9 ps at the slow corner, worst hold +10.3 ps
-       over both corners, ``make pnr UNIT=<block> BUILD=reduced``).
-       bxm_cmd_ctl
-       has 2,634 ports and is laid out on a die sized for its pins, at
-       7.9% utilization. The other blocks and every parent have not been
-       laid out. Cell counts are from the synthesis step of
-       ``make synth`` and ``make synth-blocks`` at the reduced size, as
-       the README's layout section describes.
+     - ``make pnr`` passes, with every net routed, no DRC violation and
+       no negative setup or hold slack at either corner, for bxm_check on
+       the small build (worst setup +1,123.6 ps), for the lane leaves
+       bxm_mulred (flat grid), bxm_mmul_lane and bxm_ksw_lane (block
+       grid) at full size (+392.4, +398.3 and +357.2 ps), and for the
+       blocks bxm_cmd_reject, bxm_cmd_fetch, bxm_cmd_ctl,
+       bxm_cmd_dispatch and bxm_cmd_prog at the reduced size (+668.9 ps
+       or more, worst hold +10.3 ps over both corners), each with its
+       abstract and Liberty models written (``make pnr UNIT=<unit>
+       BUILD=<size>``, README section Layout runs). No unit that places
+       blocks has passed. The misses are listed below with their best
+       figures.
+
+       * bxm_mmul at the reduced size, with its 16 lanes as macros,
+         closed hold in clock tree synthesis with 1,915 buffers once its
+         ports were timed against the port clock, but after global
+         routing 148 setup endpoints had -114 ps, on paths from
+         ``p_reg`` across the die to the ``p`` and ``in_y`` inputs of
+         the lanes. The run was stopped there, so detailed routing was
+         not reached (``make pnr UNIT=mmul BUILD=reduced``). A register
+         after the decrement ``p_minus_one`` or a smaller die would
+         shorten those paths, and neither has been tried.
+       * bxm_ksw at the reduced size failed in clock tree synthesis with
+         hold at -1,570 ps when hold repair reached its buffer limit
+         (RSZ-0060), before the port clock was added, and has not been
+         run with it (``make pnr UNIT=ksw BUILD=reduced``).
+       * The blocks bxm_auto_net and bxm_auto_sign failed in clock tree
+         synthesis at the hold repair buffer limit (RSZ-0060), with
+         -70.6 and -98.7 ps left after 2,247 and 3,300 buffers (-93.0
+         and -123.6 ps on 802 and 1,152 endpoints before repair,
+         ``make pnr UNIT=auto_net BUILD=reduced`` and
+         ``UNIT=auto_sign``). Almost every input of these slices goes
+         straight to a register, and the 50 ps minimum input delay is
+         measured from the clock at the block's port, while the block's
+         own tree reaches those registers later. In a parent the block's
+         clock pin is reached earlier by the clock tree path of its
+         Liberty model, so the block runs are pessimistic here, but no
+         block run models that yet.
+       * The block bxm_cmd_sb closed hold in clock tree synthesis with
+         2,245 buffers and was stopped by hand in detailed routing to end
+         the working session, with 784 router violations left after the
+         second optimization pass (``make pnr UNIT=cmd_sb
+         BUILD=reduced``).
+       * Not laid out: bxm_regs (small build, whole), bxm_ntt_bfly and
+         bxm_bconv_lane on the block grid, bxm_mulred on the block grid,
+         the blocks of bxm_dma, bxm_bconv, bxm_sksc, bxm_ntt and
+         bxm_spad, and every parent other than bxm_mmul and bxm_ksw.
+
+       The port delays of a parent are given against a virtual clock
+       with the parent's insertion delay at the slow corner (1,020 ps
+       for bxm_mmul and 1,070 ps for bxm_ksw). One latency serves both
+       corners, and the tree is about a quarter shorter at the fast
+       corner, so the fast-corner hold check of a parent's input is
+       optimistic by about 250 ps and that of an output as much too
+       strict. Runs ended by the out-of-memory killer of the shared
+       machine are listed in the README as failed runs and were rerun,
+       except the first run of bxm_bconv_lane.
    * - Completion bounds proved on a model of the jobs and of bxm_dma
      - ``make formal`` proves unbounded that no ring command is lost or
        duplicated, that one writer owns the scratchpad banks per cycle,
@@ -212,23 +225,22 @@ Figures name the make target that measured them.
        every block and leaf as a netlist, and bxm_ntt passes both with
        every block and one instance of each leaf in each block netlist
        (``GL_LANES=1``).
-   * - Block split of bxm_cmd, bxm_dma and bxm_auto not yet laid out
+   * - Block grids and block paths of the split units not checked in layout
      - ``make synth-blocks BUILD=reduced`` puts every block and parent of
-       the three units under 40,000 standard cells (largest: the bxm_cmd
-       parent with 32,249 and bxm_dma_ingest with 27,789). The split
-       costs cells, because a block keeps the logic that the constant
-       inputs and unread outputs of its parent would remove (bxm_cmd
-       grows from 66,296 to 77,829). The grid that syn/pdn.tcl builds for
-       a parent, which joins block supply pins on M5 from M6 straps, has
-       not run, because a parent needs its blocks' abstracts first. Only
-       the grid of a block with RAM macros has been checked, on the
-       floorplan of bxm_dma_pool. The flow does not check that every
-       macro's supply pins are joined. Paths between two blocks are timed
-       only in the parent's run, against the blocks' Liberty models.
-       The synthesized parent and block netlists of the three units pass
-       the gate-level reset check and one top-level case together
-       (``make gl GL_UNIT=<unit> GL_BLOCKS=1 BUILD=reduced``), which
-       checks their logic but not the layout.
+       bxm_cmd, bxm_dma, bxm_auto, bxm_spad, bxm_bconv, bxm_sksc and
+       bxm_ntt under 40,000 standard cells (largest: bxm_ntt_table with
+       35,300 and the bxm_cmd parent with 32,249). The split costs cells,
+       because a block keeps the logic that the constant inputs and
+       unread outputs of its parent would remove (bxm_cmd grows from
+       66,296 to 77,829). The grid that syn/pdn.tcl builds for a parent
+       has run only in bxm_mmul and bxm_ksw, whose blocks are lane leaves
+       and RAM macros, and the flow does not check that every macro's
+       supply pins are joined. Paths between two blocks are timed only
+       in the parent's run, against the blocks' Liberty models, and no
+       parent of a split unit has run. The parent and block netlists of
+       every split unit pass the gate-level reset check and one
+       top-level case (``make gl GL_UNIT=<unit> GL_BLOCKS=1
+       BUILD=reduced``), which checks their logic but not the layout.
    * - Some paths between the layout blocks of bxm_ntt pass logic on both
        sides of a block pin
      - The compute stage and the twiddle tables of bxm_ntt drive each
@@ -245,7 +257,7 @@ Figures name the make target that measured them.
        budgets its side of these paths with the port delays of
        syn/bxm.sdc, and only the run of the bxm_ntt parent times them
        whole. No layout of the split has been run.
-   * - Equivalence proof of the bxm_ntt parent netlist fails on two names
+   * - Equivalence proofs of the bxm_ntt parent and bxm_ntt_compute fail on merged registers
      - ``make gl-equiv EQUIV_UNIT=ntt BUILD=reduced`` proves the three
        block netlists of bxm_ntt but fails on the parent. Each entry of
        ``ctx_logn_reg`` holds bits equal to the same entry of
@@ -259,6 +271,12 @@ Figures name the make target that measured them.
        decide the parent. The parent netlist passes its reset check and
        ``ctmul_n4096_l2_t257`` at gate level
        (``make gl GL_UNIT=ntt GL_BLOCKS=1 GL_LANES=1 BUILD=reduced``).
+       On the present RTL, after the controls between the blocks of
+       bxm_ntt were registered, the proof of bxm_ntt_compute fails the
+       same way, because synthesis merged two stages of its
+       ``op_loge_pipe_reg`` pipeline that hold equal bits, and the two
+       tables and bxm_ntt_port pass (``make gl-equiv EQUIV_UNIT=ntt
+       BUILD=reduced``, commit 6e52002).
    * - Younger job reads wait for the older job's checks
      - In ``kill_beside_ntt`` (``make case C=kill_beside_ntt
        BUILD=small``, seed 1) a one-limb add at N = 8,192, dispatched

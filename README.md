@@ -167,8 +167,10 @@ section 5.4).
 The figures below come from the simulation of the RTL with the AXI4
 memory model at 200 cycles of read latency and up to 32 reads
 outstanding. Synthesis and layout results follow in the next sections.
-Only bxm_check, bxm_mulred, bxm_mmul_lane and bxm_ksw_lane have been placed and routed, so nothing
-here says that the design as a whole closes at 400 MHz after placement and routing.
+Only bxm_check, the lane leaves bxm_mulred, bxm_mmul_lane and
+bxm_ksw_lane and five blocks of bxm_cmd have been placed and routed, and
+no unit that places blocks has, so nothing here says that the design as
+a whole closes at 400 MHz after placement and routing.
 
 Each operation was run at the largest size of each build, N = 16,384
 with eight limbs on the large build and N = 8,192 with four limbs on the
@@ -546,6 +548,10 @@ and tap cells, and slack is in picoseconds.
 | bxm_cmd_ctl (block of bxm_cmd) | reduced | 6,630 | 6,495 | 11.0% | +900.4 | +10.3 | +1,308.4 | +19.7 | 0 | 55 | 28.0 min | 4.9 GB | pass | 46b2d5a | `make pnr UNIT=cmd_ctl BUILD=reduced` |
 | bxm_cmd_dispatch (block of bxm_cmd) | reduced | 7,668 | 2,280 | 42.3% | +957.8 | +10.4 | +1,431.3 | +20.4 | 0 | 774 | 25.3 min | 4.3 GB | pass | 46b2d5a | `make pnr UNIT=cmd_dispatch BUILD=reduced` |
 | bxm_cmd_prog (block of bxm_cmd) | reduced | 9,049 | 3,188 | 35.4% | +668.9 | +40.2 | +1,114.2 | +35.0 | 0 | 3 | 36.7 min | 3.9 GB | pass | 46b2d5a | `make pnr UNIT=cmd_prog BUILD=reduced` |
+| bxm_auto_net (block of bxm_auto) | reduced | 10,728 after synthesis | | | | | | | | | | | failed in clock tree synthesis, syn/reset_timed.tcl found no rst port (STA-0447) | b939542 | `make pnr UNIT=auto_net BUILD=reduced` |
+| bxm_auto_net (block of bxm_auto) | reduced | 10,728 after synthesis | | | | | | | | 2,247 | 13.8 min | 0.6 GB | failed in clock tree synthesis, hold repair reached its buffer limit at -70.6 ps (RSZ-0060) | 6c0f3c5 | `make pnr UNIT=auto_net BUILD=reduced` |
+| bxm_auto_sign (block of bxm_auto) | reduced | 13,906 after synthesis | | | | | | | | 3,300 | 10.6 min | 0.6 GB | failed in clock tree synthesis, hold repair reached its buffer limit at -98.7 ps (RSZ-0060) | 6c0f3c5 | `make pnr UNIT=auto_sign BUILD=reduced` |
+| bxm_cmd_sb (block of bxm_cmd) | reduced | 19,186 after synthesis | | 35% at floorplan | | | | | | 2,245 | 61 min | not recorded | stopped by hand in detailed routing, 784 violations after the second optimization pass | 6e52002 | `make pnr UNIT=cmd_sb BUILD=reduced` |
 
 The first bxm_check run, the first runs of bxm_ksw_lane and
 bxm_bconv_lane and the first block-grid run of bxm_mmul_lane were ended
@@ -650,9 +656,30 @@ port buffers make up most of the cells that its layout adds.
 bxm_cmd_dispatch (1,385 ports) and bxm_cmd_prog (596) kept the 35%
 utilization.
 
+The two slice blocks of bxm_auto have no reset port, and the first
+bxm_auto_net run stopped at clock tree synthesis when
+syn/reset_timed.tcl found no rst to drop its false path from. The
+exception is now set and dropped only where the port exists. Both
+slices then failed in clock tree synthesis at the hold repair buffer
+limit (RSZ-0060), bxm_auto_net with -93.0 ps on 802 endpoints before
+repair and -70.6 ps after 2,247 buffers, bxm_auto_sign with -123.6 ps
+on 1,152 endpoints and -98.7 ps after 3,300 buffers. Almost every input
+of these slices goes straight to a register (`level_in` of the
+butterfly levels, `data_reg` of the sign step), so each bit needs its
+own hold delay. The deficit is the block's own clock insertion against
+the 50 ps minimum input delay, the same effect as in the parents, and
+the block runs do not yet model the earlier clock that a parent gives
+a block's clock pin.
+
+bxm_cmd_sb (19,186 cells after synthesis) closed hold in clock tree
+synthesis with 2,245 buffers, and its detailed routing went from 5,835
+violations after the first pass to 784 after the second optimization
+pass, when the run was stopped by hand after 61 minutes to end the
+working session.
+
 bxm_ntt_bfly, bxm_bconv_lane, bxm_mulred on the block grid, bxm_regs,
-the block bxm_cmd_sb, every block of the other split units and every
-parent have not been laid out.
+the blocks of bxm_dma, bxm_bconv, bxm_sksc, bxm_ntt and bxm_spad, and
+every parent other than bxm_mmul and bxm_ksw have not been laid out.
 
 Most hold buffers sit on input registers. The 50 ps minimum input delay
 is measured from the clock at the port, while the capturing flops see
@@ -697,7 +724,7 @@ block's count is that of one instance. Every row was measured by
 | Unit | Run | Instances | Own cells | RAM macros | Layout |
 |---|---|---|---|---|---|
 | bxm_cmd | bxm_cmd (parent) | 1 | 32,249 | 0 | not run |
-| bxm_cmd | bxm_cmd_sb | 1 | 19,186 | 0 | not run |
+| bxm_cmd | bxm_cmd_sb | 1 | 19,186 | 0 | stopped in detailed routing |
 | bxm_cmd | bxm_cmd_prog | 1 | 9,198 | 0 | passed |
 | bxm_cmd | bxm_cmd_dispatch | 1 | 5,788 | 0 | passed |
 | bxm_cmd | bxm_cmd_ctl | 1 | 4,658 | 0 | passed |
@@ -708,8 +735,8 @@ block's count is that of one instance. Every row was measured by
 | bxm_dma | bxm_dma_wr | 1 | 18,055 | 3 | not run |
 | bxm_dma | bxm_dma_pool | 1 | 18,228 | 20 | not run |
 | bxm_auto | bxm_auto (parent) | 1 | 17,681 | 51 | not run |
-| bxm_auto | bxm_auto_sign | 2 | 13,906 | 0 | not run |
-| bxm_auto | bxm_auto_net | 4 | 10,728 | 0 | not run |
+| bxm_auto | bxm_auto_sign | 2 | 13,906 | 0 | failed in clock tree synthesis (hold) |
+| bxm_auto | bxm_auto_net | 4 | 10,728 | 0 | failed in clock tree synthesis (hold) |
 | bxm_spad | bxm_spad (parent) | 1 | 31,314 | 0 | not run |
 | bxm_spad | bxm_spad_arb | 1 | 9,076 | 0 | not run |
 | bxm_spad | bxm_ram_sp | 16 | 369 | 12 | not run |
@@ -851,9 +878,11 @@ first instance of each leaf within each block netlist does, which gives
 each twiddle table one bxm_mulred netlist and bxm_ntt_compute one
 bxm_ntt_bfly and one bxm_mulred. Each block netlist is also proved equal
 to its RTL (Netlist equivalence below).
-The bxm_ntt netlists of these runs and proofs were made from the RTL
-before the controls between its blocks were registered (commit
-d2a99a6), and neither has been repeated on the present RTL.
+The first bxm_ntt runs and proofs used netlists of the RTL before the
+controls between its blocks were registered (commit d2a99a6). The rows
+marked after the boundary registers repeat them on the present RTL,
+with block netlists of `make synth-blocks UNIT=ntt BUILD=reduced` on
+commit 6e52002.
 
 bxm_bconv ran with every lane as a netlist. bxm_ntt, bxm_mmul, bxm_sksc
 and bxm_ksw ran with their own netlists and one instance of each lane
@@ -905,6 +934,7 @@ every malformed job reports its own status.
 | bxm_bconv, blocks, all 8 slices and 8 lanes as netlists | reduced | 18,386 (28) plus 8 x 6,215 and 8 x 25,433 | pass (f15aa08) | ctmul_n4096_l2_t257: pass, 141,374 cycles | 1,349 CPU-s, 14.2 min | largest process 3.43 GiB | 109 CPU-s | f15aa08 | `make gl GL_UNIT=bconv GL_BLOCKS=1 BUILD=reduced` |
 | bxm_sksc, blocks, all 8 slices, bxm_sksc_const, 8 lanes and the fold bxm_mulred as netlists | reduced | 11,379 (33) plus 30,913, 8 x 5,604, 8 x 25,433 and 24,292 | pass (0d9757f) | ctmul_n4096_l2_t257: pass, 141,374 cycles | 1,584 CPU-s, 17.1 min | largest process 4.16 GiB | 104 CPU-s | 0d9757f | `make gl GL_UNIT=sksc GL_BLOCKS=1 BUILD=reduced` |
 | bxm_ntt, blocks, every block as netlist, one bxm_ntt_bfly and one bxm_mulred per block netlist | reduced | 25,007 (36) plus 2 x 35,740, 21,706 and 15,470, and 27,383 and 3 x 24,292, with 15 bxm_ntt_bfly and 17 bxm_mulred as RTL | pass (fddd852) | ctmul_n4096_l2_t257: pass, 141,374 cycles | 1,305 CPU-s, 16.6 min | largest process 3.63 GiB | 64 CPU-s | fddd852 | `make gl GL_UNIT=ntt GL_BLOCKS=1 GL_LANES=1 BUILD=reduced` |
+| bxm_ntt, blocks, as above, after the boundary registers | reduced | 25,001 (36) plus 2 x 35,300, 21,378 and 15,257, and 27,383 and 3 x 24,292, with 15 bxm_ntt_bfly and 17 bxm_mulred as RTL | pass (6e52002) | ctmul_n4096_l2_t257: pass, 141,374 cycles | 1,226 CPU-s, 16.7 min | largest process 3.62 GiB | 52 CPU-s | 6e52002 | `make gl GL_UNIT=ntt GL_BLOCKS=1 GL_LANES=1 BUILD=reduced` |
 | bxm_cmd | reduced | 66,296 | pass (08dff18) | stream: pass | 401 CPU-s, 5.0 min | 2.7 GiB (1.4 GiB) | 210 CPU-s | 58f09c7 | `make gl-case GL_UNIT=cmd BUILD=reduced` |
 | bxm_auto | reduced | 86,674 (51) | pass (08dff18) | rotate_n4096_l2: pass, 34,813 cycles | 586 CPU-s, 7.3 min | 3.3 GiB (1.8 GiB) | 8 CPU-s | 58f09c7 | `make gl-case GL_UNIT=auto BUILD=reduced` |
 | bxm_dma | reduced | 84,947 (35) | pass (08dff18) | stream: pass | 606 CPU-s, 6.6 min | 3.2 GiB (1.6 GiB) | 258 CPU-s | 58f09c7 | `make gl-case GL_UNIT=dma BUILD=reduced` |
@@ -1014,6 +1044,7 @@ multipliers.
 | bxm_bconv, blocks | reduced | 18,386 (28) plus 8 x 6,215 | 8 of 8 bxm_bconv_lane | pass | 51 CPU-s, 2.5 GB | 38 CPU-s | f15aa08 | `make gl-reset GL_UNIT=bconv GL_BLOCKS=1 BUILD=reduced` |
 | bxm_sksc, blocks | reduced | 11,379 (33) plus 30,913 and 8 x 5,604 | 8 of 8 bxm_bconv_lane, 1 of 1 bxm_mulred | pass | 64 CPU-s, 3.0 GB | 43 CPU-s | 0d9757f | `make gl-reset GL_UNIT=sksc GL_BLOCKS=1 BUILD=reduced` |
 | bxm_ntt, blocks | reduced | 25,007 (36) plus 2 x 35,740, 21,706 and 15,470 | 1 of 16 bxm_ntt_bfly, 3 of 20 bxm_mulred | pass | 55 CPU-s, 2.3 GB | 29 CPU-s | fddd852 | `make gl-reset GL_UNIT=ntt GL_BLOCKS=1 GL_LANES=1 BUILD=reduced` |
+| bxm_ntt, blocks, after the boundary registers | reduced | 25,001 (36) plus 2 x 35,300, 21,378 and 15,257 | 1 of 16 bxm_ntt_bfly, 3 of 20 bxm_mulred | pass | 57 CPU-s, 2.3 GB | 29 CPU-s | 6e52002 | `make gl-reset GL_UNIT=ntt GL_BLOCKS=1 GL_LANES=1 BUILD=reduced` |
 
 The block-form rows ran the parent and block netlists of
 `make synth-blocks UNIT=<unit> BUILD=reduced` with `GL_BLOCKS=1`, as the
@@ -1076,6 +1107,10 @@ the `cec` or `dsec` step alone.
 | bxm_ntt_compute | LANES=16, BW=4 | 21,706 | 318 | 16 bxm_ntt_bfly, 16 bxm_mulred | pass | 9.0 s | 0d9757f | same run |
 | bxm_ntt_port | LANES=16, BW=4 | 15,470 | 155 | none | pass | 21.1 s | 0d9757f | same run |
 | bxm_ntt (parent) | LANES=16, LOGN_MAX=12 | 25,007 | 1,414 | 2 bxm_ntt_table, bxm_ntt_compute, bxm_ntt_port, 36 RAM macros | fail, 2 merged flip-flops named differently | - | 0d9757f | same run |
+| bxm_ntt_table, after the boundary registers | LANES=16 | 35,300 | 5,007 | 2 bxm_mulred | pass | 29.5 s | 6e52002 | `make gl-equiv EQUIV_UNIT=ntt BUILD=reduced` |
+| bxm_ntt_compute, after the boundary registers | LANES=16, BW=4 | 21,378 | | 16 bxm_ntt_bfly, 16 bxm_mulred | fail, 2 merged flip-flops named differently | - | 6e52002 | same run |
+| bxm_ntt_port, after the boundary registers | LANES=16, BW=4 | 15,257 | 741 | none | pass | 28.1 s | 6e52002 | same run |
+| bxm_ntt (parent), after the boundary registers | LANES=16, LOGN_MAX=12 | 25,001 | | 2 bxm_ntt_table, bxm_ntt_compute, bxm_ntt_port, 36 RAM macros | fail, 2 merged flip-flops named differently | - | 6e52002 | same run |
 
 bxm_sksc_const keeps the inverse table `hqinv_reg` in flops, and its
 read register drives no named wire, so its 4 flip-flops are numbered in
@@ -1083,7 +1118,13 @@ the netlist and stay registers in the proof, which `dsec` then decides
 with every other cut point paired by name. The bxm_ntt parent fails
 because two flip-flops that synthesis merged from equal bits of
 `ctx_logn_reg` and `ctx_logn_code_reg` carry one name in the netlist and
-the other on the RTL side (doc/known_issues.rst). The blocks of bxm_cmd,
+the other on the RTL side (doc/known_issues.rst). The last four rows
+were proved on the present RTL, after the controls between the blocks
+of bxm_ntt were registered, with netlists of `make synth-blocks UNIT=ntt
+BUILD=reduced` on the same commit. There bxm_ntt_compute fails in the
+same way, because synthesis merged two stages of its `op_loge_pipe_reg`
+pipeline that hold equal bits and named the survivor after the other
+stage. The blocks of bxm_cmd,
 bxm_dma, bxm_auto and bxm_spad have not been proved. The six proofs of
 bxm_sksc and bxm_ntt took 4.6 minutes together, with the flow's first
 step and both Yosys runs of each, and their largest process held
