@@ -93,6 +93,16 @@ module bxm_ntt_compute #(
     end
   endfunction
 
+  // Stage of a step, counted down in the inverse transform
+  function automatic [2:0] stage_of;
+    input inverse;
+    input [2:0] loge;
+    input [2:0] step;
+    begin
+      stage_of = inverse ? loge - 3'd1 - step : step;
+    end
+  endfunction
+
   wire [3:0] logn[0:1];
   wire [BW-1:0] batches[0:1];
   wire [MW-1:0] p_value[0:1];
@@ -137,7 +147,7 @@ module bxm_ntt_compute #(
   wire compute_stride = compute_inverse ? compute_second_reg : !compute_second_reg;
   wire [2:0] compute_loge = group_log(compute_stride, compute_logn);
   wire compute_scale = compute_inverse && compute_stride && (compute_step_reg == compute_loge);
-  wire [2:0] compute_stage = compute_inverse ? compute_loge - 3'd1 - compute_step_reg : compute_step_reg;
+  wire [2:0] compute_stage = stage_of(compute_inverse, compute_loge, compute_step_reg);
   wire [4:0] compute_op_last = compute_scale ? 5'd31 : 5'd15;
   wire compute_step_last = compute_inverse && compute_stride ? compute_scale :
                            (compute_step_reg == compute_loge - 3'd1);
@@ -325,11 +335,10 @@ module bxm_ntt_compute #(
 
   always @(posedge clk) begin
     issue_loge_reg <= after_loge;
-    issue_stage_reg <= after_inverse ? after_loge - 3'd1 - after_step : after_step;
+    issue_stage_reg <= stage_of(after_inverse, after_loge, after_step);
     prefetch_index_reg <= ahead_first ? {4'd0, compute_start} : {1'b0, later_op[3:0]};
     prefetch_loge_reg <= prefetch_loge_next;
-    prefetch_stage_reg <= prefetch_inverse_next ? prefetch_loge_next - 3'd1 - prefetch_step_next :
-                                                  prefetch_step_next;
+    prefetch_stage_reg <= stage_of(prefetch_inverse_next, prefetch_loge_next, prefetch_step_next);
   end
 
   assign issue          = issue_reg;
