@@ -18,6 +18,7 @@ export DESIGN_NICKNAME    = $(if $(filter $(UNIT),$(LEAVES)),bxm_$(UNIT),bxm_$(B
 export VERILOG_FILES      = $(addprefix $(REPO_DIR)/,$(filter %.v,$(file < $(REPO_DIR)/rtl/bxm.f)))
 export VERILOG_INCLUDE_DIRS = $(REPO_DIR)/rtl/include
 export SDC_FILE           = $(SYN_DIR)/bxm.sdc
+export BXM_SYN_DIR        = $(SYN_DIR)
 
 # Build parameters, passed only to the ones the unit declares
 PARAMS_large     := LANES=64 AXI_DW=512 LOGN_MAX=14 LMAX=8 MAC_LANES=64
@@ -158,9 +159,11 @@ export MACRO_PLACE_HALO   = 2 2
 # The false path on rst in bxm.sdc covers synthesis, floorplan and placement,
 # where the reset net is still one unbuffered net. From clock tree synthesis
 # on it is buffered, so the hooks below drop the exception and rst is timed
-# like any other input through routing and the final report.
+# like any other input through routing and the final report. The clock tree
+# step also moves the port delays onto the flop of median clock arrival
+# (syn/port_budget.tcl).
 ifeq ($(LAYOUT),1)
-export PRE_CTS_TCL          = $(SYN_DIR)/reset_timed.tcl
+export PRE_CTS_TCL          = $(SYN_DIR)/cts_budget.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(SYN_DIR)/reset_timed.tcl
 export PRE_FINAL_REPORT_TCL = $(SYN_DIR)/reset_timed.tcl
 export POST_FINAL_REPORT_TCL = $(SYN_DIR)/layout_summary.tcl
@@ -206,13 +209,8 @@ export MACRO_PLACE_HALO   = 10 10
 export PRE_IO_PLACEMENT_TCL = $(SYN_DIR)/clock_pin.tcl
 export CTS_ARGS           = -sink_clustering_enable -repair_clock_nets \
                             -macro_clustering_size 8 -macro_clustering_max_diameter 400
-# Port clock latency of bxm.sdc, the median slow-corner clock arrival at the
-# parent's own flops after clock tree synthesis with the settings above
-export PORT_CLOCK_LATENCY = $(PORT_CLOCK_LATENCY_$(UNIT))
 endif
 endif
-PORT_CLOCK_LATENCY_mmul  := 1020
-PORT_CLOCK_LATENCY_ksw   := 1070
 
 # Block views come from the block runs in BLOCK_LAYOUTS
 BLOCK_LAYOUTS ?= $(REPO_DIR)/build/pnr
