@@ -61,3 +61,17 @@ foreach net [$block getNets] {
 }
 puts $summary [format "unrouted    %d" $unrouted]
 close $summary
+
+# ----------------------------------------------------------------------------
+# Clock arrival at the flops and the port reference, per corner
+# ----------------------------------------------------------------------------
+set latency $::env(REPORTS_DIR)/6_clock_latency.rpt
+file delete $latency
+foreach corner $::env(CORNERS) {
+  report_clock_latency -scenes $corner >> $latency
+}
+foreach port [lrange [all_inputs -no_clocks] 0 0] {
+  foreach corner $::env(CORNERS) {
+    report_checks -from $port -path_delay min -corner $corner -format full_clock_expanded >> $latency
+  }
+}
