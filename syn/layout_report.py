@@ -9,7 +9,7 @@ import re
 import sys
 
 CORNERS = ("WC", "BC")
-SUMMARY_KEYS = ("cells", "macros", "cell_area", "die_area", "utilization", "unrouted")
+SUMMARY_KEYS = ("cells", "macros", "cell_area", "die_area", "utilization", "unrouted", "supply_open")
 DRC_KEY = "detailedroute__route__drc_errors"
 
 
@@ -102,6 +102,8 @@ def report(run):
             row["why"].append(f"{row['drc']} DRC violations")
         if values["unrouted"]:
             row["why"].append(f"{int(values['unrouted'])} unrouted nets")
+        if values["supply_open"]:
+            row["why"].append(f"{int(values['supply_open'])} supply nets with open shapes or pins")
         if not row["why"]:
             row["verdict"] = "PASS"
     except (OSError, ValueError, IndexError, RunError) as error:

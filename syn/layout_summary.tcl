@@ -60,6 +60,19 @@ foreach net [$block getNets] {
   }
 }
 puts $summary [format "unrouted    %d" $unrouted]
+
+# ----------------------------------------------------------------------------
+# Supply nets
+# ----------------------------------------------------------------------------
+# The flow itself never checks that the grid reaches every macro's supply
+# pins, so each supply net is checked for shapes and pins cut off from it.
+set supply_open 0
+foreach net {VDD VSS} {
+  if {[catch {check_power_grid -net $net} joined] || $joined != 1} {
+    incr supply_open
+  }
+}
+puts $summary [format "supply_open %d" $supply_open]
 close $summary
 
 # ----------------------------------------------------------------------------
