@@ -1,10 +1,11 @@
 # ============================================================================
 # port_budget.tcl : port delays against the run's own flop clock
 # ============================================================================
-set bxm_in_max  500
-set bxm_in_min  50
-set bxm_out_max 500
-set bxm_out_min 0
+# The flow sources its hooks inside procedures, so every name is global
+set ::bxm_in_max  500
+set ::bxm_in_min  50
+set ::bxm_out_max 500
+set ::bxm_out_min 0
 
 # ----------------------------------------------------------------------------
 # Reference flop
