@@ -2,12 +2,11 @@
 Brixham-FHE Unit Interfaces and Micro-ops
 =========================================
 
-This document fixes the signals between the eleven units, the micro-op
-formats and the handshakes. Field positions live in
-``rtl/include/bxm_defs.vh`` and the units' own include files and are not
-repeated here. The external view
-(ports, registers, memory formats, status codes) is in the interface
-specification.
+The eleven units of Brixham-FHE exchange micro-ops, scratchpad rows,
+slot constants and DMA transfers over the signals given here. Field
+positions are held in ``rtl/include/bxm_defs.vh`` and the units' own
+include files. The ports, registers, memory formats and status codes
+seen from outside are given in the interface specification.
 
 1 Conventions
 =============
@@ -16,8 +15,8 @@ Every unit runs on ``clk`` and takes one active-high synchronous reset,
 ``rst``. The top drives the units' ``rst`` from a register that is set by
 the pin reset and by the clear step of a software reset, so a software
 reset returns every unit to its reset state after the engine has
-quiesced. Handshakes are valid/ready: a transfer happens on a cycle in
-which both are high, valid never waits for ready, and the payload is
+quiesced. Handshakes are valid and ready. A transfer happens in a cycle
+in which both are high, valid never waits for ready, and the payload is
 stable while valid is high and ready is low. Pulses are one cycle wide.
 
 Two jobs can be in flight. Inside the engine a job is named by its
@@ -297,17 +296,16 @@ the testbench and the error log of the interface specification (section
 b = i mod G, coefficient i of physical LP lp is held in bank
 (a + b) mod BANKS at word lp N / BANKS + floor(i / BANKS).
 
-Read data arrives exactly ``BXM_SPAD_RD_LAT`` (9) cycles after the grant.
-The grant depends only on the ``req_valid`` bits. Every port's request
-fields are registered in the cycle of the grant and the granted one is
-selected in the next cycle, so the wide write buses never wait on the
-arbitration.
-One ``rd_data`` bus is shared by all requesters, and the data belongs to
-the requester whose ``rd_valid`` bit is high. There is no
-back-pressure on read data, so a requester issues a read only when it
-has room for the data. A double-bit error in any lane of a
-read is reported by bxm_spad to bxm_cmd as ``ecc_err_valid`` with the
-request's ``req_job``. Single-bit errors are corrected and counted.
+Read data arrives exactly ``BXM_SPAD_RD_LAT`` (9) cycles after the
+grant. The grant depends only on the ``req_valid`` bits. Every port's
+request fields are registered in the cycle of the grant and the granted
+one is selected in the next cycle, so the wide write buses never wait on
+the arbitration. One ``rd_data`` bus is shared by all requesters, and
+the data belongs to the requester whose ``rd_valid`` bit is high. There
+is no back-pressure on read data, so a requester issues a read only when
+it has room for the data. A double-bit error in any lane of a read is
+reported by bxm_spad to bxm_cmd as ``ecc_err_valid`` with the request's
+``req_job``. Single-bit errors are corrected and counted.
 
 Scrub and ECC counters use the signals below.
 
@@ -356,7 +354,7 @@ row without a read-modify-write, and the second column stays mostly
 empty. The upper address bits select the macro row, and a register of
 them steers the read data one cycle later.
 
-The bank composition of each build is listed below.
+The banks of each build are listed below.
 
 ===== ===== ============ ================ ============== ===============
 Build Banks Words x bits Macros per bank  Bank macros    Macro area
@@ -380,9 +378,8 @@ order. A cycle in which the slot load uses the slot RAM serves no
 client. The response comes at least 4 cycles after the request is taken
 (``BXM_CP_LATENCY``), exactly 4 when no other client is waiting and the
 slot load is idle, and always in request order. A client may have
-several requests in flight.
-A unit loads the constants it needs into its own registers when it
-takes a micro-op.
+several requests in flight. A unit loads the constants it needs into its
+own registers when it takes a micro-op.
 
 The clients and their indices on the flattened ports of ``bxm_regs``
 are listed below.
@@ -428,9 +425,10 @@ read client is handed its data in address order, and RREADY stays high.
 Ingest and the key stream share a pool of 28 read IDs (0 to 27) and one
 reorder buffer of 16 beats per ID. The command fetch has IDs 28 and 29
 and the slot load IDs 30 and 31, each with a small reorder buffer of its
-own in a register file, drained one beat per cycle. A pool ID is taken for one burst and returns when the burst has
-arrived and drained, so an ID always has its buffer space. The number
-of pool IDs a client may hold is listed below.
+own in a register file, drained one beat per cycle. A pool ID is taken
+for one burst and returns when the burst has arrived and drained, so an
+ID always has its buffer space. The number of pool IDs a client may hold
+is listed below.
 
 ================================== ============== ==================
 Other client                       Ingest holds   Key stream holds
@@ -452,7 +450,8 @@ has room, alternating when both clients qualify.
 -----------------------
 
 The command fetch of bxm_cmd (prefix ``f_``) and the slot load of
-bxm_regs (prefix ``sl_``) use the same shape.
+bxm_regs (prefix ``sl_``) use the same port, whose signals are listed
+below.
 
 =============== === ========= =========================================
 Signal          Dir Width     Meaning
@@ -476,7 +475,7 @@ the ingest bus, which bxm_check watches without back-pressure, and LP
 bodies are also written to the scratchpad as whole rows through
 bxm_dma's own scratchpad port. ``din_done`` pulses in micro-op order once
 a micro-op's last beat is on the ingest bus and its last row write has
-been granted.
+been granted. The signals of the ingest bus are listed below.
 
 =============== === ========= =============================================
 Signal          Dir Width     Meaning
@@ -509,13 +508,13 @@ would also take a header or completion here with its inline data on
 5.4 Control write queue
 -----------------------
 
-bxm_cmd pushes result headers, the all-zero header that precedes a
-body, and completions on the control queue below. The micro-op has the
-DMA-out format, and only its JOB, KIND, ADDR and FREE fields are used.
-FREE marks the completion of a command rejected at its check, which
-belongs to no job. Its JOB bit is 0 and means nothing, no kill drops it,
-and its write does not count towards either job's outstanding
-transactions.
+bxm_cmd pushes result headers, the all-zero header that precedes a body,
+and completions on the control queue, whose signals are listed below.
+The micro-op has the DMA-out format, and only its JOB, KIND, ADDR and
+FREE fields are used. FREE marks the completion of a command rejected at
+its check, which belongs to no job. Its JOB bit is 0 and means nothing,
+no kill drops it, and its write does not count towards either job's
+outstanding transactions.
 
 =============== === ============ ============================================
 Signal          Dir Width        Meaning
@@ -533,13 +532,12 @@ bxm_dma holds one control write at a time and issues it at the next
 burst boundary, ahead of any body burst not yet issued. At most one body
 burst is queued behind the one on the W channel, so a control write
 waits for the W beats of no more than two body bursts. A header is one
-64-byte burst, and a completion is one beat whose strobes select its
-16 bytes. Write
-responses are retired in issue order, and ``dctl_done`` pulses once per
-control write. Neither done pulse is given for a job from the cycle of
-its kill on, while a FREE write always gets its pulse. The error of a
-FREE write is reported only on ``dctl_err``, never on ``dma_err_valid``,
-so no job is charged with it.
+64-byte burst, and a completion is one beat whose strobes select its 16
+bytes. Write responses are retired in issue order, and ``dctl_done``
+pulses once per control write. Neither done pulse is given for a job
+from the cycle of its kill on, while a FREE write always gets its pulse.
+The error of a FREE write is reported only on ``dctl_err``, never on
+``dma_err_valid``, so no job is charged with it.
 
 5.5 Key stream
 --------------
@@ -557,15 +555,15 @@ rounds of one request to each of its 2l key polynomials. The 64-byte
 header puts every polynomial body off the grid of 16 beats. Round 0
 reads the beats up to the grid, rounds 1 to S - 1 read 16 aligned beats
 each, and the last round reads the rest, where S = N / (16 AXI_DW / 64)
-is the number of steps of 16 beats in a polynomial. No request crosses
-4 KiB, and only the first and last request of each polynomial are short
+is the number of steps of 16 beats in a polynomial. No request crosses 4
+KiB, and only the first and last request of each polynomial are short
 (none when the body starts on the grid). A round ends one step and
-starts the next, so the reorder buffer holds three steps: one fills its
-tail, the next its head, and the third drains.
-It drains in the order in which bxm_mmul forms its terms: row, then
-digit, then component, then beat. bxm_mmul takes the rows on the port
-below, and each row is LANES / (AXI_DW / 64) beats, with one residue in
-the low 36 bits of each 64-bit word.
+starts the next, so the reorder buffer holds three steps. One fills its
+tail, the next its head, and the third drains. It drains in the order in
+which bxm_mmul forms its terms, by row, then digit, then component, then
+beat. bxm_mmul takes the rows on the port below, and each row is LANES /
+(AXI_DW / 64) beats, with one residue in the low 36 bits of each 64-bit
+word.
 
 =============== === ========= ==============================================
 Signal          Dir Width     Meaning
@@ -607,7 +605,7 @@ bxm_cmd announces each job with ``chk_start_valid``, ``chk_start_job``,
 then loads the slot's moduli and level constants through its constant
 port, parses the job's headers from the ingest bus, checks them, runs
 the noise update and the budget test, and answers once with the signals
-below.
+listed below.
 
 =============== === ====== ==============================================
 Signal          Dir Width  Meaning
@@ -700,34 +698,34 @@ bxm_cmd_wb        write-back of one job
 ================= ============================================================
 
 The control queue of bxm_cmd_ctl is filled in round-robin order from
-three sources: the completions of bxm_cmd_reject, the write-back of job 0
-and that of job 1. A one-hot turn register names the source that is
-asked first, and it moves to the source after the one whose write is
-taken, so the select is a three-way priority with no wide compare. The
-write-back of a job holds its offer until it is taken, and so does
-bxm_cmd_reject, which offers its completions in verdict order. A source
-that is not offering is skipped. The limits on A that follow from this
-are given in the interface specification (section 3.5).
+three sources, which are the completions of bxm_cmd_reject, the
+write-back of job 0 and that of job 1. A one-hot turn register names the
+source that is asked first, and it moves to the source after the one
+whose write is taken, so the select is a three-way priority with no wide
+compare. The write-back of a job holds its offer until it is taken, and
+so does bxm_cmd_reject, which offers its completions in verdict order. A
+source that is not offering is skipped. The limits on A that follow from
+this are given in the interface specification (section 3.5).
 
 7.2 Scoreboard
 --------------
 
 The scoreboard holds a write count and a read count for each of the
-CMD_LPS job-local LP slots of each in-flight index (128 in the large and
-small builds). The counts are six bits
+CMD_LPS job-local LP slots of each in-flight index (128 in both the
+large and the small build). The counts are six bits
 wide, and a count has reached a version when their difference modulo 64
 is below 32, so counts may wrap inside one program. A micro-op carries
 up to four LP sets (S0, S1, S2 and D), each given as first LP, member
 count and stride, with the version that its members must reach.
 
-Each queue holds UOP_DEPTH pending micro-ops and tracks UOP_TRACK
-issued ones (4 and 8 in the large and small builds). It keeps a
-completed micro-op in its tracker until the scoreboard takes its tag. The scoreboard takes one completed micro-op
-per cycle, DMA-in first, then DMA-out and the compute queues in target
-order. It decodes the four sets into member masks and adds the
-increments to the counts two cycles later. Completions that meet in one
-cycle therefore wait their turn, and a tracker that fills holds the
-issue of its queue.
+Each queue holds UOP_DEPTH pending micro-ops and tracks UOP_TRACK issued
+ones (4 and 8 in both the large and the small build). It keeps a
+completed micro-op in its tracker until the scoreboard takes its tag.
+The scoreboard takes one completed micro-op per cycle, DMA-in first,
+then DMA-out and the compute queues in target order. It decodes the four
+sets into member masks and adds the increments to the counts two cycles
+later. Completions that meet in one cycle therefore wait their turn, and
+a tracker that fills holds the issue of its queue.
 
 The head of each queue is checked one member per cycle, in the order S0,
 S1, S2, D. The walk moves on when the member's write count, and for D
@@ -741,9 +739,9 @@ the head, and each member adds one cycle to that.
 ===========
 
 ``bxm_top`` takes the build parameters of section 1 and has the ports
-below. AXI4-Lite and AXI4 signals follow the AMBA names with the ``s_``
-and ``m_`` prefixes. Every ready and valid output is low while ``rst`` is
-high.
+listed below. AXI4-Lite and AXI4 signals follow the AMBA names with the
+``s_`` and ``m_`` prefixes. Every ready and valid output is low while
+``rst`` is high.
 
 ================ === ============= ==========================================
 Port             Dir Width         Meaning
