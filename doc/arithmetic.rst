@@ -12,8 +12,8 @@ an exact function of its inputs, so a result that is reduced to the
 canonical range is bit-exact with the reference model no matter how the
 hardware orders its additions and reductions.
 
-Notation used throughout: [x]_p is the residue of the integer x in
-[0, p), and {x}_p is the centred residue, equal to [x]_p when
+Here [x]_p is the residue of the integer x in [0, p), and {x}_p is the
+centred residue, equal to [x]_p when
 2 [x]_p < p and to [x]_p - p otherwise. Every modulus in the datapath is
 odd, so the centred range is (-p/2, p/2). brv_n(j) reverses the low
 log2 N bits of j.
@@ -50,8 +50,8 @@ modulo any other by at most one conditional subtraction.
 2 Barrett reduction
 ===================
 
-The reducer takes any x < 2^76 and the modulus p with mu = floor(2^76 / p),
-which has exactly 41 bits. It computes:
+The reducer takes any x < 2^76 and the modulus p with
+mu = floor(2^76 / p), which has exactly 41 bits. It computes:
 
 * x1 = x >> 35 (41 bits),
 * qhat = (x1 mu) >> 41,
@@ -73,8 +73,8 @@ sum in the engine is eleven products of residues (Shenoy-Kumaresan with
 NB = 10 plus the gamma term), and 11 (2^36 - 1)^2 < 2^75.5.
 
 The hardware (bxm_barrett) splits x1 and mu into a 21-bit low and a
-20-bit high half and forms x1 mu as three rows: the outer products and
-the two cross products shifted by 21 bits. To keep each pipeline stage
+20-bit high half and forms x1 mu as three rows, which are the outer
+products and the two cross products shifted by 21 bits. To keep each pipeline stage
 to one carry-propagate add, every row is shifted right on its own
 before the rows are summed, so the carries of the dropped low bits are
 lost. Each row loses less than 1, and the sum of the three truncated
@@ -83,11 +83,11 @@ floor(x / p) - 4 <= qhat' <= floor(x / p), so 0 <= r < 5p. The
 candidates r - p, r - 2p, r - 3p and r - 4p are formed side by side,
 each within (-4p, 4p), and the largest one that is not negative is the
 result. Only the low 39 bits of qhat' p and of each candidate are needed.
-The reduction has four stages: the quotient partial products, the
-quotient sum, the low bits of qhat' p, and the candidates with the select.
-The 36 x 36 product ahead of it (bxm_mul) has four stages: operand
-registers, 18 x 18 partial products, the low half of the sum with its
-carry, and the high half. The NTT butterfly feeds the product from its
+The reduction has four stages, which form the quotient partial products,
+the quotient sum, the low bits of qhat' p, and the candidates with the
+select. The 36 x 36 product ahead of it (bxm_mul) has four stages as
+well, which hold the operand registers, the 18 x 18 partial products,
+the low half of the sum with its carry, and the high half. The NTT butterfly feeds the product from its
 own registers and leaves out the operand stage, so its modular multiply
 takes seven cycles and every other one eight.
 
@@ -102,8 +102,8 @@ The forward NTT is the in-place negacyclic Cooley-Tukey transform on a
 natural-order input. For m = 1, 2, 4, ..., N/2 in turn, with h = N/(2m),
 group i of stage m (i = 0 to m - 1) uses the twiddle w = psi^brv_n(m + i)
 and replaces each pair (a[2ih + j], a[2ih + j + h]), j = 0 to h - 1, by
-(u + w v, u - w v) mod p. The output is in bit-reversed order: position j
-holds A(psi^(2 brv_n(j) + 1)), where A is the input polynomial.
+(u + w v, u - w v) mod p. The output is in bit-reversed order, and
+position j holds A(psi^(2 brv_n(j) + 1)), where A is the input polynomial.
 
 The inverse NTT is the in-place Gentleman-Sande transform on a
 bit-reversed input. For m = N/2, N/4, ..., 1 in turn, with h = N/(2m),
@@ -198,8 +198,8 @@ vector of X' = (z + q r)/m~, which satisfies X' = x mod q and
 
   0 <= X' < q (1 + (l - 1)/m~) = rho q.
 
-The conversion is exact for every input: the Bsk residues are those of
-the integer X', and the value u = (X' - x)/q is below rho. The sum for
+The conversion is exact for every input, because the Bsk residues are
+those of the integer X' and the value u = (X' - x)/q is below rho. The sum for
 m~ is taken modulo 2^k by keeping its low k bits.
 
 5.2 Scale and round
@@ -227,7 +227,8 @@ With M = b_0 b_1 ... b_(NB-1), the conversion from Bsk to q computes:
 
 * w_j = [f_j [(M/b_j)^-1]_(b_j)]_(b_j),
 * gamma = [sum_j w_j [b_j^-1]_(m_sk) + f_sk [-M^-1]_(m_sk)]_(m_sk),
-* gamma is centred: gamma_c = gamma when 2 gamma < m_sk, else gamma - m_sk,
+* gamma_c = gamma when 2 gamma < m_sk, else gamma - m_sk (the centred
+  gamma),
 * out_i = [sum_j w_j [M/b_j]_(q_i) - gamma_c [M]_(q_i)]_(q_i).
 
 The last term is added as gamma [-M]_(q_i) when gamma_c >= 0 and as
@@ -375,19 +376,19 @@ Modulus drop    1 / p                                     t + (N + 1)/2
 The entries follow from the relations below, with Delta = floor(q/t) and
 epsilon = [q]_t < t.
 
-* Add, subtract, plaintext add: a carry or borrow of the messages modulo
-  t adds at most epsilon.
-* Plaintext multiply: e m' has norm at most N B t/2, and the carries of
+* In add, subtract and plaintext add, a carry or borrow of the messages
+  modulo t adds at most epsilon.
+* In plaintext multiply, e m' has norm at most N B t/2, and the carries of
   m m' modulo t add epsilon (N t/2 + 1).
-* Ciphertext multiply: with c0' + c1' s = Delta m_a + e_a + q K_a, the
+* In ciphertext multiply, with c0' + c1' s = Delta m_a + e_a + q K_a, the
   norm of K_a is below rho (N + 1) + 2. The terms of t E / q that are not
   multiples of q are bounded by N t (B + t) per message-noise and
   noise-K product and by N (B + t)(1/2 + t^2/q) for the noise-noise
   product (using B < q/(2t), which every passing input meets because
   K1 >= 0). Rounding and alpha add at most l - 1/2 per coefficient of
   F0, F1 and F2, multiplied by 1, N and N^2 through s and s^2.
-* Rotation: negated message coefficients add epsilon.
-* Modulus drop: (c - {c}_p)/p divides the noise by p and adds at most
+* In rotation, negated message coefficients add epsilon.
+* In modulus drop, (c - {c}_p)/p divides the noise by p and adds at most
   t - 1 from floor(q/t) - p floor(q'/t) and (N + 1)/2 from the centred
   residues.
 
@@ -434,6 +435,6 @@ reserved                   342    42    zero
 
 The M-based entries are the same in every record because B does not
 change with the level. The bconv matrix BXM_LREC_BCONV_MAT has 12 words
-per row i: columns 0 to 10 follow the Bsk index and column 11 holds
+per row i. Columns 0 to 10 follow the Bsk index, and column 11 holds
 [q/q_i]_(m~). Every word is a non-negative value in the low bits and
 zero above it.
