@@ -18,10 +18,10 @@ Each finding names the tests that cover it. A top-level case carries
 the name that the reference model's case generator gives it and runs as
 ``make case C=<case>``, and the case list of each build names those
 that ``make test`` runs. A unit bench is named ``unit_<name>`` and runs
-as ``make unit T=<name>``. A test is existing when its bench or case
-generator is in the repository, and planned otherwise. An existing test
-may still fail, and its failures are listed in Brixham-FHE Known
-Issues.
+as ``make unit T=<name>``. Every covering test below exists as a bench
+or a case generator in the repository. A test that still fails is listed
+in Brixham-FHE Known Issues, and "full lists" marks a case that runs only
+from the full case lists.
 
 2 Findings on the plan
 ======================
@@ -48,9 +48,9 @@ The findings of the first review are listed below.
        most two subtractions over the legal prime range. The slot holds
        mu, and the slot load checks it.
      - ``unit_barrett``, with 10-term sums of (p - 1)^2 at the smallest
-       and largest legal primes (existing). ``ctmul_max_residue``,
+       and largest legal primes. ``ctmul_max_residue``,
        ``ctmul_max_residue_key`` and ``ctmul_max_residue_nmax``, multiplies
-       with every residue at q_i - 1 (existing).
+       with every residue at q_i - 1.
    * - R2
      - Multiply in the large build. The in-place NTT of c1 limb 0 can run
        before base conversion has read c1, or a reader count does not drain
@@ -61,9 +61,8 @@ The findings of the first review are listed below.
        each micro-op records the counts its sources and destination must
        reach before it issues.
      - The version checks of ``unit_cmd``, which fail if a source LP
-       changes before its micro-op ends (existing). ``ctmul_n8192_l4``,
-       ``ctmul_n16384_l8``, ``rotate_n8192_l4`` and ``rotate_n16384_l8``
-       (existing).
+       changes before its micro-op ends. ``ctmul_n8192_l4``,
+       ``ctmul_n16384_l8``, ``rotate_n8192_l4`` and ``rotate_n16384_l8``.
    * - R3
      - Rotation at N = 16,384 and l = 8. The key stream takes all read
        IDs and the whole reorder buffer, c1 can no longer be fetched, its
@@ -76,14 +75,13 @@ The findings of the first review are listed below.
        waits.
      - The key gating checks of ``unit_ksw``, which fail on a key request
        without a key-stream micro-op, and of ``unit_cmd``, which fail on
-       a key stream issued before its digits (existing).
+       a key stream issued before its digits.
        ``rotate_n4096_l1``, ``rotate_n8192_l4``, ``rotate_n4096_l2`` and
-       ``rotate_n16384_l8`` (existing). The pool-share assertions of the
-       dma checker in ``unit_dma`` and every top-level case (existing).
+       ``rotate_n16384_l8``. The pool-share assertions of the
+       dma checker in ``unit_dma`` and every top-level case.
        ``ctmul_n16384_l8_rb``, ``rotate_n16384_l8_rb``,
        ``ctmul_n8192_l4_rb`` and ``rotate_n8192_l4_rb``, rotation and
-       multiply at maximum size with reordering and backpressure
-       (existing).
+       multiply at maximum size with reordering and backpressure.
    * - R4
      - A multiply at its peak of 76 LPs with a second job ingesting 32 LPs
        needs 108 of the 96 LPs of the large build (60 of 48 in the small
@@ -91,11 +89,10 @@ The findings of the first review are listed below.
      - high
      - bxm_cmd computes each program's peak LP count, and the younger job
        starts its ingest only when both peaks fit.
-     - ``two_in_flight`` (existing). The peak checks of ``unit_cmd``,
+     - ``two_in_flight``. The peak checks of ``unit_cmd``,
        which fail on an LP write outside the job's region and expect
-       LIMBS for a program over the capacity (existing).
-       ``ctmul_back_to_back``, two maximum-size multiplies in flight
-       (existing).
+       LIMBS for a program over the capacity.
+       ``ctmul_back_to_back``, two maximum-size multiplies in flight.
    * - R5
      - Ring 0 holds a large multiply and then a rotation with g = 2 that
        is caught near cycle 70,000. With completions in command order its
@@ -104,7 +101,7 @@ The findings of the first review are listed below.
      - Each completion is written at its own index as soon as its job
        ends, so the order between jobs is free. The watchdog starts at a
        job's first compute micro-op.
-     - ``malformed_behind_long_job`` (existing)
+     - ``malformed_behind_long_job``
    * - R6
      - A double-bit error during the key MAC while the scale-and-round
        unit works on e0. That micro-op takes about 58,000 cycles, and the key MAC
@@ -114,13 +111,13 @@ The findings of the first review are listed below.
        boundary within 100 cycles, and no unit waits for DMA data after a
        kill. Bursts are at most 16 beats.
      - The kill tests of ``unit_dma``, with 32 reads outstanding, during
-       ingest, during writes and at random points (existing). ``mal_ecc``,
-       ``mal_range_key`` and ``mal_crc_key`` (existing).
+       ingest, during writes and at random points. ``mal_ecc``,
+       ``mal_range_key`` and ``mal_crc_key``.
        ``ecc_double_relin`` and ``ecc_double_relin_nmax``, a double-bit
        error during relinearization, and ``abort_key_slverr`` and
        ``abort_key_range``, aborts during key streaming, each with the
        bound, the reads outstanding at detection and the writes after it
-       measured (existing).
+       measured.
    * - R7
      - A reset during key streaming with 32 reads outstanding. The first
        fetch after reset reuses ARID 0 and receives stale key data, or a
@@ -131,11 +128,11 @@ The findings of the first review are listed below.
        jobs and waits for all outstanding transactions before it clears
        any state.
      - ``r7_reset_first_access``, ``r7_soft_reset_first_access``,
-       ``reset_mid_traffic``, ``soft_reset_mid_traffic`` (existing).
+       ``reset_mid_traffic``, ``soft_reset_mid_traffic``.
        ``reset_key_stream`` and ``soft_reset_key_stream`` reset the block
        during key streaming with reordered responses and 18 to 20 reads
        outstanding, and ``reset_in_soft_reset`` applies the pin reset
-       inside a software reset (existing, full lists). In every software
+       inside a software reset (full lists). In every software
        reset that reaches its clear the testbench checks that no new
        burst starts and bounds the clear after the last response, as the
        interface specification requires (section 9.2).
@@ -148,12 +145,12 @@ The findings of the first review are listed below.
        verified slot and against the key's element. The classes found
        together follow a fixed priority with the unloaded slot first.
      - ``mal_galois_even``, ``mal_galois_range``, ``mal_galois_key`` and
-       ``c4_slot_reload``, whose reload changes N (existing). The
-       ``rotate_*`` cases use g = 2N - 1 (existing). A rotation on a slot
+       ``c4_slot_reload``, whose reload changes N. The
+       ``rotate_*`` cases use g = 2N - 1. A rotation on a slot
        reloaded to another N (``galois_after_reload``) and an unloaded
-       slot together with a bad g (``slot_and_galois``) (existing). A
+       slot together with a bad g (``slot_and_galois``). A
        reload to a larger N (``galois_after_grow``) and a failed reload
-       with a bad g (``galois_bad_reload``) (existing, full lists).
+       with a bad g (``galois_bad_reload``) (full lists).
    * - R9
      - Job A writes result R and job B on another ring reads R. The
        completion's write response overtakes the header's, B is released
@@ -161,7 +158,7 @@ The findings of the first review are listed below.
      - medium
      - The completion is written only after the header's write response,
        and dependent jobs are released on that response.
-     - ``r9_reordered_writes``, ``dependent_other_ring`` (existing)
+     - ``r9_reordered_writes``, ``dependent_other_ring``
    * - R10
      - Multiply in the small build at N = 8,192 and l = 4 needs about
        219,000 NTT row slots and 134,000 others. At 75% lane use it takes
@@ -171,10 +168,9 @@ The findings of the first review are listed below.
        rows and the final add is folded into the mod-down, for a budget of
        about 420,000 cycles. A second grant per cycle in another depth
        segment is held in reserve.
-     - ``ctmul_n8192_l4`` on the small build, run by
-       ``make case C=ctmul_n8192_l4 BUILD=small`` (existing). It measured
-       461,524 cycles from doorbell to completion against the target of
-       500,000, with 98.0% lane use.
+     - ``ctmul_n8192_l4`` on the small build. It takes 438,009 cycles
+       from doorbell to completion against the target of 500,000, with
+       97.7% lane use (``make case C=ctmul_n8192_l4 BUILD=small``).
    * - R11
      - The key is read P limb first and row by row across 16 polynomials,
        so about 9,000 partial CRCs wait to be combined in memory order. A
@@ -184,7 +180,7 @@ The findings of the first review are listed below.
        the CRC polynomial, using a table of x^(8 2^k), and XORed into one
        accumulator per body, so any read order works.
      - The CRC tests of ``unit_dma`` over random transfer orders, 4 KiB
-       splits and LP orders, and ``mal_crc_key`` (existing)
+       splits and LP orders, and ``mal_crc_key``
 
 The budget review also found that a serial multiply schedule takes about
 1,100,000 cycles, not 850,000 to 900,000 as first estimated. The plan
@@ -217,14 +213,14 @@ specification.
        passed. The result header is first overwritten with an all-zero
        header, then the body is written, then the new header
        (section 3.4).
-     - ``c1_result_is_operand``, ``c1_reused_result`` (existing)
+     - ``c1_result_is_operand``, ``c1_reused_result``
    * - C2
      - A kill is matched on the host tag, which two jobs in flight can
        share, so an abort of one job also ends the other.
      - high
      - Kills, flushes and DMA ownership use the internal in-flight index.
        The tag is only echoed in the completion (sections 5.4 and 8).
-     - ``c2_shared_tag`` (existing)
+     - ``c2_shared_tag``
    * - C3
      - A job waits on an older job that aborts. It waits for that job's
        header write response, which never comes, so it hangs.
@@ -233,7 +229,6 @@ specification.
        all its started write bursts have their responses. The younger job's
        compute gate opens on the same event (sections 3.3 and 8).
      - ``c3_wait_on_abort_barrier``, ``c3_wait_on_abort_overlap``
-       (existing)
    * - C4
      - A slot is reloaded under traffic. The load waits for a job that
        waits for the load, or a stream of new jobs postpones the load for
@@ -242,7 +237,7 @@ specification.
      - A started load blocks the command check of new commands naming
        the slot at once, and the load waits only for commands and jobs
        that had already passed the slot check (sections 6.4 and 8).
-     - ``c4_slot_reload`` (existing)
+     - ``c4_slot_reload``
    * - C5
      - Modulus drop of a ciphertext with one limb would leave a result
        with no limbs.
@@ -250,7 +245,7 @@ specification.
      - Modulus drop needs a limb count of at least 2. A count of 1
        reports LIMBS at header parse, ahead of the noise check
        (sections 4.1 and 7.2).
-     - ``mal_limbs_moddrop`` (existing)
+     - ``mal_limbs_moddrop``
 
 4 Code review
 =============
@@ -317,8 +312,9 @@ below, with the failing case that showed each one.
      - Each MAC lane of bxm_bconv and bxm_sksc registers the reduction
        modulus and mu of the broadcast, and both units select them one
        pipeline stage earlier, so every row still gets its own constant.
-       The worst paths of the small build now meet by +751 ps (bxm_sksc)
-       and +961 ps (bxm_bconv).
+       The worst paths of the small build then meet by +751 ps (bxm_sksc)
+       and +961 ps (bxm_bconv) (``make synth BUILD=small
+       SYN_UNITS=sksc`` and ``SYN_UNITS=bconv``).
      - ``unit_sksc``, ``unit_bconv``, ``ctmul_n8192_l4``,
        ``ctmul_n16384_l8``, ``make synth SYN_UNITS=sksc``
    * - K5
