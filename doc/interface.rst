@@ -20,8 +20,7 @@ overlap the older job's compute and write-back.
 
 Two builds are made from the same RTL and differ only in the top-level
 parameters below. A third parameter set, the reduced build, is used
-only for layout and gate-level runs (Brixham-FHE Verification,
-section 5.6).
+only for layout and gate-level runs (Brixham-FHE Implementation).
 
 ============================== ================ ================
 Parameter or derived value     Large            Small
@@ -319,17 +318,17 @@ control write is tracked from its issue until its write response, and a
 write of a killed job until every write issued before it has left. A
 kill is sent only after the previous kill has been acknowledged, and
 bxm_dma acknowledges a kill once none of the job's transactions is
-outstanding (Brixham-FHE Units, section 5.6). A is the number of other
-control writes taken into the queue after the event and before the
-write itself.
+outstanding (Brixham-FHE Unit Interfaces and Micro-ops, section 5.6). A
+is the number of other control writes taken into the queue after the
+event and before the write itself.
 
-The control queue takes its writes from three sources in round-robin
-order: the completions of rejected commands, job 0 and job 1. A source
-that has just had a write taken goes last, so a write that is offered is
-passed by at most one write of each other source. A job offers one
-control write at a time and waits for its response before the next, and
-rejected completions are offered in verdict order. The order rules of
-section 3.4 are kept.
+The control queue takes its writes in round-robin order from three
+sources, which are the completions of rejected commands, job 0 and
+job 1. A source that has just had a write taken goes last, so a write
+that is offered is passed by at most one write of each other source. A job
+offers one control write at a time and waits for its response before the
+next, and rejected completions are offered in verdict order. The order
+rules of section 3.4 are kept.
 
 A write is offered in the cycle after it reaches the head of the queue,
 so each write that leaves ahead of another costs at most two own cycles
@@ -393,16 +392,15 @@ Completion AW after the header  128 + 8n + 32m     from t_H to the accepted AW o
 
 Here n is the number of other control writes and m the number of body
 write bursts whose AW is accepted after the AW of the result header and
-before that of the completion. A wait is a cycle in which AWVALID or WVALID is high, or in which a
-write burst whose AW has been accepted has no response yet. The count
-of 8 is made of three control writes that bxm_dma can take while the
-header awaits its response, two that wait in the control queue, and A.
-The allowance of 128 cycles covers the in-order retirement of up to 32
-write responses ahead of the header's, the CRC reports of the bodies
-written before it, the settling time of the header and the completion's
-own issue. Each other
-write adds at most 8 cycles and each body burst at most 32 for its
-response and CRC report.
+before that of the completion. A wait is a cycle in which AWVALID or
+WVALID is high, or in which a write burst whose AW has been accepted has
+no response yet. The count of 8 is made of three control writes that
+bxm_dma can take while the header awaits its response, two that wait in
+the control queue, and A. The allowance of 128 cycles covers the
+in-order retirement of up to 32 write responses ahead of the header's,
+the CRC reports of the bodies written before it, the settling time of
+the header and the completion's own issue. Each other write adds at most
+8 cycles and each body burst at most 32 for its response and CRC report.
 
 The watchdog starts at the job's first compute micro-op, so a job that
 waits behind another job is not aborted for waiting. A job whose
@@ -659,8 +657,8 @@ Word      Field          Content
 160-383   SKSC           scale-and-round and Shenoy-Kumaresan constants
 ========= ============== =====================================================
 
-Words 160 to 383 are defined in the arithmetic specification, section
-8.2 (Per-level record).
+Words 160 to 383 are defined in the arithmetic specification
+(section 8, Slot layout).
 
 5.4 Command
 -----------
@@ -774,7 +772,8 @@ reserved.
 
 BUILD reads the build parameters in the fields below. It reads
 0x40408E40 in the large build and 0x20204D10 in the small build.
-BANK_DEPTH reads the SPAD_DEPTH parameter, 0x00006000 in both.
+BANK_DEPTH reads the SPAD_DEPTH parameter, 0x00006000 in both. In the
+reduced build BUILD reads 0x20082C10 and BANK_DEPTH 0x00003000.
 
 ======= ============ ==============================================
 Bits    Field        Content
@@ -855,9 +854,9 @@ RESULT Name      Condition
 
 The field checks cover LOGN from 12 to LOGN_MAX, L from 1 to LMAX, NB
 and LOG_MTILDE within the ranges of the arithmetic specification
-(section 1, Moduli), T of at least 2, each used modulus equal to 1 mod 2N and between
-2^35 and 2^36, and PSID, LOGN and L equal to the header's PSID, LOGN and
-LIMBS. Primality and the other constants are not checked.
+(section 1, Moduli), T of at least 2, each used modulus equal to 1 mod
+2N and between 2^35 and 2^36, and PSID, LOGN and L equal to the header's
+PSID, LOGN and LIMBS. Primality and the other constants are not checked.
 
 6.5 Ring registers
 ------------------
@@ -1035,7 +1034,7 @@ three stages, each of which ends the job before the next begins:
    code is reported.
 2. Header stage. All classes found in the headers (MALFORMED for a
    result range overlapping the key range, BUS on a header read, PARAM,
-   LIMBS, GALOIS and NOISE) is decided before any body read is issued,
+   LIMBS, GALOIS and NOISE) are decided before any body read is issued,
    and the lowest code is reported.
 3. Body stage. BUS, CRC, RANGE, ECC and WATCHDOG report the first class
    found. Classes found in the same cycle report the lowest code.
@@ -1043,8 +1042,9 @@ three stages, each of which ends the job before the next begins:
 For example, ROTATE with an even g and a reserved bit set reports
 MALFORMED, and the same command on an unloaded slot reports SLOT. MODDROP
 of a one-limb ciphertext on a slot with L = 2 and an exhausted budget
-reports LIMBS at the header stage. A range error in the first limb of a body whose CRC is
-also wrong reports RANGE, because it is found before the body ends. A
+reports LIMBS at the header stage. A range error in the first limb of a
+body whose CRC is also wrong reports RANGE, because it is found before
+the body ends. A
 CRC mismatch counts as found on the last beat of its body, so a range
 error on that beat, or on any later beat of the job, reports CRC.
 
