@@ -140,17 +140,22 @@ listed below.
        on the equivalence proof of each leaf netlist. Verilator gives
        every cell instance its own scope, so build memory grows with the
        instances. bxm_mmul with its 16 lane netlists and bxm_mmul with
-       bxm_ksw passed 5 GiB during verilation and were stopped. bxm_ntt
-       with one netlist per leaf peaked at 5.64 GiB of the 6 GiB that one
-       gate-level build may take, while bxm_bconv with all 8 lane
-       netlists peaked at 3.6 GiB once the C++ compile was separated.
+       bxm_ksw passed 5 GiB during verilation and were stopped
+       (``make gl-case GL_UNIT=mmul BUILD=reduced`` and
+       ``GL_UNIT="mmul ksw"``). bxm_ntt with one netlist per leaf peaked
+       at 5.64 GiB of the 6 GiB that one gate-level build may take
+       (``make gl-case GL_UNIT=ntt GL_LANES=1 BUILD=reduced``), while
+       bxm_bconv with all 8 lane netlists peaked at 3.6 GiB once the C++
+       compile was separated (``make gl-case GL_UNIT=bconv
+       BUILD=reduced``).
        The four have not been built with every lane as a netlist since
        that change.
    * - Gate-level reset check of bxm_ntt with one netlist per leaf
      - bxm_ntt passes ``make gl-reset GL_UNIT=ntt GL_LANES=1
        BUILD=reduced``. With all 36 leaf netlists it has about 1.05
-       million cells, 2.4 times bxm_ksw, whose compile took 3.9 GB, so it
-       was not tried within 6 GiB. Every other unit passes the reset
+       million cells, 2.4 times bxm_ksw, whose compile took 3.9 GB
+       (``make gl-reset GL_UNIT=ksw BUILD=reduced``), so it was not tried
+       within 6 GiB. Every other unit passes the reset
        check with every leaf as a netlist.
    * - Gate-level bxm_spad runs the multiply only
      - The 200-job stream flips scratchpad bits through the RTL bank

@@ -1176,7 +1176,8 @@ top-level case. The figures of these files come from the unit benches,
 which instantiate them. The functions of ``bxm_ntt_defs.vh`` are counted
 in the module that includes them, whatever the exclusion of the include
 says, so bxm_ntt_lanes is excluded as a whole, and the include's 56
-counters in bxm_ntt_port, bxm_ntt_table and bxm_ntt_twiddle remain. The
+counters in bxm_ntt_port, bxm_ntt_table and bxm_ntt_twiddle remain
+(``make coverage``). The
 testbench files that hold no cover point (``bxm_tb``, the memory model,
 the AXI4-Lite master, ``bxm_axil_checker`` and ``bxm_top_sva``) carry no
 counters either.
@@ -1212,7 +1213,8 @@ about ``MUTANT_WORKERS`` - 1 jobs more than ``PAR`` on the machine while
 the mutant stage runs. ``TB_WRAP_<build>`` and ``ELAB_WRAP_<build>`` are
 put in front of the testbench build and of Yosys in ``make elab``, to
 pass a build through a job queue or a memory cap, because the
-elaboration of the large build can pass 2 GB.
+elaboration of the large build can pass 2 GB (``make elab
+BUILD=large``).
 
 The testbench build passes ``--output-groups 0`` to Verilator, so that
 GCC compiles the per-cycle code at ``-Os`` file by file across the pool
@@ -1508,7 +1510,7 @@ on the turn register of bxm_cmd_ctl, which auxiliary invariants follow
 while a completion waits.
 
 With the header base lowered to 8, or the body, kill or reject base to
-7, the proof still passes, so these bounds carry at least one cycle of
+7, the proof still passes (``make formal``), so these bounds carry at least one cycle of
 margin. With the header base at 7, A limits of 10, 2 or 1, or the count
 after the header at 7, an auxiliary invariant is no longer inductive,
 which leaves those cases undecided. The cover task reaches A of 2 for a
