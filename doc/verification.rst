@@ -230,31 +230,22 @@ the same cycle count as request first. The rules are:
   the result is unanswered.
 
 ``cpl_after_header`` applies the completion rules at the ports of the
-interface specification (section 3.5) to the job of a ``wb_watch``. The
-quantities are defined as follows.
+interface specification (section 3.5) to the job of a ``wb_watch``, with
+t_H, n, m and the waits as defined there. A control write is an AW to a
+completion queue or to the result header of a posted command. The
+watched completion is the AW whose W beat has strobes on the entry,
+because a completion beat of the entry below may start at the same
+address, and every count is taken as it stood at that AW. A cycle in
+which a write response arrives counts as answered for that burst.
 
-* A control write is an AW to a completion queue or to the result header
-  of a posted command.
-* The watched completion is the AW whose W beat has strobes on the
-  entry, because a completion beat of the entry below may start at the
-  same address. Every count is taken as it stood at that AW.
-* t_H is the first cycle by which the job's last header write and every
-  write whose AW was taken before it have their responses. A cycle in
-  which a write response arrives counts as answered for that burst.
-* The counted cycles run from t_H to the completion's AW handshake and
-  are those in which AWVALID and WVALID are low and no write burst waits
-  for its response.
-* n is the number of control writes taken between the AW of the header
-  and that of the completion, and m the number of other AW handshakes in
-  the same interval.
-
-The run stops when n exceeds WRITES or the counted cycles exceed
-BASE + PW n + PB m. ``cpl_measured`` stops the run when fewer than MIN of
-the completions checked so far had a counted cycle, so a case that means
-to measure the rule on cycles cannot pass on a write channel that was
-never idle. The rule on cycles holds only while the other job is not
-aborted, so a case shows with ``wb_idle`` that every job it expects to
-abort has completed before the write-back began.
+The run stops when n exceeds WRITES or the cycles from t_H to the
+completion's AW handshake that are not waits exceed BASE + PW n + PB m.
+``cpl_measured`` stops the run when fewer than MIN of the completions
+checked so far had a counted cycle, so a case that means to measure the
+rule on cycles cannot pass on a write channel that was never idle. The
+rule on cycles holds only while the other job is not aborted, so a case
+shows with ``wb_idle`` that every job it expects to abort has completed
+before the write-back began.
 
 ``wb_expect`` then checks the counts. A job that aborts before
 write-back issues no header or body write, and n write-backs of one
@@ -1510,14 +1501,14 @@ on the turn register of bxm_cmd_ctl, which auxiliary invariants follow
 while a completion waits.
 
 With the header base lowered to 8, or the body, kill or reject base to
-7, the proof still passes (``make formal``), so these bounds carry at least one cycle of
-margin. With the header base at 7, A limits of 10, 2 or 1, or the count
-after the header at 7, an auxiliary invariant is no longer inductive,
-which leaves those cases undecided. The cover task reaches A of 2 for a
-result header, 3 for a job's completion after write-back and 2 after an
-abort, so those three limits are exact. In simulation
-``bxm_cmd_cpl_sva`` checks the same bounds by counting own cycles in the
-cmd unit bench and in the top-level cases.
+7, the proof still passes (``make formal``), so these bounds carry at
+least one cycle of margin. With the header base at 7, A limits of 10, 2
+or 1, or the count after the header at 7, an auxiliary invariant is no
+longer inductive, which leaves those cases undecided. The cover task
+reaches A of 2 for a result header, 3 for a job's completion after
+write-back and 2 after an abort, so those three limits are exact. In
+simulation ``bxm_cmd_cpl_sva`` checks the same bounds by counting own
+cycles in the cmd unit bench and in the top-level cases.
 
 6.4 Cover points
 ----------------
