@@ -289,7 +289,7 @@ below, with the failing case that showed each one.
      - Ingest and the key stream share a pool of 28 read IDs with a
        share for each, and key bursts are aligned to the 16-beat grid,
        with only the first and last burst of each polynomial short
-       (unit interfaces, section on bxm_dma).
+       (Brixham-FHE Unit Interfaces and Micro-ops, section 5).
      - ``ctmul_n16384_l8`` (cycle target), ``ctmul_n16384_l8_rb``,
        ``unit_dma`` (read rate)
    * - K3

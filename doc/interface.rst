@@ -924,7 +924,8 @@ Bits   Field   Content
 =====  ======  =========================================================
 14:0   WORD    word address inside the bank
 21:16  BANK    lowest bank with the logged kind of error
-26:24  REQ     requester index of the read (unit interfaces, section 3)
+26:24  REQ     requester index of the read (Brixham-FHE Unit Interfaces
+               and Micro-ops, section 3)
 27     JOB     in-flight index charged for the read
 31     VALID   W1C, the fields hold a logged read
 =====  ======  =========================================================
@@ -933,8 +934,9 @@ Bits 15, 23:22 and 30:28 read 0. In ECC_ULOG, BANK names the lowest
 bank with an uncorrectable word, and a corrected word in a lower bank
 of the same read is not reported. In ECC_CLOG it names the lowest bank
 with a corrected word. Banks and words are those of the coefficient
-placement in the unit interfaces (section 3), so the word that holds
-coefficient i of an LP is the LP base word plus floor(i / BANKS).
+placement in Brixham-FHE Unit Interfaces and Micro-ops (section 3), so
+the word that holds coefficient i of an LP is the LP base word plus
+floor(i / BANKS).
 
 7 Status and errors
 ===================
