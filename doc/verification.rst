@@ -933,9 +933,9 @@ Malformed, classes in turn    588          58
 Double-bit scratchpad error   12           2
 ============================= ============ ===========
 
-The malformed jobs take the nine classes of the requirements and the
-malformed command in turn, and each class its kinds of section 4.2 in
-turn, with write-response errors among the bus errors. Operand limb
+The malformed jobs take the ten classes of section 4.2 in turn, and
+each class its kinds in turn, with write-response errors among the bus
+errors. Operand limb
 counts are 1 or 2.
 
 Jobs are posted in steps of 16. The commands, operands, keys and zeroed
