@@ -1244,10 +1244,11 @@ sets reach past CMD_LPS.
 5.7 Gate level
 --------------
 
-A unit's netlist passes one top-level case and, started from X in
-Icarus, leaves reset with every control output known (``make gl``,
-``make gl-case`` and ``make gl-reset``). The netlist of each lane leaf
-and of each block is proved equal to its RTL (``make gl-equiv``). These
+The gate-level checks run a unit's netlist through one top-level case
+(``make gl-case``) and, started from X in Icarus, check that it leaves
+reset with every control output known (``make gl-reset``), both under
+``make gl``. ``make gl-equiv`` compares the netlist of each lane leaf, and
+of each block of the units that it names, with its RTL. These
 runs, their groups and their results are described in the implementation
 document, and their open items are in the known-issues list. None of
 them is part of ``make ci``.
