@@ -153,6 +153,8 @@ module bxm_ntt_port #(
   reg [4:0] port_row_reg;
   reg hold_reg;
   reg idle_reg;
+  reg retire_reg;
+  reg first_stored_reg;
 
   wire port_inverse = ctx_inverse[port_ctx_reg];
   wire [3:0] port_logn = logn[port_ctx_reg];
@@ -180,34 +182,100 @@ module bxm_ntt_port #(
                                        ({{(16 - BW) {1'b0}}, port_batch_reg} << 5) + {11'd0, port_row_reg} :
                                        ({9'd0, port_group_brv} << port_rows_log) + port_row_in_group;
   wire [1:0] port_logc = logc_of(port_loge);
-  wire port_copy = port_loge[0] ^ (port_inverse && port_stride);
 
-  // Store rows are read from the buffer one cycle ahead of their request
-  reg store_kick_reg;
-  reg store_have_reg;
+  // --------------------------------------------------------------------------
+  // Store read-ahead
+  // --------------------------------------------------------------------------
+  // Buffer reads are decided a cycle ahead and issued from registers, so the
+  // grant never reaches the buffer in its own cycle. Up to two rows are
+  // owed to the port at once: one in the read or at the buffer output, and
+  // one in the skid row, which takes the buffer output when a read would
+  // overwrite a row that is not yet granted. That keeps one row a cycle.
+  wire store_inverse = ctx_inverse[store_ctx];
+  wire store_stride = store_inverse ? store_second : !store_second;
+  wire [2:0] store_loge = group_log(store_stride, logn[store_ctx]);
+
+  reg fetch_reg;
+  reg [4:0] fetch_row_reg;
+  reg [5:0] fetch_next_reg;
+  reg fetch_copy_reg;
+  reg [1:0] fetch_logc_reg;
+  reg ram_valid_reg;
+  reg skid_valid_reg;
+  reg [ROW_W-1:0] skid_data_reg;
   wire grant;
   wire port_last;
 
-  assign store_fetch = port_store_reg && (store_kick_reg || (grant && !port_last));
-  assign store_row = store_kick_reg ? port_row_reg : port_row_reg + 5'd1;
-  assign store_buffer = port_buffer_reg;
-  assign store_copy = port_copy;
-  assign store_logc = port_logc;
+  wire store_pop = grant && port_store_reg;
+  wire [1:0] store_owed = {1'b0, fetch_reg} + {1'b0, ram_valid_reg} + {1'b0, skid_valid_reg} -
+                          {1'b0, store_pop};
+  wire fetch_more = port_busy_reg && port_store_reg && !flush &&
+                    (fetch_next_reg != BUF_ROWS[5:0]) && (store_owed < 2'd2);
+  wire skid_take = fetch_reg && ram_valid_reg && !(store_pop && !skid_valid_reg);
 
-  assign req_valid = port_busy_reg && (!port_store_reg || store_have_reg) && (!flush || hold_reg);
+  assign store_fetch = fetch_reg;
+  assign store_row = fetch_row_reg;
+  assign store_buffer = port_buffer_reg;
+  assign store_copy = fetch_copy_reg;
+  assign store_logc = fetch_logc_reg;
+
+  assign req_valid = port_busy_reg && (!port_store_reg || ram_valid_reg || skid_valid_reg) &&
+                     (!flush || hold_reg);
   assign req_write = port_store_reg;
   assign req_mode = port_stride ? `BXM_SPAD_STRIDE : `BXM_SPAD_ROW;
   assign req_job = ctx_job[port_ctx_reg];
   assign req_lp = (port_store_reg || port_second_reg) ? dst[port_ctx_reg] : src[port_ctx_reg];
   assign req_row = port_spad_row[9:0];
   assign req_logn = logn_code[port_ctx_reg];
-  assign req_wdata = store_data;
+  assign req_wdata = skid_valid_reg ? skid_data_reg : store_data;
   assign grant = req_valid && req_ready;
   assign port_last = (port_row_reg == BUF_ROWS[4:0] - 5'd1);
 
   wire port_start_store = !port_busy_reg && !flush && store_ready;
   wire port_start_load = !port_busy_reg && !flush && !store_ready && load_ready;
   wire store_finish = grant && port_last && port_store_reg;
+
+  always @(posedge clk) begin
+    if (skid_take) skid_data_reg <= store_data;
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      fetch_reg      <= 1'b0;
+      fetch_row_reg  <= 5'd0;
+      fetch_next_reg <= 6'd0;
+      fetch_copy_reg <= 1'b0;
+      fetch_logc_reg <= 2'd0;
+      ram_valid_reg  <= 1'b0;
+      skid_valid_reg <= 1'b0;
+    end else if (port_start_store) begin
+      fetch_reg      <= 1'b1;
+      fetch_row_reg  <= 5'd0;
+      fetch_next_reg <= 6'd1;
+      fetch_copy_reg <= store_loge[0] ^ (store_inverse && store_stride);
+      fetch_logc_reg <= logc_of(store_loge);
+      ram_valid_reg  <= 1'b0;
+      skid_valid_reg <= 1'b0;
+    end else begin
+      fetch_reg <= fetch_more;
+      if (fetch_more) begin
+        fetch_row_reg  <= fetch_next_reg[4:0];
+        fetch_next_reg <= fetch_next_reg + 6'd1;
+      end
+
+      // A granted row leaves the skid first, then the buffer output
+      if (fetch_reg) begin
+        ram_valid_reg <= 1'b1;
+      end else if (store_pop && !skid_valid_reg) begin
+        ram_valid_reg <= 1'b0;
+      end
+      if (skid_take) begin
+        skid_valid_reg <= 1'b1;
+      end else if (store_pop) begin
+        skid_valid_reg <= 1'b0;
+      end
+    end
+  end
 
   // Read tags, one per read in flight
   reg [RD_LAT-1:0] tag_valid_reg;
@@ -300,8 +368,8 @@ module bxm_ntt_port #(
       port_batch_reg     <= {BW{1'b0}};
       port_row_reg       <= 5'd0;
       hold_reg           <= 1'b0;
-      store_kick_reg     <= 1'b0;
-      store_have_reg     <= 1'b0;
+      retire_reg         <= 1'b0;
+      first_stored_reg   <= 1'b0;
       tag_valid_reg      <= {RD_LAT{1'b0}};
       tag_last_reg       <= {RD_LAT{1'b0}};
       tag_first_reg      <= {RD_LAT{1'b0}};
@@ -327,13 +395,9 @@ module bxm_ntt_port #(
         load_done_reg <= load_done_reg + ONE_SEQ;
 
       // Port transfers
-      hold_reg       <= req_valid && !req_ready;
-      store_kick_reg <= 1'b0;
-      if (store_fetch) begin
-        store_have_reg <= 1'b1;
-      end else if (grant) begin
-        store_have_reg <= 1'b0;
-      end
+      hold_reg         <= req_valid && !req_ready;
+      retire_reg       <= store_finish && port_pass_last_reg && port_second_reg;
+      first_stored_reg <= store_finish && port_pass_last_reg && !port_second_reg;
       if (grant) begin
         port_row_reg <= port_row_reg + 5'd1;
         if (port_last) begin
@@ -343,7 +407,6 @@ module bxm_ntt_port #(
       end else if (port_start_store) begin
         port_busy_reg      <= 1'b1;
         port_store_reg     <= 1'b1;
-        store_kick_reg     <= 1'b1;
         port_ctx_reg       <= store_ctx;
         port_second_reg    <= store_second;
         port_buffer_reg    <= store_seq_reg[0];
@@ -385,8 +448,8 @@ module bxm_ntt_port #(
   assign load_seq     = load_seq_reg;
   assign load_done    = load_done_reg;
   assign store_done   = store_done_reg;
-  assign retire       = store_finish && port_pass_last_reg && port_second_reg;
-  assign first_stored = store_finish && port_pass_last_reg && !port_second_reg;
+  assign retire       = retire_reg;
+  assign first_stored = first_stored_reg;
   assign port_ctx     = port_ctx_reg;
   assign idle         = idle_reg;
 
