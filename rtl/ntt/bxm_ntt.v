@@ -125,6 +125,7 @@ module bxm_ntt #(
   // --------------------------------------------------------------------------
   // Constants are read for each micro-op in acceptance order, while the
   // other micro-op runs
+  reg  [           1:0] table_init_reg;
   wire                  const_loaded;
   wire                  const_ctx;
   wire                  const_idle;
@@ -137,7 +138,7 @@ module bxm_ntt #(
   bxm_ntt_const u_const (
       .clk        (clk),
       .rst        (rst),
-      .wanted     (ctx_valid_reg & ~ctx_const_reg),
+      .wanted     (ctx_valid_reg & ~ctx_const_reg & ~table_init_reg),
       .head       (head_reg),
       .abort      (flush_reg),
       .mi         ({ctx_mi_reg[1], ctx_mi_reg[0]}),
@@ -158,7 +159,16 @@ module bxm_ntt #(
       .seeds      (seed_flat)
   );
 
-  wire [1:0] table_init = {2{const_loaded && !kill_hit}} & {const_ctx, !const_ctx};
+  // The table start goes out from a register. The micro-op counts as
+  // loaded only from the cycle its table has taken the start, so the
+  // sequencer never sees the done flags of the table's previous build.
+  always @(posedge clk) begin
+    if (rst) begin
+      table_init_reg <= 2'b00;
+    end else begin
+      table_init_reg <= {2{const_loaded && !kill_hit}} & {const_ctx, !const_ctx};
+    end
+  end
 
   // --------------------------------------------------------------------------
   // Pass order
@@ -210,12 +220,30 @@ module bxm_ntt #(
     end
   end
 
-  wire pass_push = !load_open && !flush_reg && pick_valid;
+  // A pass goes to the port from registers, and none is picked while one
+  // is on its way
+  reg  pass_push_reg;
+  reg  push_ctx_reg;
+  reg  push_second_reg;
+  wire pass_pick = !load_open && !pass_push_reg && !flush_reg && pick_valid;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      pass_push_reg <= 1'b0;
+    end else begin
+      pass_push_reg <= pass_pick;
+    end
+  end
+
+  always @(posedge clk) begin
+    push_ctx_reg    <= pick_ctx;
+    push_second_reg <= pick_second;
+  end
 
   // --------------------------------------------------------------------------
   // Scratchpad port
   // --------------------------------------------------------------------------
-  wire clear;
+  reg  clear_reg;
   wire port_ctx;
   wire port_idle;
   wire retire;
@@ -244,7 +272,7 @@ module bxm_ntt #(
       .clk          (clk),
       .rst          (rst),
       .flush        (flush_reg),
-      .clear        (clear),
+      .clear        (clear_reg),
       .ctx_job      (ctx_job_reg),
       .ctx_inverse  (ctx_inverse_reg),
       .ctx_xform    ({ctx_xform_reg[1], ctx_xform_reg[0]}),
@@ -255,9 +283,9 @@ module bxm_ntt #(
       .ctx_batches  ({ctx_batches_reg[1], ctx_batches_reg[0]}),
       .ctx_p        (p_flat),
       .ctx_plain_t  (plain_t_flat),
-      .pass_push    (pass_push),
-      .push_ctx     (pick_ctx),
-      .push_second  (pick_second),
+      .pass_push    (pass_push_reg),
+      .push_ctx     (push_ctx_reg),
+      .push_second  (push_second_reg),
       .pass_ctx     (pass_ctx_reg),
       .pass_second  (pass_second_reg),
       .load_open    (load_open),
@@ -323,7 +351,7 @@ module bxm_ntt #(
           .mu              (mu_flat[entry*MUW+:MUW]),
           .seeds           (seed_flat[entry*SEEDS*MW+:SEEDS*MW]),
           .logn            (ctx_logn_reg[entry]),
-          .init            (table_init[entry]),
+          .init            (table_init_reg[entry]),
           .abort           (flush_reg),
           .base_rounds     (base_rounds[entry*3+:3]),
           .table_done      (table_done[entry]),
@@ -374,7 +402,7 @@ module bxm_ntt #(
       .clk              (clk),
       .rst              (rst),
       .flush            (flush_reg),
-      .clear            (clear),
+      .clear            (clear_reg),
       .ctx_inverse      (ctx_inverse_reg),
       .ctx_logn         ({ctx_logn_reg[1], ctx_logn_reg[0]}),
       .ctx_batches      ({ctx_batches_reg[1], ctx_batches_reg[0]}),
@@ -474,8 +502,6 @@ module bxm_ntt #(
   reg  ack_reg;
   reg  other_ack_reg;
 
-  assign clear = flush_reg && quiet;
-
   always @(posedge clk) begin
     if (rst) begin
       ctx_valid_reg        <= 2'b00;
@@ -491,14 +517,16 @@ module bxm_ntt #(
       done_reg             <= 1'b0;
       ack_reg              <= 1'b0;
       other_ack_reg        <= 1'b0;
+      clear_reg            <= 1'b0;
     end else begin
-      done_reg <= retire;
+      done_reg  <= retire;
+      clear_reg <= flush_reg && quiet && !clear_reg;
 
       // Kill answers, one pulse each
-      ack_reg  <= clear || other_ack_reg;
+      ack_reg  <= clear_reg || other_ack_reg;
       if (kill_valid && !kill_hit) begin
         other_ack_reg <= 1'b1;
-      end else if (!clear) begin
+      end else if (!clear_reg) begin
         other_ack_reg <= 1'b0;
       end
 
@@ -518,11 +546,12 @@ module bxm_ntt #(
         ctx_first_stored_reg[port_ctx] <= 1'b1;
       end
 
-      // Constants
-      if (const_loaded) ctx_const_reg[const_ctx] <= 1'b1;
+      // Constants and tables
+      if (table_init_reg[0]) ctx_const_reg[0] <= 1'b1;
+      if (table_init_reg[1]) ctx_const_reg[1] <= 1'b1;
 
       // Pass order
-      if (pass_push) begin
+      if (pass_pick) begin
         pass_ctx_reg[push_ptr_reg]    <= pick_ctx;
         pass_second_reg[push_ptr_reg] <= pick_second;
         push_ptr_reg                  <= push_ptr_reg + 2'd1;
@@ -532,7 +561,7 @@ module bxm_ntt #(
 
       // Kill: stop at the row boundary, drain, then drop everything held
       if (kill_hit) flush_reg <= 1'b1;
-      if (clear) begin
+      if (clear_reg) begin
         flush_reg            <= 1'b0;
         ctx_valid_reg        <= 2'b00;
         ctx_const_reg        <= 2'b00;
