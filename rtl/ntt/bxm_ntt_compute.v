@@ -76,10 +76,11 @@ module bxm_ntt_compute #(
   localparam [BW-1:0] ONE_BATCH = 1;
   localparam [SW-1:0] ONE_SEQ = 1;
 
-  // Twiddle multiply, then the butterfly
+  // Twiddle multiply, the butterfly, then the result rows are registered
   localparam integer TW_LAT = 8;
   localparam integer BF_LAT = 10;
-  localparam integer WB_LAT = TW_LAT + BF_LAT;
+  localparam integer RESULT_LAT = TW_LAT + BF_LAT;
+  localparam integer WB_LAT = RESULT_LAT + 1;
 
   `include "bxm_ntt_defs.vh"
 
@@ -196,8 +197,6 @@ module bxm_ntt_compute #(
   wire [2:0] lanes_loge = op_loge_pipe_reg[TW_LAT-1];
   wire       write_valid_any = op_valid_pipe_reg[WB_LAT-1];
   wire       write_last = op_last_pipe_reg[WB_LAT-1];
-  wire [1:0] write_mode = op_mode_pipe_reg[WB_LAT-1];
-  wire [2:0] write_loge = op_loge_pipe_reg[WB_LAT-1];
 
   always @(posedge clk) begin
     if (compute_start) begin
@@ -394,9 +393,9 @@ module bxm_ntt_compute #(
   wire [4:0] fetch_row_a = (fetch_mode == MODE_CT) ? fetch_half_row :
                            (fetch_mode == MODE_GS) ? {fetch_index[3:0], 1'b0} : fetch_index;
 
-  wire [4:0] result_index = op_index_pipe_reg[WB_LAT-2];
-  wire [1:0] result_mode = op_mode_pipe_reg[WB_LAT-2];
-  wire [2:0] result_loge = op_loge_pipe_reg[WB_LAT-2];
+  wire [4:0] result_index = op_index_pipe_reg[RESULT_LAT-1];
+  wire [1:0] result_mode = op_mode_pipe_reg[RESULT_LAT-1];
+  wire [2:0] result_loge = op_loge_pipe_reg[RESULT_LAT-1];
   wire [4:0] result_half_row = half_row(result_index, result_loge);
   wire [4:0] result_row_a = (result_mode == MODE_GS) ? result_half_row :
                             (result_mode == MODE_CT) ? {result_index[3:0], 1'b0} : result_index;
@@ -417,7 +416,7 @@ module bxm_ntt_compute #(
     read_row_a_reg  <= fetch_row_a;
     read_row_b_reg  <= fetch_row_a + ((fetch_mode == MODE_CT) ? row_step(fetch_loge) : 5'd1);
     write_two_reg   <= (result_mode != MODE_SCALE);
-    write_copy_reg  <= !op_copy_pipe_reg[WB_LAT-2];
+    write_copy_reg  <= !op_copy_pipe_reg[RESULT_LAT-1];
     write_logc_reg  <= logc_of(result_loge);
     write_row_a_reg <= result_row_a;
     write_row_b_reg <= result_row_a + ((result_mode == MODE_GS) ? row_step(result_loge) : 5'd1);
@@ -443,6 +442,11 @@ module bxm_ntt_compute #(
   // --------------------------------------------------------------------------
   // Lanes
   // --------------------------------------------------------------------------
+  wire [ROW_W-1:0] result_data_a;
+  wire [ROW_W-1:0] result_data_b;
+  reg  [ROW_W-1:0] write_data_a_reg;
+  reg  [ROW_W-1:0] write_data_b_reg;
+
   bxm_ntt_lanes #(
       .LANES(LANES)
   ) u_lanes (
@@ -456,10 +460,19 @@ module bxm_ntt_compute #(
       .read_data_a (read_data_a),
       .read_data_b (read_data_b),
       .twiddle     (twiddle),
-      .write_mode  (write_mode),
-      .write_loge  (write_loge),
-      .write_data_a(write_data_a),
-      .write_data_b(write_data_b)
+      .write_mode  (result_mode),
+      .write_loge  (result_loge),
+      .write_data_a(result_data_a),
+      .write_data_b(result_data_b)
   );
+
+  // Result rows leave the block from registers, after the lane select
+  always @(posedge clk) begin
+    write_data_a_reg <= result_data_a;
+    write_data_b_reg <= result_data_b;
+  end
+
+  assign write_data_a = write_data_a_reg;
+  assign write_data_b = write_data_b_reg;
 
 endmodule
