@@ -85,7 +85,6 @@ module bxm_ntt #(
   reg  [LPW-1:0] ctx_src_reg                                                 [0:1];
   reg  [LPW-1:0] ctx_dst_reg                                                 [0:1];
   reg  [    1:0] ctx_logn_code_reg                                           [0:1];
-  reg  [    3:0] ctx_logn_reg                                                [0:1];
   reg  [    2:0] ctx_slot_reg                                                [0:1];
   reg  [    4:0] ctx_mi_reg                                                  [0:1];
   reg  [ BW-1:0] ctx_batches_reg                                             [0:1];
@@ -100,6 +99,12 @@ module bxm_ntt #(
   wire           accept = uop_valid && uop_ready;
   wire           kill_hit = kill_valid && held_any && (kill_job == held_job);
 
+  // log2 N is 12 plus its code, so its upper bits are constant
+  wire [    3:0] ctx_logn                                                    [0:1];
+
+  assign ctx_logn[0] = {2'b11, ctx_logn_code_reg[0]};
+  assign ctx_logn[1] = {2'b11, ctx_logn_code_reg[1]};
+
   // Both held micro-ops belong to one job, so a kill drops everything held
   assign uop_ready = !rst && !ctx_valid_reg[tail_reg] && !flush_reg && !kill_valid &&
                      (!held_any || (uop[`BXM_UOP_JOB] == held_job));
@@ -113,7 +118,6 @@ module bxm_ntt #(
       ctx_src_reg[tail_reg] <= uop[`BXM_UOP_SRC0];
       ctx_dst_reg[tail_reg] <= uop[`BXM_UOP_DST];
       ctx_logn_code_reg[tail_reg] <= uop[`BXM_UOP_LOGN];
-      ctx_logn_reg[tail_reg] <= uop_logn;
       ctx_slot_reg[tail_reg] <= uop[`BXM_UOP_SLOT];
       ctx_mi_reg[tail_reg] <= uop[`BXM_UOP_MI];
       ctx_batches_reg[tail_reg] <= ONE_BATCH << (uop_logn - LOG_BUF[3:0]);
@@ -279,7 +283,7 @@ module bxm_ntt #(
       .ctx_src      ({ctx_src_reg[1], ctx_src_reg[0]}),
       .ctx_dst      ({ctx_dst_reg[1], ctx_dst_reg[0]}),
       .ctx_logn_code({ctx_logn_code_reg[1], ctx_logn_code_reg[0]}),
-      .ctx_logn     ({ctx_logn_reg[1], ctx_logn_reg[0]}),
+      .ctx_logn     ({ctx_logn[1], ctx_logn[0]}),
       .ctx_batches  ({ctx_batches_reg[1], ctx_batches_reg[0]}),
       .ctx_p        (p_flat),
       .ctx_plain_t  (plain_t_flat),
@@ -350,7 +354,7 @@ module bxm_ntt #(
           .p               (p_flat[entry*MW+:MW]),
           .mu              (mu_flat[entry*MUW+:MUW]),
           .seeds           (seed_flat[entry*SEEDS*MW+:SEEDS*MW]),
-          .logn            (ctx_logn_reg[entry]),
+          .logn            (ctx_logn[entry]),
           .init            (table_init_reg[entry]),
           .abort           (flush_reg),
           .base_rounds     (base_rounds[entry*3+:3]),
@@ -404,7 +408,7 @@ module bxm_ntt #(
       .flush            (flush_reg),
       .clear            (clear_reg),
       .ctx_inverse      (ctx_inverse_reg),
-      .ctx_logn         ({ctx_logn_reg[1], ctx_logn_reg[0]}),
+      .ctx_logn         ({ctx_logn[1], ctx_logn[0]}),
       .ctx_batches      ({ctx_batches_reg[1], ctx_batches_reg[0]}),
       .ctx_const        (ctx_const_reg),
       .ctx_p            (p_flat),
