@@ -104,6 +104,15 @@ module bxm_ntt_compute #(
     end
   endfunction
 
+  // Buffer rows depend on E only through its row spacing, so the operation
+  // pipeline carries that and the narrow-beat flag in place of log2 E
+  function automatic [2:0] loge_of_logc;
+    input [1:0] logc;
+    begin
+      loge_of_logc = LOG_BEAT[2:0] + {1'b0, logc};
+    end
+  endfunction
+
   wire [3:0] logn[0:1];
   wire [BW-1:0] batches[0:1];
   wire [MW-1:0] p_value[0:1];
@@ -171,7 +180,8 @@ module bxm_ntt_compute #(
   reg [WB_LAT-1:0] op_last_pipe_reg;
   reg [4:0] op_index_pipe_reg[0:WB_LAT-1];
   reg [1:0] op_mode_pipe_reg[0:WB_LAT-1];
-  reg [2:0] op_loge_pipe_reg[0:WB_LAT-1];
+  reg [1:0] op_logc_pipe_reg[0:WB_LAT-1];
+  reg op_narrow_pipe_reg[0:WB_LAT-1];
   reg op_buffer_pipe_reg[0:WB_LAT-1];
   reg op_copy_pipe_reg[0:WB_LAT-1];
   integer op_stage;
@@ -179,13 +189,15 @@ module bxm_ntt_compute #(
   always @(posedge clk) begin
     op_index_pipe_reg[0]  <= compute_op_reg;
     op_mode_pipe_reg[0]   <= issue_mode;
-    op_loge_pipe_reg[0]   <= compute_loge;
+    op_logc_pipe_reg[0]   <= logc_of(compute_loge);
+    op_narrow_pipe_reg[0] <= (compute_loge < LOG_BEAT[2:0]);
     op_buffer_pipe_reg[0] <= compute_seq_reg[0];
     op_copy_pipe_reg[0]   <= compute_step_reg[0];
     for (op_stage = 1; op_stage < WB_LAT; op_stage = op_stage + 1) begin
       op_index_pipe_reg[op_stage]  <= op_index_pipe_reg[op_stage-1];
       op_mode_pipe_reg[op_stage]   <= op_mode_pipe_reg[op_stage-1];
-      op_loge_pipe_reg[op_stage]   <= op_loge_pipe_reg[op_stage-1];
+      op_logc_pipe_reg[op_stage]   <= op_logc_pipe_reg[op_stage-1];
+      op_narrow_pipe_reg[op_stage] <= op_narrow_pipe_reg[op_stage-1];
       op_buffer_pipe_reg[op_stage] <= op_buffer_pipe_reg[op_stage-1];
       op_copy_pipe_reg[op_stage]   <= op_copy_pipe_reg[op_stage-1];
     end
@@ -194,7 +206,7 @@ module bxm_ntt_compute #(
   // Pipeline taps
   wire       lanes_valid = op_valid_pipe_reg[TW_LAT-1];
   wire [1:0] lanes_mode = op_mode_pipe_reg[TW_LAT-1];
-  wire [2:0] lanes_loge = op_loge_pipe_reg[TW_LAT-1];
+  wire       lanes_narrow = op_narrow_pipe_reg[TW_LAT-1];
   wire       write_valid_any = op_valid_pipe_reg[WB_LAT-1];
   wire       write_last = op_last_pipe_reg[WB_LAT-1];
 
@@ -388,36 +400,33 @@ module bxm_ntt_compute #(
   // butterfly.
   wire [4:0] fetch_index = op_index_pipe_reg[TW_LAT-3];
   wire [1:0] fetch_mode = op_mode_pipe_reg[TW_LAT-3];
-  wire [2:0] fetch_loge = op_loge_pipe_reg[TW_LAT-3];
+  wire [2:0] fetch_loge = loge_of_logc(op_logc_pipe_reg[TW_LAT-3]);
   wire [4:0] fetch_half_row = half_row(fetch_index, fetch_loge);
   wire [4:0] fetch_row_a = (fetch_mode == MODE_CT) ? fetch_half_row :
                            (fetch_mode == MODE_GS) ? {fetch_index[3:0], 1'b0} : fetch_index;
 
   wire [4:0] result_index = op_index_pipe_reg[RESULT_LAT-1];
   wire [1:0] result_mode = op_mode_pipe_reg[RESULT_LAT-1];
-  wire [2:0] result_loge = op_loge_pipe_reg[RESULT_LAT-1];
+  wire [2:0] result_loge = loge_of_logc(op_logc_pipe_reg[RESULT_LAT-1]);
+  wire       result_narrow = op_narrow_pipe_reg[RESULT_LAT-1];
   wire [4:0] result_half_row = half_row(result_index, result_loge);
   wire [4:0] result_row_a = (result_mode == MODE_GS) ? result_half_row :
                             (result_mode == MODE_CT) ? {result_index[3:0], 1'b0} : result_index;
 
   reg read_two_reg;
-  reg [1:0] read_logc_reg;
   reg [4:0] read_row_a_reg;
   reg [4:0] read_row_b_reg;
   reg write_two_reg;
   reg write_copy_reg;
-  reg [1:0] write_logc_reg;
   reg [4:0] write_row_a_reg;
   reg [4:0] write_row_b_reg;
 
   always @(posedge clk) begin
     read_two_reg    <= (fetch_mode != MODE_SCALE);
-    read_logc_reg   <= logc_of(fetch_loge);
     read_row_a_reg  <= fetch_row_a;
     read_row_b_reg  <= fetch_row_a + ((fetch_mode == MODE_CT) ? row_step(fetch_loge) : 5'd1);
     write_two_reg   <= (result_mode != MODE_SCALE);
     write_copy_reg  <= !op_copy_pipe_reg[RESULT_LAT-1];
-    write_logc_reg  <= logc_of(result_loge);
     write_row_a_reg <= result_row_a;
     write_row_b_reg <= result_row_a + ((result_mode == MODE_GS) ? row_step(result_loge) : 5'd1);
   end
@@ -426,7 +435,7 @@ module bxm_ntt_compute #(
   assign read_two     = read_two_reg;
   assign read_buffer  = op_buffer_pipe_reg[TW_LAT-2];
   assign read_copy    = op_copy_pipe_reg[TW_LAT-2];
-  assign read_logc    = read_logc_reg;
+  assign read_logc    = op_logc_pipe_reg[TW_LAT-2];
   assign read_row_a   = read_row_a_reg;
   assign read_row_b   = read_row_b_reg;
 
@@ -435,7 +444,7 @@ module bxm_ntt_compute #(
   assign write_two    = write_two_reg;
   assign write_buffer = op_buffer_pipe_reg[WB_LAT-1];
   assign write_copy   = write_copy_reg;
-  assign write_logc   = write_logc_reg;
+  assign write_logc   = op_logc_pipe_reg[WB_LAT-1];
   assign write_row_a  = write_row_a_reg;
   assign write_row_b  = write_row_b_reg;
 
@@ -456,12 +465,12 @@ module bxm_ntt_compute #(
       .mu          (lane_mu_reg),
       .read_valid  (lanes_valid),
       .read_mode   (lanes_mode),
-      .read_loge   (lanes_loge),
+      .read_narrow (lanes_narrow),
       .read_data_a (read_data_a),
       .read_data_b (read_data_b),
       .twiddle     (twiddle),
       .write_mode  (result_mode),
-      .write_loge  (result_loge),
+      .write_narrow(result_narrow),
       .write_data_a(result_data_a),
       .write_data_b(result_data_b)
   );

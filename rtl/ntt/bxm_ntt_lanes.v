@@ -13,13 +13,13 @@ module bxm_ntt_lanes #(
     // Operand rows and twiddles of a beat
     input  wire                     read_valid,
     input  wire [              1:0] read_mode,
-    input  wire [              2:0] read_loge,
+    input  wire                     read_narrow,
     input  wire [LANES*`BXM_MW-1:0] read_data_a,
     input  wire [LANES*`BXM_MW-1:0] read_data_b,
     input  wire [LANES*`BXM_MW-1:0] twiddle,
     // Result rows of the beat leaving the butterflies
     input  wire [              1:0] write_mode,
-    input  wire [              2:0] write_loge,
+    input  wire                     write_narrow,
     output wire [LANES*`BXM_MW-1:0] write_data_a,
     output wire [LANES*`BXM_MW-1:0] write_data_b
 );
@@ -40,11 +40,9 @@ module bxm_ntt_lanes #(
   // the lanes on row a and the upper half on row b. A pair beat takes
   // neighbouring slots, the lower half of the lanes from row a. Every other
   // beat keeps lane order. Groups below LANES do not occur.
-  wire read_narrow = (read_loge < LOG_BEAT[2:0]);
   wire read_pairs = (read_mode == MODE_GS);
   wire read_split = (read_mode == MODE_CT) && read_narrow;
 
-  wire write_narrow = (write_loge < LOG_BEAT[2:0]);
   wire write_pairs = (write_mode == MODE_CT);
   wire write_split = (write_mode == MODE_GS) && write_narrow;
 
