@@ -460,25 +460,31 @@ module bxm_ntt #(
   // --------------------------------------------------------------------------
   // Batch buffers
   // --------------------------------------------------------------------------
-  // Results of a killed job stop here
-  assign write_valid = result_valid && !flush_reg;
+  // Results of a killed job stop here. Every buffer enable is held off in
+  // reset, because the block registers behind them are only defined after
+  // the first reset edge.
+  wire load_enable = load_valid && !rst;
+  wire store_enable = store_fetch && !rst;
+  wire read_enable = read_valid && !rst;
+
+  assign write_valid = result_valid && !flush_reg && !rst;
 
   bxm_ntt_buffer #(
       .LANES(LANES)
   ) u_buffer (
       .clk         (clk),
-      .load_valid  (load_valid),
+      .load_valid  (load_enable),
       .load_buffer (load_buffer),
       .load_row    (load_row),
       .load_logc   (load_logc),
       .load_data   (load_data),
-      .store_valid (store_fetch),
+      .store_valid (store_enable),
       .store_buffer(store_buffer),
       .store_copy  (store_copy),
       .store_row   (store_row),
       .store_logc  (store_logc),
       .store_data  (store_data),
-      .read_valid  (read_valid),
+      .read_valid  (read_enable),
       .read_two    (read_two),
       .read_buffer (read_buffer),
       .read_copy   (read_copy),
