@@ -247,7 +247,7 @@ module bxm_ntt #(
   // --------------------------------------------------------------------------
   // Scratchpad port
   // --------------------------------------------------------------------------
-  reg  clear_reg;
+  reg clear_reg;
   wire port_ctx;
   wire port_idle;
   wire retire;
@@ -455,7 +455,7 @@ module bxm_ntt #(
       .write_data_b     (write_data_b)
   );
 
-  assign ntt_active  = held_any || flush_reg;
+  assign ntt_active = held_any || flush_reg;
 
   // --------------------------------------------------------------------------
   // Batch buffers
@@ -533,7 +533,7 @@ module bxm_ntt #(
       clear_reg <= flush_reg && quiet && !clear_reg;
 
       // Kill answers, one pulse each
-      ack_reg  <= clear_reg || other_ack_reg;
+      ack_reg   <= clear_reg || other_ack_reg;
       if (kill_valid && !kill_hit) begin
         other_ack_reg <= 1'b1;
       end else if (!clear_reg) begin

@@ -408,7 +408,7 @@ module bxm_ntt_compute #(
   wire [4:0] result_index = op_index_pipe_reg[RESULT_LAT-1];
   wire [1:0] result_mode = op_mode_pipe_reg[RESULT_LAT-1];
   wire [2:0] result_loge = loge_of_logc(op_logc_pipe_reg[RESULT_LAT-1]);
-  wire       result_narrow = op_narrow_pipe_reg[RESULT_LAT-1];
+  wire result_narrow = op_narrow_pipe_reg[RESULT_LAT-1];
   wire [4:0] result_half_row = half_row(result_index, result_loge);
   wire [4:0] result_row_a = (result_mode == MODE_GS) ? result_half_row :
                             (result_mode == MODE_CT) ? {result_index[3:0], 1'b0} : result_index;
