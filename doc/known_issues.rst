@@ -84,18 +84,6 @@ weaknesses of the design are listed below.
        killer of the shared machine and was not repeated
        (``make pnr UNIT=bconv_lane``). The runs that pass are listed in
        the implementation document.
-   * - Equivalence of the bxm_ntt parent and bxm_ntt_compute undecided
-     - ``make gl-equiv EQUIV_UNIT=ntt BUILD=reduced`` passes for the two
-       tables and bxm_ntt_port and fails for the parent and
-       bxm_ntt_compute. Synthesis merges registers that hold equal bits
-       (``ctx_logn_reg`` with ``ctx_logn_code_reg`` in the parent, two
-       stages of ``op_loge_pipe_reg`` in bxm_ntt_compute) and names the
-       survivor after the other register than the RTL side does, so two
-       cut points have no partner and ``dsec`` stops before it starts.
-       The proof must pair merged registers by function, or keep them as
-       registers, before it can decide these netlists. Both pass the
-       reset check and ``ctmul_n4096_l2_t257`` at gate level
-       (``make gl GL_UNIT=ntt GL_BLOCKS=1 GL_LANES=1 BUILD=reduced``).
    * - Per-landing CPU time above its aim
      - ``.ci/run`` aims at about half an hour on 8 cores and at most about
        60 CPU-minutes. On a clean clone of the merged tree with an empty
@@ -191,17 +179,18 @@ listed below.
        builds against the limit of eight). No case checks the rules
        beside an aborted job or a software reset, under which they do not
        hold.
-   * - Paths between the layout blocks of bxm_ntt pass logic on both
-       sides of a block pin
-     - The store read-ahead (``store_fetch``, ``store_row``) and the
-       retire and first-pass flags of bxm_ntt_port follow the scratchpad
-       grant of the same cycle. The pass order (``pass_push``), the table
-       start (``table_init``) and the end of a kill drain (``clear``) are
-       decoded in the parent. The butterfly results reach the buffer
-       through the result select of bxm_ntt_compute and the bank select
-       of the parent. Each block run budgets its side with the port
-       delays of ``syn/bxm.sdc``, only the parent's run times these paths
-       whole, and no layout of the split has been run.
+   * - Register-file reads cross the block pins of bxm_ntt through a
+       select
+     - Every other signal between the layout blocks of bxm_ntt, or from
+       the parent into a block, leaves a register. The batch-buffer rows
+       that the parent passes to bxm_ntt_port and bxm_ntt_compute are a
+       select of the buffer's register-file outputs by a registered
+       index, and so are the group scales that each bxm_ntt_table passes
+       to bxm_ntt_compute. The receiving block adds at most a two- or
+       three-way select before its next register. Passing the unselected
+       outputs across would double the operand pins of bxm_ntt_compute.
+       No layout of the split has been run, so these paths are timed only
+       against the port budget of each block run.
    * - Block grids and paths between blocks of the split units not checked
        in layout
      - ``make synth-blocks BUILD=reduced`` puts every block and parent

@@ -130,17 +130,59 @@ stage and never from the whole table.
 
 The unit is laid out as four blocks (two twiddle tables, the compute
 stage and the scratchpad port) in a parent that keeps the constants and
-the batch buffers. The signals that the compute stage passes to the
-tables and to the buffers leave it from registers. A table reads the
-group scales of a contiguous operation in the cycle before the operation
-issues and steps them on in the issue cycle, and the sequencer decides
-both a cycle early from its own next state. It requests the read for the
-operation that follows if the next cycle issues or starts a batch, so
-some reads are never used. A table ignores read requests until both of
-its builds are complete. Loaded rows are registered after the load
-transform and reach the buffer a cycle later, which is still several
-cycles before the first operand fetch of the batch. These registers
-add no cycle to any operation.
+the batch buffers. Every signal between two blocks, or from the parent
+into a block, leaves a register, except the register-file read data.
+The registers that carry controls and results across block pins are
+listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 16 36 18
+
+   * - Signal
+     - Sent by
+     - Register
+     - Added latency
+   * - store_fetch, store_row, store_copy, store_logc
+     - bxm_ntt_port
+     - fetch_reg, fetch_row_reg, fetch_copy_reg, fetch_logc_reg
+     - none
+   * - retire, first_stored
+     - bxm_ntt_port
+     - retire_reg, first_stored_reg
+     - 1 cycle per pass
+   * - pass_push, push_ctx, push_second
+     - parent
+     - pass_push_reg, push_ctx_reg, push_second_reg
+     - 1 cycle per pass
+   * - table_init
+     - parent
+     - table_init_reg
+     - 1 cycle per micro-op
+   * - clear
+     - parent
+     - clear_reg
+     - 1 cycle per kill
+   * - write_data_a, write_data_b
+     - bxm_ntt_compute
+     - write_data_a_reg, write_data_b_reg
+     - 1 cycle per batch
+
+A store reads each buffer row a cycle ahead of its scratchpad request.
+The port decides each read from its own state, including the grant of
+that cycle, and issues it from registers in the next cycle. At most two
+rows are owed to the port, one in the read or at the buffer output and
+one in a skid row. The skid row takes the buffer output when a new read
+would overwrite a row not yet granted. A store therefore moves one row
+per cycle under any grant pattern, and a stalled request keeps its data.
+
+A table reads the group scales of a contiguous operation in the cycle
+before the operation issues and steps them on in the issue cycle. The
+sequencer decides both a cycle early from its own next state, and a
+table ignores reads until both of its builds are complete. A micro-op
+counts as loaded only from the cycle its table has taken the start.
+Loaded rows are registered after the load transform. The buffer enables
+are held off in reset.
 
 2.2 bxm_mmul
 ------------
