@@ -1,0 +1,963 @@
+==========================
+Brixham-FHE Implementation
+==========================
+
+Brixham-FHE is synthesized, laid out and checked at gate level with the
+OpenROAD flow for ASAP7 at 400 MHz. Synthesis and layout read one flow
+configuration, ``syn/config.mk``, and one constraint file,
+``syn/bxm.sdc``. Both corners are used, the slow corner WC (SS, 0.63 V,
+100 C) and the fast corner BC. Times are in picoseconds and the clock
+period is 2,500 ps. Every figure below names the make target that
+measured it and the commit it was measured or recorded on. The open
+misses are kept in Brixham-FHE Known Issues.
+
+1 Synthesis
+===========
+
+``make synth BUILD=large|small`` synthesizes each unit of one build at
+full size and times it at the slow corner. The units run one at a time,
+so the peak memory is that of the largest unit. bxm_top holds only
+wiring between the units, so each unit is timed at its own ports with
+the port budgets of section 3.3. Before timing, high-fanout nets are
+buffered as placement would buffer them, and wire delay is not
+estimated.
+
+The lane leaves (bxm_ntt_bfly, bxm_mmul_lane, bxm_bconv_lane,
+bxm_ksw_lane and bxm_mulred) have no build parameter. They are
+synthesized and timed first, once for both builds, in
+``build/syn/leaves``. Each leaf then writes an OpenSTA timing model of
+its buffered netlist and a footprint abstract, and every unit keeps its
+lanes as black boxes and is timed against those models. A path into a
+lane is timed to the lane's first register, with a setup time that
+includes the lane's own logic, and a path out of a lane starts at its
+last register, so every path that crosses a lane boundary is timed.
+A unit's cell count and area include one leaf netlist per lane.
+``SYN_LEAF_VIEW=netlist`` links one copy of each leaf netlist per lane
+instead, which fits the machine only for the small build. The two views
+agree within a few tens of picoseconds (bxm_mmul on the small build
+meets by +825 ps against the models and by +820 ps with the netlists
+linked).
+
+``syn/report.py`` prints the cells, area, worst setup slack, run time
+and peak memory of each unit, and every path group that meets by less
+than 300 ps, which is about what wire delay is expected to take after
+placement. It fails on a missing or unreadable report or a failed step.
+``make synth-all`` runs both builds, and
+``make synth BUILD=<build> SYN_UNITS=<unit>`` reruns one unit with the
+leaves already built.
+
+1.1 Results
+-----------
+
+The results of ``make synth`` are listed below, with ``SYN_UNITS`` set
+to the unit or to a few units per run. The commit is the one that
+recorded the figures. The last column says whether the RTL of the unit
+(its folder, or the leaf's own file) has changed since then, in which
+case the row is the last measured state rather than that of the present
+RTL. A leaf has the same netlist in both builds.
+
+===================== ========= ========= ======== ========= ========= ======== ======== =========
+Unit                  Small     Small     Small    Large     Large     Large    Commit   Unit RTL
+                      cells     area um2  slack ps cells     area um2  slack ps          since
+===================== ========= ========= ======== ========= ========= ======== ======== =========
+bxm_ntt_bfly (leaf)   27,383    3,497     +432     same      same      same     740be54  unchanged
+bxm_mmul_lane (leaf)  25,377    3,187     +489     same      same      same     740be54  unchanged
+bxm_bconv_lane (leaf) 25,433    3,195     +670     same      same      same     316dc82  unchanged
+bxm_ksw_lane (leaf)   26,035    3,251     +512     same      same      same     740be54  unchanged
+bxm_mulred (leaf)     24,292    2,980     +353     same      same      same     740be54  unchanged
+bxm_regs              34,576    93,376    +1,339   37,261    93,953    +1,401   1bb78f5, changed
+                                                                                5cc994e
+bxm_cmd               157,578   19,285    +601     157,539   19,392    +538     0f7555d, changed
+                                                                                740be54
+bxm_dma               189,267   37,432    +1,044   152,178   87,617    +1,036   1f754e5  changed
+bxm_check             15,099    2,221     +1,469   19,561    2,887     +1,450   ad3e0d3, changed
+                                                                                740be54
+bxm_spad              57,684    1,308,632 +1,134   250,073   5,236,015 +1,111   1bb78f5, changed
+                                                                                445df45
+bxm_ntt               1,054,153 139,187   +684     3,628,792 471,812   +411     1e8b830, changed
+                                                                                c4b89ff
+bxm_mmul              421,589   57,504    +825     1,677,024 222,515   +783     316dc82  unchanged
+bxm_bconv             1,046,109 155,667   +961     2,072,006 303,344   +960     316dc82  changed
+bxm_sksc              1,066,836 162,585   +751     2,079,352 326,125   +751     316dc82  changed
+bxm_ksw               429,962   61,355    +714     1,700,472 232,753   +739     316dc82  unchanged
+bxm_auto              86,749    16,018    +1,351   185,634   32,170    +1,160   740be54  changed
+===================== ========= ========= ======== ========= ========= ======== ======== =========
+
+Every unit meets the clock at the slow corner. A leaf's worst path
+starts at its modulus or accumulate input, which inside a unit comes
+from a register. The large bxm_ntt took 14.7 minutes at a peak of
+1.5 GB, and its worst path runs from ``rd_data`` into the buffer macros.
+Its 3,628,792 cells include the 64 bxm_ntt_bfly and 68 bxm_mulred
+leaves at their leaf counts, which leaves about 224,000 of its own.
+The reduced bxm_ntt has 1,054,028 cells and 139,219 um2 and meets by
++651 ps (``make synth BUILD=reduced SYN_UNITS=ntt``).
+
+1.2 Memories and arrays kept in flops
+-------------------------------------
+
+Every register array above 4,096 bits sits behind ``bxm_ram_sp`` or
+``bxm_ram_tp``, which tile the platform's RAM macros, unless it is read
+in many places in the same cycle. Each scratchpad bank of 24,576 words
+of 43 bits is built from 24 fakeram7_2048x39 macros, 12 deep and 2
+wide, because the one-port macros have no write mask. That makes 1,536
+macros (5.15 mm2) in the large build and 384 (1.29 mm2) in the small
+one. The composition and the macro shapes that the wrappers support
+are given in Brixham-FHE Unit Interfaces and Micro-ops, sections 3.1
+and 9.
+
+The arrays that stay in flops are listed below, with sizes at the large
+build's parameters.
+
+=================== ======================================= ============== ===================================
+Unit                Array                                   Bits           Reason
+=================== ======================================= ============== ===================================
+bxm_auto            ``data_reg`` of both ``bxm_auto_sign``  3 x 4,608      every switch of the permutation
+                    slices, ``upper_reg`` and ``lower_reg``                network reads its pair of words in
+                    of the four ``bxm_auto_net`` slices                    one cycle
+bxm_mmul            ``stage0_reg`` to ``stage3_reg``,       5 x 2,304      every lane's operand select reads
+                    ``key_row_reg``                                        all five rows in one cycle
+bxm_ksw             ``stage_a_reg``, ``stage_top_reg``      2 x 2,304      all lanes read both rows in the
+                                                                           cycle the joined row arrives
+bxm_spad            request registers of ``bxm_spad_arb``   8 x 2,304      all eight requesters are registered
+                                                                           in every cycle
+bxm_bconv, bxm_sksc base-conversion matrix ``mat_reg``      4,608 each     every MAC lane reads its entries in
+                                                                           one cycle
+bxm_ntt             ``base_reg`` of each ``bxm_ntt_table``  2,304 per held all 64 entries feed the twiddle
+                                                            micro-op       lanes in every cycle
+=================== ======================================= ============== ===================================
+
+``SYNTH_MEMORY_MAX_BITS`` is raised to 4,608 for bxm_bconv and bxm_sksc
+only, because the flow otherwise refuses their matrices.
+
+2 Reduced build
+===============
+
+A unit of more than about 40,000 standard cells is laid out at the
+reduced size, and split into blocks where its own logic stays above
+that size (section 3.1). ``BUILD=reduced`` is a third parameter set of
+the same RTL. It keeps every mechanism of the full-size design with
+fewer lanes, limbs and queue entries, so each unit is small enough to
+lay out and to run at gate level on the project's machines. Its values
+are listed below, with the rule that keeps three of them from going
+lower.
+
+========== ====== ====== ======= =============================================
+Parameter  Large  Small  Reduced Lower limit of the reduced value
+========== ====== ====== ======= =============================================
+LANES      64     16     16      the twiddle base table of bxm_ntt needs 16
+AXI_DW     512    256    256
+LOGN_MAX   14     13     12
+LMAX       8      4      2
+MAC_LANES  64     32     8
+SPAD_DEPTH 24,576 24,576 12,288  48 LPs at N = 4,096 hold the 28 of a multiply
+CMD_LPS    128    128    32      a power of two of at least the 30 LPs of a
+                                 multiply at two limbs
+UOP_DEPTH  4      4      2
+UOP_TRACK  8      8      2
+========== ====== ====== ======= =============================================
+
+The values are ``PARAMS_reduced`` in ``syn/config.mk`` and in the
+Makefile. ``make test BUILD=reduced`` runs lint, elaboration and the
+cases of the reduced build (Brixham-FHE Verification, section 5.6), and
+it is not part of ``make ci``.
+
+3 Layout flow
+=============
+
+``make pnr UNIT=<unit> BUILD=small|large|reduced`` takes one unit or
+block from RTL to a routed layout and writes the run to
+``build/pnr/<size>_<unit>``. The flow is called twice in one timed
+command, first for synthesis and then from floorplan to the final
+report. Between the two, ``syn/layout_netlist.py`` removes the parameter
+lists of black-box block instances, which the OpenROAD Verilog reader
+rejects. Timing after routing is taken on extracted parasitics at WC and
+BC. ``PNR_WRAP`` goes in front of the flow for a memory cap, and
+``PNR_CORES`` sets the flow's cores. ``make pnr-all`` runs the list in
+``PNR_RUNS`` one after another.
+
+The false path on ``rst`` in ``syn/bxm.sdc`` holds through synthesis,
+floorplan and placement only, where the reset is still one unbuffered
+net. From clock tree synthesis on, ``syn/reset_timed.tcl`` removes it,
+so the buffered reset tree is timed like any other input. A block
+without a reset port has no exception to remove. Hold repair is left to
+the flow.
+
+3.1 Blocks and leaves
+---------------------
+
+A unit of fewer than about 40,000 cells is laid out whole, from the
+small build. A larger unit is laid out at the reduced size, and a unit
+whose own logic stays above the limit there is split into blocks. The
+submodules named in its ``LAYOUT_BLOCKS_<unit>`` line of
+``syn/config.mk`` (module names without the ``bxm_`` prefix) are laid out
+first, each by its own ``make pnr UNIT=<block> BUILD=reduced``. A block
+may name blocks of its own in the same way. Each block run also writes
+a LEF abstract and a Liberty model per corner, and the parent's run
+keeps its blocks as black boxes in synthesis and places them as hard
+macros from those views, so only the parent's own logic is placed and
+routed. The lane leaves (``LAYOUT_LEAVES``) are blocks too, but they
+have no build parameter and are laid out at full size in
+``build/pnr/full_<leaf>``.
+
+A block other than a leaf is laid out with the parameters that its
+instances have in the unit at that build. ``syn/block_params.py``
+elaborates the unit with slang and reads them from the instances, and
+the run stops if two instances differ, because one macro serves every
+instance. A layout run of a submodule that no list names also stops, so
+that nothing is laid out at its RTL defaults.
+
+``make synth-blocks UNIT=<unit> BUILD=reduced`` runs the flow's
+synthesis step as ``make pnr`` would, for each block of the unit and
+then for the unit with its blocks as black boxes, in
+``build/syn/blocks``. ``params.txt`` in each run folder keeps the
+parameters it was synthesized with. ``syn/block_report.py`` prints the
+standard cells and RAM macros of each run and fails on a missing
+report, a failed step or more than ``BLOCK_CELLS`` (40,000) standard
+cells.
+
+The layout form of each unit is listed below. Own cells are the
+standard cells that a run keeps after the flow's synthesis, without its
+blocks and RAM macros, and a block's count is that of one instance.
+
+=========== ======= ================ ========= ========= ====== ======== ==============================
+Unit        Size    Run              Instances Own cells RAM    Commit   Measured by
+                                                         macros
+=========== ======= ================ ========= ========= ====== ======== ==============================
+bxm_check   small   whole            1         15,099    0      ad3e0d3  ``make synth BUILD=small``
+bxm_regs    small   whole            1         34,407    32     1f754e5  ``make synth BUILD=small``
+lane leaves full    whole, one run             24,292 to 0      740be54, ``make synth``
+                    each                       27,383           316dc82
+bxm_mmul    reduced parent           1         15,539    18     035b1ab  ``make synth BUILD=reduced
+                                                                         SYN_UNITS=mmul``
+bxm_mmul    reduced bxm_mmul_lane    16        25,377    0      740be54  leaf
+bxm_ksw     reduced parent           1         13,426    21     035b1ab  ``make synth BUILD=reduced
+                                                                         SYN_UNITS=ksw``
+bxm_ksw     reduced bxm_ksw_lane     16        26,035    0      740be54  leaf
+bxm_cmd     reduced parent           1         32,249    0      bdc86af  ``make synth-blocks UNIT=cmd
+                                                                         BUILD=reduced``
+bxm_cmd     reduced bxm_cmd_sb       1         19,186    0      bdc86af  same run
+bxm_cmd     reduced bxm_cmd_prog     1         9,198     0      bdc86af  same run
+bxm_cmd     reduced bxm_cmd_dispatch 1         5,788     0      bdc86af  same run
+bxm_cmd     reduced bxm_cmd_ctl      1         4,238     0      bdc86af  same run
+bxm_cmd     reduced bxm_cmd_fetch    1         3,893     0      bdc86af  same run
+bxm_cmd     reduced bxm_cmd_reject   1         2,857     0      bdc86af  same run
+bxm_dma     reduced parent           1         25,117    12     8b5ad9d  ``make synth-blocks UNIT=dma
+                                                                         BUILD=reduced``
+bxm_dma     reduced bxm_dma_ingest   1         27,789    0      8b5ad9d  same run
+bxm_dma     reduced bxm_dma_pool     1         18,228    20     8b5ad9d  same run
+bxm_dma     reduced bxm_dma_wr       1         18,055    3      8b5ad9d  same run
+bxm_auto    reduced parent           1         17,681    51     8b5ad9d  ``make synth-blocks UNIT=auto
+                                                                         BUILD=reduced``
+bxm_auto    reduced bxm_auto_sign    2         13,906    0      8b5ad9d  same run
+bxm_auto    reduced bxm_auto_net     4         10,728    0      8b5ad9d  same run
+bxm_spad    reduced parent           1         31,314    0      8b5ad9d  ``make synth-blocks UNIT=spad
+                                                                         BUILD=reduced``
+bxm_spad    reduced bxm_spad_arb     1         9,076     0      8b5ad9d  same run
+bxm_spad    reduced bxm_ram_sp       16        369       12     8b5ad9d  same run
+bxm_bconv   reduced parent           1         18,386    28     d2a99a6  ``make synth-blocks UNIT=bconv
+                                                                         BUILD=reduced``
+bxm_bconv   reduced bxm_bconv_slice  8         6,215     0      d2a99a6  same run
+bxm_sksc    reduced parent           1         11,379    33     d2a99a6  ``make synth-blocks UNIT=sksc
+                                                                         BUILD=reduced``
+bxm_sksc    reduced bxm_sksc_const   1         30,913    0      d2a99a6  same run
+bxm_sksc    reduced bxm_sksc_slice   8         5,604     0      d2a99a6  same run
+bxm_ntt     reduced parent           1         25,001    36     6e52002  ``make synth-blocks UNIT=ntt
+                                                                         BUILD=reduced``
+bxm_ntt     reduced bxm_ntt_table    2         35,300    0      6e52002  same run
+bxm_ntt     reduced bxm_ntt_compute  1         21,378    0      6e52002  same run
+bxm_ntt     reduced bxm_ntt_port     1         15,257    0      6e52002  same run
+=========== ======= ================ ========= ========= ====== ======== ==============================
+
+The slices of bxm_bconv and bxm_sksc place one bxm_bconv_lane each,
+bxm_sksc_const places the fold multiplier (bxm_mulred), bxm_ntt_table
+places two bxm_mulred, and bxm_ntt_compute places 16 bxm_ntt_bfly and
+16 bxm_mulred. The two job controllers of bxm_cmd (bxm_cmd_job) stay in
+the parent, because their parameters differ and one macro cannot serve
+both. A block keeps the logic that its parent's constant inputs and
+unread outputs would have removed, so a split unit has more cells than
+the same unit synthesized whole (bxm_cmd 77,409 against 66,296).
+
+3.2 Power grid
+--------------
+
+The power grids are nested as listed below. A block keeps its signals
+at or below its top strap layer, so the parent's straps above it reach
+its supply pins. ``syn/pdn.tcl`` joins each macro from the strap layer
+just above its highest supply pin, which is M4 for the RAM macros, and
+stops the run when a macro's supply pins reach the top strap layer.
+
+============================== ============================= =============== ==============
+Run                            Grid                          Top strap layer Highest signal
+                                                             and supply pins layer
+============================== ============================= =============== ==============
+Lane leaf                      platform block grid           M5              M5
+                               (``BLOCK_grid_strategy.tcl``)
+Block                          ``syn/pdn.tcl``               M5              M5
+Block that places blocks       ``syn/pdn.tcl``               M6              M6
+Unit that places blocks        ``syn/pdn.tcl``               M6              M7
+Unit whose blocks place blocks ``syn/pdn.tcl``               M7              M7
+============================== ============================= =============== ==============
+
+The grid of a block or parent has followpin rails on M1 and M2, a ring
+and straps on its top layers, and one macro grid for each group of
+macros that share a supply pin layer. A parent's ring sits outside its
+core, so the core is set 2 um inside the die (``CORE_MARGIN``). Note
+that the flow does not check that every macro's supply pins are joined,
+so the grid of each parent must be inspected in its first run.
+
+3.3 Port budgets
+----------------
+
+Every unit's ports meet other units' registers, so ``syn/bxm.sdc``
+gives a fifth of the cycle to the far side in each direction. The port
+delays are listed below.
+
+========================== ================== ==================
+Ports                      Maximum delay (ps) Minimum delay (ps)
+========================== ================== ==================
+Every input except ``clk`` 500                50
+Every output               500                0
+========================== ================== ==================
+
+Leaf, block and whole-unit runs give these delays against ``clk``, the
+clock at the port. A parent with a ``PORT_CLOCK_LATENCY_<unit>`` value in
+``syn/config.mk`` (1,020 ps for bxm_mmul and 1,070 ps for bxm_ksw) gives
+them against ``clk_io``, a virtual clock with that source latency, which
+is the median slow-corner clock arrival at the parent's own flops.
+``clk`` carries the same latency as an estimate until its tree is
+built.
+
+3.4 Floorplan
+-------------
+
+A leaf or block is floorplanned at ``CORE_UTILIZATION`` 35, and a unit
+laid out whole or a parent at 40, with ``PLACE_DENSITY`` 0.50. The pin placer keeps
+two tracks between pins on M4 and M5, so a block with many ports and
+few cells can have more pins than its edges hold (PPL-0024).
+``syn/block_floorplan.tcl`` runs before the floorplan of every block
+other than a leaf and lowers the utilization until the edges of a
+square die hold 1.25 pin slots per port plus the 64 slots lost at the
+corners. ``syn/config.mk`` passes the pin layers to it again in
+``BLOCK_PIN_LAYERS``, because the floorplan step does not keep
+``IO_PLACER_H`` and ``IO_PLACER_V``.
+
+A parent's die is about 630 um on a side, so three more rules apply to
+it. ``syn/clock_pin.tcl`` fixes ``clk`` at the middle of the bottom edge
+before pin placement, so the tree does not spend its first few hundred
+microns reaching the middle. Blocks are kept 20 um apart
+(``MACRO_PLACE_HALO`` 10 10, against 2 2 elsewhere), because narrower
+channels lose their rows to the macro grid halo and trap the cells
+placed in them (DPL-0036). Clock tree synthesis clusters the lane and
+RAM macros eight at a time over at most 400 um (``CTS_ARGS``).
+
+3.5 Pass criteria
+-----------------
+
+A run passes when every signal net of two or more pins has wires, the
+detailed router reports no DRC violation, and the worst setup and hold
+slack are 0 ps or more at both WC and BC. ``syn/layout_summary.tcl``
+writes the slack per corner, the cells, macros, areas and unrouted nets
+after the final report. ``syn/layout_report.py`` reads that summary,
+the router's metrics, the hold buffers that the flow's logs report and
+the ``/usr/bin/time`` record of the run, prints one row per run and
+fails the run on a violation, a missing file or section, a line it
+cannot parse, a flow exit status other than 0, or a run ended by the
+out-of-memory killer or the memory limit.
+
+4 Layout results
+================
+
+The latest run of every leaf, block and parent that has been laid out
+is listed below. Cells are the standard cells of the final netlist
+without fill and tap cells, and slack is in picoseconds. A run that did
+not finish gives its cells after synthesis and the best figures it
+reached, with the step in the result column. Each run was made by
+``make pnr`` under a memory limit of 7 to 12 GiB with ``PNR_CORES`` 4 or
+5, on a machine shared with other jobs, so wall times are long for the
+cell counts.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Size
+     - Result
+     - Cells
+     - Die um2
+     - Util.
+     - WC setup
+     - WC hold
+     - BC setup
+     - BC hold
+     - DRC
+     - Hold buffers
+     - Wall time
+     - Peak memory
+     - Commit
+     - Command
+   * - bxm_check
+     - small
+     - pass
+     - 17,779
+     - 5,855
+     - 45.2%
+     - +1,123.6
+     - +39.9
+     - +1,613.1
+     - +28.8
+     - 0
+     - 2,592
+     - 45.0 min
+     - 6.5 GB
+     - 16cd543
+     - ``make pnr UNIT=check BUILD=small``
+   * - bxm_mulred (leaf)
+     - full
+     - pass, on the platform's core grid
+     - 24,155
+     - 7,800
+     - 40.4%
+     - +392.4
+     - +57.4
+     - +1,281.1
+     - +40.5
+     - 0
+     - 414
+     - 91.0 min
+     - 7.5 GB
+     - 48c3ca7
+     - ``make pnr UNIT=mulred``
+   * - bxm_mmul_lane (leaf)
+     - full
+     - pass
+     - 25,624
+     - 9,490
+     - 35.7%
+     - +398.3
+     - +57.1
+     - +1,274.5
+     - +26.7
+     - 0
+     - 745
+     - 51.3 min
+     - 8.4 GB
+     - 85ef3b5
+     - ``make pnr UNIT=mmul_lane``
+   * - bxm_ksw_lane (leaf)
+     - full
+     - pass
+     - 27,093
+     - 9,678
+     - 36.4%
+     - +357.2
+     - +56.4
+     - +1,255.9
+     - +26.1
+     - 0
+     - 1,418
+     - 69.1 min
+     - 8.2 GB
+     - 85ef3b5
+     - ``make pnr UNIT=ksw_lane``
+   * - bxm_bconv_lane (leaf)
+     - full
+     - failed in detailed routing, machine out of memory, on the
+       platform's core grid
+     - 25,433 after synthesis
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     - 47.5 min
+     - 4.4 GB
+     - 7ba8cfa
+     - ``make pnr UNIT=bconv_lane``
+   * - bxm_cmd_reject
+     - reduced
+     - pass
+     - 3,113
+     - 1,242
+     - 37.5%
+     - +1,272.6
+     - +10.8
+     - +1,500.0
+     - +25.8
+     - 0
+     - 217
+     - 10.6 min
+     - 2.2 GB
+     - d2a99a6
+     - ``make pnr UNIT=cmd_reject BUILD=reduced``
+   * - bxm_cmd_fetch
+     - reduced
+     - pass
+     - 5,967
+     - 1,760
+     - 45.6%
+     - +789.9
+     - +13.2
+     - +1,434.7
+     - +28.1
+     - 0
+     - 977
+     - 21.8 min
+     - 3.5 GB
+     - d2a99a6
+     - ``make pnr UNIT=cmd_fetch BUILD=reduced``
+   * - bxm_cmd_ctl
+     - reduced
+     - pass
+     - 6,630
+     - 6,495
+     - 11.0%
+     - +900.4
+     - +10.3
+     - +1,308.4
+     - +19.7
+     - 0
+     - 55
+     - 28.0 min
+     - 4.9 GB
+     - 46b2d5a
+     - ``make pnr UNIT=cmd_ctl BUILD=reduced``
+   * - bxm_cmd_dispatch
+     - reduced
+     - pass
+     - 7,668
+     - 2,280
+     - 42.3%
+     - +957.8
+     - +10.4
+     - +1,431.3
+     - +20.4
+     - 0
+     - 774
+     - 25.3 min
+     - 4.3 GB
+     - 46b2d5a
+     - ``make pnr UNIT=cmd_dispatch BUILD=reduced``
+   * - bxm_cmd_prog
+     - reduced
+     - pass
+     - 9,049
+     - 3,188
+     - 35.4%
+     - +668.9
+     - +40.2
+     - +1,114.2
+     - +35.0
+     - 0
+     - 3
+     - 36.7 min
+     - 3.9 GB
+     - 46b2d5a
+     - ``make pnr UNIT=cmd_prog BUILD=reduced``
+   * - bxm_cmd_sb
+     - reduced
+     - stopped by hand in detailed routing, 784 router violations after
+       the second optimization pass
+     - 19,186 after synthesis
+     -
+     - 35% at floorplan
+     - hold closed in clock tree synthesis
+     -
+     -
+     -
+     - 784
+     - 2,245
+     - 61 min
+     - not recorded
+     - 6e52002
+     - ``make pnr UNIT=cmd_sb BUILD=reduced``
+   * - bxm_auto_net
+     - reduced
+     - failed in clock tree synthesis, hold repair at its buffer limit
+       (RSZ-0060)
+     - 10,728 after synthesis
+     -
+     -
+     -
+     - -70.6 after repair
+     -
+     -
+     -
+     - 2,247
+     - 13.8 min
+     - 0.6 GB
+     - 6c0f3c5
+     - ``make pnr UNIT=auto_net BUILD=reduced``
+   * - bxm_auto_sign
+     - reduced
+     - failed in clock tree synthesis, hold repair at its buffer limit
+       (RSZ-0060)
+     - 13,906 after synthesis
+     -
+     -
+     -
+     - -98.7 after repair
+     -
+     -
+     -
+     - 3,300
+     - 10.6 min
+     - 0.6 GB
+     - 6c0f3c5
+     - ``make pnr UNIT=auto_sign BUILD=reduced``
+   * - bxm_mmul (parent, 16 bxm_mmul_lane)
+     - reduced
+     - stopped by hand in global routing, setup repair at -114 ps on 148
+       endpoints
+     - 15,573 after synthesis
+     -
+     -
+     - -114 in global routing
+     - +0.1 after clock tree synthesis, both corners
+     -
+     -
+     -
+     - 1,915
+     - 74.6 min
+     - 5.3 GB
+     - c84f7c2
+     - ``make pnr UNIT=mmul BUILD=reduced``
+   * - bxm_ksw (parent, 16 bxm_ksw_lane)
+     - reduced
+     - failed in clock tree synthesis, hold repair at its buffer limit
+       (RSZ-0060), port delays on the ideal clock
+     - 13,463 after synthesis
+     -
+     -
+     -
+     - -1,570 after repair
+     -
+     -
+     -
+     - 12,926
+     - 30.4 min
+     - 2.7 GB
+     - 9bdb5e5
+     - ``make pnr UNIT=ksw BUILD=reduced``
+
+The lane leaves are laid out on the platform's block grid. The
+bxm_mulred and bxm_bconv_lane runs above were made on the platform's
+core grid, whose supply pins are on M6 and whose signals reach M7, so
+their views cannot be placed in a parent. The failing paths of bxm_mmul
+run from ``p_reg`` to the ``p`` and ``in_y`` inputs of lanes across the
+die, the latter through the decrement ``p_minus_one``, and are internal
+to the unit.
+
+Not yet laid out are bxm_regs (small build, whole), bxm_ntt_bfly,
+bxm_bconv_lane and bxm_mulred on the block grid, the blocks of bxm_dma,
+bxm_bconv, bxm_sksc, bxm_ntt and bxm_spad, and every parent other than
+bxm_mmul and bxm_ksw.
+
+5 Gate level
+============
+
+``make gl GL_UNIT=<units> BUILD=<build>`` puts the netlists of one or
+more units into the top level in place of their RTL. It runs
+``make gl-reset``, which starts the top level from X in Icarus with the
+platform's ASAP7 cell models and checks that 120 named control outputs
+of the pins and of every unit are known on each of the 64 cycles after
+reset, and then ``make gl-case``, which runs the units' top-level cases
+in Verilator against the reference model. bxm_check and bxm_regs run on
+the small build, where they are laid out whole, and the other units on
+the reduced build. The netlists come from the synthesis step of
+``make synth`` by default, and ``GL_NETLIST`` and ``GL_LEAF_NETLISTS``
+name others, such as the final netlists of a layout.
+
+With ``GL_BLOCKS=1`` a split unit runs as ``make synth-blocks`` leaves
+it, with the parent netlist in place of the unit and one netlist per
+block serving every instance of that block. ``make gl-prep`` fails when
+a block instance has parameters other than those its block run
+recorded. With ``GL_LANES=<n>`` only the first n instances of each lane
+leaf in each netlist take the leaf's netlist, and the others keep the
+leaf's RTL, which the equivalence check of section 6 covers. The method,
+the cases and the memory of these builds are described in Brixham-FHE
+Verification, section 5.7. ``make gl-all`` runs the groups of
+``GL_RUNS``. Neither target is part of ``make ci``.
+
+5.1 Cases
+---------
+
+The latest top-level case of each unit netlist is listed below, with
+the reset check of the same netlists. Standard cells (macros) are given
+per netlist, the parent first, and a block's netlist serves all its
+instances. A passing case is bit-exact with the reference model, and in
+the stream every malformed job reports its own status. Build memory is
+the peak of the Verilator build (the memory cgroup sampled every two
+seconds, or the largest process where marked).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit and form
+     - Build
+     - Standard cells (macros)
+     - Reset from X
+     - Case
+     - Build CPU time
+     - Build memory
+     - Case CPU time
+     - Commit
+     - Command
+   * - bxm_check and bxm_regs, whole
+     - small
+     - 14,923, and 34,544 (32)
+     - pass (3ece56d)
+     - stream: pass
+     - 393 CPU-s
+     - 2.7 GiB
+     - 204 CPU-s
+     - 8680ee5
+     - ``make gl GL_UNIT="check regs" BUILD=small``
+   * - bxm_mmul, whole, lane 0 as netlist
+     - reduced
+     - 15,539 (18), plus 25,377 for one lane
+     - pass with all 16 lanes (3ece56d)
+     - ctmul_n4096_l2_t257: pass, 141,374 cycles
+     - 365 CPU-s
+     - 2.19 GiB
+     - 20 CPU-s
+     - 717e4fd
+     - ``make gl-case GL_UNIT=mmul GL_LANES=1 BUILD=reduced``
+   * - bxm_mmul, whole, all 16 lanes as netlists
+     - reduced
+     - 15,539 (18), plus 16 x 25,377
+     - pass (3ece56d)
+     - not run, build stopped at the 5 GiB limit after 3.5 min
+     -
+     - over 5 GiB
+     -
+     - 5c3ebf4
+     - ``make gl-case GL_UNIT=mmul BUILD=reduced``
+   * - bxm_ksw, whole, lane 0 as netlist
+     - reduced
+     - 13,426 (21), plus 26,035 for one lane
+     - pass with all 16 lanes (3ece56d)
+     - rotate_n4096_l2: pass, 34,813 cycles
+     - 342 CPU-s
+     - 2.10 GiB
+     - 6 CPU-s
+     - 717e4fd
+     - ``make gl-case GL_UNIT=ksw GL_LANES=1 BUILD=reduced``
+   * - bxm_bconv, whole, lane 0 as netlist
+     - reduced
+     - 69,524 (28), plus 25,433 for one lane
+     - pass (407ef07)
+     - ctmul_n4096_l2_t257: pass
+     - 496 CPU-s
+     - 1.9 GB, largest process
+     - 27 CPU-s
+     - 407ef07
+     - ``make gl GL_UNIT=bconv GL_LANES=1 BUILD=reduced``
+   * - bxm_bconv, blocks, every slice and lane as netlist
+     - reduced
+     - 18,386 (28), 8 x 6,215, 8 x 25,433
+     - pass (f15aa08)
+     - ctmul_n4096_l2_t257: pass, 141,374 cycles
+     - 1,349 CPU-s
+     - 3.43 GiB, largest process
+     - 109 CPU-s
+     - f15aa08
+     - ``make gl GL_UNIT=bconv GL_BLOCKS=1 BUILD=reduced``
+   * - bxm_sksc, whole, one bxm_bconv_lane and the bxm_mulred as
+       netlists
+     - reduced
+     - 85,381 (33), plus 25,433 and 24,292
+     - pass (407ef07)
+     - ctmul_n4096_l2_t257: pass
+     - 771 CPU-s
+     - 2.6 GB, largest process
+     - 45 CPU-s
+     - 407ef07
+     - ``make gl GL_UNIT=sksc GL_LANES=1 BUILD=reduced``
+   * - bxm_sksc, blocks, every block and leaf as netlist
+     - reduced
+     - 11,379 (33), 30,913, 8 x 5,604, 8 x 25,433, 24,292
+     - pass (0d9757f)
+     - ctmul_n4096_l2_t257: pass, 141,374 cycles
+     - 1,584 CPU-s
+     - 4.16 GiB, largest process
+     - 104 CPU-s
+     - 0d9757f
+     - ``make gl GL_UNIT=sksc GL_BLOCKS=1 BUILD=reduced``
+   * - bxm_ntt, whole, one bxm_ntt_bfly and one bxm_mulred as netlists
+     - reduced
+     - 130,024 (36), plus 27,383 and 24,292
+     - pass (3ece56d)
+     - ctmul_n4096_l2_t257: pass, 141,374 cycles
+     - 1,100 CPU-s
+     - 5.64 GiB
+     - 39 CPU-s
+     - 717e4fd
+     - ``make gl-case GL_UNIT=ntt GL_LANES=1 BUILD=reduced``
+   * - bxm_ntt, blocks, one bxm_ntt_bfly and one bxm_mulred per block
+       netlist
+     - reduced
+     - 25,001 (36), 2 x 35,300, 21,378, 15,257, plus 27,383 and
+       3 x 24,292
+     - pass (6e52002)
+     - ctmul_n4096_l2_t257: pass, 141,374 cycles
+     - 1,226 CPU-s
+     - 3.62 GiB, largest process
+     - 52 CPU-s
+     - 6e52002
+     - ``make gl GL_UNIT=ntt GL_BLOCKS=1 GL_LANES=1 BUILD=reduced``
+   * - bxm_cmd, blocks
+     - reduced
+     - 32,249, 19,186, 9,198, 5,788, 4,238, 3,893, 2,857
+     - pass (8b5ad9d)
+     - stream: pass
+     - 392 CPU-s
+     - 1.61 GiB
+     - 213 CPU-s
+     - 8b5ad9d
+     - ``make gl GL_UNIT=cmd GL_BLOCKS=1 BUILD=reduced``
+   * - bxm_dma, blocks
+     - reduced
+     - 25,117 (12), 27,789, 18,228 (20), 18,055 (3)
+     - pass (8b5ad9d)
+     - stream: pass
+     - 592 CPU-s
+     - 1.67 GiB
+     - 244 CPU-s
+     - 8b5ad9d
+     - ``make gl GL_UNIT=dma GL_BLOCKS=1 BUILD=reduced``
+   * - bxm_auto, blocks
+     - reduced
+     - 17,681 (51), 13,906, 10,728
+     - pass (8b5ad9d)
+     - rotate_n4096_l2: pass, 34,813 cycles
+     - 398 CPU-s
+     - 1.37 GiB
+     - 7 CPU-s
+     - 8b5ad9d
+     - ``make gl GL_UNIT=auto GL_BLOCKS=1 BUILD=reduced``
+   * - bxm_spad, blocks
+     - reduced
+     - 31,314, 9,076, 369 (12)
+     - pass (8b5ad9d)
+     - ctmul_n4096_l2_t257: pass, 141,374 cycles
+     - 327 CPU-s
+     - 1.18 GiB
+     - 15 CPU-s
+     - 8b5ad9d
+     - ``make gl GL_UNIT=spad GL_BLOCKS=1 BUILD=reduced``
+
+The bxm_spad netlist runs the multiply rather than the stream, because
+the stream's scratchpad bit flips reach into the RTL bank wrappers that
+its netlist has flattened. A copy of the bxm_auto_net netlist with one
+NAND2 cell of its level 3 data path changed to AND2, named with
+``GL_BLOCK_NETLISTS``, fails rotate_n4096_l2 with 16,385 result words
+differing, so the block netlists are on the checked path.
+
+5.2 Reset from X
+----------------
+
+The reset checks with every lane leaf of a unit as a netlist are listed
+below. Compile memory is the peak resident memory of iverilog from
+``times.txt`` of the run folder. bxm_ntt with all 36 leaf netlists has
+about 1.05 million cells, so it runs with one instance of each leaf as
+a netlist.
+
+=================== ======= ============== ====================== ====== ========= ======== ======= =============================================
+Unit                Build   Standard cells Leaf netlists          Result Compile   Run      Commit  Command
+                            (macros)
+=================== ======= ============== ====================== ====== ========= ======== ======= =============================================
+bxm_check, bxm_regs small   14,923 and     none                   pass   16 CPU-s, 10 CPU-s 3ece56d ``make gl-reset GL_UNIT="check regs"
+                            34,544 (32)                                  0.7 GB                     BUILD=small``
+bxm_cmd             reduced 66,296         none                   pass   20 CPU-s, 8 CPU-s  08dff18 ``make gl-reset GL_UNIT=cmd BUILD=reduced``
+                                                                         0.8 GB
+bxm_auto            reduced 86,674 (51)    none                   pass   21 CPU-s, 11 CPU-s 08dff18 ``make gl-reset GL_UNIT=auto BUILD=reduced``
+                                                                         1.0 GB
+bxm_dma             reduced 84,947 (35)    none                   pass   22 CPU-s, 9 CPU-s  08dff18 ``make gl-reset GL_UNIT=dma BUILD=reduced``
+                                                                         0.9 GB
+bxm_spad            reduced 48,100 (192)   none                   pass   25 CPU-s, 8 CPU-s  08dff18 ``make gl-reset GL_UNIT=spad BUILD=reduced``
+                                                                         0.7 GB
+bxm_bconv           reduced 69,953 (28)    8 of 8 bxm_bconv_lane  pass   54 CPU-s, 39 CPU-s 700713c ``make gl-reset GL_UNIT=bconv BUILD=reduced``
+                                                                         2.6 GB
+bxm_sksc            reduced 86,353 (33)    8 of 8 bxm_bconv_lane, pass   64 CPU-s, 45 CPU-s 3ece56d ``make gl-reset GL_UNIT=sksc BUILD=reduced``
+                                           1 of 1 bxm_mulred             3.0 GB
+bxm_mmul            reduced 15,539 (18)    16 of 16 bxm_mmul_lane pass   73 CPU-s, 52 CPU-s 3ece56d ``make gl-reset GL_UNIT=mmul BUILD=reduced``
+                                                                         3.8 GB
+bxm_ksw             reduced 13,426 (21)    16 of 16 bxm_ksw_lane  pass   71 CPU-s, 62 CPU-s 3ece56d ``make gl-reset GL_UNIT=ksw BUILD=reduced``
+                                                                         3.9 GB
+bxm_ntt             reduced 130,024 (36)   1 of 16 bxm_ntt_bfly,  pass   48 CPU-s, 26 CPU-s 3ece56d ``make gl-reset GL_UNIT=ntt BUILD=reduced
+                                           1 of 20 bxm_mulred            1.9 GB                     GL_LANES=1``
+=================== ======= ============== ====================== ====== ========= ======== ======= =============================================
+
+The reset checks of the block forms are the Reset from X column of
+section 5.1.
+
+6 Netlist equivalence
+=====================
+
+``make gl-equiv`` proves each lane leaf netlist of ``make synth`` equal
+to its RTL with ABC's ``cec``, the flip-flops of both sides paired by
+name. ``make gl-equiv EQUIV_UNIT=<units> BUILD=reduced`` proves the
+block and parent netlists of ``make synth-blocks`` in the same way, each
+at the parameters that its synthesis run recorded and with the blocks
+and RAM macros that it places as black boxes on both sides. A flip-flop
+that drives no named wire stays a register on both sides, and ``dsec``
+then decides the proof. Each netlist writes a PASS or FAIL line to
+``build/equiv/results.txt`` (``results-<build>-<units>.txt`` for
+blocks), and the target fails on any FAIL. The method is described in
+Brixham-FHE Verification, section 5.7.
+
+The latest proof of each netlist is listed below. The proof time is
+that of the ``cec`` or ``dsec`` step alone.
+
+=============== ============ ======== ========== ================== =================== ====== ======= ========================================
+Netlist         Parameters   Standard Flip-flops Black boxes        Result              Proof  Commit  Command
+                             cells                                                      time
+=============== ============ ======== ========== ================== =================== ====== ======= ========================================
+bxm_ntt_bfly    none         27,383   1,355      none               pass                32.3 s 0d9757f ``make gl-equiv EQUIV_LEAVES="bconv_lane
+                                                                                                       mulred ntt_bfly"``
+bxm_mmul_lane   none         25,377   979        none               pass                29.6 s 700713c ``make gl-equiv``
+bxm_bconv_lane  none         25,433   960        none               pass                31.6 s 0d9757f as bxm_ntt_bfly
+bxm_ksw_lane    none         26,035   917        none               pass                58.2 s 700713c ``make gl-equiv``
+bxm_mulred      none         24,292   731        none               pass                32.9 s 0d9757f as bxm_ntt_bfly
+bxm_bconv_slice MW=36        6,215    1,152      1 bxm_bconv_lane   pass                1.4 s  fddd852 ``make gl-equiv EQUIV_UNIT="bconv sksc
+                                                                                                       ntt" BUILD=reduced``
+bxm_bconv       LANES=16,    18,386   3,474      8 bxm_bconv_slice, pass                8.0 s  fddd852 as bxm_bconv_slice
+                MAC_LANES=8,                     28 RAM macros
+                LMAX=2
+bxm_sksc_slice  MW=36        5,604    872        1 bxm_bconv_lane   pass                1.5 s  0d9757f ``make gl-equiv EQUIV_UNIT="sksc ntt"
+                                                                                                       BUILD=reduced``
+bxm_sksc_const  LMAX=2,      30,913   5,805      1 bxm_mulred       pass with ``dsec``, 2.6 s  0d9757f as bxm_sksc_slice
+                MW=36                                               4 flip-flops kept
+                                                                    as registers
+bxm_sksc        LANES=16,    11,379   945        1 bxm_sksc_const,  pass                4.3 s  0d9757f as bxm_sksc_slice
+                MAC_LANES=8,                     8 bxm_sksc_slice,
+                LMAX=2                           33 RAM macros
+bxm_ntt_table   LANES=16     35,300   5,007      2 bxm_mulred       pass                29.5 s 6e52002 ``make gl-equiv EQUIV_UNIT=ntt
+                                                                                                       BUILD=reduced``
+bxm_ntt_compute LANES=16,    21,378              16 bxm_ntt_bfly,   fail, 2 merged             6e52002 as bxm_ntt_table
+                BW=4                             16 bxm_mulred      flip-flops named
+                                                                    differently
+bxm_ntt_port    LANES=16,    15,257   741        none               pass                28.1 s 6e52002 as bxm_ntt_table
+                BW=4
+bxm_ntt         LANES=16,    25,001              2 bxm_ntt_table,   fail, 2 merged             6e52002 as bxm_ntt_table
+                LOGN_MAX=12                      bxm_ntt_compute,   flip-flops named
+                                                 bxm_ntt_port,      differently
+                                                 36 RAM macros
+=============== ============ ======== ========== ================== =================== ====== ======= ========================================
+
+The leaf netlists of the 700713c proofs come from ``make synth`` on
+commit 85ef3b5, and those of the 0d9757f proofs from
+``make synth SYN_UNITS="bconv_lane mulred ntt_bfly" BUILD=reduced`` on
+commit d2a99a6, with the same cell and flip-flop counts. Each block and
+parent netlist comes from ``make synth-blocks UNIT=<unit> BUILD=reduced``
+on a commit whose RTL of that unit is unchanged at the commit of the
+proof. A copy of the bxm_mulred netlist with one XNOR2 cell changed to
+XOR2 fails the same check as not equivalent. The proofs of bxm_ntt and
+bxm_ntt_compute fail because synthesis merged two flip-flops that hold
+equal bits (of ``ctx_logn_reg`` and ``ctx_logn_code_reg`` in the parent,
+and two stages of ``op_loge_pipe_reg`` in bxm_ntt_compute) and named the
+survivor after the other register than the RTL side does. The blocks of
+bxm_cmd, bxm_dma, bxm_auto and bxm_spad have not been proved.
