@@ -158,8 +158,21 @@ UOP_TRACK  8      8      2
 
 The values are ``PARAMS_reduced`` in ``syn/config.mk`` and in the
 Makefile. ``make test BUILD=reduced`` runs lint, elaboration and the
-cases of the reduced build (Brixham-FHE Verification, section 5.6), and
-it is not part of ``make ci``.
+cases of the reduced build, which are every operation at N = 4,096 with
+one and two limbs, a multiply with t = 257 and the 200-job stream
+(Brixham-FHE Verification, section 5.6). It is not part of
+``make ci``. Its results on commit bdc86af are listed below, and all 17
+checks passed.
+
+==================== ===================================== =================
+Check                Result                                CPU time
+==================== ===================================== =================
+Lint and elaboration pass                                  36 and 24 CPU-s
+Testbench build      pass                                  498 CPU-s
+13 operation cases   pass                                  2 to 5 CPU-s each
+ctmul_n4096_l2_t257  exact, 141,374 cycles, lane use 95.3% 18 CPU-s
+stream               pass, 86 bounds of at most 801 cycles 144 CPU-s
+==================== ===================================== =================
 
 3 Layout flow
 =============
@@ -563,8 +576,8 @@ cell counts.
      - 19,186 after synthesis
      -
      - 35% at floorplan
-     - hold closed in clock tree synthesis
      -
+     - closed in clock tree synthesis
      -
      -
      - 784
@@ -650,10 +663,10 @@ run from ``p_reg`` to the ``p`` and ``in_y`` inputs of lanes across the
 die, the latter through the decrement ``p_minus_one``, and are internal
 to the unit.
 
-Not yet laid out are bxm_regs (small build, whole), bxm_ntt_bfly,
-bxm_bconv_lane and bxm_mulred on the block grid, the blocks of bxm_dma,
-bxm_bconv, bxm_sksc, bxm_ntt and bxm_spad, and every parent other than
-bxm_mmul and bxm_ksw.
+bxm_regs (small build, whole), bxm_ntt_bfly, bxm_bconv_lane and
+bxm_mulred on the block grid, the blocks of bxm_dma, bxm_bconv,
+bxm_sksc, bxm_ntt and bxm_spad, and every parent other than bxm_mmul
+and bxm_ksw have not been laid out.
 
 5 Gate level
 ============
@@ -679,7 +692,7 @@ leaf in each netlist take the leaf's netlist, and the others keep the
 leaf's RTL, which the equivalence check of section 6 covers. The method,
 the cases and the memory of these builds are described in Brixham-FHE
 Verification, section 5.7. ``make gl-all`` runs the groups of
-``GL_RUNS``. Neither target is part of ``make ci``.
+``GL_RUNS``. No gate-level target is part of ``make ci``.
 
 5.1 Cases
 ---------
