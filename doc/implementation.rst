@@ -51,7 +51,8 @@ leaves already built.
 
 The results of ``make synth`` are listed below, with ``SYN_UNITS`` set
 to the unit or to a few units per run. The commit is the one that
-recorded the figures. The last column says whether the RTL of the unit
+recorded the figures, the small build's first where the two builds were
+recorded apart. The last column says whether the RTL of the unit
 (its folder, or the leaf's own file) has changed since then, in which
 case the row is the last measured state rather than that of the present
 RTL. A leaf has the same netlist in both builds.
@@ -86,11 +87,11 @@ bxm_auto              86,749    16,018    +1,351   185,634   32,170    +1,160   
 Every unit meets the clock at the slow corner. A leaf's worst path
 starts at its modulus or accumulate input, which inside a unit comes
 from a register. The large bxm_ntt took 14.7 minutes at a peak of
-1.5 GB, and its worst path runs from ``rd_data`` into the buffer macros.
+1.5 GB against the leaf models, and its worst path runs from ``rd_data`` into the buffer macros.
 Its 3,628,792 cells include the 64 bxm_ntt_bfly and 68 bxm_mulred
 leaves at their leaf counts, which leaves about 224,000 of its own.
 The reduced bxm_ntt has 1,054,028 cells and 139,219 um2 and meets by
-+651 ps (``make synth BUILD=reduced SYN_UNITS=ntt``).
++651 ps (``make synth BUILD=reduced SYN_UNITS=ntt``, commit 3be0119).
 
 1.2 Memories and arrays kept in flops
 -------------------------------------
@@ -237,7 +238,7 @@ Unit        Size    Run              Instances Own cells RAM    Commit   Measure
                                                          macros
 =========== ======= ================ ========= ========= ====== ======== ==============================
 bxm_check   small   whole            1         15,099    0      ad3e0d3  ``make synth BUILD=small``
-bxm_regs    small   whole            1         34,407    32     1f754e5  ``make synth BUILD=small``
+bxm_regs    small   whole            1         34,576    32     1bb78f5  ``make synth BUILD=small``
 lane leaves full    whole, one run             24,292 to 0      740be54, ``make synth``
                     each                       27,383           316dc82
 bxm_mmul    reduced parent           1         15,539    18     035b1ab  ``make synth BUILD=reduced
@@ -344,9 +345,9 @@ built.
 -------------
 
 A leaf or block is floorplanned at ``CORE_UTILIZATION`` 35, and a unit
-laid out whole or a parent at 40, with ``PLACE_DENSITY`` 0.50. The pin placer keeps
-two tracks between pins on M4 and M5, so a block with many ports and
-few cells can have more pins than its edges hold (PPL-0024).
+laid out whole or a parent at 40, with ``PLACE_DENSITY`` 0.50. The pin
+placer keeps two tracks between pins on M4 and M5, so a block with many
+ports and few cells can have more pins than its edges hold (PPL-0024).
 ``syn/block_floorplan.tcl`` runs before the floorplan of every block
 other than a leaf and lowers the utilization until the edges of a
 square die hold 1.25 pin slots per port plus the 64 slots lost at the
@@ -397,7 +398,7 @@ cell counts.
      - Result
      - Cells
      - Die um2
-     - Util.
+     - Utilization
      - WC setup
      - WC hold
      - BC setup
