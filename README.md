@@ -38,6 +38,9 @@ model.
   and modulus drop.
 - Ring dimension 4,096 to 16,384 and up to eight limbs (large build),
   4,096 to 8,192 and up to four limbs (small build), from the same RTL.
+- 64 butterfly lanes, an 8 MiB scratchpad in 64 banks and a 512-bit
+  AXI4 master in the large build, 16 lanes, 2 MiB in 16 banks and
+  256 bits in the small one.
 - Negacyclic NTT and INTT on LANES butterfly lanes with twiddles built
   from per-stage seeds, Barrett reduction of lazy sums below 2^76.
 - Exact RNS base extension by fast conversion with the m~ step and
@@ -68,8 +71,10 @@ The folders of the repository are listed below.
 
 The checks need Verilator 5, slang, Yosys with SymbiYosys and eqy, GNU
 make, GNU time, ccache, a C compiler and Python 3.11. `.ci/run` installs
-the system packages, creates a virtual environment with NumPy, galois
-and pytest, and then runs the test command:
+make, the C compiler, GNU time, ccache and the Python virtual
+environment module as system packages, stops if another tool is
+missing, creates a virtual environment with NumPy, galois 0.4.11 and
+pytest, and then runs the test command:
 
 ```
 make ci PYTHON="$PWD/build/venv/bin/python"
