@@ -161,7 +161,7 @@ stream and stream2000 were measured on commit bdc86af.
 | stream, command rejected at its check (malformed command, unloaded slot, Galois element), last fetch beat to completion | 42 cycles at most over 32 commands, commit bc4d4d6 | 37 cycles at most over 32 commands | 20,000 | `make case C=stream` |
 | stream, every malformed job, bound | 914 cycles at most over 86 bounds, commit bc4d4d6 | 875 cycles at most over 86 bounds | 20,000 | same runs |
 | stream_mix, every operation and every malformed class | pass, commit 09b1c6e | pass, commit 09b1c6e | every result exact, every class reported | `make case C=stream_mix`, in `make ci` |
-| stream2000, 1,400 valid and 600 malformed jobs | every result exact and every class reported, 16 of 808 bounds above 20,000 cycles, commit 4aa1512 | pass, all 808 bounds met, the longest at 3,046 cycles | every result exact, every class reported, bound 20,000 | `make stream2000` |
+| stream2000, 1,400 valid and 600 malformed jobs | pass in the `.ci/run` of commit 807b875, when the case was in the large build's list, not run since | pass, all 808 bounds met, the longest at 3,046 cycles | every result exact, every class reported, bound 20,000 | `make stream2000` |
 
 ### 5.3 Unit benches
 
