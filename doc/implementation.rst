@@ -333,13 +333,28 @@ Every input except ``clk`` 500                50
 Every output               500                0
 ========================== ================== ==================
 
-Leaf, block and whole-unit runs give these delays against ``clk``, the
-clock at the port. A parent with a ``PORT_CLOCK_LATENCY_<unit>`` value in
-``syn/config.mk`` (1,020 ps for bxm_mmul and 1,070 ps for bxm_ksw) gives
-them against ``clk_io``, a virtual clock with that source latency, which
-is the median slow-corner clock arrival at the parent's own flops.
-``clk`` carries the same latency as an estimate until its tree is
-built.
+The far register is clocked like the run's own flops, so every run,
+whether leaf, block, whole unit or parent, gives these delays from the
+clock arrival at one of its own standard-cell flops
+(``set_input_delay -reference_pin``, ``syn/port_budget.tcl``). The
+timer works that arrival out at each corner on the clock tree the run
+has at that step, so the slow and fast corners each get their own
+latency. Before clock tree synthesis every arrival is ideal and the
+first flop in name order serves. Once the tree is built,
+``syn/cts_budget.tcl`` moves the reference to the flop with the median
+slow-corner arrival before the flow repairs hold and setup, and the
+SDC that each later step writes keeps it. The clock latency at both
+corners and one port path per corner are written to
+``6_clock_latency.rpt`` in the run's reports. A run with no flop of
+its own gives its delays from the clock port.
+
+The two sides of a block pin are checked in different runs. The
+block's run checks the logic from its input pins to its registers and
+from its registers to its output pins against the delays above. The
+parent's run times every block pin in full at both corners through the
+block's Liberty model, whose clock path includes the block's own tree,
+so it checks the parent's logic and wires on the other side and the
+arrival of its tree at the block's clock pin.
 
 3.4 Floorplan
 -------------

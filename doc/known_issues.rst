@@ -206,13 +206,6 @@ listed below.
        bxm_mmul and bxm_ksw, and the flow does not check that every
        macro's supply pins are joined. Paths between blocks are timed
        only in a parent run, and no parent of a split unit has run.
-   * - Parent port delays use one insertion delay for both corners
-     - A parent's port delays are given against a virtual clock with the
-       parent's insertion delay at the slow corner (1,020 ps for bxm_mmul
-       and 1,070 ps for bxm_ksw, ``make pnr UNIT=<unit> BUILD=reduced``).
-       The tree is about a quarter shorter at the fast corner, so the
-       fast-corner hold check of an input is optimistic by about 250 ps
-       and that of an output as much too strict.
    * - Exhaustive Shenoy-Kumaresan sweep outside CI
      - ``make unit T=sksc`` checks every integer of the exact range and a
        pair sweep at 10 bits. The sweep over all 147,413,303 residue
