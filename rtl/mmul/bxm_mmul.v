@@ -52,7 +52,9 @@ module bxm_mmul #(
   localparam integer RCW = $clog2(READ_DEPTH) + 1;
   localparam integer WCW = $clog2(WRITE_DEPTH) + 1;
   localparam integer RSV_W = 6;
-  localparam integer LANE_LAT = 9;
+  localparam integer LANE_LAT = 10;
+  localparam integer GROUP_LANES = 4;
+  localparam integer GROUPS = LANES / GROUP_LANES;
   localparam integer COEF_PER_BEAT = AXI_DW / 64;
   localparam integer KEY_BEATS = LANES / COEF_PER_BEAT;
   localparam integer KBW = $clog2(KEY_BEATS + 1);
@@ -280,8 +282,6 @@ module bxm_mmul #(
   reg step_pop;
   reg [2:0] step_stage;
   reg step_term;
-  reg [1:0] step_x;
-  reg [2:0] step_y;
   reg step_first;
   reg step_last;
   reg step_sel;
@@ -290,12 +290,62 @@ module bxm_mmul #(
   wire digit_first = (term_digit_reg == 9'd0);
   wire digit_last = (term_digit_reg == count_reg - 9'd1);
 
+  // Operand selects of one term step
+  function automatic [1:0] x_source;
+    input [3:0] op;
+    input [2:0] step;
+    begin
+      x_source = X_POP;
+      case (op)
+        `BXM_MMUL_MUL, `BXM_MMUL_KEYMAC: begin
+          if (step != 3'd0) x_source = X_S0;
+        end
+        `BXM_MMUL_TENSOR: begin
+          case (step)
+            3'd2, 3'd4: x_source = X_S0;
+            3'd3, 3'd5: x_source = X_S1;
+            default:    x_source = X_POP;
+          endcase
+        end
+        default: ;
+      endcase
+    end
+  endfunction
+
+  function automatic [2:0] y_source;
+    input [3:0] op;
+    input [2:0] step;
+    begin
+      y_source = Y_ONE;
+      case (op)
+        `BXM_MMUL_COPY:   ;
+        `BXM_MMUL_MUL: begin
+          if (step != 3'd0) y_source = Y_POP;
+        end
+        `BXM_MMUL_TENSOR: begin
+          case (step)
+            3'd2, 3'd4: y_source = Y_POP;
+            3'd3:       y_source = Y_S2;
+            3'd5:       y_source = Y_S3;
+            default:    y_source = Y_ONE;
+          endcase
+        end
+        `BXM_MMUL_KEYMAC: y_source = Y_KEY;
+        `BXM_MMUL_SUB: begin
+          if (step != 3'd0) y_source = Y_PM1;
+        end
+        `BXM_MMUL_PTADD: begin
+          if (step != 3'd0) y_source = Y_DELTA;
+        end
+        default:          ;
+      endcase
+    end
+  endfunction
+
   always @(*) begin
     step_pop   = 1'b1;
     step_stage = STAGE_NONE;
     step_term  = 1'b1;
-    step_x     = X_POP;
-    step_y     = Y_ONE;
     step_first = 1'b1;
     step_last  = 1'b1;
     step_sel   = 1'b0;
@@ -308,9 +358,6 @@ module bxm_mmul #(
           step_stage = STAGE_S0;
           step_term  = 1'b0;
           step_end   = 1'b0;
-        end else begin
-          step_x = X_S0;
-          step_y = Y_POP;
         end
       end
       `BXM_MMUL_TENSOR: begin
@@ -327,35 +374,26 @@ module bxm_mmul #(
           end
           3'd2: begin
             step_stage = STAGE_S2;
-            step_x     = X_S0;
-            step_y     = Y_POP;
             step_end   = 1'b0;
           end
           3'd3: begin
             step_pop  = 1'b0;
-            step_x    = X_S1;
-            step_y    = Y_S2;
             step_sel  = 1'b1;
             step_last = 1'b0;
             step_end  = 1'b0;
           end
           3'd4: begin
             step_stage = STAGE_S3;
-            step_x     = X_S0;
-            step_y     = Y_POP;
             step_sel   = 1'b1;
             step_first = 1'b0;
             step_end   = 1'b0;
           end
           default: begin
             step_pop = 1'b0;
-            step_x   = X_S1;
-            step_y   = Y_S3;
           end
         endcase
       end
       `BXM_MMUL_KEYMAC: begin
-        step_y     = Y_KEY;
         step_first = digit_first;
         step_last  = digit_last;
         if (term_step_reg == 3'd0) begin
@@ -363,7 +401,6 @@ module bxm_mmul #(
           step_end   = 1'b0;
         end else begin
           step_pop = 1'b0;
-          step_x   = X_S0;
           step_sel = 1'b1;
           step_end = digit_last;
         end
@@ -375,11 +412,6 @@ module bxm_mmul #(
           step_end  = 1'b0;
         end else begin
           step_first = 1'b0;
-          case (op_reg)
-            `BXM_MMUL_SUB:   step_y = Y_PM1;
-            `BXM_MMUL_PTADD: step_y = Y_DELTA;
-            default:         step_y = Y_ONE;
-          endcase
         end
       end
     endcase
@@ -387,7 +419,7 @@ module bxm_mmul #(
 
   wire [RSV_W-1:0] results_reserved = {{(RSV_W - WCW) {1'b0}}, wq_count} + results_inflight_reg;
   wire key_full = (key_fill_reg == KEY_BEATS[KBW-1:0]);
-  wire step_needs_key = step_term && (step_y == Y_KEY);
+  wire step_needs_key = step_term && is_keymac;
   wire       step_ok = running && !term_finished_reg && (!step_pop || rq_valid) &&
                        (!step_needs_key || key_full) &&
                        (!(step_term && step_last) || (results_reserved < WRITE_LIMIT));
@@ -397,6 +429,22 @@ module bxm_mmul #(
   wire result_start = term_fire && step_last;
   wire result_out;
   wire ks_take = ks_valid && ks_ready;
+
+  // Next term step, from which the lane groups register their selects
+  reg [2:0] term_step_next;
+
+  always @(*) begin
+    term_step_next = term_step_reg;
+    if (accept) begin
+      term_step_next = 3'd0;
+    end else if (step_ok) begin
+      if (step_end || (is_keymac && (term_step_reg == 3'd1))) begin
+        term_step_next = 3'd0;
+      end else begin
+        term_step_next = term_step_reg + 3'd1;
+      end
+    end
+  end
 
   // Staging
   always @(posedge clk) begin
@@ -426,33 +474,118 @@ module bxm_mmul #(
   end
 
   // --------------------------------------------------------------------------
+  // Lane groups
+  // --------------------------------------------------------------------------
+  // Every lane pin is driven straight from a register. A value that all
+  // lanes take is registered once per group of GROUP_LANES lanes, so that no
+  // copy reaches across the spread of lane macros, and keep stops synthesis
+  // from merging the equal copies.
+  localparam integer MUW = MW + 5;
+
+  reg  [        MW-1:0] p_minus_one_reg;
+  wire [    GROUPS-1:0] group_valid;
+  wire [    GROUPS-1:0] group_first;
+  wire [    GROUPS-1:0] group_last;
+  wire [    GROUPS-1:0] group_sel;
+  wire [  GROUPS*2-1:0] group_x_select;
+  wire [  GROUPS*3-1:0] group_y_select;
+  wire [ GROUPS*MW-1:0] group_p;
+  wire [GROUPS*MUW-1:0] group_mu;
+  wire [ GROUPS*MW-1:0] group_p_minus_one;
+  wire [ GROUPS*MW-1:0] group_delta;
+
+  always @(posedge clk) begin
+    p_minus_one_reg <= p_reg - {{(MW - 1) {1'b0}}, 1'b1};
+  end
+
+  // The selects are decoded from the next term step, so they stand ready in
+  // the cycle that step fires. Each group copies the constants every cycle,
+  // which is well ahead of the first term of a micro-op.
+  genvar group;
+  generate
+    for (group = 0; group < GROUPS; group = group + 1) begin : g_group
+      reg           valid_reg;
+      reg           first_reg;
+      reg           last_reg;
+      reg           sel_reg;
+      // Yosys takes the select registers for state registers, and its FSM
+      // pass fails on them, so they are kept out of FSM extraction
+      (* fsm_encoding = "none" *)
+      reg [    1:0] x_select_reg;
+      (* fsm_encoding = "none" *)
+      reg [    2:0] y_select_reg;
+      reg [ MW-1:0] p_copy_reg;
+      reg [MUW-1:0] mu_copy_reg;
+      reg [ MW-1:0] p_minus_one_copy_reg;
+      reg [ MW-1:0] delta_copy_reg;
+
+      (* keep *)
+      always @(posedge clk) begin
+        if (rst) begin
+          valid_reg <= 1'b0;
+        end else begin
+          valid_reg <= term_fire;
+        end
+      end
+
+      (* keep *)
+      always @(posedge clk) begin
+        first_reg            <= step_first;
+        last_reg             <= step_last;
+        sel_reg              <= step_sel;
+        x_select_reg         <= x_source(op_reg, term_step_next);
+        y_select_reg         <= y_source(op_reg, term_step_next);
+        p_copy_reg           <= p_reg;
+        mu_copy_reg          <= mu_reg;
+        p_minus_one_copy_reg <= p_minus_one_reg;
+        delta_copy_reg       <= delta_reg;
+      end
+
+      assign group_valid[group]              = valid_reg;
+      assign group_first[group]              = first_reg;
+      assign group_last[group]               = last_reg;
+      assign group_sel[group]                = sel_reg;
+      assign group_x_select[group*2+:2]      = x_select_reg;
+      assign group_y_select[group*3+:3]      = y_select_reg;
+      assign group_p[group*MW+:MW]           = p_copy_reg;
+      assign group_mu[group*MUW+:MUW]        = mu_copy_reg;
+      assign group_p_minus_one[group*MW+:MW] = p_minus_one_copy_reg;
+      assign group_delta[group*MW+:MW]       = delta_copy_reg;
+    end
+  endgenerate
+
+  // --------------------------------------------------------------------------
   // Lanes
   // --------------------------------------------------------------------------
-  wire [MW-1:0] p_minus_one = p_reg - {{(MW - 1) {1'b0}}, 1'b1};
   wire [LANES-1:0] lane_valid;
   wire [ROW_W-1:0] lane_result;
 
   genvar lane;
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
-      wire [MW-1:0] pop_word = rq_data[lane*MW+:MW];
-      reg  [MW-1:0] x_word;
-      reg  [MW-1:0] y_word;
+      localparam integer GROUP = lane / GROUP_LANES;
 
-      always @(*) begin
-        case (step_x)
-          X_S0:    x_word = stage0_reg[lane*MW+:MW];
-          X_S1:    x_word = stage1_reg[lane*MW+:MW];
-          default: x_word = pop_word;
+      wire [   1:0] x_select = group_x_select[GROUP*2+:2];
+      wire [   2:0] y_select = group_y_select[GROUP*3+:3];
+      wire [MW-1:0] pop_word = rq_data[lane*MW+:MW];
+      reg  [MW-1:0] x_reg;
+      reg  [MW-1:0] y_reg;
+
+      // Operands
+      always @(posedge clk) begin
+        case (x_select)
+          X_S0:    x_reg <= stage0_reg[lane*MW+:MW];
+          X_S1:    x_reg <= stage1_reg[lane*MW+:MW];
+          default: x_reg <= pop_word;
         endcase
-        case (step_y)
-          Y_POP:   y_word = pop_word;
-          Y_S2:    y_word = stage2_reg[lane*MW+:MW];
-          Y_S3:    y_word = stage3_reg[lane*MW+:MW];
-          Y_PM1:   y_word = p_minus_one;
-          Y_DELTA: y_word = delta_reg;
-          Y_KEY:   y_word = key_row_reg[lane*MW+:MW];
-          default: y_word = {{(MW - 1) {1'b0}}, 1'b1};
+        case (y_select)
+          Y_POP:   y_reg <= pop_word;
+          Y_S2:    y_reg <= stage2_reg[lane*MW+:MW];
+          Y_S3:    y_reg <= stage3_reg[lane*MW+:MW];
+          Y_PM1:   y_reg <= group_p_minus_one[GROUP*MW+:MW];
+          Y_DELTA: y_reg <= group_delta[GROUP*MW+:MW];
+          Y_KEY:   y_reg <= key_row_reg[lane*MW+:MW];
+          default: y_reg <= {{(MW - 1) {1'b0}}, 1'b1};
         endcase
       end
 
@@ -461,21 +594,33 @@ module bxm_mmul #(
       ) u_lane (
           .clk      (clk),
           .rst      (rst),
-          .p        (p_reg),
-          .mu       (mu_reg),
-          .in_valid (term_fire),
-          .in_x     (x_word),
-          .in_y     (y_word),
-          .in_first (step_first),
-          .in_last  (step_last),
-          .in_sel   (step_sel),
+          .p        (group_p[GROUP*MW+:MW]),
+          .mu       (group_mu[GROUP*MUW+:MUW]),
+          .in_valid (group_valid[GROUP]),
+          .in_x     (x_reg),
+          .in_y     (y_reg),
+          .in_first (group_first[GROUP]),
+          .in_last  (group_last[GROUP]),
+          .in_sel   (group_sel[GROUP]),
           .out_valid(lane_valid[lane]),
           .out_r    (lane_result[lane*MW+:MW])
       );
     end
   endgenerate
 
-  assign result_out = lane_valid[0];
+  // Results are counted on the issue side, so no lane output feeds control
+  // logic and each result row goes straight into the write queue.
+  reg [LANE_LAT-1:0] result_pipe_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      result_pipe_reg <= {LANE_LAT{1'b0}};
+    end else begin
+      result_pipe_reg <= {result_pipe_reg[LANE_LAT-2:0], result_start};
+    end
+  end
+
+  assign result_out = result_pipe_reg[LANE_LAT-1];
 
   // --------------------------------------------------------------------------
   // Read and write queues
@@ -588,17 +733,14 @@ module bxm_mmul #(
       end
 
       // Term walk
+      term_step_reg <= term_step_next;
       if (step_ok) begin
         if (step_end) begin
-          term_step_reg  <= 3'd0;
           term_digit_reg <= {LPW{1'b0}};
           term_row_reg   <= term_row_reg + 10'd1;
           if (term_row_reg == row_last_reg) term_finished_reg <= 1'b1;
         end else if (is_keymac && (term_step_reg == 3'd1)) begin
-          term_step_reg  <= 3'd0;
           term_digit_reg <= term_digit_reg + 9'd1;
-        end else begin
-          term_step_reg <= term_step_reg + 3'd1;
         end
       end
 
@@ -623,7 +765,6 @@ module bxm_mmul #(
             rd_index_reg      <= {LPW{1'b0}};
             rd_finished_reg   <= 1'b0;
             term_row_reg      <= 10'd0;
-            term_step_reg     <= 3'd0;
             term_digit_reg    <= {LPW{1'b0}};
             term_finished_reg <= 1'b0;
             wr_row_reg        <= 10'd0;
@@ -658,7 +799,7 @@ module bxm_mmul #(
   // Fields and lanes that this unit leaves unread
   /* verilator lint_off UNUSEDSIGNAL */
   wire unused_ok = &{1'b0, uop[`BXM_UOP_W-1:59], c_rsp_data[63:MW+5], rows_per_lp[15:10],
-                     lane_valid[LANES-1:1], rq_in_ready, wq_in_ready};
+                     lane_valid, rq_in_ready, wq_in_ready};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule
