@@ -66,9 +66,13 @@ module bxm_ksw #(
   localparam integer ROW_W = LANES * MW;
   localparam integer LOG_LANES = $clog2(LANES);
 
-  // Lane input to result, and to the scaled value that meets the joined row
-  localparam integer LANE_LAT = 12;
+  // Fire to lane result, and fire to the joined row at the ring output. The
+  // lanes take their inputs from registers one cycle after the fire.
+  localparam integer LANE_LAT = 13;
   localparam integer JOIN_LAT = 11;
+  localparam integer GROUP_LANES = 4;
+  localparam integer GROUPS = LANES / GROUP_LANES;
+  localparam integer MUW = MW + 5;
   localparam integer JOIN_DEPTH = 16;
   localparam integer JAW = $clog2(JOIN_DEPTH);
   localparam integer JOIN_BACK_I = JOIN_LAT - 1;
@@ -311,6 +315,8 @@ module bxm_ksw #(
   wire [LANES-1:0] lane_valid;
   wire [ROW_W-1:0] lane_result;
 
+  // The top row is always staged, so the lanes read it from a register one
+  // cycle after the fire
   always @(posedge clk) begin
     if (rd_valid && (ret_index_reg == 2'd0)) stage_a_reg <= rd_data;
     if (rd_valid && (ret_index_reg == 2'd1)) stage_top_reg <= rd_data;
@@ -344,28 +350,93 @@ module bxm_ksw #(
       .rd_data(join_row)
   );
 
+  // --------------------------------------------------------------------------
+  // Lane groups
+  // --------------------------------------------------------------------------
+  // Every lane pin is driven straight from a register. A value that all
+  // lanes take is registered once per group of GROUP_LANES lanes, so that no
+  // copy reaches across the spread of lane macros, and keep stops synthesis
+  // from merging the equal copies. The constants are copied every cycle,
+  // which is well ahead of the first fire of a micro-op.
+  wire [   GROUPS-1:0] group_valid;
+  wire [ GROUPS*MW-1:0] group_q;
+  wire [GROUPS*MUW-1:0] group_mu;
+  wire [ GROUPS*MW-1:0] group_inv;
+  wire [ GROUPS*MW-1:0] group_fix;
+  wire [ GROUPS*MW-1:0] group_top_half;
+
+  genvar group;
+  generate
+    for (group = 0; group < GROUPS; group = group + 1) begin : g_group
+      reg           valid_reg;
+      reg [ MW-1:0] q_copy_reg;
+      reg [MUW-1:0] mu_copy_reg;
+      reg [ MW-1:0] inv_copy_reg;
+      reg [ MW-1:0] fix_copy_reg;
+      reg [ MW-1:0] top_half_copy_reg;
+
+      (* keep *)
+      always @(posedge clk) begin
+        if (rst) begin
+          valid_reg <= 1'b0;
+        end else begin
+          valid_reg <= fire;
+        end
+      end
+
+      (* keep *)
+      always @(posedge clk) begin
+        q_copy_reg        <= q_reg;
+        mu_copy_reg       <= mu_reg;
+        inv_copy_reg      <= inv_reg;
+        fix_copy_reg      <= fix_reg;
+        top_half_copy_reg <= top_half_reg;
+      end
+
+      assign group_valid[group]           = valid_reg;
+      assign group_q[group*MW+:MW]        = q_copy_reg;
+      assign group_mu[group*MUW+:MUW]     = mu_copy_reg;
+      assign group_inv[group*MW+:MW]      = inv_copy_reg;
+      assign group_fix[group*MW+:MW]      = fix_copy_reg;
+      assign group_top_half[group*MW+:MW] = top_half_copy_reg;
+    end
+  endgenerate
+
   genvar lane;
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
+      localparam integer GROUP = lane / GROUP_LANES;
+
+      reg [MW-1:0] join_term_reg;
+
+      // Joined term, zero outside a mod-down with add
+      always @(posedge clk) begin
+        join_term_reg <= join_reg ? join_row[lane*MW+:MW] : {MW{1'b0}};
+      end
+
       bxm_ksw_lane #(
           .MW(MW)
       ) u_lane (
           .clk      (clk),
           .rst      (rst),
-          .q        (q_reg),
-          .mu       (mu_reg),
-          .inv      (inv_reg),
-          .fix      (fix_reg),
-          .top_half (top_half_reg),
-          .in_valid (fire),
+          .q        (group_q[GROUP*MW+:MW]),
+          .mu       (group_mu[GROUP*MUW+:MUW]),
+          .inv      (group_inv[GROUP*MW+:MW]),
+          .fix      (group_fix[GROUP*MW+:MW]),
+          .top_half (group_top_half[GROUP*MW+:MW]),
+          .in_valid (group_valid[GROUP]),
           .in_a     (stage_a_reg[lane*MW+:MW]),
-          .in_top   (join_reg ? stage_top_reg[lane*MW+:MW] : rd_data[lane*MW+:MW]),
-          .join_term(join_reg ? join_row[lane*MW+:MW] : {MW{1'b0}}),
+          .in_top   (stage_top_reg[lane*MW+:MW]),
+          .join_term(join_term_reg),
           .out_valid(lane_valid[lane]),
           .out_r    (lane_result[lane*MW+:MW])
       );
     end
   endgenerate
+
+  // Results are counted on the fire side, so no lane output feeds control
+  // logic and each result row goes straight into the write queue.
+  wire result_out = lane_busy_reg[LANE_LAT-1];
 
   bxm_fifo_ram #(
       .WIDTH(ROW_W),
@@ -373,7 +444,7 @@ module bxm_ksw #(
   ) u_write_queue (
       .clk      (clk),
       .rst      (rst || flushing),
-      .in_valid (lane_valid[0] && running),
+      .in_valid (result_out && running),
       .in_ready (wq_in_ready),
       .in_data  (lane_result),
       .out_valid(wq_valid),
@@ -498,7 +569,7 @@ module bxm_ksw #(
   // counted by the stream itself, so ks_last only feeds the checker.
   /* verilator lint_off UNUSEDSIGNAL */
   wire unused_ok = &{1'b0, uop[`BXM_UOP_COUNT], uop_flags[4:2], c_rsp_data[63:MW+5], rows_total,
-                     rows_last[15:10], lane_valid[LANES-1:1], wq_valid, wq_in_ready, ks_last};
+                     rows_last[15:10], lane_valid, wq_valid, wq_in_ready, ks_last};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule
