@@ -125,6 +125,15 @@ module tb_ksw;
       .key_data    (key_data)
   );
 
+  // Every lane's result valid matches the fire-side count that the unit
+  // writes its results by
+  always @(posedge clk) begin
+    if (!rst && (u_dut.lane_valid !== {LANES{u_dut.result_out}})) begin
+      $fatal(1, "lane result valids %0h against the fire-side count %0d at cycle %0d",
+             u_dut.lane_valid, u_dut.result_out, cycle);
+    end
+  end
+
   // --------------------------------------------------------------------------
   // Scratchpad and constant port
   // --------------------------------------------------------------------------

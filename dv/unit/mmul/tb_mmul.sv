@@ -98,6 +98,15 @@ module tb_mmul;
       .ks_data    (ks_data)
   );
 
+  // Every lane's result valid matches the issue-side count that the unit
+  // writes its results by
+  always @(posedge clk) begin
+    if (!rst && (u_dut.lane_valid !== {LANES{u_dut.result_out}})) begin
+      $fatal(1, "lane result valids %0h against the issue-side count %0d at cycle %0d",
+             u_dut.lane_valid, u_dut.result_out, cycle);
+    end
+  end
+
   // --------------------------------------------------------------------------
   // Vectors
   // --------------------------------------------------------------------------
