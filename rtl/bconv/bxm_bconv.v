@@ -48,7 +48,7 @@ module bxm_bconv #(
   localparam integer NMAT = `BXM_BCONV_COLS * LMAX;
   localparam integer XAW = $clog2(LMAX * SLOTS);
   localparam integer MROW_W = MAC_LANES * MW;
-  localparam integer PIPE = 11;
+  localparam integer PIPE = 12;
   localparam integer NBSK = `BXM_BSK_COUNT;
   localparam integer MUW = MW + 5;
   localparam integer MODW = $clog2(NMOD);
@@ -96,8 +96,7 @@ module bxm_bconv #(
   localparam integer R_SLOT = 12;
   localparam integer R_BUF = 15;
   localparam integer R_MI = 16;
-  localparam integer R_SRC = 21;
-  localparam integer REC_W = 24;
+  localparam integer REC_W = 21;
 
   // --------------------------------------------------------------------------
   // Micro-op control
@@ -319,7 +318,7 @@ module bxm_bconv #(
 
       // Record pipeline
       pipe_reg[1] <= {
-        op_src, op_mi, op_buf, slot_idx_reg, op_idx, op_dst, op_reduce, op_last, op_first, issue
+        op_mi, op_buf, slot_idx_reg, op_idx, op_dst, op_reduce, op_last, op_first, issue
       };
       for (stage = 2; stage <= PIPE; stage = stage + 1) begin
         pipe_reg[stage] <= pipe_reg[stage-1];
@@ -408,40 +407,43 @@ module bxm_bconv #(
   // --------------------------------------------------------------------------
   // Pipeline stages seen by the lanes
   // --------------------------------------------------------------------------
-  wire [ REC_W-1:0] rec1 = pipe_reg[1];
-  wire [ REC_W-1:0] rec5 = pipe_reg[5];
-  wire [ REC_W-1:0] rec6 = pipe_reg[6];
-  wire [ REC_W-1:0] rec7 = pipe_reg[7];
-  wire [ REC_W-1:0] rec8 = pipe_reg[8];
-  wire [ REC_W-1:0] rec9 = pipe_reg[9];
-  wire [ REC_W-1:0] rec11 = pipe_reg[11];
+  // The slices register their operand, so a lane starts its product at the
+  // issue stage plus two and returns its result at the issue stage plus 12.
+  wire [REC_W-1:0] rec1 = pipe_reg[1];
+  wire [REC_W-1:0] rec5 = pipe_reg[5];
+  wire [REC_W-1:0] rec7 = pipe_reg[7];
+  wire [REC_W-1:0] rec11 = pipe_reg[11];
+  wire [REC_W-1:0] rec12 = pipe_reg[12];
 
-  wire [       2:0] s1_src = rec1[R_SRC+:3];
-  wire [       2:0] s1_slot = rec1[R_SLOT+:3];
-  wire              s1_buf = rec1[R_BUF];
-  wire              s7_done = rec7[R_VALID] && rec7[R_LAST];
-  wire              s7_red = s7_done && rec7[R_REDUCE];
-  wire [       2:0] s7_dst = rec7[R_DST+:3];
-  wire [       2:0] s7_slot = rec7[R_SLOT+:3];
-  wire              s8_red = rec8[R_VALID] && rec8[R_LAST] && rec8[R_REDUCE];
-  wire [       4:0] red_p_mi = s8_red ? rec8[R_MI+:5] : rec9[R_MI+:5];
-  wire              s11_done = rec11[R_VALID] && rec11[R_LAST] && rec11[R_REDUCE];
-  wire [       2:0] s11_dst = rec11[R_DST+:3];
-  wire [       2:0] s11_slot = rec11[R_SLOT+:3];
-  wire              s11_buf = rec11[R_BUF];
-  wire [       4:0] s11_idx = rec11[R_IDX+:5];
+  wire             s7_done = rec7[R_VALID] && rec7[R_LAST];
+  wire             s7_red = s7_done && rec7[R_REDUCE];
+  wire [      2:0] s7_dst = rec7[R_DST+:3];
+  wire [      2:0] s7_slot = rec7[R_SLOT+:3];
+  wire [      4:0] red_mu_mi = rec5[R_MI+:5];
+  wire [      4:0] s8_mi = pipe_reg[8][R_MI+:5];
+  wire [      4:0] red_p_mi = s7_red ? rec7[R_MI+:5] : s8_mi;
+  wire             s11_done = rec11[R_VALID] && rec11[R_LAST] && rec11[R_REDUCE];
+  wire [      2:0] s11_dst = rec11[R_DST+:3];
+  wire             s12_done = rec12[R_VALID] && rec12[R_LAST] && rec12[R_REDUCE];
+  wire [      2:0] s12_dst = rec12[R_DST+:3];
+  wire [      2:0] s12_slot = rec12[R_SLOT+:3];
+  wire [      4:0] s12_idx = rec12[R_IDX+:5];
 
-  wire [       4:0] red_mu_mi = rec6[R_MI+:5];
-  wire [    MW+4:0] red_mu = mod_mu[red_mu_mi[MODW-1:0]*MUW+:MUW];
-  wire [    MW-1:0] red_p = mod_p[red_p_mi[MODW-1:0]*MW+:MW];
-  wire [    MW-1:0] mt_mask = ~({MW{1'b1}} << log_mt);
+  // Reduction constants, selected a stage ahead of their group copies
+  reg  [  MUW-1:0] red_mu_reg;
+  reg  [   MW-1:0] red_p_reg;
+
+  always @(posedge clk) begin
+    red_mu_reg <= mod_mu[red_mu_mi[MODW-1:0]*MUW+:MUW];
+    red_p_reg  <= mod_p[red_p_mi[MODW-1:0]*MW+:MW];
+  end
 
   // --------------------------------------------------------------------------
   // Working buffer of the y_i
   // --------------------------------------------------------------------------
-  wire              y_write = s11_done && (s11_dst == DST_Y);
+  wire              y_write = s12_done && (s12_dst == DST_Y);
   wire              y_read = issue && (op_src == SRC_Y);
-  wire [   XAW-1:0] y_wr_addr = {s11_idx[XAW-4:0], s11_slot};
+  wire [   XAW-1:0] y_wr_addr = {s12_idx[XAW-4:0], s12_slot};
   wire [   XAW-1:0] y_rd_addr = {op_idx[XAW-4:0], slot_idx_reg};
   wire [MROW_W-1:0] y_rd_data;
   wire [MROW_W-1:0] x_rd_data;
@@ -461,46 +463,157 @@ module bxm_bconv #(
   );
 
   // --------------------------------------------------------------------------
+  // Slice group registers
+  // --------------------------------------------------------------------------
+  // Each group of slices takes every broadcast from its own copy of the
+  // register, because one copy cannot reach slices several hundred um apart
+  // in a cycle. All copies load the same value. The keep attribute stops
+  // Yosys from merging them.
+  localparam integer SLICE_GROUP = 4;
+  localparam integer GROUPS = (MAC_LANES + SLICE_GROUP - 1) / SLICE_GROUP;
+
+  wire [    GROUPS-1:0] group_src_x;
+  wire [    GROUPS-1:0] group_src_y;
+  wire [    GROUPS-1:0] group_src_r_pre;
+  wire [    GROUPS-1:0] group_src_r;
+  wire [  GROUPS*3-1:0] group_src_slot;
+  wire [    GROUPS-1:0] group_src_buf;
+  wire [ GROUPS*MW-1:0] group_b;
+  wire [    GROUPS-1:0] group_mul_valid;
+  wire [    GROUPS-1:0] group_acc_valid;
+  wire [    GROUPS-1:0] group_acc_first;
+  wire [    GROUPS-1:0] group_red_valid;
+  wire [GROUPS*MUW-1:0] group_mu;
+  wire [ GROUPS*MW-1:0] group_p;
+  wire [    GROUPS-1:0] group_r_pre_write;
+  wire [    GROUPS-1:0] group_r_write;
+  wire [  GROUPS*3-1:0] group_sum_slot;
+  wire [ GROUPS*MW-1:0] group_mask;
+  wire [    GROUPS-1:0] group_z_write;
+  wire [  GROUPS*3-1:0] group_z_slot;
+  wire [    GROUPS-1:0] group_z_buf;
+
+  genvar group;
+  generate
+    for (group = 0; group < GROUPS; group = group + 1) begin : g_group
+      reg           src_x_reg;
+      reg           src_y_reg;
+      reg           src_r_pre_reg;
+      reg           src_r_reg;
+      reg [    2:0] src_slot_reg;
+      reg           src_buf_reg;
+      reg [ MW-1:0] b_reg;
+      reg           mul_valid_reg;
+      reg           acc_valid_reg;
+      reg           acc_first_reg;
+      reg           red_valid_reg;
+      reg [MUW-1:0] mu_reg;
+      reg [ MW-1:0] p_reg;
+      reg           r_pre_write_reg;
+      reg           r_write_reg;
+      reg [    2:0] sum_slot_reg;
+      reg [ MW-1:0] mask_reg;
+      reg           z_write_reg;
+      reg [    2:0] z_slot_reg;
+      reg           z_buf_reg;
+
+      // Strobes
+      (* keep *)
+      always @(posedge clk) begin
+        if (rst) begin
+          mul_valid_reg   <= 1'b0;
+          acc_valid_reg   <= 1'b0;
+          red_valid_reg   <= 1'b0;
+          r_pre_write_reg <= 1'b0;
+          r_write_reg     <= 1'b0;
+          z_write_reg     <= 1'b0;
+        end else begin
+          mul_valid_reg   <= rec1[R_VALID];
+          acc_valid_reg   <= rec5[R_VALID];
+          red_valid_reg   <= s7_red;
+          r_pre_write_reg <= s7_done && (s7_dst == DST_RPRE);
+          r_write_reg     <= s7_done && (s7_dst == DST_R);
+          z_write_reg     <= s11_done && (s11_dst == DST_Z);
+        end
+      end
+
+      // Selects and data, each loaded a stage ahead of its use
+      (* keep *)
+      always @(posedge clk) begin
+        src_x_reg     <= (op_src == SRC_X);
+        src_y_reg     <= (op_src == SRC_Y);
+        src_r_pre_reg <= (op_src == SRC_RPRE);
+        src_r_reg     <= (op_src == SRC_R);
+        src_slot_reg  <= slot_idx_reg;
+        src_buf_reg   <= op_buf;
+        b_reg         <= operand_b_reg;
+        acc_first_reg <= rec5[R_FIRST];
+        mu_reg        <= red_mu_reg;
+        p_reg         <= red_p_reg;
+        sum_slot_reg  <= s7_slot;
+        mask_reg      <= ~({MW{1'b1}} << log_mt);
+        z_slot_reg    <= rec11[R_SLOT+:3];
+        z_buf_reg     <= rec11[R_BUF];
+      end
+
+      assign group_src_x[group]         = src_x_reg;
+      assign group_src_y[group]         = src_y_reg;
+      assign group_src_r_pre[group]     = src_r_pre_reg;
+      assign group_src_r[group]         = src_r_reg;
+      assign group_src_slot[group*3+:3] = src_slot_reg;
+      assign group_src_buf[group]       = src_buf_reg;
+      assign group_b[group*MW+:MW]      = b_reg;
+      assign group_mul_valid[group]     = mul_valid_reg;
+      assign group_acc_valid[group]     = acc_valid_reg;
+      assign group_acc_first[group]     = acc_first_reg;
+      assign group_red_valid[group]     = red_valid_reg;
+      assign group_mu[group*MUW+:MUW]   = mu_reg;
+      assign group_p[group*MW+:MW]      = p_reg;
+      assign group_r_pre_write[group]   = r_pre_write_reg;
+      assign group_r_write[group]       = r_write_reg;
+      assign group_sum_slot[group*3+:3] = sum_slot_reg;
+      assign group_mask[group*MW+:MW]   = mask_reg;
+      assign group_z_write[group]       = z_write_reg;
+      assign group_z_slot[group*3+:3]   = z_slot_reg;
+      assign group_z_buf[group]         = z_buf_reg;
+    end
+  endgenerate
+
+  // --------------------------------------------------------------------------
   // Lanes
   // --------------------------------------------------------------------------
-  wire s1_x = (s1_src == SRC_X);
-  wire s1_y = (s1_src == SRC_Y);
-  wire s1_r_pre = (s1_src == SRC_RPRE);
-  wire s1_r = (s1_src == SRC_R);
-  wire r_pre_write = s7_done && (s7_dst == DST_RPRE);
-  wire r_write = s7_done && (s7_dst == DST_R);
-  wire z_write = s11_done && (s11_dst == DST_Z);
-
   genvar lane;
   generate
     for (lane = 0; lane < MAC_LANES; lane = lane + 1) begin : g_lane
+      localparam integer LANE_GROUP = lane / SLICE_GROUP;
+
       bxm_bconv_slice #(
           .MW(MW)
       ) u_slice (
           .clk        (clk),
           .rst        (rst),
-          .src_x      (s1_x),
-          .src_y      (s1_y),
-          .src_r_pre  (s1_r_pre),
-          .src_r      (s1_r),
-          .src_slot   (s1_slot),
-          .src_buf    (s1_buf),
+          .src_x      (group_src_x[LANE_GROUP]),
+          .src_y      (group_src_y[LANE_GROUP]),
+          .src_r_pre  (group_src_r_pre[LANE_GROUP]),
+          .src_r      (group_src_r[LANE_GROUP]),
+          .src_slot   (group_src_slot[LANE_GROUP*3+:3]),
+          .src_buf    (group_src_buf[LANE_GROUP]),
           .x_data     (x_rd_data[lane*MW+:MW]),
           .y_data     (y_rd_data[lane*MW+:MW]),
-          .operand_b  (operand_b_reg),
-          .mul_valid  (rec1[R_VALID]),
-          .acc_valid  (rec5[R_VALID]),
-          .acc_first  (rec5[R_FIRST]),
-          .red_valid  (s7_red),
-          .red_mu     (red_mu),
-          .red_p      (red_p),
-          .r_pre_write(r_pre_write),
-          .r_write    (r_write),
-          .sum_slot   (s7_slot),
-          .mt_mask    (mt_mask),
-          .z_write    (z_write),
-          .z_slot     (s11_slot),
-          .z_buf      (s11_buf),
+          .operand_b  (group_b[LANE_GROUP*MW+:MW]),
+          .mul_valid  (group_mul_valid[LANE_GROUP]),
+          .acc_valid  (group_acc_valid[LANE_GROUP]),
+          .acc_first  (group_acc_first[LANE_GROUP]),
+          .red_valid  (group_red_valid[LANE_GROUP]),
+          .red_mu     (group_mu[LANE_GROUP*MUW+:MUW]),
+          .red_p      (group_p[LANE_GROUP*MW+:MW]),
+          .r_pre_write(group_r_pre_write[LANE_GROUP]),
+          .r_write    (group_r_write[LANE_GROUP]),
+          .sum_slot   (group_sum_slot[LANE_GROUP*3+:3]),
+          .mt_mask    (group_mask[LANE_GROUP*MW+:MW]),
+          .z_write    (group_z_write[LANE_GROUP]),
+          .z_slot     (group_z_slot[LANE_GROUP*3+:3]),
+          .z_buf      (group_z_buf[LANE_GROUP]),
           .out_r      (lane_out[lane*MW+:MW])
       );
     end
@@ -538,7 +651,7 @@ module bxm_bconv #(
       .x_rd_data  (x_rd_data),
       .out_reserve(issue && (op_dst == DST_OUT)),
       .out_room   (out_room),
-      .out_valid  (s11_done && (s11_dst == DST_OUT) && running),
+      .out_valid  (s12_done && (s12_dst == DST_OUT) && running),
       .out_data   (lane_out),
       .wr_last    (wr_last),
       .idle       (io_idle),
@@ -562,7 +675,7 @@ module bxm_bconv #(
   /* verilator lint_off UNUSEDSIGNAL */
   wire unused_ok = &{1'b0, uop[`BXM_UOP_W-1:46], uop[`BXM_UOP_MI], uop[`BXM_UOP_SRC1],
                      uop[`BXM_UOP_OP], uop_coefs, uop_batches[15:10],
-                     rec6, rec9, s11_idx, red_p_mi, red_mu_mi, run_start, job};
+                     s12_idx, red_p_mi, red_mu_mi, run_start, job};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

@@ -15,8 +15,8 @@ module bxm_bconv_slice #(
     input  wire          src_buf,
     input  wire [MW-1:0] x_data,
     input  wire [MW-1:0] y_data,
+    // Lane inputs, issue stage plus two on
     input  wire [MW-1:0] operand_b,
-    // Lane timing
     input  wire          mul_valid,
     input  wire          acc_valid,
     input  wire          acc_first,
@@ -37,13 +37,14 @@ module bxm_bconv_slice #(
   localparam integer SLOTS = 8;
   localparam integer XW = 2 * MW + 4;
 
-  reg  [MW-1:0] r_pre_reg [  0:SLOTS-1];
-  reg  [MW-1:0] r_reg     [  0:SLOTS-1];
-  reg  [MW-1:0] z_reg     [0:2*SLOTS-1];
+  reg  [MW-1:0] r_pre_reg     [  0:SLOTS-1];
+  reg  [MW-1:0] r_reg         [  0:SLOTS-1];
+  reg  [MW-1:0] z_reg         [0:2*SLOTS-1];
   reg  [MW-1:0] operand_a;
+  reg  [MW-1:0] operand_a_reg;
   wire [XW-1:0] sum;
 
-  // Operand
+  // Operand select, registered ahead of the lane
   always @(*) begin
     if (src_x) begin
       operand_a = x_data;
@@ -58,13 +59,17 @@ module bxm_bconv_slice #(
     end
   end
 
+  always @(posedge clk) begin
+    operand_a_reg <= operand_a;
+  end
+
   bxm_bconv_lane #(
       .MW(MW)
   ) u_lane (
       .clk       (clk),
       .rst       (rst),
       .mul_valid (mul_valid),
-      .mul_a     (operand_a),
+      .mul_a     (operand_a_reg),
       .mul_b     (operand_b),
       .acc_valid (acc_valid),
       .acc_first (acc_first),
