@@ -6,15 +6,15 @@ module bxm_bconv_lane #(
 ) (
     input  wire            clk,
     input  wire            rst,
-    // Product, issue stage plus one
+    // Product
     input  wire            mul_valid,
     input  wire [  MW-1:0] mul_a,
     input  wire [  MW-1:0] mul_b,
-    // Accumulate, issue stage plus five
+    // Accumulate, four cycles after the product inputs
     input  wire            acc_valid,
     input  wire            acc_first,
     input  wire [  MW-1:0] acc_addend,
-    // Reduction, issue stage plus seven, constants one stage ahead of use
+    // Reduction, six cycles after the product inputs, constants a cycle ahead
     input  wire            red_valid,
     input  wire [  MW+4:0] red_mu,
     input  wire [  MW-1:0] red_p,

@@ -88,7 +88,7 @@ module bxm_slot_loader #(
         cq_off_reg <= 7'd0;
         cr_seg_reg <= SEG_FIRST;
         cr_off_reg <= 7'd0;
-        abort_reg  <= 1'b0;
+        abort_reg  <= abort;
       end else begin
         if (abort) abort_reg <= 1'b1;
         if (c_take) begin

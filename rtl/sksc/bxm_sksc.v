@@ -54,7 +54,7 @@ module bxm_sksc #(
   localparam integer WAW = $clog2(NBSK * SLOTS);
   localparam integer MROW_W = MAC_LANES * MW;
   localparam integer MUW = MW + 5;
-  localparam integer PIPE = 11;
+  localparam integer PIPE = 13;
   localparam integer MODW = $clog2(NMOD);
   localparam integer SLOT_LAST_I = SLOTS - 1;
 
@@ -166,7 +166,7 @@ module bxm_sksc #(
   // Constants
   // --------------------------------------------------------------------------
   wire                     c_quiet;
-  wire [              3:0] nb;
+  wire [              3:0] const_nb;
   wire [      NMOD*MW-1:0] mod_p;
   wire [     NMOD*MUW-1:0] mod_mu;
   wire [      LMAX*MW-1:0] tw;
@@ -180,24 +180,59 @@ module bxm_sksc #(
   wire [      LMAX*MW-1:0] mq;
   wire [      LMAX*MW-1:0] nmq;
 
+  // Inputs of the constant block
+  // The block is placed apart from this logic, so every input it takes
+  // from here leaves a flop, and its ready is ignored while the start is in
+  // that flop. The kill reaches it from the ports.
+  reg                      const_start_reg;
+  reg                      const_job_reg;
+  reg  [              2:0] const_slot_reg;
+  reg  [              3:0] const_limbs_reg;
+  reg                      c_rsp_valid_reg;
+  reg  [             63:0] c_rsp_data_reg;
+  reg  [              3:0] nb_reg;
+  wire                     const_ready;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      const_start_reg <= 1'b0;
+      c_rsp_valid_reg <= 1'b0;
+    end else begin
+      const_start_reg <= accept;
+      c_rsp_valid_reg <= c_rsp_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    const_job_reg   <= uop[`BXM_UOP_JOB];
+    const_slot_reg  <= uop[`BXM_UOP_SLOT];
+    const_limbs_reg <= uop_limbs;
+    c_rsp_data_reg  <= c_rsp_data;
+    nb_reg          <= const_nb;
+  end
+
+  assign c_ready = const_ready && !const_start_reg;
+
   bxm_sksc_const #(
       .LMAX(LMAX),
       .MW  (MW)
   ) u_const (
       .clk        (clk),
       .rst        (rst),
-      .start      (accept),
-      .abort      (kill_hit),
-      .slot       (uop[`BXM_UOP_SLOT]),
-      .limbs      (uop_limbs),
-      .ready      (c_ready),
+      .start      (const_start_reg),
+      .job        (const_job_reg),
+      .kill_valid (kill_valid),
+      .kill_job   (kill_job),
+      .slot       (const_slot_reg),
+      .limbs      (const_limbs_reg),
+      .ready      (const_ready),
       .quiet      (c_quiet),
       .c_req_valid(c_req_valid),
       .c_req_ready(c_req_ready),
       .c_req_addr (c_req_addr),
-      .c_rsp_valid(c_rsp_valid),
-      .c_rsp_data (c_rsp_data),
-      .nb         (nb),
+      .c_rsp_valid(c_rsp_valid_reg),
+      .c_rsp_data (c_rsp_data_reg),
+      .nb         (const_nb),
       .mod_p      (mod_p),
       .mod_mu     (mod_mu),
       .tw         (tw),
@@ -231,10 +266,10 @@ module bxm_sksc #(
   wire          io_idle;
 
   wire [   4:0] l_last = limbs_reg - 5'd1;
-  wire [   3:0] v_col = (block_reg == nb) ? BSK_MSK : block_reg;
+  wire [   3:0] v_col = (block_reg == nb_reg) ? BSK_MSK : block_reg;
   wire [   7:0] mat_index = {3'd0, term_reg} * COLS_V + {4'd0, v_col};
   wire [   7:0] mbq_index = {4'd0, block_reg} * 8'd10 + {3'd0, term_reg};
-  wire [   3:0] w_col = (block_reg == nb) ? BSK_MSK : block_reg;
+  wire [   3:0] w_col = (block_reg == nb_reg) ? BSK_MSK : block_reg;
 
   reg           op_valid;
   reg  [   2:0] op_src;
@@ -304,7 +339,7 @@ module bxm_sksc #(
         op_valid = 1'b1;
         op_src   = SRC_W;
         op_first = (term_reg == 5'd0);
-        op_last  = (term_reg == {1'b0, nb});
+        op_last  = (term_reg == {1'b0, nb_reg});
         op_end   = op_last;
         op_mi    = LMAX_V + {1'b0, BSK_MSK};
         op_dst   = op_last ? DST_G : DST_NONE;
@@ -314,7 +349,7 @@ module bxm_sksc #(
       PH_O: begin
         op_valid = out_room;
         op_first = (term_reg == 5'd0);
-        op_last  = (term_reg == {1'b0, nb});
+        op_last  = (term_reg == {1'b0, nb_reg});
         op_end   = op_last;
         op_src   = op_last ? SRC_G : SRC_W;
         op_dst   = op_last ? DST_OUT : DST_NONE;
@@ -330,11 +365,11 @@ module bxm_sksc #(
   wire bubble = op_reduce && op_last && prev_red_reg && (prev_mi_reg != op_mi);
   wire issue = running && op_valid && !bubble;
   wire slot_end = issue && op_end && (slot_idx_reg == SLOT_LAST);
-  wire x_release = slot_end && (phase_reg == PH_W) && (block_reg == nb);
+  wire x_release = slot_end && (phase_reg == PH_W) && (block_reg == nb_reg);
   wire out_issue = issue && (op_dst == DST_OUT);
 
   reg [REC_W-1:0] pipe_reg[1:PIPE];
-  reg [MW-1:0] addend_reg[1:5];
+  reg [MW-1:0] addend_reg[1:6];
   reg pipe_busy;
   integer busy_stage;
   integer stage;
@@ -417,11 +452,11 @@ module bxm_sksc #(
           end
           PH_W: begin
             if (slot_end) begin
-              if (block_reg == nb) begin
+              if (block_reg == nb_reg) begin
                 phase_reg       <= PH_DRAIN;
                 after_drain_reg <= PH_G;
-              end else if (block_reg == nb - 4'd1) begin
-                block_reg <= nb;
+              end else if (block_reg == nb_reg - 4'd1) begin
+                block_reg <= nb_reg;
               end else begin
                 phase_reg <= PH_V;
                 block_reg <= block_reg + 4'd2;
@@ -453,7 +488,7 @@ module bxm_sksc #(
     operand_b_reg   <= op_b;
     operand_alt_reg <= op_alt;
     addend_reg[1]   <= op_addend;
-    for (addend_stage = 2; addend_stage <= 5; addend_stage = addend_stage + 1) begin
+    for (addend_stage = 2; addend_stage <= 6; addend_stage = addend_stage + 1) begin
       addend_reg[addend_stage] <= addend_reg[addend_stage-1];
     end
   end
@@ -461,38 +496,77 @@ module bxm_sksc #(
   // --------------------------------------------------------------------------
   // Pipeline stages seen by the lanes
   // --------------------------------------------------------------------------
-  wire [ REC_W-1:0] rec1 = pipe_reg[1];
-  wire [ REC_W-1:0] rec5 = pipe_reg[5];
-  wire [ REC_W-1:0] rec6 = pipe_reg[6];
-  wire [ REC_W-1:0] rec7 = pipe_reg[7];
-  wire [ REC_W-1:0] rec8 = pipe_reg[8];
-  wire [ REC_W-1:0] rec9 = pipe_reg[9];
-  wire [ REC_W-1:0] rec11 = pipe_reg[11];
+  // The working buffers are read a stage after the issue and the slices
+  // register their operands, so a lane starts its product at the issue stage
+  // plus three and returns its result at the issue stage plus 13.
+  wire [REC_W-1:0] rec1 = pipe_reg[1];
+  wire [REC_W-1:0] rec2 = pipe_reg[2];
+  wire [REC_W-1:0] rec6 = pipe_reg[6];
+  wire [REC_W-1:0] rec7 = pipe_reg[7];
+  wire [REC_W-1:0] rec8 = pipe_reg[8];
+  wire [REC_W-1:0] rec12 = pipe_reg[12];
+  wire [REC_W-1:0] rec13 = pipe_reg[13];
 
-  wire [       2:0] s1_src = rec1[R_SRC+:3];
-  wire [       2:0] s1_slot = rec1[R_SLOT+:3];
-  wire              s1_buf = rec1[R_BUF];
-  wire              s7_red = rec7[R_VALID] && rec7[R_LAST] && rec7[R_REDUCE];
-  wire              s8_red = rec8[R_VALID] && rec8[R_LAST] && rec8[R_REDUCE];
-  wire [       4:0] red_mu_mi = rec6[R_MI+:5];
-  wire [       4:0] red_p_mi = s8_red ? rec8[R_MI+:5] : rec9[R_MI+:5];
-  wire              s11_done = rec11[R_VALID] && rec11[R_LAST] && rec11[R_REDUCE];
-  wire [       2:0] s11_dst = rec11[R_DST+:3];
-  wire [       2:0] s11_slot = rec11[R_SLOT+:3];
-  wire              s11_buf = rec11[R_BUF];
-  wire [       4:0] s11_idx = rec11[R_IDX+:5];
+  wire [      2:0] s1_src = rec1[R_SRC+:3];
+  wire             s7_red = rec7[R_VALID] && rec7[R_LAST] && rec7[R_REDUCE];
+  wire             s8_red = rec8[R_VALID] && rec8[R_LAST] && rec8[R_REDUCE];
+  wire [      4:0] s9_mi = pipe_reg[9][R_MI+:5];
+  wire [      4:0] red_mu_mi = rec6[R_MI+:5];
+  wire [      4:0] red_p_mi = s8_red ? rec8[R_MI+:5] : s9_mi;
+  wire             s12_done = rec12[R_VALID] && rec12[R_LAST] && rec12[R_REDUCE];
+  wire [      2:0] s12_dst = rec12[R_DST+:3];
+  wire             s13_done = rec13[R_VALID] && rec13[R_LAST] && rec13[R_REDUCE];
+  wire [      2:0] s13_dst = rec13[R_DST+:3];
+  wire [      2:0] s13_slot = rec13[R_SLOT+:3];
+  wire [      4:0] s13_idx = rec13[R_IDX+:5];
 
-  wire [   MUW-1:0] red_mu = mod_mu[red_mu_mi[MODW-1:0]*MUW+:MUW];
-  wire [    MW-1:0] red_p = mod_p[red_p_mi[MODW-1:0]*MW+:MW];
-  wire [    MW-1:0] msk = mod_p[(LMAX+NBSK-1)*MW+:MW];
+  // Reduction constants, selected a stage ahead of their group copies
+  reg  [  MUW-1:0] red_mu_reg;
+  reg  [   MW-1:0] red_p_reg;
+
+  always @(posedge clk) begin
+    red_mu_reg <= mod_mu[red_mu_mi[MODW-1:0]*MUW+:MUW];
+    red_p_reg  <= mod_p[red_p_mi[MODW-1:0]*MW+:MW];
+  end
 
   // --------------------------------------------------------------------------
   // Working buffers of the s_i and the w_j
   // --------------------------------------------------------------------------
-  wire              y_write = s11_done && (s11_dst == DST_Y);
-  wire              y_read = issue && (op_src == SRC_Y);
-  wire              w_write = s11_done && (s11_dst == DST_W);
-  wire              w_read = issue && (op_src == SRC_W);
+  // Reads are registered after the issue, so the buffers and the input
+  // buffer deliver their rows at the stage where the group registers deliver
+  // the selects.
+  reg           x_read_reg;
+  reg           y_read_reg;
+  reg           w_read_reg;
+  reg           x_release_reg;
+  reg [XAW-1:0] x_rd_addr_reg;
+  reg [YAW-1:0] y_rd_addr_reg;
+  reg [WAW-1:0] w_rd_addr_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      x_read_reg    <= 1'b0;
+      y_read_reg    <= 1'b0;
+      w_read_reg    <= 1'b0;
+      x_release_reg <= 1'b0;
+    end else begin
+      x_read_reg    <= issue && (op_src == SRC_X);
+      y_read_reg    <= issue && (op_src == SRC_Y);
+      w_read_reg    <= issue && (op_src == SRC_W);
+      x_release_reg <= x_release;
+    end
+  end
+
+  always @(posedge clk) begin
+    x_rd_addr_reg <= {op_idx[XAW-4:0], slot_idx_reg};
+    y_rd_addr_reg <= {op_idx[YAW-4:0], slot_idx_reg};
+    w_rd_addr_reg <= {op_idx[WAW-4:0], slot_idx_reg};
+  end
+
+  wire              y_write = s13_done && (s13_dst == DST_Y);
+  wire              y_read = y_read_reg;
+  wire              w_write = s13_done && (s13_dst == DST_W);
+  wire              w_read = w_read_reg;
   wire [MROW_W-1:0] y_rd_data;
   wire [MROW_W-1:0] w_rd_data;
   wire [MROW_W-1:0] x_rd_data;
@@ -506,7 +580,7 @@ module bxm_sksc #(
       .clk  (clk),
       .en   (y_write || y_read),
       .we   (y_write),
-      .addr (y_write ? {s11_idx[YAW-4:0], s11_slot} : {op_idx[YAW-4:0], slot_idx_reg}),
+      .addr (y_write ? {s13_idx[YAW-4:0], s13_slot} : y_rd_addr_reg),
       .wdata(lane_out),
       .rdata(y_rd_data)
   );
@@ -519,52 +593,163 @@ module bxm_sksc #(
       .clk  (clk),
       .en   (w_write || w_read),
       .we   (w_write),
-      .addr (w_write ? {s11_idx[WAW-4:0], s11_slot} : {op_idx[WAW-4:0], slot_idx_reg}),
+      .addr (w_write ? {s13_idx[WAW-4:0], s13_slot} : w_rd_addr_reg),
       .wdata(lane_out),
       .rdata(w_rd_data)
   );
 
   // --------------------------------------------------------------------------
+  // Slice group registers
+  // --------------------------------------------------------------------------
+  // Each group of slices takes every broadcast from its own copy of the
+  // register, because one copy cannot reach slices several hundred um apart
+  // in a cycle. All copies load the same value. The keep attribute stops
+  // Yosys from merging them.
+  localparam integer SLICE_GROUP = 4;
+  localparam integer GROUPS = (MAC_LANES + SLICE_GROUP - 1) / SLICE_GROUP;
+
+  wire [    GROUPS-1:0] group_src_x;
+  wire [    GROUPS-1:0] group_src_y;
+  wire [    GROUPS-1:0] group_src_v;
+  wire [    GROUPS-1:0] group_src_w;
+  wire [  GROUPS*3-1:0] group_src_slot;
+  wire [    GROUPS-1:0] group_src_buf;
+  wire [ GROUPS*MW-1:0] group_b;
+  wire [ GROUPS*MW-1:0] group_alt;
+  wire [    GROUPS-1:0] group_mul_valid;
+  wire [    GROUPS-1:0] group_acc_valid;
+  wire [    GROUPS-1:0] group_acc_first;
+  wire [ GROUPS*MW-1:0] group_addend;
+  wire [    GROUPS-1:0] group_red_valid;
+  wire [GROUPS*MUW-1:0] group_mu;
+  wire [ GROUPS*MW-1:0] group_p;
+  wire [ GROUPS*MW-1:0] group_msk;
+  wire [    GROUPS-1:0] group_v_write;
+  wire [    GROUPS-1:0] group_gamma_write;
+  wire [  GROUPS*3-1:0] group_write_slot;
+  wire [    GROUPS-1:0] group_write_buf;
+
+  genvar group;
+  generate
+    for (group = 0; group < GROUPS; group = group + 1) begin : g_group
+      reg           src_x_reg;
+      reg           src_y_reg;
+      reg           src_v_reg;
+      reg           src_w_reg;
+      reg [    2:0] src_slot_reg;
+      reg           src_buf_reg;
+      reg [ MW-1:0] b_reg;
+      reg [ MW-1:0] alt_reg;
+      reg           mul_valid_reg;
+      reg           acc_valid_reg;
+      reg           acc_first_reg;
+      reg [ MW-1:0] addend_copy_reg;
+      reg           red_valid_reg;
+      reg [MUW-1:0] mu_reg;
+      reg [ MW-1:0] p_reg;
+      reg [ MW-1:0] msk_reg;
+      reg           v_write_reg;
+      reg           gamma_write_reg;
+      reg [    2:0] write_slot_reg;
+      reg           write_buf_reg;
+
+      // Strobes
+      (* keep *)
+      always @(posedge clk) begin
+        if (rst) begin
+          mul_valid_reg   <= 1'b0;
+          acc_valid_reg   <= 1'b0;
+          red_valid_reg   <= 1'b0;
+          v_write_reg     <= 1'b0;
+          gamma_write_reg <= 1'b0;
+        end else begin
+          mul_valid_reg   <= rec2[R_VALID];
+          acc_valid_reg   <= rec6[R_VALID];
+          red_valid_reg   <= s8_red;
+          v_write_reg     <= s12_done && (s12_dst == DST_V);
+          gamma_write_reg <= s12_done && (s12_dst == DST_G);
+        end
+      end
+
+      // Selects and data, each loaded a stage ahead of its use
+      (* keep *)
+      always @(posedge clk) begin
+        src_x_reg       <= (s1_src == SRC_X);
+        src_y_reg       <= (s1_src == SRC_Y);
+        src_v_reg       <= (s1_src == SRC_V);
+        src_w_reg       <= (s1_src == SRC_W);
+        src_slot_reg    <= rec1[R_SLOT+:3];
+        src_buf_reg     <= rec1[R_BUF];
+        b_reg           <= operand_b_reg;
+        alt_reg         <= operand_alt_reg;
+        acc_first_reg   <= rec6[R_FIRST];
+        addend_copy_reg <= addend_reg[6];
+        mu_reg          <= red_mu_reg;
+        p_reg           <= red_p_reg;
+        msk_reg         <= mod_p[(LMAX+NBSK-1)*MW+:MW];
+        write_slot_reg  <= rec12[R_SLOT+:3];
+        write_buf_reg   <= rec12[R_BUF];
+      end
+
+      assign group_src_x[group]           = src_x_reg;
+      assign group_src_y[group]           = src_y_reg;
+      assign group_src_v[group]           = src_v_reg;
+      assign group_src_w[group]           = src_w_reg;
+      assign group_src_slot[group*3+:3]   = src_slot_reg;
+      assign group_src_buf[group]         = src_buf_reg;
+      assign group_b[group*MW+:MW]        = b_reg;
+      assign group_alt[group*MW+:MW]      = alt_reg;
+      assign group_mul_valid[group]       = mul_valid_reg;
+      assign group_acc_valid[group]       = acc_valid_reg;
+      assign group_acc_first[group]       = acc_first_reg;
+      assign group_addend[group*MW+:MW]   = addend_copy_reg;
+      assign group_red_valid[group]       = red_valid_reg;
+      assign group_mu[group*MUW+:MUW]     = mu_reg;
+      assign group_p[group*MW+:MW]        = p_reg;
+      assign group_msk[group*MW+:MW]      = msk_reg;
+      assign group_v_write[group]         = v_write_reg;
+      assign group_gamma_write[group]     = gamma_write_reg;
+      assign group_write_slot[group*3+:3] = write_slot_reg;
+      assign group_write_buf[group]       = write_buf_reg;
+    end
+  endgenerate
+
+  // --------------------------------------------------------------------------
   // Lanes
   // --------------------------------------------------------------------------
-  wire s1_x = (s1_src == SRC_X);
-  wire s1_y = (s1_src == SRC_Y);
-  wire s1_v = (s1_src == SRC_V);
-  wire s1_w = (s1_src == SRC_W);
-  wire v_write = s11_done && (s11_dst == DST_V);
-  wire gamma_write = s11_done && (s11_dst == DST_G);
-
   genvar lane;
   generate
     for (lane = 0; lane < MAC_LANES; lane = lane + 1) begin : g_lane
+      localparam integer LANE_GROUP = lane / SLICE_GROUP;
+
       bxm_sksc_slice #(
           .MW(MW)
       ) u_slice (
           .clk        (clk),
           .rst        (rst),
-          .src_x      (s1_x),
-          .src_y      (s1_y),
-          .src_v      (s1_v),
-          .src_w      (s1_w),
-          .src_slot   (s1_slot),
-          .src_buf    (s1_buf),
+          .src_x      (group_src_x[LANE_GROUP]),
+          .src_y      (group_src_y[LANE_GROUP]),
+          .src_v      (group_src_v[LANE_GROUP]),
+          .src_w      (group_src_w[LANE_GROUP]),
+          .src_slot   (group_src_slot[LANE_GROUP*3+:3]),
+          .src_buf    (group_src_buf[LANE_GROUP]),
           .x_data     (x_rd_data[lane*MW+:MW]),
           .y_data     (y_rd_data[lane*MW+:MW]),
           .w_data     (w_rd_data[lane*MW+:MW]),
-          .operand_b  (operand_b_reg),
-          .operand_alt(operand_alt_reg),
-          .addend     (addend_reg[5]),
-          .mul_valid  (rec1[R_VALID]),
-          .acc_valid  (rec5[R_VALID]),
-          .acc_first  (rec5[R_FIRST]),
-          .red_valid  (s7_red),
-          .red_mu     (red_mu),
-          .red_p      (red_p),
-          .msk        (msk),
-          .v_write    (v_write),
-          .gamma_write(gamma_write),
-          .write_slot (s11_slot),
-          .write_buf  (s11_buf),
+          .operand_b  (group_b[LANE_GROUP*MW+:MW]),
+          .operand_alt(group_alt[LANE_GROUP*MW+:MW]),
+          .addend     (group_addend[LANE_GROUP*MW+:MW]),
+          .mul_valid  (group_mul_valid[LANE_GROUP]),
+          .acc_valid  (group_acc_valid[LANE_GROUP]),
+          .acc_first  (group_acc_first[LANE_GROUP]),
+          .red_valid  (group_red_valid[LANE_GROUP]),
+          .red_mu     (group_mu[LANE_GROUP*MUW+:MUW]),
+          .red_p      (group_p[LANE_GROUP*MW+:MW]),
+          .msk        (group_msk[LANE_GROUP*MW+:MW]),
+          .v_write    (group_v_write[LANE_GROUP]),
+          .gamma_write(group_gamma_write[LANE_GROUP]),
+          .write_slot (group_write_slot[LANE_GROUP*3+:3]),
+          .write_buf  (group_write_buf[LANE_GROUP]),
           .out_r      (lane_out[lane*MW+:MW])
       );
     end
@@ -591,18 +776,18 @@ module bxm_sksc #(
       .rd_base_a  (src0_reg),
       .rd_count_a (limbs_reg),
       .rd_base_b  (src1_reg),
-      .rd_count_b ({1'b0, nb} + 5'd1),
+      .rd_count_b ({1'b0, nb_reg} + 5'd1),
       .rd_index_b (LMAX_V),
       .wr_base    (dst_reg),
       .wr_count   (limbs_reg),
       .x_full     (x_full),
-      .x_release  (x_release),
-      .x_rd_en    (issue && (op_src == SRC_X)),
-      .x_rd_addr  ({op_idx[XAW-4:0], slot_idx_reg}),
+      .x_release  (x_release_reg),
+      .x_rd_en    (x_read_reg),
+      .x_rd_addr  (x_rd_addr_reg),
       .x_rd_data  (x_rd_data),
       .out_reserve(out_issue),
       .out_room   (out_room),
-      .out_valid  (s11_done && (s11_dst == DST_OUT) && running),
+      .out_valid  (s13_done && (s13_dst == DST_OUT) && running),
       .out_data   (lane_out),
       .wr_last    (wr_last),
       .idle       (io_idle),
@@ -624,7 +809,12 @@ module bxm_sksc #(
   // Fields that this unit leaves unread
   /* verilator lint_off UNUSEDSIGNAL */
   wire unused_ok = &{1'b0, uop[`BXM_UOP_W-1:46], uop[`BXM_UOP_MI], uop[`BXM_UOP_OP],
-                     uop_coefs, uop_batches[15:10], rec6, rec9, s11_idx, red_p_mi, red_mu_mi};
+                     uop_coefs, uop_batches[15:10], s13_idx, red_p_mi, red_mu_mi, kill_hit};
+
+  // Stage 7 reductions, read by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire unused_checked = &{1'b0, s7_red};
+  /* verilator lint_on UNUSEDSIGNAL */
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

@@ -11,7 +11,9 @@ module bxm_sksc_const #(
     input  wire                                    clk,
     input  wire                                    rst,
     input  wire                                    start,
-    input  wire                                    abort,
+    input  wire                                    job,
+    input  wire                                    kill_valid,
+    input  wire                                    kill_job,
     input  wire [                             2:0] slot,
     input  wire [                             3:0] limbs,
     output wire                                    ready,
@@ -148,6 +150,18 @@ module bxm_sksc_const #(
       endcase
     end
   endfunction
+
+  // Abort
+  // The kill comes straight from the unit's ports, because no request may
+  // start in the cycle after a kill. A kill in the cycle of the start is
+  // matched against the job being started.
+  reg job_reg;
+
+  always @(posedge clk) begin
+    if (start) job_reg <= job;
+  end
+
+  wire        abort = kill_valid && (kill_job == (start ? job : job_reg));
 
   wire        loaded;
   wire        loader_quiet;
