@@ -344,7 +344,20 @@ module bxm_sksc_const #(
     end
   end
 
-  assign ready = loaded && fold_done_reg;
+  // Ready leaves a flop, cleared by a start so it never shows the last job's
+  // tables. Quiet stays combinational, because a request taken in the cycle
+  // of a kill must hold the unit in its flush.
+  reg ready_reg;
+
+  always @(posedge clk) begin
+    if (rst || start) begin
+      ready_reg <= 1'b0;
+    end else begin
+      ready_reg <= loaded && fold_done_reg;
+    end
+  end
+
+  assign ready = ready_reg;
   assign quiet = loader_quiet && !fold_busy_reg;
 
   // Slot word bits and index carries that this unit leaves unread
