@@ -11,7 +11,9 @@ module bxm_sksc_const #(
     input  wire                                    clk,
     input  wire                                    rst,
     input  wire                                    start,
-    input  wire                                    abort,
+    input  wire                                    job,
+    input  wire                                    kill_valid,
+    input  wire                                    kill_job,
     input  wire [                             2:0] slot,
     input  wire [                             3:0] limbs,
     output wire                                    ready,
@@ -148,6 +150,18 @@ module bxm_sksc_const #(
       endcase
     end
   endfunction
+
+  // Abort
+  // The kill comes straight from the unit's ports, because no request may
+  // start in the cycle after a kill. A kill in the cycle of the start is
+  // matched against the job being started.
+  reg job_reg;
+
+  always @(posedge clk) begin
+    if (start) job_reg <= job;
+  end
+
+  wire        abort = kill_valid && (kill_job == (start ? job : job_reg));
 
   wire        loaded;
   wire        loader_quiet;
@@ -330,7 +344,20 @@ module bxm_sksc_const #(
     end
   end
 
-  assign ready = loaded && fold_done_reg;
+  // Ready leaves a flop, cleared by a start so it never shows the last job's
+  // tables. Quiet stays combinational, because a request taken in the cycle
+  // of a kill must hold the unit in its flush.
+  reg ready_reg;
+
+  always @(posedge clk) begin
+    if (rst || start) begin
+      ready_reg <= 1'b0;
+    end else begin
+      ready_reg <= loaded && fold_done_reg;
+    end
+  end
+
+  assign ready = ready_reg;
   assign quiet = loader_quiet && !fold_busy_reg;
 
   // Slot word bits and index carries that this unit leaves unread
