@@ -221,6 +221,14 @@ P). For each row the unit forms sum_d digit_d key(d, 0) into DST and
 sum_d digit_d key(d, 1) into DST + 1, with the products added unreduced
 and one reduction per output.
 
+Every lane input is driven straight from a register. The operands come
+from two registers of each lane, and the modulus, p - 1, Delta, the
+Barrett constant and the term flags come from one copy per group of
+four lanes, so that no register reaches across the spread of lane
+macros. A term gives its result ten cycles after it is issued, nine in
+the lane and one in the registers in front of it. Throughput is one
+row per cycle.
+
 2.3 bxm_bconv
 -------------
 
@@ -229,6 +237,14 @@ limbs q_0 to q_(l-1) at SRC0 to SRC0 + l - 1 and writes NB + 1 output
 limbs at DST to DST + NB, in the order B_0 to B_(NB-1) and then m_sk.
 NB is read from slot word 0, and the m~ residue stays inside the unit.
 The constants come from the per-level record of LIMBS.
+
+Each MAC lane sits in a slice block with its operand register, and
+every signal that the parent drives into a slice leaves a register with
+no logic after it. The slices are served in groups of four, and each
+group has its own copy of every broadcast register. A lane result
+appears 12 cycles after the issue. A MAP of l = 4 and NB + 1 = 6 at
+N = 4,096 takes 6,544 cycles at full grant (``make unit T=bconv
+BUILD=small``).
 
 2.4 bxm_sksc
 ------------
@@ -247,6 +263,18 @@ LIMBS   l, which also selects the per-level record
 
 The unit reads a row of each source LP before it writes that row, so
 it can run in place with DST = SRC0.
+
+The slices of bxm_sksc are served in groups of four in the same way.
+The working buffers and the input buffer are read a cycle after the
+issue, and the slice registers both operands and the lane result that
+feeds the centred gamma step, so a lane result appears 13 cycles after
+the issue. The constant block takes its start, job, slot, limb count
+and constant responses from registers, and its ready output leaves a
+register, which adds three cycles before each micro-op runs. Its kill
+input comes straight from the unit's kill ports, because no constant
+request may start in the cycle after a kill. A SCALE of l = 4 and
+NB + 1 = 6 at N = 4,096 takes 10,392 cycles at full grant
+(``make unit T=sksc BUILD=small``).
 
 2.5 bxm_ksw
 -----------
@@ -276,6 +304,12 @@ MODDOWN and MODDOWN_ADD take the P accumulator LP from AUX bits 8:0.
 The programs run MODDOWN_ADD in place over the joined term
 (DST = SRC1), MODDOWN in place over its accumulator (DST = SRC0) and
 MODDROP in place over limb i (DST = SRC0).
+
+The lanes take every input from a register. The source rows come from
+the staged-row registers, the joined term from one register per lane,
+and the modulus and mod-down constants from one copy per group of four
+lanes. A mod-down row gives its result 13 cycles after its last source
+row arrives, 12 in the lane and one in the registers in front of it.
 
 2.6 bxm_auto
 ------------
