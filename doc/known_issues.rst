@@ -198,6 +198,19 @@ listed below.
        outputs across would double the operand pins of bxm_ntt_compute.
        No layout of the split has been run, so these paths are timed only
        against the port budget of each block run.
+   * - Inputs of bxm_sksc_const and the slice reset pass logic at block pins
+     - Every other signal that bxm_bconv and bxm_sksc send to a slice or
+       to the constant block leaves a register. bxm_sksc_const takes its
+       kill straight from the unit's kill ports, because no constant
+       request may start in the cycle after a kill. Its slot-constant
+       handshake is unregistered (``c_req_ready`` in, ``c_req_valid``,
+       ``c_req_addr`` and ``quiet`` out through logic), and ``quiet``
+       must stay so, because a request taken in the cycle of a kill must
+       keep the unit in its flush. The constant tables pass the parent's
+       table select (up to 104 entries) before ``operand_b_reg``, and
+       ``rst`` reaches every slice straight from the unit's reset port.
+       No layout of bxm_sksc has been run, so these paths are timed only
+       against the port budget of each block run.
    * - Block grids and paths between blocks of the split units not checked
        in layout
      - ``make synth-blocks BUILD=reduced`` puts every block and parent
