@@ -195,11 +195,13 @@ export BLOCK_PIN_LAYERS   = $(IO_PLACER_H) $(IO_PLACER_V)
 else ifneq ($(LEAVES),)
 export PDN_TCL            = $(SYN_DIR)/pdn.tcl
 export PDN_TOP_LAYER      = $(if $(PLACES_NESTED),M7,M6)
-# The die of a parent is sized from its macros, which hold most of its
-# area, at 55% utilization with the macros counted. At the flat 40% the
-# bxm_mmul die was 633 um on a side, while its 16 lane macros with their
-# halos fill a square of about 470 um.
-export CORE_UTILIZATION   = 55
+# The die of a parent is sized from its macros with their halos at 75%
+# packing and its own cells at 50% (syn/parent_floorplan.tcl). At a flat
+# 40% the bxm_mmul die was 633 um on a side, while its 16 lane macros with
+# their halos fill a square of about 470 um.
+export PRE_FLOORPLAN_TCL       = $(SYN_DIR)/parent_floorplan.tcl
+export PARENT_MACRO_PACKING    = 0.75
+export PARENT_CELL_UTILIZATION = 0.50
 # A parent's ring on its two top layers sits outside the core, about
 # 1.7 um wide, so the core is set 2 um inside the die.
 export CORE_MARGIN        = 2
