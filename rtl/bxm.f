@@ -17,6 +17,7 @@ rtl/cmd/bxm_cmd_ctl.v
 rtl/cmd/bxm_cmd_decode.v
 rtl/cmd/bxm_cmd_dispatch.v
 rtl/cmd/bxm_cmd_fetch.v
+rtl/cmd/bxm_cmd_ingest.v
 rtl/cmd/bxm_cmd_issue.v
 rtl/cmd/bxm_cmd_job.v
 rtl/cmd/bxm_cmd_plan.v

@@ -295,7 +295,8 @@ module bxm_cmd_prog_sva #(
     input logic [`BXM_CMD_SETN_W-1:0] d_n_reg,
     input logic [`BXM_CMD_SETS_W-1:0] d_st_reg,
     input logic [ `BXM_CMD_CNT_W-1:0] ew_reg    [LLPS],
-    input logic [ `BXM_CMD_CNT_W-1:0] er_reg    [LLPS]
+    input logic [ `BXM_CMD_CNT_W-1:0] er_reg    [LLPS],
+    input logic [     `BXM_SBT_W-1:0] push_sbt
 );
 
   default clocking cb @(posedge clk);
@@ -328,6 +329,13 @@ module bxm_cmd_prog_sva #(
   assert property (emit |-> int'(s0_lp_reg) + int'(s0_n_reg) * int'(s0_st_reg) <= LLPS + int'(s0_st_reg) &&
                    (s1_mask == '0 || int'(s1_lp_reg) + int'(s1_n_reg) * int'(s1_st_reg) <= LLPS + int'(s1_st_reg)) &&
                    int'(d_lp_reg) + int'(d_n_reg) * int'(d_st_reg) <= LLPS + int'(d_st_reg));
+
+  // bxm_cmd_ingest tags every body read with zero counts, which is right only
+  // while the read is the first access to its one LP
+  a_din_first :
+  assert property (emit && target_reg == `BXM_TGT_DIN |-> push_sbt[`BXM_SBT_DR] == '0 &&
+                   push_sbt[`BXM_SBT_DW] == '0 && d_n_reg == 4'd1 && !push_sbt[`BXM_SBT_S0V] &&
+                   !push_sbt[`BXM_SBT_S1V] && !push_sbt[`BXM_SBT_S2V]);
 
   c_tensor :
   cover property (emit && target_reg == `BXM_TGT_MMUL && d_n_reg == 4'd3);

@@ -432,9 +432,14 @@ module bxm_cmd #(
   wire                    prog_push_ready;
   wire [  `BXM_TGT_W-1:0] prog_push_target;
   wire                    prog_push_job;
-  wire [  `BXM_DIN_W-1:0] prog_push_data;
+  wire [  `BXM_UOP_W-1:0] prog_push_data;
   wire [  `BXM_SBT_W-1:0] prog_push_sbt;
   wire                    prog_comp_push;
+  wire                    ing_push_valid;
+  wire                    ing_push_ready;
+  wire                    ing_push_job;
+  wire [  `BXM_DIN_W-1:0] ing_push_data;
+  wire [  `BXM_SBT_W-1:0] ing_push_sbt;
   wire [             1:0] hdr_push_valid;
   wire [             1:0] hdr_push_ready;
   wire [  `BXM_DIN_W-1:0] hdr_push_uop     [0:1];
@@ -465,6 +470,11 @@ module bxm_cmd #(
       .prog_push_job(prog_push_job),
       .prog_push_data(prog_push_data),
       .prog_push_sbt(prog_push_sbt),
+      .ing_push_valid(ing_push_valid),
+      .ing_push_ready(ing_push_ready),
+      .ing_push_job(ing_push_job),
+      .ing_push_data(ing_push_data),
+      .ing_push_sbt(ing_push_sbt),
       .hdr_push_valid(hdr_push_valid),
       .hdr_push_ready(hdr_push_ready),
       .hdr_push_uop({hdr_push_uop[1], hdr_push_uop[0]}),
@@ -527,6 +537,7 @@ module bxm_cmd #(
   // Jobs
   // ==========================================================================
   wire [                 1:0] job_released;
+  wire [                 1:0] job_claim_clear;
   wire [                 1:0] job_prog_clear;
   wire [                 1:0] job_comp_clear;
   wire [                 1:0] chk_start_req;
@@ -534,6 +545,8 @@ module bxm_cmd #(
   wire [                 1:0] claim_req;
   wire [                 7:0] claim_lps      [0:1];
   wire [       `BXM_LP_W-1:0] claim_base     [0:1];
+  wire [                 1:0] ingest_req;
+  wire [                 1:0] ingest_done;
   wire [                 1:0] prog_req;
   wire [                 1:0] prog_done;
   wire [                 1:0] scrub_req;
@@ -608,6 +621,8 @@ module bxm_cmd #(
           .claim_gnt      (claim_gnt[j]),
           .claim_base     (claim_base[j]),
           .claim_over     (claim_over[j]),
+          .ingest_req     (ingest_req[j]),
+          .ingest_done    (ingest_done[j]),
           .prog_req       (prog_req[j]),
           .prog_done      (prog_done[j]),
           .comp_push      (prog_comp_push && (prog_push_job == j)),
@@ -646,6 +661,7 @@ module bxm_cmd #(
           .range_start    (job_start[j]),
           .range_end      (job_end[j]),
           .released       (job_released[j]),
+          .claim_clear    (job_claim_clear[j]),
           .prog_clear     (job_prog_clear[j]),
           .comp_clear     (job_comp_clear[j]),
           .ring           (job_ring[j]),
@@ -656,6 +672,32 @@ module bxm_cmd #(
       assign comp_enable[j] = !younger[j] || job_comp_clear[1-j];
     end
   endgenerate
+
+  // ==========================================================================
+  // Body reads, jobs in claim order
+  // ==========================================================================
+  // A younger job reads its bodies as soon as its region is claimed, while the
+  // program generator still expands the older job's program.
+  bxm_cmd_ingest u_ingest (
+      .clk        (clk),
+      .rst        (rst),
+      .req        (ingest_req),
+      .done       (ingest_done),
+      .job_op     ({job_op[1], job_op[0]}),
+      .job_limbs  ({job_limbs[1], job_limbs[0]}),
+      .job_bsk    ({job_bsk[1], job_bsk[0]}),
+      .job_logn   ({job_logn[1], job_logn[0]}),
+      .job_lp_base({job_lp_base[1], job_lp_base[0]}),
+      .job_addr_a ({job_start[1][0+:AW], job_start[0][0+:AW]}),
+      .job_addr_b ({job_start[1][AW+:AW], job_start[0][AW+:AW]}),
+      .kill_valid (kill_valid),
+      .kill_job   (kill_job),
+      .push_valid (ing_push_valid),
+      .push_ready (ing_push_ready),
+      .push_job   (ing_push_job),
+      .push_data  (ing_push_data),
+      .push_sbt   (ing_push_sbt)
+  );
 
   // ==========================================================================
   // Program generator, jobs in dispatch order
@@ -678,8 +720,6 @@ module bxm_cmd #(
       .job_galois  ({job_galois[1], job_galois[0]}),
       .job_logn    ({job_logn[1], job_logn[0]}),
       .job_lp_base ({job_lp_base[1], job_lp_base[0]}),
-      .job_addr_a  ({job_start[1][0+:AW], job_start[0][0+:AW]}),
-      .job_addr_b  ({job_start[1][AW+:AW], job_start[0][AW+:AW]}),
       .job_addr_key({job_start[1][2*AW+:AW], job_start[0][2*AW+:AW]}),
       .kill_valid  (kill_valid),
       .kill_job    (kill_job),
@@ -735,8 +775,8 @@ module bxm_cmd #(
 
   // Regions are claimed in dispatch order. A younger job holding a region
   // while the older one waits for space would stall both.
-  assign claim_gnt[0] = claim_req[0] && fits[0] && (!younger[0] || job_prog_clear[1]);
-  assign claim_gnt[1] = claim_req[1] && fits[1] && (!younger[1] || job_prog_clear[0]) &&
+  assign claim_gnt[0] = claim_req[0] && fits[0] && (!younger[0] || job_claim_clear[1]);
+  assign claim_gnt[1] = claim_req[1] && fits[1] && (!younger[1] || job_claim_clear[0]) &&
       !claim_gnt[0];
 
   // ==========================================================================

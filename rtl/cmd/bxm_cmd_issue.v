@@ -16,8 +16,14 @@ module bxm_cmd_issue #(
     output wire                     prog_push_ready,
     input  wire [   `BXM_TGT_W-1:0] prog_push_target,
     input  wire                     prog_push_job,
-    input  wire [   `BXM_DIN_W-1:0] prog_push_data,
+    input  wire [   `BXM_UOP_W-1:0] prog_push_data,
     input  wire [   `BXM_SBT_W-1:0] prog_push_sbt,
+    // Body reads
+    input  wire                     ing_push_valid,
+    output wire                     ing_push_ready,
+    input  wire                     ing_push_job,
+    input  wire [   `BXM_DIN_W-1:0] ing_push_data,
+    input  wire [   `BXM_SBT_W-1:0] ing_push_sbt,
     // Header reads and result bodies of the jobs
     input  wire [              1:0] hdr_push_valid,
     output wire [              1:0] hdr_push_ready,
@@ -78,15 +84,15 @@ module bxm_cmd_issue #(
   wire kill_valid_w;
   wire kill_job_w;
 
-  // DMA-in: program bodies ahead of header reads
-  wire prog_din_valid = prog_push_valid && (prog_push_target == `BXM_TGT_DIN);
+  // DMA-in: header reads ahead of body reads. A job reads at most three
+  // headers, so the bodies of the other job are held up only briefly.
   wire din_push_ready;
-  wire din_from_hdr = !prog_din_valid && (hdr_push_valid != 2'b00);
+  wire din_from_hdr = (hdr_push_valid != 2'b00);
   wire din_hdr_job = !hdr_push_valid[0];
-  wire din_push_valid = prog_din_valid || din_from_hdr;
-  wire din_push_job = din_from_hdr ? din_hdr_job : prog_push_job;
-  wire [`BXM_DIN_W-1:0] din_push_data = din_from_hdr ? hdr_push_uop[din_hdr_job*`BXM_DIN_W+:`BXM_DIN_W] : prog_push_data;
-  wire [SW-1:0] din_push_sbt = din_from_hdr ? {SW{1'b0}} : prog_push_sbt;
+  wire din_push_valid = din_from_hdr || ing_push_valid;
+  wire din_push_job = din_from_hdr ? din_hdr_job : ing_push_job;
+  wire [`BXM_DIN_W-1:0] din_push_data = din_from_hdr ? hdr_push_uop[din_hdr_job*`BXM_DIN_W+:`BXM_DIN_W] : ing_push_data;
+  wire [SW-1:0] din_push_sbt = din_from_hdr ? {SW{1'b0}} : ing_push_sbt;
   wire unused_din_job;
   wire unused_din_free;
   wire unused_din_done_free;
@@ -208,7 +214,7 @@ module bxm_cmd_issue #(
           .push_ready  (cq_push_ready[u]),
           .push_job    (prog_push_job),
           .push_free   (1'b0),
-          .push_data   (prog_push_data[`BXM_UOP_W-1:0]),
+          .push_data   (prog_push_data),
           .push_sbt    (prog_push_sbt),
           .push_cls    (2'd0),
           .kill_valid  (kill_valid_w),
@@ -243,7 +249,6 @@ module bxm_cmd_issue #(
 
   always @(*) begin
     case (prog_push_target)
-      `BXM_TGT_DIN:   prog_ready_w = din_push_ready;
       `BXM_TGT_MMUL:  prog_ready_w = cq_push_ready[0];
       `BXM_TGT_NTT:   prog_ready_w = cq_push_ready[1];
       `BXM_TGT_BCONV: prog_ready_w = cq_push_ready[2];
@@ -321,6 +326,7 @@ module bxm_cmd_issue #(
   assign hdr_push_ready = {
     din_push_ready && din_from_hdr && din_hdr_job, din_push_ready && din_from_hdr && !din_hdr_job
   };
+  assign ing_push_ready = din_push_ready && !din_from_hdr;
   assign wb_push_ready = {dout_push_ready && dout_pick, dout_push_ready && !dout_pick};
   assign kill_valid = kill_valid_w;
   assign kill_job = kill_job_w;

@@ -56,7 +56,9 @@ module bxm_cmd_job #(
     input  wire                        claim_gnt,
     input  wire [       `BXM_LP_W-1:0] claim_base,
     input  wire                        claim_over,
-    // Program generator
+    // Body reads and program generator
+    output wire                        ingest_req,
+    input  wire                        ingest_done,
     output wire                        prog_req,
     input  wire                        prog_done,
     input  wire                        comp_push,
@@ -99,6 +101,7 @@ module bxm_cmd_job #(
     output wire [   4*`BXM_ADDR_W-1:0] range_start,
     output wire [   4*`BXM_ADDR_W-1:0] range_end,
     output wire                        released,
+    output wire                        claim_clear,
     output wire                        prog_clear,
     output wire                        comp_clear,
     output wire [ `BXM_CMD_RING_W-1:0] ring,
@@ -141,6 +144,7 @@ module bxm_cmd_job #(
   reg key_over_reg;
   reg [`BXM_LP_W-1:0] lp_base_reg;
   reg claimed_reg;
+  reg ingest_done_reg;
   reg gen_done_reg;
   reg killed_reg;
   reg halt_reg;
@@ -298,6 +302,7 @@ module bxm_cmd_job #(
     if (rst) begin
       state_reg       <= ST_IDLE;
       claimed_reg     <= 1'b0;
+      ingest_done_reg <= 1'b0;
       gen_done_reg    <= 1'b0;
       killed_reg      <= 1'b0;
       halt_reg        <= 1'b0;
@@ -316,6 +321,9 @@ module bxm_cmd_job #(
       end
       if (comp_issue) begin
         wd_run_reg <= 1'b1;
+      end
+      if (ingest_done) begin
+        ingest_done_reg <= 1'b1;
       end
       if (hdr_here && chk_hdr_valid) begin
         noise_reg <= chk_hdr_noise;
@@ -352,8 +360,9 @@ module bxm_cmd_job #(
               psid_reg     <= assign_psid;
               t_now_reg    <= 32'd0;
               t_detect_reg <= 32'd0;
-              claimed_reg  <= 1'b0;
-              gen_done_reg <= 1'b0;
+              claimed_reg     <= 1'b0;
+              ingest_done_reg <= 1'b0;
+              gen_done_reg    <= 1'b0;
               killed_reg   <= 1'b0;
               pass_reg     <= 1'b0;
               wd_count_reg <= 32'd0;
@@ -565,6 +574,8 @@ module bxm_cmd_job #(
   assign chk_start_req = (state_reg == ST_START) && !stopping;
   assign claim_req     = (state_reg == ST_CLAIM) && !fail && !stopping;
   assign claim_lps     = peak;
+  assign ingest_req    = claimed_reg && !ingest_done_reg && ((state_reg == ST_PROG) ||
+      (state_reg == ST_RUN)) && !fail && !stopping;
   assign prog_req      = (state_reg == ST_PROG) && !fail && !stopping;
   assign kill_req      = (state_reg == ST_KILL);
   assign scrub_req     = (state_reg == ST_SCRUB) && !stopping;
@@ -583,6 +594,7 @@ module bxm_cmd_job #(
   assign range_start   = start_reg;
   assign range_end     = end_reg;
   assign released      = gone || (wb_released && ((state_reg == ST_WB) || (state_reg == ST_SCRUB)));
+  assign claim_clear   = gone || claimed_reg || (state_reg == ST_KILL);
   assign prog_clear    = gone || gen_done_reg || (state_reg == ST_KILL);
   assign comp_clear    = gone || (gen_done_reg && (outstanding_reg == 8'd0));
   assign t_now         = t_now_reg;

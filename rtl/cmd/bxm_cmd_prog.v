@@ -21,8 +21,6 @@ module bxm_cmd_prog #(
     input  wire [                  63:0] job_galois,
     input  wire [2*`BXM_LOGN_CODE_W-1:0] job_logn,
     input  wire [       2*`BXM_LP_W-1:0] job_lp_base,
-    input  wire [     2*`BXM_ADDR_W-1:0] job_addr_a,
-    input  wire [     2*`BXM_ADDR_W-1:0] job_addr_b,
     input  wire [     2*`BXM_ADDR_W-1:0] job_addr_key,
     input  wire                          kill_valid,
     input  wire                          kill_job,
@@ -31,7 +29,7 @@ module bxm_cmd_prog #(
     output wire [        `BXM_TGT_W-1:0] push_target,
     input  wire                          push_ready,
     output wire                          push_job,
-    output reg  [        `BXM_DIN_W-1:0] push_data,
+    output reg  [        `BXM_UOP_W-1:0] push_data,
     output reg  [        `BXM_SBT_W-1:0] push_sbt,
     output wire                          comp_push
 );
@@ -61,8 +59,6 @@ module bxm_cmd_prog #(
   wire [14:0] galois = job_galois[job_reg*32+:15];
   wire [`BXM_LOGN_CODE_W-1:0] logn = job_logn[job_reg*`BXM_LOGN_CODE_W+:`BXM_LOGN_CODE_W];
   wire [`BXM_LP_W-1:0] lp_base = job_lp_base[job_reg*`BXM_LP_W+:`BXM_LP_W];
-  wire [`BXM_ADDR_W-1:0] addr_a = job_addr_a[job_reg*`BXM_ADDR_W+:`BXM_ADDR_W];
-  wire [`BXM_ADDR_W-1:0] addr_b = job_addr_b[job_reg*`BXM_ADDR_W+:`BXM_ADDR_W];
   wire [`BXM_ADDR_W-7:0] key_field = job_addr_key[job_reg*`BXM_ADDR_W+6+:`BXM_ADDR_W-6];
 
   // ==========================================================================
@@ -77,9 +73,6 @@ module bxm_cmd_prog #(
   wire [3:0] plan_idx;
   wire [8:0] plan_count;
   wire [1:0] plan_aux_sel;
-  wire plan_din_b;
-  wire plan_din_pt;
-  wire [4:0] plan_din_k;
   wire plan_s0_v;
   wire [LW-1:0] plan_s0_lp;
   wire [`BXM_CMD_SETN_W-1:0] plan_s0_n;
@@ -101,9 +94,6 @@ module bxm_cmd_prog #(
   reg [3:0] idx_reg;
   reg [8:0] count_reg;
   reg [1:0] aux_sel_reg;
-  reg din_b_reg;
-  reg din_pt_reg;
-  reg [4:0] din_k_reg;
   reg s0_v_reg;
   reg [LW-1:0] s0_lp_reg;
   reg [`BXM_CMD_SETN_W-1:0] s0_n_reg;
@@ -121,6 +111,7 @@ module bxm_cmd_prog #(
   reg step_valid_reg;
   reg end_reg;
 
+  /* verilator lint_off PINCONNECTEMPTY */
   bxm_cmd_plan u_plan (
       .op        (op),
       .limbs     (limbs),
@@ -137,9 +128,9 @@ module bxm_cmd_prog #(
       .idx       (plan_idx),
       .count     (plan_count),
       .aux_sel   (plan_aux_sel),
-      .din_b     (plan_din_b),
-      .din_pt    (plan_din_pt),
-      .din_k     (plan_din_k),
+      .din_b     (),
+      .din_pt    (),
+      .din_k     (),
       .s0_v      (plan_s0_v),
       .s0_lp     (plan_s0_lp),
       .s0_n      (plan_s0_n),
@@ -155,15 +146,11 @@ module bxm_cmd_prog #(
       .d_n       (plan_d_n),
       .d_st      (plan_d_st)
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // ==========================================================================
   // Payload and scoreboard tag
   // ==========================================================================
-  wire [            4:0] limbs2 = {limbs, 1'b0};
-  wire [            4:0] lp_shift = {3'd0, logn} + 5'd15;
-  wire [           23:0] lp_bytes = 24'd1 << lp_shift;
-  wire [`BXM_ADDR_W-1:0] offset = {{(`BXM_ADDR_W - 5) {1'b0}}, din_k_reg} << lp_shift;
-  wire [           31:0] after = {27'd0, limbs2 - 5'd1 - din_k_reg} << lp_shift;
   wire [  `BXM_LP_W-1:0] phys_s0 = lp_base + {{(`BXM_LP_W - LW) {1'b0}}, s0_lp_reg};
   wire [  `BXM_LP_W-1:0] phys_s1 = lp_base + {{(`BXM_LP_W - LW) {1'b0}}, s1_lp_reg};
   wire [  `BXM_LP_W-1:0] phys_s2 = lp_base + {{(`BXM_LP_W - LW) {1'b0}}, s2_lp_reg};
@@ -187,34 +174,20 @@ module bxm_cmd_prog #(
   end
 
   always @(*) begin
-    push_data = {`BXM_DIN_W{1'b0}};
-    if (target_reg == `BXM_TGT_DIN) begin
-      push_data[`BXM_DIN_JOB] = job_reg;
-      push_data[`BXM_DIN_KIND] = `BXM_DIN_BODYLP;
-      push_data[`BXM_DIN_BODY] = din_b_reg ? `BXM_BODY_B : `BXM_BODY_A;
-      push_data[`BXM_DIN_MI] = mi_reg;
-      push_data[`BXM_DIN_LP] = phys_dst;
-      push_data[`BXM_DIN_LOGN] = logn;
-      push_data[`BXM_DIN_ADDR]  = (din_b_reg ? addr_b : addr_a) + `BXM_HDR_BYTES +
-          (din_pt_reg ? {`BXM_ADDR_W{1'b0}} : offset);
-      push_data[`BXM_DIN_BYTES] = lp_bytes;
-      push_data[`BXM_DIN_AFTER] = din_pt_reg ? 32'd0 : after;
-      push_data[`BXM_DIN_FIRST] = din_pt_reg || (din_k_reg == 5'd0);
-    end else begin
-      push_data[`BXM_UOP_JOB]   = job_reg;
-      push_data[`BXM_UOP_OP]    = unit_op_reg;
-      push_data[`BXM_UOP_SRC0]  = phys_s0;
-      push_data[`BXM_UOP_SRC1]  = s1_v_reg ? phys_s1 : {`BXM_LP_W{1'b0}};
-      push_data[`BXM_UOP_DST]   = phys_dst;
-      push_data[`BXM_UOP_MI]    = mi_reg;
-      push_data[`BXM_UOP_LOGN]  = logn;
-      push_data[`BXM_UOP_SLOT]  = slot;
-      push_data[`BXM_UOP_LIMBS] = limbs;
-      push_data[`BXM_UOP_IDX]   = idx_reg;
-      push_data[`BXM_UOP_COUNT] = count_reg;
-      push_data[`BXM_UOP_AUX]   = aux;
-      push_data[`BXM_UOP_FLAGS] = flags;
-    end
+    push_data                 = {`BXM_UOP_W{1'b0}};
+    push_data[`BXM_UOP_JOB]   = job_reg;
+    push_data[`BXM_UOP_OP]    = unit_op_reg;
+    push_data[`BXM_UOP_SRC0]  = phys_s0;
+    push_data[`BXM_UOP_SRC1]  = s1_v_reg ? phys_s1 : {`BXM_LP_W{1'b0}};
+    push_data[`BXM_UOP_DST]   = phys_dst;
+    push_data[`BXM_UOP_MI]    = mi_reg;
+    push_data[`BXM_UOP_LOGN]  = logn;
+    push_data[`BXM_UOP_SLOT]  = slot;
+    push_data[`BXM_UOP_LIMBS] = limbs;
+    push_data[`BXM_UOP_IDX]   = idx_reg;
+    push_data[`BXM_UOP_COUNT] = count_reg;
+    push_data[`BXM_UOP_AUX]   = aux;
+    push_data[`BXM_UOP_FLAGS] = flags;
 
     // Every member of a set shares the version of its first LP
     push_sbt                = {`BXM_SBT_W{1'b0}};
@@ -243,10 +216,12 @@ module bxm_cmd_prog #(
   // Sequence
   // ==========================================================================
   // The plan of the next step is registered, and a step with nothing to push
-  // is dropped there.
+  // is dropped there. Body reads are pushed by bxm_cmd_ingest, so they are
+  // only counted here.
   wire killed = kill_valid && (kill_job == job_reg);
   wire running = (state_reg == ST_RUN) && !killed;
-  wire advance = running && step_valid_reg && push_ready;
+  wire skip = (target_reg == `BXM_TGT_DIN);
+  wire advance = running && step_valid_reg && (push_ready || skip);
   wire emit = advance;
   wire load = running && !end_reg && (!step_valid_reg || advance);
   wire last_step = phase_last && (i_reg == i_last) && (j_reg == j_last);
@@ -327,9 +302,6 @@ module bxm_cmd_prog #(
       idx_reg     <= plan_idx;
       count_reg   <= plan_count;
       aux_sel_reg <= plan_aux_sel;
-      din_b_reg   <= plan_din_b;
-      din_pt_reg  <= plan_din_pt;
-      din_k_reg   <= plan_din_k;
       s0_v_reg    <= plan_s0_v;
       s0_lp_reg   <= plan_s0_lp;
       s0_n_reg    <= plan_s0_n;
@@ -409,7 +381,7 @@ module bxm_cmd_prog #(
 
   assign done        = done_reg;
   assign push_job    = job_reg;
-  assign push_valid  = running && step_valid_reg;
+  assign push_valid  = running && step_valid_reg && !skip;
   assign push_target = target_reg;
   assign comp_push   = emit && (target_reg != `BXM_TGT_DIN);
 

@@ -11,6 +11,7 @@ rtl/cmd/bxm_cmd_wb.v
 rtl/cmd/bxm_cmd_job.v
 rtl/cmd/bxm_cmd_plan.v
 rtl/cmd/bxm_cmd_prog.v
+rtl/cmd/bxm_cmd_ingest.v
 rtl/cmd/bxm_cmd_issue.v
 rtl/cmd/bxm_cmd_ctl.v
 rtl/cmd/bxm_cmd.v

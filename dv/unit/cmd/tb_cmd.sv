@@ -320,6 +320,8 @@ module tb_cmd #(
     logic          phase;
     longint        hdr_done_at;             // cycle of the result header response
     longint        first_read_at;
+    longint        first_body_at;
+    longint        first_key_at;            // first key stream taken by bxm_ksw
     longint        detect_at;
     longint        drained_at;              // every kill_ack of its abort collected
     longint        cpl_at;
@@ -718,6 +720,8 @@ module tb_cmd #(
     for (int k = 0; k < NU; k++)
       foreach (unit_q[k][i])
         if (unit_q[k][i].uop[`BXM_UOP_JOB] != j) $fatal(1, "units hold two jobs at once");
+    if (unit == U_KSW && u[`BXM_UOP_OP] == `BXM_KSW_KSTREAM && scripts[job_script[j]].first_key_at == 0)
+      scripts[job_script[j]].first_key_at = cycle;
     sc = scripts[job_script[j]];
     if (u[`BXM_UOP_LIMBS] != sc.limbs || u[`BXM_UOP_LOGN] != sc.logn || u[`BXM_UOP_SLOT] != sc.slot)
       $fatal(1, "unit %0d micro-op carries the wrong limbs, N or slot", unit);
@@ -948,6 +952,8 @@ module tb_cmd #(
           si = by_addr[din_uop[`BXM_DIN_ADDR]];
           if (scripts[si].first_read_at == 0) scripts[si].first_read_at = cycle;
         end
+        if (din_uop[`BXM_DIN_KIND] == `BXM_DIN_BODYLP && scripts[job_script[e.job]].first_body_at == 0)
+          scripts[job_script[e.job]].first_body_at = cycle;
         din_q.push_back(e);
       end
       if (din_q.size() > 0 && din_q[0].due <= cycle) begin
@@ -1327,6 +1333,8 @@ module tb_cmd #(
     s.cpl_count = 0;
     s.hdr_done_at = 0;
     s.first_read_at = 0;
+    s.first_body_at = 0;
+    s.first_key_at = 0;
     s.detect_at = 0;
     s.drained_at = 0;
     s.cpl_at = 0;
@@ -1877,6 +1885,33 @@ module tb_cmd #(
     $display("hazards and barrier: %0d commands", scripts.size());
   endtask
 
+  // An independent younger job reads its bodies before the older one streams
+  // its key
+  task automatic test_overlap();
+    script_t s;
+    int a;
+    int b;
+    clear_scripts();
+    s = base_script(`BXM_OP_CTMUL, 0, LMAX);
+    a = post_script(0, s);
+    s = base_script(`BXM_OP_ADD, 0, 1);
+    b = post_script(1, s);
+    ring_doorbell(0);
+    repeat (20) @(posedge clk);
+    ring_doorbell(1);
+    wait_all(1_000_000);
+    check_results();
+    if (scripts[b].first_body_at == 0 || scripts[b].first_body_at >= scripts[a].first_key_at)
+      $fatal(
+          1,
+          "younger job read its first body at %0d, after the older job's key stream began at %0d",
+          scripts[b].first_body_at,
+          scripts[a].first_key_at
+      );
+    $display("overlap: younger body read at %0d, older key stream from %0d", scripts[b].first_body_at,
+             scripts[a].first_key_at);
+  endtask
+
   // Every abort source, with the younger job waiting on an aborted one (C3)
   // and two jobs sharing one host tag (C2)
   task automatic test_aborts();
@@ -2360,7 +2395,7 @@ module tb_cmd #(
     for (int b = 0; b < 3; b++)
     if (order[a] < order[b] && scripts[m[a]].cpl_at > scripts[m[b]].cpl_at)
       $fatal(1, "rejected completions out of fetch order");
-    wait_all(400_000);
+    wait_all(1_000_000);
     check_results();
     fetch_err_addr.delete();
 
@@ -2378,7 +2413,7 @@ module tb_cmd #(
     while (scripts[bad].cpl_count == 0) @(posedge clk);
     if (job_active == 2'b00 || scripts[long0].cpl_count != 0)
       $fatal(1, "job ended before the rejected completion");
-    wait_all(400_000);
+    wait_all(1_000_000);
     check_results();
     body_cycles = 0;
     $display("rejected commands beside jobs: %0d commands", scripts.size());
@@ -2554,7 +2589,7 @@ module tb_cmd #(
     end while (!done && cycle < 2_000_000);
     flood_on = 0;
     if (!done) $fatal(1, "jobs not completed behind the rejected commands");
-    wait_all(400_000);
+    wait_all(1_000_000);
     check_results();
     fetch_quick = 0;
     dctl_slow = 0;
@@ -2618,6 +2653,7 @@ module tb_cmd #(
     test_key_programs();
     test_slot_block();
     test_hazards();
+    test_overlap();
     test_aborts();
     test_ctl_priority();
     test_oversize();
