@@ -134,10 +134,10 @@ module bxm_cmd_ingest (
 
     // A body read is the first access to its LP in every program, so its
     // counts to reach are zero. The program generator asserts this.
-    push_sbt               = {`BXM_SBT_W{1'b0}};
-    push_sbt[`BXM_SBT_DV]  = d_v_reg;
+    push_sbt = {`BXM_SBT_W{1'b0}};
+    push_sbt[`BXM_SBT_DV] = d_v_reg;
     push_sbt[`BXM_SBT_DLP] = d_lp_reg;
-    push_sbt[`BXM_SBT_DN]  = d_n_reg;
+    push_sbt[`BXM_SBT_DN] = d_n_reg;
     push_sbt[`BXM_SBT_DST] = d_st_reg;
   end
 

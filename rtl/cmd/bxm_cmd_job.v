@@ -343,30 +343,30 @@ module bxm_cmd_job #(
         case (state_reg)
           ST_IDLE: begin
             if (assign_valid) begin
-              op_reg       <= assign_op;
-              slot_reg     <= assign_slot;
-              tag_reg      <= assign_tag;
-              galois_reg   <= assign_galois;
-              uses_b_reg   <= assign_uses_b;
-              uses_key_reg <= assign_uses_key;
-              bsk_reg      <= assign_bsk;
-              start_reg    <= assign_start;
-              end_reg      <= assign_end;
-              ring_reg     <= assign_ring;
-              phase_reg    <= assign_phase;
-              cq_addr_reg  <= assign_cq_addr;
-              dep_reg      <= assign_dep;
-              status_reg   <= `BXM_ST_OK;
-              psid_reg     <= assign_psid;
-              t_now_reg    <= 32'd0;
-              t_detect_reg <= 32'd0;
+              op_reg          <= assign_op;
+              slot_reg        <= assign_slot;
+              tag_reg         <= assign_tag;
+              galois_reg      <= assign_galois;
+              uses_b_reg      <= assign_uses_b;
+              uses_key_reg    <= assign_uses_key;
+              bsk_reg         <= assign_bsk;
+              start_reg       <= assign_start;
+              end_reg         <= assign_end;
+              ring_reg        <= assign_ring;
+              phase_reg       <= assign_phase;
+              cq_addr_reg     <= assign_cq_addr;
+              dep_reg         <= assign_dep;
+              status_reg      <= `BXM_ST_OK;
+              psid_reg        <= assign_psid;
+              t_now_reg       <= 32'd0;
+              t_detect_reg    <= 32'd0;
               claimed_reg     <= 1'b0;
               ingest_done_reg <= 1'b0;
               gen_done_reg    <= 1'b0;
-              killed_reg   <= 1'b0;
-              pass_reg     <= 1'b0;
-              wd_count_reg <= 32'd0;
-              state_reg    <= ST_DEP;
+              killed_reg      <= 1'b0;
+              pass_reg        <= 1'b0;
+              wd_count_reg    <= 32'd0;
+              state_reg       <= ST_DEP;
             end
           end
 
@@ -570,12 +570,12 @@ module bxm_cmd_job #(
   // Outputs
   // ==========================================================================
   wire gone = (state_reg == ST_IDLE) || killed_reg || (state_reg == ST_HALT);
+  wire reading = (state_reg == ST_PROG) || (state_reg == ST_RUN);
 
   assign chk_start_req = (state_reg == ST_START) && !stopping;
   assign claim_req     = (state_reg == ST_CLAIM) && !fail && !stopping;
   assign claim_lps     = peak;
-  assign ingest_req    = claimed_reg && !ingest_done_reg && ((state_reg == ST_PROG) ||
-      (state_reg == ST_RUN)) && !fail && !stopping;
+  assign ingest_req    = claimed_reg && !ingest_done_reg && reading && !fail && !stopping;
   assign prog_req      = (state_reg == ST_PROG) && !fail && !stopping;
   assign kill_req      = (state_reg == ST_KILL);
   assign scrub_req     = (state_reg == ST_SCRUB) && !stopping;

@@ -151,13 +151,13 @@ module bxm_cmd_prog #(
   // ==========================================================================
   // Payload and scoreboard tag
   // ==========================================================================
-  wire [  `BXM_LP_W-1:0] phys_s0 = lp_base + {{(`BXM_LP_W - LW) {1'b0}}, s0_lp_reg};
-  wire [  `BXM_LP_W-1:0] phys_s1 = lp_base + {{(`BXM_LP_W - LW) {1'b0}}, s1_lp_reg};
-  wire [  `BXM_LP_W-1:0] phys_s2 = lp_base + {{(`BXM_LP_W - LW) {1'b0}}, s2_lp_reg};
-  wire [  `BXM_LP_W-1:0] phys_dst = lp_base + {{(`BXM_LP_W - LW) {1'b0}}, d_lp_reg};
+  wire [`BXM_LP_W-1:0] phys_s0 = lp_base + {{(`BXM_LP_W - LW) {1'b0}}, s0_lp_reg};
+  wire [`BXM_LP_W-1:0] phys_s1 = lp_base + {{(`BXM_LP_W - LW) {1'b0}}, s1_lp_reg};
+  wire [`BXM_LP_W-1:0] phys_s2 = lp_base + {{(`BXM_LP_W - LW) {1'b0}}, s2_lp_reg};
+  wire [`BXM_LP_W-1:0] phys_dst = lp_base + {{(`BXM_LP_W - LW) {1'b0}}, d_lp_reg};
 
-  reg  [           31:0] aux;
-  reg  [            4:0] flags;
+  reg  [         31:0] aux;
+  reg  [          4:0] flags;
 
   always @(*) begin
     aux   = 32'd0;
@@ -190,26 +190,26 @@ module bxm_cmd_prog #(
     push_data[`BXM_UOP_FLAGS] = flags;
 
     // Every member of a set shares the version of its first LP
-    push_sbt                = {`BXM_SBT_W{1'b0}};
-    push_sbt[`BXM_SBT_S0V]  = s0_v_reg;
-    push_sbt[`BXM_SBT_S0LP] = s0_lp_reg;
-    push_sbt[`BXM_SBT_S0N]  = s0_n_reg;
-    push_sbt[`BXM_SBT_S0ST] = s0_st_reg;
-    push_sbt[`BXM_SBT_S0W]  = ew_reg[s0_lp_reg[LB-1:0]];
-    push_sbt[`BXM_SBT_S1V]  = s1_v_reg;
-    push_sbt[`BXM_SBT_S1LP] = s1_lp_reg;
-    push_sbt[`BXM_SBT_S1N]  = s1_n_reg;
-    push_sbt[`BXM_SBT_S1ST] = s1_st_reg;
-    push_sbt[`BXM_SBT_S1W]  = ew_reg[s1_lp_reg[LB-1:0]];
-    push_sbt[`BXM_SBT_S2V]  = s2_v_reg;
-    push_sbt[`BXM_SBT_S2LP] = s2_lp_reg;
-    push_sbt[`BXM_SBT_S2W]  = ew_reg[s2_lp_reg[LB-1:0]];
-    push_sbt[`BXM_SBT_DV]   = d_v_reg;
-    push_sbt[`BXM_SBT_DLP]  = d_lp_reg;
-    push_sbt[`BXM_SBT_DN]   = d_n_reg;
-    push_sbt[`BXM_SBT_DST]  = d_st_reg;
-    push_sbt[`BXM_SBT_DR]   = er_reg[d_lp_reg[LB-1:0]];
-    push_sbt[`BXM_SBT_DW]   = ew_reg[d_lp_reg[LB-1:0]];
+    push_sbt                  = {`BXM_SBT_W{1'b0}};
+    push_sbt[`BXM_SBT_S0V]    = s0_v_reg;
+    push_sbt[`BXM_SBT_S0LP]   = s0_lp_reg;
+    push_sbt[`BXM_SBT_S0N]    = s0_n_reg;
+    push_sbt[`BXM_SBT_S0ST]   = s0_st_reg;
+    push_sbt[`BXM_SBT_S0W]    = ew_reg[s0_lp_reg[LB-1:0]];
+    push_sbt[`BXM_SBT_S1V]    = s1_v_reg;
+    push_sbt[`BXM_SBT_S1LP]   = s1_lp_reg;
+    push_sbt[`BXM_SBT_S1N]    = s1_n_reg;
+    push_sbt[`BXM_SBT_S1ST]   = s1_st_reg;
+    push_sbt[`BXM_SBT_S1W]    = ew_reg[s1_lp_reg[LB-1:0]];
+    push_sbt[`BXM_SBT_S2V]    = s2_v_reg;
+    push_sbt[`BXM_SBT_S2LP]   = s2_lp_reg;
+    push_sbt[`BXM_SBT_S2W]    = ew_reg[s2_lp_reg[LB-1:0]];
+    push_sbt[`BXM_SBT_DV]     = d_v_reg;
+    push_sbt[`BXM_SBT_DLP]    = d_lp_reg;
+    push_sbt[`BXM_SBT_DN]     = d_n_reg;
+    push_sbt[`BXM_SBT_DST]    = d_st_reg;
+    push_sbt[`BXM_SBT_DR]     = er_reg[d_lp_reg[LB-1:0]];
+    push_sbt[`BXM_SBT_DW]     = ew_reg[d_lp_reg[LB-1:0]];
   end
 
   // ==========================================================================
