@@ -1908,8 +1908,10 @@ module tb_cmd #(
           scripts[b].first_body_at,
           scripts[a].first_key_at
       );
-    $display("overlap: younger body read at %0d, older key stream from %0d", scripts[b].first_body_at,
-             scripts[a].first_key_at);
+    $display(
+        "overlap: older job read from %0d, key stream from %0d, younger job read from %0d, first body at %0d",
+        scripts[a].first_read_at, scripts[a].first_key_at, scripts[b].first_read_at,
+        scripts[b].first_body_at);
   endtask
 
   // Every abort source, with the younger job waiting on an aborted one (C3)
