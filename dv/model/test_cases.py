@@ -84,3 +84,23 @@ def test_class_ops_covers_every_pair():
               for cls in classes.CLASSES + ("ecc",)}
     wanted.add((cases.OPCODE["rotate"], "galois"))
     assert wanted <= pairs
+
+
+def test_kill_beside_key_watches_and_classes():
+    case = cases.generate("kill_beside_key", "small", 1)
+    tail = "%x" % cases.ring_reg(0, "TAIL")
+    armed = set()
+    seen = set()
+    for line in case.script:
+        parts = line.split()
+        if parts[:2] == ["write", tail]:
+            armed = set(seen)
+        elif parts[0] == "watch":
+            seen.add(parts[1])
+        elif parts[0] == "wait_watch":
+            # A key watch armed after the older job starts can miss its word
+            assert parts[1] in armed
+    young = [job for job in case.jobs if job.ring == 1]
+    classes = {job.status for job in young}
+    assert classes == {"range", "param", "bus", "crc"}
+    assert len(young) == 8

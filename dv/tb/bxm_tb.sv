@@ -1363,6 +1363,7 @@ module bxm_tb #(
       default: begin
         bit known;
         corner_command(words, known);
+        if (!known) timing_command(words, known);
         if (!known) fail($sformatf("unknown command %s", op));
       end
     endcase
@@ -1940,6 +1941,89 @@ module bxm_tb #(
         if (reset_reads < int'(dec(words[1])))
           fail($sformatf("%0d read bursts outstanding at the reset, expected at least %s",
                          reset_reads, words[1]));
+      end
+
+      default: known = 1'b0;
+    endcase
+  endtask
+
+  // ==========================================================================
+  // Event timing: an event against a span of reads, completion counts
+  // ==========================================================================
+  int during_total = 0;
+  int during_inside = 0;
+
+  function automatic longint watch_cycle(input string name);
+    if (read_flips.exists(name)) return read_flips[name].data_cycle;
+    if (!watch_addr.exists(name)) fail($sformatf("no watch named %s", name));
+    return event_seen(watch_addr[name], watch_on_b[name]);
+  endfunction
+
+  task automatic timing_command(ref string words[$], output bit known);
+    longint                 first_cycle;
+    longint                 last_cycle;
+    longint                 event_cycle;
+    longint                 cycle;
+    string                  event_name;
+    string                  place;
+    longint unsigned        addr;
+    logic            [63:0] alone;
+    logic            [63:0] behind;
+
+    known = 1'b1;
+    case (words[0])
+      // The latest of the EVENT watches against the span from the read of
+      // FIRST to the read of LAST, reported and counted, never failed
+      "during": begin
+        if (words.size() < 4) fail("during takes FIRST LAST EVENT [EVENT ...]");
+        first_cycle = watch_cycle(words[1]);
+        last_cycle  = watch_cycle(words[2]);
+        if (first_cycle < 0 || last_cycle < 0)
+          fail($sformatf("span %s to %s never read", words[1], words[2]));
+        event_cycle = -1;
+        for (int k = 3; k < words.size(); k++) begin
+          cycle = watch_cycle(words[k]);
+          if (cycle < 0) fail($sformatf("event %s never seen", words[k]));
+          if (cycle > event_cycle) begin
+            event_cycle = cycle;
+            event_name  = words[k];
+          end
+        end
+        if (event_cycle < first_cycle) place = "before";
+        else if (event_cycle > last_cycle) place = "after";
+        else place = "inside";
+        during_total++;
+        if (place == "inside") during_inside++;
+        $display(
+            "during: %s at cycle %0d, %s the span %s to %s (cycles %0d to %0d, %0d from its start)",
+            event_name, event_cycle, place, words[1], words[2], first_cycle, last_cycle,
+            event_cycle - first_cycle);
+      end
+
+      // Events of during inside their spans, at least MIN of them
+      "during_count": begin
+        need(words, 1);
+        $display("during: %0d of %0d events inside their spans", during_inside, during_total);
+        if (during_inside < int'(dec(words[1])))
+          fail($sformatf("%0d events inside their spans, the case needs %s", during_inside, words[1]
+               ));
+      end
+
+      // Counts of the same job alone and behind another, for the report
+      "cpl_compare": begin
+        need(words, 3);
+        addr = hex(words[2]);
+        if (u_mem.write_seen(addr) < 0) fail($sformatf("completion %s never written", words[2]));
+        alone = u_mem.peek(addr + 8);
+        addr  = hex(words[3]);
+        if (u_mem.write_seen(addr) < 0) fail($sformatf("completion %s never written", words[3]));
+        behind = u_mem.peek(addr + 8);
+        $display(
+            "compare %s: alone T_DETECT %0d T_DONE %0d, behind T_DETECT %0d T_DONE %0d, waits %0d cycles to its checks and %0d to its completion",
+            words[1], alone[`BXM_CPL_T_DETECT], alone[`BXM_CPL_T_DONE], behind[`BXM_CPL_T_DETECT],
+            behind[`BXM_CPL_T_DONE],
+            longint'(behind[`BXM_CPL_T_DETECT]) - longint'(alone[`BXM_CPL_T_DETECT]),
+            longint'(behind[`BXM_CPL_T_DONE]) - longint'(alone[`BXM_CPL_T_DONE]));
       end
 
       default: known = 1'b0;

@@ -294,6 +294,175 @@ def case_kill_beside_ntt(case):
 
 
 # ----------------------------------------------------------------------------
+# Younger jobs killed while the older one streams its key
+# ----------------------------------------------------------------------------
+KEY_KILL_CLASSES = ("range", "param", "bus", "crc")
+KEY_KILL_POINTS = 4
+
+
+def key_word(job, limbs, n, target):
+    """Address of the first key word of a target limb."""
+    key_addr, _ = job.key
+    return key_addr + 64 + 8 * target * limbs * 2 * n
+
+
+def younger_fault(case, choice, kind, step, tag, timeout):
+    """A one-limb add on ring 1 with one fault of the given class.
+
+    Returns the job and the addresses whose reads detect the fault, the
+    latest of which is the detection event.
+    """
+    slot, ps, sk = choice
+    n = ps.n
+    a_ct = base.fresh_ct(case, ps, sk, 1)
+    b_ct = base.fresh_ct(case, ps, sk, 1)
+    position = (2 * n - 2) * (step % 2) + 1 + 37 * step
+    position = min(position, 2 * n - 1)
+    b_kw = {}
+    if kind == "range":
+        b_ct = base.corrupt_ct_word(b_ct, position // n, 0, position % n,
+                                    ps.q[0] + step)
+    elif kind == "crc":
+        b_kw["crc_value"] = images.crc.crc32c_words(b_ct.body()) ^ 1
+    elif kind == "param":
+        b_kw["psid"] = ps.psid % 255 + 1
+    a_addr, _ = case.put_ct(ps, a_ct)
+    b_addr, b_len = case.put_ct(ps, b_ct, **b_kw)
+    r_addr = case.put_result(1, n)
+    job = case.job(1, "add", slot, tag, a=a_addr, b=b_addr, result=r_addr,
+                   status=kind, timeout=timeout)
+    case.expect_zero_header(job)
+    if kind == "range":
+        events = [b_addr + 64 + 8 * position]
+    elif kind == "crc":
+        events = [b_addr + b_len - 8]
+    elif kind == "param":
+        events = [a_addr + 56, b_addr + 56]
+    else:
+        events = [b_addr + 64 + 8 * (n + 5 + step)]
+    return job, events
+
+
+def case_kill_beside_key(case):
+    """Younger adds on ring 1 aborted while the older job streams its key.
+
+    The older job is a rotation and then a CTMUL of L limbs at N = 4,096.
+    Each add is posted once the key stream reaches a target limb, at four
+    limbs spread over the key, and is aborted by RANGE, PARAM, BUS or CRC,
+    on the older job's slot or a slot with other primes. Each add reports
+    its class within 20,000 cycles and the older job's result is exact.
+    Where each detection fell against the key stream is reported; a design
+    in which the adds read only after the older job's checks puts every
+    detection after it.
+    """
+    n = 4096
+    limbs = case.cfg["lmax"]
+    ps = base.new_params(case, n, limbs=limbs)
+    sk = base.start(case, ps, rings=(0, 1))
+    young = other_params(case, n, 1, 1)
+    sk_young = load_other(case, 1, young)
+    choices = ((0, ps, sk), (1, young, sk_young))
+    points = [(k * limbs) // KEY_KILL_POINTS for k in range(KEY_KILL_POINTS)]
+    for index, op in enumerate(("rotate", "ctmul")):
+        older = heavy_job(case, ps, sk, op, limbs, 0, 0, 0x90 + index)
+        key_addr, key_len = older.key
+        first = "key_first_%d" % index
+        last = "key_last_%d" % index
+        case.line("watch", first, "%x" % (key_addr + 64))
+        case.line("watch", last, "%x" % (key_addr + key_len - 8))
+        # Every key watch is armed before the older job starts, because a
+        # watch armed later misses a word that was already read
+        triggers = []
+        for target in points:
+            trigger = "key_limb_%d_%d" % (index, target)
+            case.line("watch", trigger,
+                      "%x" % key_word(older, limbs, n, target))
+            triggers.append(trigger)
+        case.alloc(YOUNGER_GAP)
+        case.doorbell(0)
+        spans = []
+        for k, trigger in enumerate(triggers):
+            kind = KEY_KILL_CLASSES[(k + index) % len(KEY_KILL_CLASSES)]
+            job, events = younger_fault(case, choices[k % 2], kind,
+                                        2 * index + k, 0x140 + 16 * index + k,
+                                        older.timeout)
+            names = []
+            for e, address in enumerate(events):
+                name = "young_%d_%d_%s_%d" % (index, k, kind, e)
+                case.line("watch", name, "%x" % address)
+                names.append(name)
+            if kind == "bus":
+                case.line("error_window", "%x" % events[0],
+                          "%x" % (events[0] + 8), "slverr", "read")
+            case.line("wait_watch", trigger, older.timeout)
+            case.doorbell(1)
+            case.finish(job)
+            for name in names:
+                case.line("bound", name, "%x" % job.cpl, 20000)
+            if kind == "bus":
+                case.line("error_clear")
+            spans.append(names)
+        case.finish(older)
+        for names in spans:
+            case.line("during", first, last, *names)
+    case.line("during_count", 0)
+
+
+# ----------------------------------------------------------------------------
+# Independent add behind a multiply
+# ----------------------------------------------------------------------------
+def case_add_behind_ctmul(case):
+    """A one-limb add alone, then the same add beside a CTMUL of L limbs.
+
+    The add's objects lie far from the CTMUL's and it has no barrier, so
+    the specification lets its fetch, header checks and ingest overlap the
+    multiply. Both runs are exact, and the counts of the two completions
+    are printed side by side, with the add's last operand read placed
+    against the multiply's key stream.
+    """
+    n = 4096
+    limbs = case.cfg["lmax"]
+    ps = base.new_params(case, n, limbs=limbs)
+    sk = base.start(case, ps, rings=(0, 1))
+    a_ct = base.fresh_ct(case, ps, sk, 1)
+    b_ct = base.fresh_ct(case, ps, sk, 1)
+    a_addr, _ = case.put_ct(ps, a_ct)
+    b_addr, b_len = case.put_ct(ps, b_ct)
+    res = fhe.op_add(ps, a_ct, b_ct)
+    res.est, ok = fhe.estimate(ps, "add", 1, a_ct.est, b_ct.est)
+    assert ok
+    results = [case.put_result(1, n) for _ in range(2)]
+    case.alloc(YOUNGER_GAP)
+    older = heavy_job(case, ps, sk, "ctmul", limbs, 0, 0, 0x20)
+
+    def add_job(tag, r_addr, timeout):
+        job = case.job(1, "add", 0, tag, a=a_addr, b=b_addr, result=r_addr,
+                       est=res.est, timeout=timeout)
+        case.expect_result(job, ps, res)
+        return job
+
+    # The add by itself
+    alone = add_job(0x21, results[0], case.timeout_for(12 * n))
+    case.doorbell(1)
+    case.finish(alone)
+
+    # The same add posted 20 cycles after the multiply
+    key_addr, key_len = older.key
+    case.line("watch", "key_first", "%x" % (key_addr + 64))
+    case.line("watch", "key_last", "%x" % (key_addr + key_len - 8))
+    case.line("watch", "add_last_read", "%x" % (b_addr + b_len - 8))
+    behind = add_job(0x22, results[1], older.timeout)
+    case.doorbell(0)
+    case.cycles(20)
+    case.doorbell(1)
+    case.finish(behind)
+    case.finish(older)
+    case.line("during", "key_first", "key_last", "add_last_read")
+    case.line("cpl_compare", "add_behind_ctmul", "%x" % alone.cpl,
+              "%x" % behind.cpl)
+
+
+# ----------------------------------------------------------------------------
 # Rotations and multiplies back to back on other parameter sets
 # ----------------------------------------------------------------------------
 def case_ring_switch_chain(case):
@@ -341,5 +510,7 @@ GENERATORS = {
     "kill_key_switch": case_kill_key_switch,
     "kill_key_sweep": case_kill_key_sweep,
     "kill_beside_ntt": case_kill_beside_ntt,
+    "kill_beside_key": case_kill_beside_key,
+    "add_behind_ctmul": case_add_behind_ctmul,
     "ring_switch_chain": case_ring_switch_chain,
 }
