@@ -102,5 +102,5 @@ def test_kill_beside_key_watches_and_classes():
             assert parts[1] in armed
     young = [job for job in case.jobs if job.ring == 1]
     classes = {job.status for job in young}
-    assert classes == {"range", "param", "bus", "crc"}
+    assert classes == {"range", "param", "noise", "bus", "crc"}
     assert len(young) == 8

@@ -296,8 +296,11 @@ def case_kill_beside_ntt(case):
 # ----------------------------------------------------------------------------
 # Younger jobs killed while the older one streams its key
 # ----------------------------------------------------------------------------
-KEY_KILL_CLASSES = ("range", "param", "bus", "crc")
-KEY_KILL_POINTS = 4
+# Classes of the four adds beside each older job, in the order of their kill
+# points. The header classes go first, because a body class that the design
+# holds back until the older job's checks also holds back the adds behind it.
+KEY_KILL_ROUNDS = (("rotate", ("param", "noise", "range", "bus")),
+                   ("ctmul", ("noise", "param", "crc", "range")))
 
 
 def key_word(job, limbs, n, target):
@@ -316,8 +319,8 @@ def younger_fault(case, choice, kind, step, tag, timeout):
     n = ps.n
     a_ct = base.fresh_ct(case, ps, sk, 1)
     b_ct = base.fresh_ct(case, ps, sk, 1)
-    position = (2 * n - 2) * (step % 2) + 1 + 37 * step
-    position = min(position, 2 * n - 1)
+    position = 1 + 37 * step if step % 2 == 0 else 2 * n - 1
+    est = 0
     b_kw = {}
     if kind == "range":
         b_ct = base.corrupt_ct_word(b_ct, position // n, 0, position % n,
@@ -326,17 +329,21 @@ def younger_fault(case, choice, kind, step, tag, timeout):
         b_kw["crc_value"] = images.crc.crc32c_words(b_ct.body()) ^ 1
     elif kind == "param":
         b_kw["psid"] = ps.psid % 255 + 1
+    elif kind == "noise":
+        a_ct = fhe.Ciphertext(a_ct.c0, a_ct.c1, a_ct.level, 0xFF00)
+        est, ok = fhe.estimate(ps, "add", 1, a_ct.est, b_ct.est)
+        assert not ok
     a_addr, _ = case.put_ct(ps, a_ct)
     b_addr, b_len = case.put_ct(ps, b_ct, **b_kw)
     r_addr = case.put_result(1, n)
     job = case.job(1, "add", slot, tag, a=a_addr, b=b_addr, result=r_addr,
-                   status=kind, timeout=timeout)
+                   status=kind, est=est, timeout=timeout)
     case.expect_zero_header(job)
     if kind == "range":
         events = [b_addr + 64 + 8 * position]
     elif kind == "crc":
         events = [b_addr + b_len - 8]
-    elif kind == "param":
+    elif kind in ("param", "noise"):
         events = [a_addr + 56, b_addr + 56]
     else:
         events = [b_addr + 64 + 8 * (n + 5 + step)]
@@ -348,12 +355,11 @@ def case_kill_beside_key(case):
 
     The older job is a rotation and then a CTMUL of L limbs at N = 4,096.
     Each add is posted once the key stream reaches a target limb, at four
-    limbs spread over the key, and is aborted by RANGE, PARAM, BUS or CRC,
-    on the older job's slot or a slot with other primes. Each add reports
-    its class within 20,000 cycles and the older job's result is exact.
-    Where each detection fell against the key stream is reported; a design
-    in which the adds read only after the older job's checks puts every
-    detection after it.
+    limbs spread over the key, and is aborted by PARAM or NOISE at its
+    headers or by RANGE, BUS or CRC in its body, on the older job's slot or
+    a slot with other primes. Each add reports its class within 20,000
+    cycles and the older job's result is exact. Where each detection fell
+    against the older job's key stream is reported, not checked.
     """
     n = 4096
     limbs = case.cfg["lmax"]
@@ -362,18 +368,19 @@ def case_kill_beside_key(case):
     young = other_params(case, n, 1, 1)
     sk_young = load_other(case, 1, young)
     choices = ((0, ps, sk), (1, young, sk_young))
-    points = [(k * limbs) // KEY_KILL_POINTS for k in range(KEY_KILL_POINTS)]
-    for index, op in enumerate(("rotate", "ctmul")):
+    for index, (op, kinds) in enumerate(KEY_KILL_ROUNDS):
         older = heavy_job(case, ps, sk, op, limbs, 0, 0, 0x90 + index)
         key_addr, key_len = older.key
         first = "key_first_%d" % index
         last = "key_last_%d" % index
         case.line("watch", first, "%x" % (key_addr + 64))
         case.line("watch", last, "%x" % (key_addr + key_len - 8))
+
         # Every key watch is armed before the older job starts, because a
         # watch armed later misses a word that was already read
         triggers = []
-        for target in points:
+        for k in range(len(kinds)):
+            target = (k * limbs) // len(kinds)
             trigger = "key_limb_%d_%d" % (index, target)
             case.line("watch", trigger,
                       "%x" % key_word(older, limbs, n, target))
@@ -381,8 +388,7 @@ def case_kill_beside_key(case):
         case.alloc(YOUNGER_GAP)
         case.doorbell(0)
         spans = []
-        for k, trigger in enumerate(triggers):
-            kind = KEY_KILL_CLASSES[(k + index) % len(KEY_KILL_CLASSES)]
+        for k, (trigger, kind) in enumerate(zip(triggers, kinds)):
             job, events = younger_fault(case, choices[k % 2], kind,
                                         2 * index + k, 0x140 + 16 * index + k,
                                         older.timeout)
