@@ -1,5 +1,5 @@
 # ============================================================================
-# kills.py : kills and parameter changes around the NTT
+# kills.py : kills and waits beside other jobs, slot changes
 # ============================================================================
 from . import cases as base
 from . import fhe, images, params
