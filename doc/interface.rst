@@ -233,12 +233,38 @@ The job then reads the headers of the objects the operation uses
 the headers before any body read is issued. The noise update and the
 budget test of section 4.3 are part of this step.
 
-Bodies are then streamed in. Each coefficient word is compared with its
-modulus as it arrives, and the CRC-32C of each body is compared with its
-header once the body has arrived. Compute starts when the operands are
-in, and the key of a multiply or rotation is streamed during compute.
-The younger job starts compute only after the older job has finished
-its compute, or, if the older job was aborted, once it counts as done.
+Bodies are then streamed in. A job starts its body reads once all of
+the following hold:
+
+* its header verdict has passed;
+* the older job in flight, if any, has passed its header verdict, has
+  been aborted or counts as done;
+* the limb polynomials that the two jobs need (section 4.2), counted in
+  residues at each job's own N, fit in LANES x 24,576 residues. The
+  older job's need counts until its scratchpad region has been zeroed
+  after its completion.
+
+No other wait comes between a job's header verdict and its first body
+read. A younger job does not wait for the older job's checks, compute
+or key stream.
+
+The body reads of the jobs in flight form one stream in order. Every
+body read of the older job is issued before the first body read of the
+younger job, and each job's bodies are read in program order. A header
+read joins this stream ahead of the body reads not yet queued, so it
+follows at most 12 queued body transfers of one limb polynomial each.
+The key of a multiply or rotation is a separate stream, and its beats
+share the read channel with the body reads.
+
+Each coefficient word is compared with its modulus as it arrives, and
+the CRC-32C of each body is compared with its header once the body has
+arrived. Compute starts when the operands are in, and the key of a
+multiply or rotation is streamed during compute. The younger job starts
+compute only after the older job's last compute micro-op has completed,
+or, if the older job was aborted, once it counts as done. The younger
+job's reads and checks therefore overlap the older job's compute and
+write-back, and an error found in them aborts the younger job while the
+older job runs on.
 
 3.4 Write-back and completion
 -----------------------------

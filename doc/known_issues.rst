@@ -101,29 +101,6 @@ weaknesses of the design are listed below.
        of it, and no single simulation passed 300 CPU-s. On two cores the
        run would take about 71 minutes, inside the 120-minute landing
        limit but not well inside it.
-   * - Younger job's reads wait for the older job's checks
-     - In ``kill_beside_ntt`` (``make case C=kill_beside_ntt
-       BUILD=small``, seed 1) a one-limb add at N = 8,192 beside a PTMUL
-       of four limbs reported RANGE 71,077 cycles after its dispatch,
-       while the PTMUL's checks passed 62,156 cycles after its own. The
-       objects lie 8 MiB apart and both programs fit the scratchpad (13
-       and 4 of 48 LPs). Beside a CTMUL of four limbs at N = 4,096, whose
-       key is checked as it streams, an add reported RANGE 197,883 cycles
-       after dispatch against 191,963 for the CTMUL's checks. The
-       interface specification (section 3.3) names no such wait before a
-       job's first read. No top-level case therefore kills a younger job
-       while the older one streams its key.
-
-1.2 Incomplete checks
----------------------
-
-The checks that run only in part, or on a model of the design, are
-listed below.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
    * - Item
      - Reason
    * - Gate-level cases of bxm_ntt, bxm_sksc, bxm_mmul and bxm_ksw run

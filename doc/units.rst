@@ -766,7 +766,9 @@ bxm_cmd_reject    queue of rejected commands and their completions, no job
 bxm_cmd_dispatch  one accepted command parked until an in-flight index frees,
                   conservative ranges and the hazard test
 bxm_cmd_job       one in-flight job, header verdict to completion
-bxm_cmd_prog      program generator with bxm_cmd_plan and the LP versions
+bxm_cmd_ingest    body reads of each job from its region claim, with its own
+                  bxm_cmd_plan
+bxm_cmd_prog      compute micro-ops with bxm_cmd_plan and the LP versions
 bxm_cmd_issue     micro-op queues, scoreboard and kill sequence
 bxm_cmd_ctl       control write queue shared by jobs and rejected commands,
                   completion events and error counts
@@ -782,6 +784,27 @@ compare. The write-back of a job holds its offer until it is taken, and
 so does bxm_cmd_reject, which offers its completions in verdict order. A
 source that is not offering is skipped. The limits on A that follow from
 this are given in the interface specification (section 3.5).
+
+Each program is walked twice. bxm_cmd_ingest walks it once the job has
+claimed its scratchpad region and pushes only the body reads into the
+DMA-in queue, one job at a time in claim order. bxm_cmd_prog walks it
+again, counts each body read into the LP versions without pushing it,
+and pushes the compute micro-ops, one job at a time in dispatch order.
+A body read is the first access to its LP in every program, so
+bxm_cmd_ingest tags it with zero counts to reach, and the bound checker
+of bxm_cmd_prog asserts that the counts it computes for the same step
+are zero.
+
+A younger job claims its region once the older job has claimed its own,
+is being aborted or has ended, and both peaks fit. Its body reads
+therefore run beside the older job's compute. Its compute micro-ops are
+pushed only after the older job's last one has been pushed, because the
+compute queues are in order and a younger micro-op at a queue head would
+block the older job. They issue only after the older job's last compute
+micro-op has completed, so each datapath unit holds one job's constants.
+In the DMA-in queue, header reads go ahead of body reads that wait to be
+pushed, and at most UOP_DEPTH + UOP_TRACK (12) body transfers are queued
+ahead of a header read.
 
 7.2 Scoreboard
 --------------

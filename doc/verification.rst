@@ -352,8 +352,17 @@ Command                                        Action
 ``cpl_near CPL CYCLES CPL1 [CPL2 ...]``        a listed completion W beat within CYCLES (decimal) of CPL's
 ``cpl_order CPL1 CPL2 [CPL3 ...]``             completion W beats in the order listed
 ``max_cycles N``                               moves the run watchdog of ``+max_cycles`` to N, decimal
+``during FIRST LAST EVENT [EVENT ...]``        reports whether the latest EVENT watch falls before, inside or
+                                               after the span from watch FIRST to watch LAST
+``during_count MIN``                           at least MIN events of ``during`` inside their spans, decimal
+``cpl_compare NAME CPL1 CPL2``                 prints T_DETECT and T_DONE of the completions at CPL1 and
+                                               CPL2 and their differences
 ``end``                                        ends the case
 ============================================== ==============================================================
+
+``during`` fails only when a watch that it names was never seen, so a
+case can report where an event fell without checking it.
+``during_count`` turns the report into a check.
 
 ``load`` writes card memory through the backdoor, so a case loads the
 commands and objects of its next jobs only after the completions that
@@ -619,6 +628,24 @@ a row says otherwise, every result is exact and every bound is the
        an older PTMUL, rotation or CTMUL transforms, so bxm_ntt gets kills
        for a job it holds nothing of. Every add reports its class, the
        older job completes after the first two adds and is exact.
+   * - top_kill_beside_key
+     - kill_beside_key
+     - a rotation and then a CTMUL of L limbs at N = 4,096 on ring 0, each
+       with four one-limb adds on ring 1 posted as the key stream reaches
+       target limbs 0, L/4, L/2 and 3L/4. The adds are aborted by PARAM or
+       NOISE at their headers or by RANGE, BUS or CRC in their bodies, on
+       the older job's slot or a slot with other primes. Every add reports
+       its class within 20,000 cycles, all eight detections fall inside
+       the older job's key stream (``during_count``), and the older job's
+       result is exact.
+   * - top_add_behind_ctmul
+     - add_behind_ctmul
+     - a one-limb add at N = 4,096 alone, then the same add on ring 1
+       posted 20 cycles after a CTMUL of L limbs on ring 0, with its
+       objects 8 MiB from the multiply's and no barrier. Both results are
+       exact, and T_DETECT and T_DONE of the two runs are printed side by
+       side (``cpl_compare``). The specification gives no bound on the
+       wait, so it is measured, not checked.
    * - top_ring_switch_chain
      - ring_switch_chain
      - eight transform jobs on four rings over three slots, so consecutive
@@ -693,7 +720,9 @@ a row says otherwise, every result is exact and every bound is the
        for that command alone, and one offered in the same cycle as a job's
        control write. A reject flood while bxm_dma takes one
        control write in eight, with at most 8 control writes between a
-       job's header and its completion.
+       job's header and its completion. A CTMUL and an independent
+       one-limb add on two rings, whose first body read comes before the
+       CTMUL's first key stream (test_overlap).
    * - unit_ntt, unit_mmul, unit_check, unit_ksw, unit_auto
      -
      - unit benches of those units, unit_ntt against the reference model at

@@ -411,7 +411,8 @@ def case_kill_beside_key(case):
         case.finish(older)
         for names in spans:
             case.line("during", first, last, *names)
-    case.line("during_count", 0)
+    # A younger job waits for no part of the older one's key stream
+    case.line("during_count", 8)
 
 
 # ----------------------------------------------------------------------------
