@@ -49,6 +49,7 @@ rtl/ksw/bxm_ksw.v
 rtl/ksw/bxm_ksw_lane.v
 rtl/ksw/bxm_ksw_stream.v
 rtl/mmul/bxm_mmul.v
+rtl/mmul/bxm_mmul_group.v
 rtl/mmul/bxm_mmul_lane.v
 rtl/ntt/bxm_ntt.v
 rtl/ntt/bxm_ntt_bfly.v

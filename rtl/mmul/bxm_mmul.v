@@ -67,19 +67,6 @@ module bxm_mmul #(
   localparam [1:0] ST_RUN = 2'd2;
   localparam [1:0] ST_FLUSH = 2'd3;
 
-  // Operand selects
-  localparam [1:0] X_POP = 2'd0;
-  localparam [1:0] X_S0 = 2'd1;
-  localparam [1:0] X_S1 = 2'd2;
-
-  localparam [2:0] Y_POP = 3'd0;
-  localparam [2:0] Y_S2 = 3'd1;
-  localparam [2:0] Y_S3 = 3'd2;
-  localparam [2:0] Y_ONE = 3'd3;
-  localparam [2:0] Y_PM1 = 3'd4;
-  localparam [2:0] Y_DELTA = 3'd5;
-  localparam [2:0] Y_KEY = 3'd6;
-
   // Staging slots for popped rows
   localparam [2:0] STAGE_NONE = 3'd0;
   localparam [2:0] STAGE_S0 = 3'd1;
@@ -290,58 +277,6 @@ module bxm_mmul #(
   wire digit_first = (term_digit_reg == 9'd0);
   wire digit_last = (term_digit_reg == count_reg - 9'd1);
 
-  // Operand selects of one term step
-  function automatic [1:0] x_source;
-    input [3:0] op;
-    input [2:0] step;
-    begin
-      x_source = X_POP;
-      case (op)
-        `BXM_MMUL_MUL, `BXM_MMUL_KEYMAC: begin
-          if (step != 3'd0) x_source = X_S0;
-        end
-        `BXM_MMUL_TENSOR: begin
-          case (step)
-            3'd2, 3'd4: x_source = X_S0;
-            3'd3, 3'd5: x_source = X_S1;
-            default:    x_source = X_POP;
-          endcase
-        end
-        default: ;
-      endcase
-    end
-  endfunction
-
-  function automatic [2:0] y_source;
-    input [3:0] op;
-    input [2:0] step;
-    begin
-      y_source = Y_ONE;
-      case (op)
-        `BXM_MMUL_COPY:   ;
-        `BXM_MMUL_MUL: begin
-          if (step != 3'd0) y_source = Y_POP;
-        end
-        `BXM_MMUL_TENSOR: begin
-          case (step)
-            3'd2, 3'd4: y_source = Y_POP;
-            3'd3:       y_source = Y_S2;
-            3'd5:       y_source = Y_S3;
-            default:    y_source = Y_ONE;
-          endcase
-        end
-        `BXM_MMUL_KEYMAC: y_source = Y_KEY;
-        `BXM_MMUL_SUB: begin
-          if (step != 3'd0) y_source = Y_PM1;
-        end
-        `BXM_MMUL_PTADD: begin
-          if (step != 3'd0) y_source = Y_DELTA;
-        end
-        default:          ;
-      endcase
-    end
-  endfunction
-
   always @(*) begin
     step_pop   = 1'b1;
     step_stage = STAGE_NONE;
@@ -478,79 +413,58 @@ module bxm_mmul #(
   // --------------------------------------------------------------------------
   // Every lane pin is driven straight from a register. A value that all
   // lanes take is registered once per group of GROUP_LANES lanes, so that no
-  // copy reaches across the spread of lane macros, and keep stops synthesis
-  // from merging the equal copies.
+  // copy reaches across the spread of lane macros.
   localparam integer MUW = MW + 5;
+  localparam integer GROUP_W = GROUP_LANES * MW;
 
   reg  [        MW-1:0] p_minus_one_reg;
   wire [    GROUPS-1:0] group_valid;
   wire [    GROUPS-1:0] group_first;
   wire [    GROUPS-1:0] group_last;
   wire [    GROUPS-1:0] group_sel;
-  wire [  GROUPS*2-1:0] group_x_select;
-  wire [  GROUPS*3-1:0] group_y_select;
   wire [ GROUPS*MW-1:0] group_p;
   wire [GROUPS*MUW-1:0] group_mu;
-  wire [ GROUPS*MW-1:0] group_p_minus_one;
-  wire [ GROUPS*MW-1:0] group_delta;
+  wire [     ROW_W-1:0] lane_x;
+  wire [     ROW_W-1:0] lane_y;
 
   always @(posedge clk) begin
     p_minus_one_reg <= p_reg - {{(MW - 1) {1'b0}}, 1'b1};
   end
 
-  // The selects are decoded from the next term step, so they stand ready in
-  // the cycle that step fires. Each group copies the constants every cycle,
-  // which is well ahead of the first term of a micro-op.
   genvar group;
   generate
     for (group = 0; group < GROUPS; group = group + 1) begin : g_group
-      reg           valid_reg;
-      reg           first_reg;
-      reg           last_reg;
-      reg           sel_reg;
-      // Yosys takes the select registers for state registers, and its FSM
-      // pass fails on them, so they are kept out of FSM extraction
-      (* fsm_encoding = "none" *)
-      reg [    1:0] x_select_reg;
-      (* fsm_encoding = "none" *)
-      reg [    2:0] y_select_reg;
-      reg [ MW-1:0] p_copy_reg;
-      reg [MUW-1:0] mu_copy_reg;
-      reg [ MW-1:0] p_minus_one_copy_reg;
-      reg [ MW-1:0] delta_copy_reg;
-
-      (* keep *)
-      always @(posedge clk) begin
-        if (rst) begin
-          valid_reg <= 1'b0;
-        end else begin
-          valid_reg <= term_fire;
-        end
-      end
-
-      (* keep *)
-      always @(posedge clk) begin
-        first_reg            <= step_first;
-        last_reg             <= step_last;
-        sel_reg              <= step_sel;
-        x_select_reg         <= x_source(op_reg, term_step_next);
-        y_select_reg         <= y_source(op_reg, term_step_next);
-        p_copy_reg           <= p_reg;
-        mu_copy_reg          <= mu_reg;
-        p_minus_one_copy_reg <= p_minus_one_reg;
-        delta_copy_reg       <= delta_reg;
-      end
-
-      assign group_valid[group]              = valid_reg;
-      assign group_first[group]              = first_reg;
-      assign group_last[group]               = last_reg;
-      assign group_sel[group]                = sel_reg;
-      assign group_x_select[group*2+:2]      = x_select_reg;
-      assign group_y_select[group*3+:3]      = y_select_reg;
-      assign group_p[group*MW+:MW]           = p_copy_reg;
-      assign group_mu[group*MUW+:MUW]        = mu_copy_reg;
-      assign group_p_minus_one[group*MW+:MW] = p_minus_one_copy_reg;
-      assign group_delta[group*MW+:MW]       = delta_copy_reg;
+      bxm_mmul_group #(
+          .LANES(GROUP_LANES),
+          .MW   (MW)
+      ) u_group (
+          .clk           (clk),
+          .rst           (rst),
+          .term_fire     (term_fire),
+          .op            (op_reg),
+          .term_step_next(term_step_next),
+          .step_first    (step_first),
+          .step_last     (step_last),
+          .step_sel      (step_sel),
+          .p             (p_reg),
+          .mu            (mu_reg),
+          .p_minus_one   (p_minus_one_reg),
+          .delta         (delta_reg),
+          .pop_row       (rq_data[group*GROUP_W+:GROUP_W]),
+          .stage0_row    (stage0_reg[group*GROUP_W+:GROUP_W]),
+          .stage1_row    (stage1_reg[group*GROUP_W+:GROUP_W]),
+          .stage2_row    (stage2_reg[group*GROUP_W+:GROUP_W]),
+          .stage3_row    (stage3_reg[group*GROUP_W+:GROUP_W]),
+          .key_row       (key_row_reg[group*GROUP_W+:GROUP_W]),
+          .lane_valid    (group_valid[group]),
+          .lane_first    (group_first[group]),
+          .lane_last     (group_last[group]),
+          .lane_sel      (group_sel[group]),
+          .lane_p        (group_p[group*MW+:MW]),
+          .lane_mu       (group_mu[group*MUW+:MUW]),
+          .lane_x        (lane_x[group*GROUP_W+:GROUP_W]),
+          .lane_y        (lane_y[group*GROUP_W+:GROUP_W])
+      );
     end
   endgenerate
 
@@ -565,30 +479,6 @@ module bxm_mmul #(
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
       localparam integer GROUP = lane / GROUP_LANES;
 
-      wire [   1:0] x_select = group_x_select[GROUP*2+:2];
-      wire [   2:0] y_select = group_y_select[GROUP*3+:3];
-      wire [MW-1:0] pop_word = rq_data[lane*MW+:MW];
-      reg  [MW-1:0] x_reg;
-      reg  [MW-1:0] y_reg;
-
-      // Operands
-      always @(posedge clk) begin
-        case (x_select)
-          X_S0:    x_reg <= stage0_reg[lane*MW+:MW];
-          X_S1:    x_reg <= stage1_reg[lane*MW+:MW];
-          default: x_reg <= pop_word;
-        endcase
-        case (y_select)
-          Y_POP:   y_reg <= pop_word;
-          Y_S2:    y_reg <= stage2_reg[lane*MW+:MW];
-          Y_S3:    y_reg <= stage3_reg[lane*MW+:MW];
-          Y_PM1:   y_reg <= group_p_minus_one[GROUP*MW+:MW];
-          Y_DELTA: y_reg <= group_delta[GROUP*MW+:MW];
-          Y_KEY:   y_reg <= key_row_reg[lane*MW+:MW];
-          default: y_reg <= {{(MW - 1) {1'b0}}, 1'b1};
-        endcase
-      end
-
       bxm_mmul_lane #(
           .MW(MW)
       ) u_lane (
@@ -597,8 +487,8 @@ module bxm_mmul #(
           .p        (group_p[GROUP*MW+:MW]),
           .mu       (group_mu[GROUP*MUW+:MUW]),
           .in_valid (group_valid[GROUP]),
-          .in_x     (x_reg),
-          .in_y     (y_reg),
+          .in_x     (lane_x[lane*MW+:MW]),
+          .in_y     (lane_y[lane*MW+:MW]),
           .in_first (group_first[GROUP]),
           .in_last  (group_last[GROUP]),
           .in_sel   (group_sel[GROUP]),

@@ -6,6 +6,7 @@ rtl/common/bxm_mul.v
 rtl/common/bxm_barrett.v
 rtl/mmul/bxm_mmul_lane.v
 rtl/mmul/bxm_mmul.v
+rtl/mmul/bxm_mmul_group.v
 dv/sva/bxm_mmul_sva.sv
 dv/sva/bxm_fifo_ram_sva.sv
 dv/unit/common/bxm_unit_resp.sv
