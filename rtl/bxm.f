@@ -64,6 +64,7 @@ rtl/regs/bxm_regs.v
 rtl/regs/bxm_regs_const.v
 rtl/regs/bxm_regs_load.v
 rtl/sksc/bxm_sksc.v
+rtl/sksc/bxm_sksc_group.v
 rtl/sksc/bxm_sksc_const.v
 rtl/sksc/bxm_sksc_slice.v
 rtl/spad/bxm_spad.v

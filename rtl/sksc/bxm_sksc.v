@@ -599,158 +599,48 @@ module bxm_sksc #(
   );
 
   // --------------------------------------------------------------------------
-  // Slice group registers
+  // Slice groups
   // --------------------------------------------------------------------------
-  // Each group of slices takes every broadcast from its own copy of the
-  // register, because one copy cannot reach slices several hundred um apart
-  // in a cycle. All copies load the same value. The keep attribute stops
-  // Yosys from merging them.
   localparam integer SLICE_GROUP = 4;
   localparam integer GROUPS = (MAC_LANES + SLICE_GROUP - 1) / SLICE_GROUP;
-
-  wire [    GROUPS-1:0] group_src_x;
-  wire [    GROUPS-1:0] group_src_y;
-  wire [    GROUPS-1:0] group_src_v;
-  wire [    GROUPS-1:0] group_src_w;
-  wire [  GROUPS*3-1:0] group_src_slot;
-  wire [    GROUPS-1:0] group_src_buf;
-  wire [ GROUPS*MW-1:0] group_b;
-  wire [ GROUPS*MW-1:0] group_alt;
-  wire [    GROUPS-1:0] group_mul_valid;
-  wire [    GROUPS-1:0] group_acc_valid;
-  wire [    GROUPS-1:0] group_acc_first;
-  wire [ GROUPS*MW-1:0] group_addend;
-  wire [    GROUPS-1:0] group_red_valid;
-  wire [GROUPS*MUW-1:0] group_mu;
-  wire [ GROUPS*MW-1:0] group_p;
-  wire [ GROUPS*MW-1:0] group_msk;
-  wire [    GROUPS-1:0] group_v_write;
-  wire [    GROUPS-1:0] group_gamma_write;
-  wire [  GROUPS*3-1:0] group_write_slot;
-  wire [    GROUPS-1:0] group_write_buf;
 
   genvar group;
   generate
     for (group = 0; group < GROUPS; group = group + 1) begin : g_group
-      reg           src_x_reg;
-      reg           src_y_reg;
-      reg           src_v_reg;
-      reg           src_w_reg;
-      reg [    2:0] src_slot_reg;
-      reg           src_buf_reg;
-      reg [ MW-1:0] b_reg;
-      reg [ MW-1:0] alt_reg;
-      reg           mul_valid_reg;
-      reg           acc_valid_reg;
-      reg           acc_first_reg;
-      reg [ MW-1:0] addend_copy_reg;
-      reg           red_valid_reg;
-      reg [MUW-1:0] mu_reg;
-      reg [ MW-1:0] p_reg;
-      reg [ MW-1:0] msk_reg;
-      reg           v_write_reg;
-      reg           gamma_write_reg;
-      reg [    2:0] write_slot_reg;
-      reg           write_buf_reg;
+      localparam integer FIRST = group * SLICE_GROUP;
+      localparam integer LEFT = MAC_LANES - FIRST;
+      localparam integer SLICES = (LEFT < SLICE_GROUP) ? LEFT : SLICE_GROUP;
 
-      // Strobes
-      (* keep *)
-      always @(posedge clk) begin
-        if (rst) begin
-          mul_valid_reg   <= 1'b0;
-          acc_valid_reg   <= 1'b0;
-          red_valid_reg   <= 1'b0;
-          v_write_reg     <= 1'b0;
-          gamma_write_reg <= 1'b0;
-        end else begin
-          mul_valid_reg   <= rec2[R_VALID];
-          acc_valid_reg   <= rec6[R_VALID];
-          red_valid_reg   <= s8_red;
-          v_write_reg     <= s12_done && (s12_dst == DST_V);
-          gamma_write_reg <= s12_done && (s12_dst == DST_G);
-        end
-      end
-
-      // Selects and data, each loaded a stage ahead of its use
-      (* keep *)
-      always @(posedge clk) begin
-        src_x_reg       <= (s1_src == SRC_X);
-        src_y_reg       <= (s1_src == SRC_Y);
-        src_v_reg       <= (s1_src == SRC_V);
-        src_w_reg       <= (s1_src == SRC_W);
-        src_slot_reg    <= rec1[R_SLOT+:3];
-        src_buf_reg     <= rec1[R_BUF];
-        b_reg           <= operand_b_reg;
-        alt_reg         <= operand_alt_reg;
-        acc_first_reg   <= rec6[R_FIRST];
-        addend_copy_reg <= addend_reg[6];
-        mu_reg          <= red_mu_reg;
-        p_reg           <= red_p_reg;
-        msk_reg         <= mod_p[(LMAX+NBSK-1)*MW+:MW];
-        write_slot_reg  <= rec12[R_SLOT+:3];
-        write_buf_reg   <= rec12[R_BUF];
-      end
-
-      assign group_src_x[group]           = src_x_reg;
-      assign group_src_y[group]           = src_y_reg;
-      assign group_src_v[group]           = src_v_reg;
-      assign group_src_w[group]           = src_w_reg;
-      assign group_src_slot[group*3+:3]   = src_slot_reg;
-      assign group_src_buf[group]         = src_buf_reg;
-      assign group_b[group*MW+:MW]        = b_reg;
-      assign group_alt[group*MW+:MW]      = alt_reg;
-      assign group_mul_valid[group]       = mul_valid_reg;
-      assign group_acc_valid[group]       = acc_valid_reg;
-      assign group_acc_first[group]       = acc_first_reg;
-      assign group_addend[group*MW+:MW]   = addend_copy_reg;
-      assign group_red_valid[group]       = red_valid_reg;
-      assign group_mu[group*MUW+:MUW]     = mu_reg;
-      assign group_p[group*MW+:MW]        = p_reg;
-      assign group_msk[group*MW+:MW]      = msk_reg;
-      assign group_v_write[group]         = v_write_reg;
-      assign group_gamma_write[group]     = gamma_write_reg;
-      assign group_write_slot[group*3+:3] = write_slot_reg;
-      assign group_write_buf[group]       = write_buf_reg;
-    end
-  endgenerate
-
-  // --------------------------------------------------------------------------
-  // Lanes
-  // --------------------------------------------------------------------------
-  genvar lane;
-  generate
-    for (lane = 0; lane < MAC_LANES; lane = lane + 1) begin : g_lane
-      localparam integer LANE_GROUP = lane / SLICE_GROUP;
-
-      bxm_sksc_slice #(
-          .MW(MW)
-      ) u_slice (
+      bxm_sksc_group #(
+          .SLICES(SLICES),
+          .MW    (MW)
+      ) u_group (
           .clk        (clk),
           .rst        (rst),
-          .src_x      (group_src_x[LANE_GROUP]),
-          .src_y      (group_src_y[LANE_GROUP]),
-          .src_v      (group_src_v[LANE_GROUP]),
-          .src_w      (group_src_w[LANE_GROUP]),
-          .src_slot   (group_src_slot[LANE_GROUP*3+:3]),
-          .src_buf    (group_src_buf[LANE_GROUP]),
-          .x_data     (x_rd_data[lane*MW+:MW]),
-          .y_data     (y_rd_data[lane*MW+:MW]),
-          .w_data     (w_rd_data[lane*MW+:MW]),
-          .operand_b  (group_b[LANE_GROUP*MW+:MW]),
-          .operand_alt(group_alt[LANE_GROUP*MW+:MW]),
-          .addend     (group_addend[LANE_GROUP*MW+:MW]),
-          .mul_valid  (group_mul_valid[LANE_GROUP]),
-          .acc_valid  (group_acc_valid[LANE_GROUP]),
-          .acc_first  (group_acc_first[LANE_GROUP]),
-          .red_valid  (group_red_valid[LANE_GROUP]),
-          .red_mu     (group_mu[LANE_GROUP*MUW+:MUW]),
-          .red_p      (group_p[LANE_GROUP*MW+:MW]),
-          .msk        (group_msk[LANE_GROUP*MW+:MW]),
-          .v_write    (group_v_write[LANE_GROUP]),
-          .gamma_write(group_gamma_write[LANE_GROUP]),
-          .write_slot (group_write_slot[LANE_GROUP*3+:3]),
-          .write_buf  (group_write_buf[LANE_GROUP]),
-          .out_r      (lane_out[lane*MW+:MW])
+          .src_x      (s1_src == SRC_X),
+          .src_y      (s1_src == SRC_Y),
+          .src_v      (s1_src == SRC_V),
+          .src_w      (s1_src == SRC_W),
+          .src_slot   (rec1[R_SLOT+:3]),
+          .src_buf    (rec1[R_BUF]),
+          .operand_b  (operand_b_reg),
+          .operand_alt(operand_alt_reg),
+          .mul_valid  (rec2[R_VALID]),
+          .acc_valid  (rec6[R_VALID]),
+          .acc_first  (rec6[R_FIRST]),
+          .addend     (addend_reg[6]),
+          .red_valid  (s8_red),
+          .red_mu     (red_mu_reg),
+          .red_p      (red_p_reg),
+          .msk        (mod_p[(LMAX+NBSK-1)*MW+:MW]),
+          .v_write    (s12_done && (s12_dst == DST_V)),
+          .gamma_write(s12_done && (s12_dst == DST_G)),
+          .write_slot (rec12[R_SLOT+:3]),
+          .write_buf  (rec12[R_BUF]),
+          .x_data     (x_rd_data[FIRST*MW+:SLICES*MW]),
+          .y_data     (y_rd_data[FIRST*MW+:SLICES*MW]),
+          .w_data     (w_rd_data[FIRST*MW+:SLICES*MW]),
+          .out_r      (lane_out[FIRST*MW+:SLICES*MW])
       );
     end
   endgenerate

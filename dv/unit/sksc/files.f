@@ -11,6 +11,7 @@ rtl/bconv/bxm_uop_control.v
 rtl/bconv/bxm_bconv_io.v
 rtl/sksc/bxm_sksc_const.v
 rtl/sksc/bxm_sksc_slice.v
+rtl/sksc/bxm_sksc_group.v
 rtl/sksc/bxm_sksc.v
 dv/sva/bxm_conv_sva.sv
 dv/sva/bxm_sksc_sva.sv
