@@ -50,6 +50,7 @@ rtl/ksw/bxm_ksw.v
 rtl/ksw/bxm_ksw_lane.v
 rtl/ksw/bxm_ksw_stream.v
 rtl/mmul/bxm_mmul.v
+rtl/mmul/bxm_mmul_group.v
 rtl/mmul/bxm_mmul_lane.v
 rtl/ntt/bxm_ntt.v
 rtl/ntt/bxm_ntt_bfly.v
@@ -64,6 +65,7 @@ rtl/regs/bxm_regs.v
 rtl/regs/bxm_regs_const.v
 rtl/regs/bxm_regs_load.v
 rtl/sksc/bxm_sksc.v
+rtl/sksc/bxm_sksc_group.v
 rtl/sksc/bxm_sksc_const.v
 rtl/sksc/bxm_sksc_slice.v
 rtl/spad/bxm_spad.v
