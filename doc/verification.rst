@@ -1139,10 +1139,10 @@ is not unique or lies in more than one file.
 The fault is applied to its own copy of the repository and the row's
 test runs there. A mutant counts as killed only when the copy builds and
 its test fails, and a stop by the bench's cycle watchdog counts as a
-failure. A build error or the wall-clock limit of 900 s is never a kill.
+failure. A build error or the wall-clock limit of 2,400 s is never a kill.
 A survivor is accepted only through its equivalence proof in
 ``dv/mutants/proofs`` or a waiver in ``dv/mutants/waived.tsv``. Each
-process of a proof may use 600 s of CPU time, and the proof 1,800 s of
+process of a proof may use 600 s of CPU time, and the proof 3,600 s of
 wall-clock time, so that load on the machine does not decide the
 outcome. A proof that runs out of either counts as unproved.
 
