@@ -604,37 +604,35 @@ cell counts.
      - ``make pnr UNIT=cmd_sb BUILD=reduced``
    * - bxm_auto_net
      - reduced
-     - failed in clock tree synthesis, hold repair at its buffer limit
-       (RSZ-0060)
-     - 10,728 after synthesis
-     -
-     -
-     -
-     - -70.6 after repair
-     -
-     -
-     -
-     - 2,247
-     - 13.8 min
-     - 0.6 GB
-     - 6c0f3c5
+     - pass
+     - 10,533
+     - 4,140
+     - 35.7%
+     - +700.1
+     - +89.5
+     - +1,113.4
+     - +51.3
+     - 0
+     - 0
+     - 89.9 min
+     - 4.5 GB
+     - e8b1c90
      - ``make pnr UNIT=auto_net BUILD=reduced``
    * - bxm_auto_sign
      - reduced
-     - failed in clock tree synthesis, hold repair at its buffer limit
-       (RSZ-0060)
-     - 13,906 after synthesis
-     -
-     -
-     -
-     - -98.7 after repair
-     -
-     -
-     -
-     - 3,300
-     - 10.6 min
-     - 0.6 GB
-     - 6c0f3c5
+     - pass
+     - 15,700
+     - 5,395
+     - 38.6%
+     - +252.8
+     - +84.3
+     - +873.9
+     - +52.4
+     - 0
+     - 0
+     - 93.0 min
+     - 5.5 GB
+     - e8b1c90
      - ``make pnr UNIT=auto_sign BUILD=reduced``
    * - bxm_mmul (parent, 16 bxm_mmul_lane)
      - reduced

@@ -151,13 +151,24 @@ weaknesses of the design are listed below.
        section 6.3). No bound from a kill to the end of the job's DMA
        traffic is proved, and the completion rules at the ports are
        derived from the proved count and the structure of bxm_dma.
+   * - ``top_cpl_rule_idle`` fails on the large build
+     - Every one of its nine completions met both rules at the ports, but
+       the case also requires every completion to be measured with
+       counted cycles, and on the present RTL one completion (group3_0)
+       followed its header with no idle write cycle, so 8 of 9 were
+       measured (``make case C=cpl_rule_idle BUILD=large``, seed 1). The
+       body reads of a younger job now start earlier, which moved the
+       write-backs of the case against each other. The small build still
+       measures all nine. The case stays in the list, and is listed in
+       ``dv/known_fail.txt`` until its jobs are spaced so that every
+       completion again sees an idle write channel.
    * - Completion rules at the ports checked at small counts only
      - ``cpl_rule_idle`` and ``cpl_rule_pause`` (``make case C=<case>``,
        both builds, seed 1) check both rules at nine completions each.
-       At most 9 cycles were counted against limits of 128 and 136, and
-       at most one other control write and no body burst fell between a
-       header and its completion, so the allowances of 8 per write and
-       32 per body burst are exercised only at n = 1 and m = 0. In
+       At most 9 cycles were counted against limits of 128 and 192, and
+       at most one other control write and two body bursts fell between
+       a header and its completion, so the allowances of 8 per write and
+       32 per body burst are exercised only at n = 1 and m = 2. In
        ``cpl_behind_rejects`` the write channel is never idle after t_H,
        so only the count of other control writes is checked (four on both
        builds against the limit of eight). No case checks the rules
