@@ -157,8 +157,8 @@ weaknesses of the design are listed below.
        counted cycles, and on the present RTL one completion (group3_0)
        followed its header with no idle write cycle, so 8 of 9 were
        measured (``make case C=cpl_rule_idle BUILD=large``, seed 1). The
-       body reads of a younger job now start earlier, which moved the
-       write-backs of the case against each other. The small build still
+       earlier body reads of a younger job and the added pipeline
+       registers moved the write-backs of the case against each other. The small build still
        measures all nine. The case stays in the list, and is listed in
        ``dv/known_fail.txt`` until its jobs are spaced so that every
        completion again sees an idle write channel.

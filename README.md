@@ -122,27 +122,29 @@ it and the commit it ran on, where `SEED` defaults to 1.
 Each operation at the largest size of each build, N = 16,384 with eight
 limbs on the large build and N = 8,192 with four limbs on the small
 one, is listed below with its doorbell-to-completion cycles and its
-butterfly lane use (NTT_BUSY over NTT_CYCLES). The large-build column
-was measured on commit bc4d4d6 and the small-build column on commit
-bdc86af. Every run ended with a result that is bit-exact with the
+butterfly lane use (NTT_BUSY over NTT_CYCLES). Unless a row names
+another commit, both columns come from the `.ci/run` of commit c71a124,
+seed 1. Every run ended with a result that is bit-exact with the
 reference model.
 
 | Operation | Large build, cycles | Lane use | Small build, cycles | Lane use | Target | Measured by (`BUILD=large`, `BUILD=small`) |
 |---|---|---|---|---|---|---|
-| Add | 100,590 |  | 52,171 |  |  | `make case C=add_n16384_l8`, `make case C=add_n8192_l4` |
-| Subtract | 100,590 |  | 52,171 |  |  | `make case C=sub_n16384_l8`, `make case C=sub_n8192_l4` |
-| Plaintext add | 69,099 |  | 36,291 |  |  | `make case C=ptadd_n16384_l8`, `make case C=ptadd_n8192_l4` |
-| Plaintext multiply | 131,170 | 92.9% | 106,457 | 95.7% | lane use 75% | `make case C=ptmul_n16384_l8`, `make case C=ptmul_n8192_l4` |
-| Multiply with relinearization, seeds 1, 2 and 3 | 680,591 for each seed | 96.7% | 438,030 for each seed | 97.7% | 750,000 and 500,000 cycles, lane use 75% | `make case C=ctmul_n16384_l8 SEED=<s>`, `make case C=ctmul_n8192_l4 SEED=<s>` |
-| The same with reordered and interleaved responses and 20% backpressure | 784,290, 784,266 and 783,875, misses | 96.7% | 457,682, 457,976 and 458,266 | 97.6% to 97.7% | 750,000 and 500,000 cycles, lane use 75% | `make case C=ctmul_n16384_l8_rb SEED=<s>`, `make case C=ctmul_n8192_l4_rb SEED=<s>` |
-| The same with reordered and interleaved responses only (large build on commit 2db55f5) | 683,320, 683,275 and 683,208 | 96.7% | 438,865, 438,825 and 438,845 | 97.7% | 750,000 and 500,000 cycles, lane use 75% | `make case C=ctmul_n16384_l8_reorder_seed<s>`, `make case C=ctmul_n8192_l4_reorder_seed<s>` |
-| Rotation by g = 2N - 1 | 401,825 | 97.9% | 163,970 | 98.5% | lane use 75% | `make case C=rotate_n16384_l8`, `make case C=rotate_n8192_l4` |
-| Modulus drop | 68,492 |  | 34,819 |  |  | `make case C=moddrop_n16384_l8`, `make case C=moddrop_n8192_l4` |
+| Add | 100,590, commit bc4d4d6 |  | 52,044 |  |  | `make case C=add_n16384_l8`, `make case C=add_n8192_l4` |
+| Subtract | 100,590, commit bc4d4d6 |  | 52,044 |  |  | `make case C=sub_n16384_l8`, `make case C=sub_n8192_l4` |
+| Plaintext add | 68,973 |  | 36,163 |  |  | `make case C=ptadd_n16384_l8`, `make case C=ptadd_n8192_l4` |
+| Plaintext multiply | 131,908 | 92.7% | 107,388 | 95.6% | lane use 75% | `make case C=ptmul_n16384_l8`, `make case C=ptmul_n8192_l4` |
+| Multiply with relinearization | 673,546 | 96.7% | 437,035 | 97.7% | 750,000 and 500,000 cycles, lane use 75% | `make case C=ctmul_n16384_l8`, `make case C=ctmul_n8192_l4` |
+| The same with reordered and interleaved responses and 20% backpressure, seeds 1, 2 and 3 | 784,290, 784,266 and 783,875, misses, commit bc4d4d6 | 96.7% | 457,682, 457,976 and 458,266, commit bdc86af | 97.6% to 97.7% | 750,000 and 500,000 cycles, lane use 75% | `make case C=ctmul_n16384_l8_rb SEED=<s>`, `make case C=ctmul_n8192_l4_rb SEED=<s>` |
+| The same with reordered and interleaved responses only, seeds 1, 2 and 3 | 683,320, 683,275 and 683,208, commit 2db55f5 | 96.7% | 438,865, 438,825 and 438,845, commit bdc86af | 97.7% | 750,000 and 500,000 cycles, lane use 75% | `make case C=ctmul_n16384_l8_reorder_seed<s>`, `make case C=ctmul_n8192_l4_reorder_seed<s>` |
+| Rotation by g = 2N - 1 | 401,758 | 97.9% | 163,866 | 98.5% | lane use 75% | `make case C=rotate_n16384_l8`, `make case C=rotate_n8192_l4` |
+| Modulus drop | 68,391 |  | 34,697 |  |  | `make case C=moddrop_n16384_l8`, `make case C=moddrop_n8192_l4` |
 
-On the large build the multiply took 680,643 cycles at 96.7% lane use
-in the `.ci/run` of commit 09b1c6e (seed 1). With reordering and 20%
-backpressure the large build misses its multiply target, which is
-listed with the other open items in the known-issues list.
+With reordering and 20% backpressure the large build misses its
+multiply target, which is listed with the other open items in the
+known-issues list. An independent one-limb add at N = 4,096 posted
+beside a multiply passes its checks 31,238 cycles after its dispatch on
+the small build and 21,703 on the large one, against 4,552 and 2,503
+alone (`make case C=add_behind_ctmul`).
 
 ### 5.2 Streams
 
@@ -176,12 +178,13 @@ small-build figures were measured on commit bdc86af.
 
 ### 5.4 Coverage
 
-The coverage of the RTL is listed below, merged by `make coverage` in
-the `.ci/run` of commit 09b1c6e from the unit benches and the
-per-landing cases of both builds, with the six constant-function
-exclusions of dv/coverage_exclude.txt. Every unit folder meets the goal
-of 90% of lines and branches, and every cover point of the test plan
-was hit.
+The coverage of the RTL, merged by `make coverage` from the unit
+benches and the per-landing cases of both builds, was 5,168 of 5,188
+lines (99.6%) and 6,219 of 6,253 branches (99.5%) in the `.ci/run` of
+commit c71a124, with every cover point of the test plan hit. The table
+below gives each unit folder from the `.ci/run` of commit 09b1c6e, with
+the six constant-function exclusions of dv/coverage_exclude.txt. Every
+unit folder met the goal of 90% of lines and branches in both runs.
 
 | Unit folder | Lines | Branches |
 |---|---|---|
@@ -203,7 +206,8 @@ was hit.
 ### 5.5 Proofs and mutants
 
 The formal proofs and the mutant table are summarized below. Both
-passed in the `.ci/run` of commit 09b1c6e. The proofs are unbounded,
+passed in the `.ci/run` of commit c71a124, and the CPU times are those of
+commit 09b1c6e. The proofs are unbounded,
 and their properties are listed in Brixham-FHE Verification, section 6.
 
 | Check | Result | Measured by |
@@ -212,7 +216,7 @@ and their properties are listed in Brixham-FHE Verification, section 6.
 | Read-ID pool of bxm_dma (dma) | pass, k-induction at depth 4, 21 CPU-s | `make formal` |
 | Scratchpad arbiter (spad), at most one owner of the banks per cycle | pass, abc pdr, 7 CPU-s | `make formal` |
 | Completion bounds (cpl) | pass, k-induction at depth 4, 36 CPU-s | `make formal` |
-| Mutant table, 30 one-line faults over the eleven units | 25 killed by their tests, 4 proved equivalent, 1 waived | `make mutants` |
+| Mutant table, 30 one-line faults over the eleven units | 30 of 30 killed by their tests or accepted (proved equivalent or waived) | `make mutants` |
 
 ### 5.6 CI time
 
@@ -223,8 +227,9 @@ running on the 8 cores. It is listed below.
 | Run | Wall-clock | CPU time | Aim | Commit | Measured by |
 |---|---|---|---|---|---|
 | `.ci/run` | 19.5 min | 141.5 CPU-min (large 56.2, small 50.7, mutants 32.5, formal 1.6, coverage 0.1, setup 0.5) | 30 min, 60 CPU-min | 09b1c6e | `.ci/run` stage lines |
+| `.ci/run`, with two layout runs and a gate-level build beside it | 37.7 min | 191.0 CPU-min (large 75.5, small 71.6, mutants 41.7, formal 1.5, setup 0.5) | 30 min, 60 CPU-min | c71a124 | `.ci/run` stage lines |
 
-The run passed all 201 checks. The wall-clock aim is met and the
+The quiet run passed all 201 checks. The loaded run passed 208 checks and failed `top_cpl_rule_idle` on the large build, which is now listed as a known failure. The wall-clock aim is met and the
 CPU-time aim is missed, which is listed in the known-issues list.
 
 ### 5.7 Synthesis and layout
