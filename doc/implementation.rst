@@ -459,34 +459,34 @@ cell counts.
    * - bxm_mmul_lane (leaf)
      - full
      - pass
-     - 25,624
+     - 24,879
      - 9,490
-     - 35.7%
-     - +398.3
-     - +57.1
-     - +1,274.5
-     - +26.7
+     - 35.1%
+     - +280.4
+     - +37.4
+     - +1,190.7
+     - +26.2
      - 0
-     - 745
-     - 51.3 min
-     - 8.4 GB
-     - 85ef3b5
+     - 0
+     - 22.1 min
+     - 7.8 GB
+     - 5bcd158
      - ``make pnr UNIT=mmul_lane``
    * - bxm_ksw_lane (leaf)
      - full
      - pass
-     - 27,093
+     - 25,675
      - 9,678
-     - 36.4%
-     - +357.2
-     - +56.4
-     - +1,255.9
-     - +26.1
+     - 35.3%
+     - +330.7
+     - +30.3
+     - +1,219.8
+     - +26.4
      - 0
-     - 1,418
-     - 69.1 min
-     - 8.2 GB
-     - 85ef3b5
+     - 0
+     - 22.9 min
+     - 7.9 GB
+     - 5bcd158
      - ``make pnr UNIT=ksw_lane``
    * - bxm_bconv_lane (leaf)
      - full
@@ -636,46 +636,46 @@ cell counts.
      - ``make pnr UNIT=auto_sign BUILD=reduced``
    * - bxm_mmul (parent, 16 bxm_mmul_lane)
      - reduced
-     - stopped by hand in global routing, setup repair at -114 ps on 148
-       endpoints
-     - 15,573 after synthesis
+     - failed in clock tree synthesis, hold repair at its buffer limit
+       (RSZ-0060) on the lane inputs
+     - after synthesis, not recorded
      -
      -
-     - -114 in global routing
-     - +0.1 after clock tree synthesis, both corners
+     - not reached
+     - -51.0 after repair
      -
      -
      -
-     - 1,915
-     - 74.6 min
-     - 5.3 GB
-     - c84f7c2
+     - 11,261
+     - 6.8 min
+     - 2.2 GB
+     - 5bcd158
      - ``make pnr UNIT=mmul BUILD=reduced``
    * - bxm_ksw (parent, 16 bxm_ksw_lane)
      - reduced
-     - failed in clock tree synthesis, hold repair at its buffer limit
-       (RSZ-0060), port delays on the ideal clock
-     - 13,463 after synthesis
+     - ended in detailed routing by the run's 10 GiB memory cap,
+       no setup or hold violation after global routing
+     - after synthesis, not recorded
+     -
+     -
+     - met after global routing
+     - +3.2 after global routing
      -
      -
      -
-     - -1,570 after repair
-     -
-     -
-     -
-     - 12,926
-     - 30.4 min
-     - 2.7 GB
-     - 9bdb5e5
+     - 3,251
+     - 22.6 min
+     - 10.0 GB
+     - 5bcd158
      - ``make pnr UNIT=ksw BUILD=reduced``
 
 The lane leaves are laid out on the platform's block grid. The
 bxm_mulred and bxm_bconv_lane runs above were made on the platform's
 core grid, whose supply pins are on M6 and whose signals reach M7, so
-their views cannot be placed in a parent. The failing paths of bxm_mmul
-run from ``p_reg`` to the ``p`` and ``in_y`` inputs of lanes across the
-die, the latter through the decrement ``p_minus_one``, and are internal
-to the unit.
+their views cannot be placed in a parent. The hold failure of bxm_mmul
+is on paths from its group registers to the ``in_x`` and ``in_y``
+inputs of the lanes, whose capture flops sit behind each lane's own
+clock tree.
 
 bxm_regs (small build, whole), bxm_ntt_bfly, bxm_bconv_lane and
 bxm_mulred on the block grid, the blocks of bxm_dma, bxm_bconv,

@@ -44,21 +44,25 @@ weaknesses of the design are listed below.
        final beat arrives. Inside a stream of transfers, ingest and the
        key stream take one beat per cycle, and in-order returns give 0.99
        to 1.00.
-   * - Layout of bxm_mmul misses setup
-     - At the reduced size, with its 16 lanes as macros, bxm_mmul closed
-       hold in clock tree synthesis with 1,915 buffers, but after global
-       routing 148 endpoints had -114 ps of setup slack on paths from
-       ``p_reg`` across the die to the ``p`` and ``in_y`` inputs of the
-       lanes (``make pnr UNIT=mmul BUILD=reduced``). The run was stopped
-       there, before detailed routing. A register after ``p_minus_one``
-       or a smaller die would shorten these paths, and neither has been
-       tried.
-   * - Layout of bxm_ksw misses hold
-     - At the reduced size, clock tree synthesis failed with hold at
-       -1,570 ps when hold repair reached its buffer limit (RSZ-0060)
-       (``make pnr UNIT=ksw BUILD=reduced``). That run predates the
-       timing of the ports against the port clock, and bxm_ksw has not
-       been run with it.
+   * - Layout of bxm_mmul misses hold at its lane inputs
+     - At the reduced size, with its 16 lanes as macros laid out in the
+       same run folder and every lane pin driven by a group register,
+       clock tree synthesis stopped at the hold repair buffer limit
+       (RSZ-0060) after 11,261 buffers with -51.0 ps left on the ``in_x``
+       and ``in_y`` inputs of the lanes (``make pnr UNIT=mmul
+       BUILD=reduced``, commit 5bcd158). The setup miss of the earlier
+       run, from ``p_reg`` through ``p_minus_one``, was not reached. The
+       lane's Liberty model puts its capture flops behind its own clock
+       tree, which the parent's tree does not balance against, and no run
+       has tried to give the tree the macros' insertion delay.
+   * - Layout of bxm_ksw not routed
+     - At the reduced size, with its 16 lanes as macros, clock tree
+       synthesis closed hold with 3,244 buffers, and after global routing
+       repair left no setup or hold violation (worst hold +3.2 ps on a
+       register-file input). Detailed routing was then ended by the run's
+       10 GiB memory cap at 10.0 GiB (``make pnr UNIT=ksw BUILD=reduced``,
+       commit 5bcd158, 22.6 minutes). It has not been rerun with a larger
+       cap.
    * - Layout of bxm_auto_net and bxm_auto_sign misses hold
      - Clock tree synthesis stopped at the hold repair buffer limit
        (RSZ-0060) with -70.6 and -98.7 ps left after 2,247 and 3,300
