@@ -658,7 +658,7 @@ cell counts.
      - after synthesis, not recorded
      -
      -
-     - met after global routing
+     - +1.1 after global routing
      - +3.2 after global routing
      -
      -

@@ -58,21 +58,11 @@ weaknesses of the design are listed below.
    * - Layout of bxm_ksw not routed
      - At the reduced size, with its 16 lanes as macros, clock tree
        synthesis closed hold with 3,244 buffers, and after global routing
-       repair left no setup or hold violation (worst hold +3.2 ps on a
-       register-file input). Detailed routing was then ended by the run's
+       repair left no setup or hold violation (worst setup +1.1 ps on a
+       lane's ``mu`` input, worst hold +3.2 ps on a register-file input). Detailed routing was then ended by the run's
        10 GiB memory cap at 10.0 GiB (``make pnr UNIT=ksw BUILD=reduced``,
        commit 5bcd158, 22.6 minutes). It has not been rerun with a larger
        cap.
-   * - Layout of bxm_auto_net and bxm_auto_sign misses hold
-     - Clock tree synthesis stopped at the hold repair buffer limit
-       (RSZ-0060) with -70.6 and -98.7 ps left after 2,247 and 3,300
-       buffers (``make pnr UNIT=auto_net BUILD=reduced`` and
-       ``UNIT=auto_sign``). Almost every input of these slices goes
-       straight to a register, and the 50 ps minimum input delay is
-       measured from the clock at the block pin, which the block's own
-       tree reaches later. In a parent the Liberty model's clock path
-       reaches the block's clock pin earlier, so the block runs are
-       pessimistic here, but no block run models that.
    * - Layout of bxm_cmd_sb not routed
      - The block closed hold in clock tree synthesis with 2,245 buffers
        and was stopped by hand in detailed routing with 784 router

@@ -256,7 +256,7 @@ passed layout.
 | bxm_bconv | 1,046,109 cells, +961 ps | 2,072,006 cells, +960 ps | reduced, one slice block holding the lane leaf, lane leaf ran out of machine memory in detailed routing, slice and parent not run |
 | bxm_sksc | 1,066,836 cells, +751 ps | 2,079,352 cells, +751 ps | reduced, two blocks holding the lane leaves, not run |
 | bxm_ksw | 429,962 cells, +714 ps | 1,700,472 cells, +739 ps | reduced, 16 lane leaves as blocks, lane leaf passes, parent met setup and hold after global routing and was ended in detailed routing by its 10 GiB memory cap |
-| bxm_auto | 86,749 cells, +1,351 ps | 185,634 cells, +1,160 ps | reduced, two slice blocks, both failed in clock tree synthesis (hold -70.6 and -98.7 ps), parent not run |
+| bxm_auto | 86,749 cells, +1,351 ps | 185,634 cells, +1,160 ps | reduced, two slice blocks, both pass with +252.8 ps of setup and +51.3 ps of hold slack or more, parent has no recorded result |
 
 ## 6 Documents
 
