@@ -93,7 +93,9 @@ def test_cpl_behind_rejects_folder(tmp_path):
 
 
 def test_cpl_rule_folders(tmp_path):
-    for name in ("cpl_rule_idle", "cpl_rule_pause"):
+    measured = {"cpl_rule_overlap": 0, "cpl_rule_pause": 1,
+                "cpl_rule_idle": len(stream.RULE_JOBS)}
+    for name in measured:
         out = tmp_path / name
         assert cases.main([name, "--build", "small", "--out", str(out)]) == 0
         script = script_of(out)
@@ -103,19 +105,72 @@ def test_cpl_rule_folders(tmp_path):
         # command rejected at the check
         valid = [job for job in case.jobs if job.status == "ok"]
         assert {job.ring for job in valid} == {0}
-        assert len(valid) == sum(len(members) for _, members in stream.RULE_GROUPS)
+        assert len(valid) == len(stream.RULE_JOBS)
         assert all(job.status in ("slot", "malformed", "limbs", "galois")
                    for job in case.jobs if job.ring != 0)
 
         # Each job has its own watch, checked once after its completion,
-        # and the case needs the rule on cycles measured
+        # with the minimum of completions measured on cycles
         rules = [line.split() for line in script if line.startswith("cpl_after_header")]
         assert len(rules) == len(valid)
         assert all(words[2:] == ["8", "128", "8", "32"] for words in rules)
         assert len({words[1] for words in rules}) == len(valid)
-        measured = [line for line in script if line.startswith("cpl_measured")]
-        assert measured == ["cpl_measured %d" % (1 if name == "cpl_rule_pause" else len(valid))]
+        lines = [line for line in script if line.startswith("cpl_measured")]
+        assert lines == ["cpl_measured %d" % measured[name]]
 
-        # Writes answered quickly, pauses only in the second case
+        # Writes answered quickly, pauses only in the pause case
         assert "write_latency 1 8" in script
         assert ("backpressure 25" in script) == (name == "cpl_rule_pause")
+
+
+def test_cpl_rule_idle_spacing():
+    case = stream.generate("cpl_rule_idle", "small", 1)
+    tails = {cases.ring_reg(ring, "TAIL"): ring for ring in range(4)}
+    size = 1 << stream.FLOOD_RING_LOG2
+    last = {ring: 0 for ring in range(4)}
+    open_commands = 0
+    job_open = False
+    for line in case.script:
+        words = line.split()
+        if words[0] == "write" and int(words[1], 16) in tails:
+            ring = tails[int(words[1], 16)]
+            tail = int(words[2], 16)
+
+            # Ring 0 is rung only when every earlier command has completed,
+            # and nothing is posted while its job is open
+            assert not job_open
+            if ring == 0:
+                assert open_commands == 0
+                job_open = True
+            open_commands += (tail - last[ring]) % size
+            last[ring] = tail
+        elif words[0] == "wait_cpl":
+            open_commands -= 1
+            if open_commands == 0:
+                job_open = False
+    assert open_commands == 0
+    assert sum(line.startswith("cpl_after_header") for line in case.script) == len(
+        stream.RULE_JOBS)
+
+
+def test_cpl_rule_busy_folder():
+    for build in ("small", "large"):
+        case = stream.generate("cpl_rule_busy", build, 1)
+        lmax = cases.BUILDS[build]["lmax"]
+
+        # Two jobs per pair, both watched and checked, the older one at the
+        # largest limb count, and the floor of counts the case must reach
+        valid = [job for job in case.jobs if job.status == "ok"]
+        assert len(valid) == 2 * len(stream.BUSY_PAIRS)
+        rules = [line.split() for line in case.script
+                 if line.startswith("cpl_after_header")]
+        assert len(rules) == len(valid)
+        assert all(words[2:] == ["8", "128", "8", "32"] for words in rules)
+        watches = {line.split()[1]: line.split() for line in case.script
+                   if line.startswith("wb_watch")}
+        for number in range(len(stream.BUSY_PAIRS)):
+            words = watches["pair%d_0" % number]
+            body = int(words[3], 16) - int(words[2], 16) - 64
+            assert body == 16 * lmax * stream.STREAM_N
+        assert "write_latency %d %d" % stream.BUSY_WRITE_LATENCY in case.script
+        assert case.script[-1] == "cpl_reached %d %d" % stream.BUSY_REACH

@@ -379,6 +379,8 @@ module bxm_tb #(
   int              jobs_measured = 0;
   int              cpl_rules_checked = 0;
   int              cpl_rules_measured = 0;
+  int              cpl_rules_writes                [    $];
+  int              cpl_rules_bodies                [    $];
   longint          worst_job_cycles = 0;
 
   // Ring registers as last written by the host, for the latency report
@@ -1920,6 +1922,8 @@ module bxm_tb #(
                ));
         cpl_rules_checked++;
         if (wb_watches[w].idle_cycles != 0) cpl_rules_measured++;
+        cpl_rules_writes.push_back(wb_watches[w].control_between);
+        cpl_rules_bodies.push_back(wb_watches[w].bodies_after_header);
       end
 
       // A rule on cycles checked over no counted cycle proves nothing
@@ -1932,6 +1936,32 @@ module bxm_tb #(
                "%0d completions measured with counted cycles, the case needs %s",
                cpl_rules_measured,
                words[1]
+               ));
+      end
+
+      // A rule checked only at small counts leaves its allowances untested
+      "cpl_reached": begin
+        int writes;
+        int bodies;
+        int most_writes = 0;
+        int most_bodies = 0;
+        bit reached = 1'b0;
+        need(words, 2);
+        writes = int'(dec(words[1]));
+        bodies = int'(dec(words[2]));
+        foreach (cpl_rules_writes[k]) begin
+          if (cpl_rules_writes[k] > most_writes) most_writes = cpl_rules_writes[k];
+          if (cpl_rules_bodies[k] > most_bodies) most_bodies = cpl_rules_bodies[k];
+          if (cpl_rules_writes[k] >= writes && cpl_rules_bodies[k] >= bodies) reached = 1'b1;
+        end
+        $display(
+            "%0d completions checked at the ports, at most %0d other control writes and %0d body bursts",
+            cpl_rules_checked, most_writes, most_bodies);
+        if (!reached)
+          fail($sformatf(
+               "no completion checked with at least %s other control writes and %s body bursts",
+               words[1],
+               words[2]
                ));
       end
 

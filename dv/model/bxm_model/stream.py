@@ -1056,7 +1056,7 @@ def case_cpl_behind_rejects(case):
 
 
 # ----------------------------------------------------------------------------
-# Completion rules at the ports with the write channel idle after t_H
+# Completion rules at the ports
 # ----------------------------------------------------------------------------
 # Jobs posted on ring 0 in groups, by the wave at which each group is posted.
 # A group of two keeps both in-flight indices busy, so the older job's
@@ -1067,23 +1067,32 @@ RULE_GROUPS = ((0, (("add", 1),)),
                (9, (("ptadd", 1), ("add", 2))),
                (12, (("sub", 2), ("add", 1))),
                (15, (("add", 1),)))
+RULE_JOBS = tuple(job for _, members in RULE_GROUPS for job in members)
 RULE_FINISH_AFTER = 3
 RULE_WAVES = 21
 RULE_PAUSES = 25
 
+# Pairs of jobs at the build's largest limb count, in quarters of it. The
+# younger job's body is written while the older job's header awaits its
+# response, and responses of 300 to 1,500 cycles keep four rejected
+# completions queued behind that header.
+BUSY_PAIRS = ((0, ("add", 4), ("add", 4)),
+              (3, ("sub", 4), ("ptadd", 4)),
+              (6, ("ptadd", 4), ("add", 4)),
+              (9, ("add", 4), ("ptadd", 3)))
+BUSY_WAVES = BUSY_PAIRS[-1][0] + RULE_FINISH_AFTER + 1
+BUSY_REACH = (4, 8)
+BUSY_WRITE_LATENCY = (300, 1500)
 
-def case_cpl_rule(case, pauses):
-    """Completions of linear jobs while rings 1 to 3 hold only rejects."""
-    n = STREAM_N
-    ps = params.ParamSet(n, STREAM_L, STREAM_T, psid=1 + case.seed % 200,
-                         seed=case.seed)
-    one_limb = params.ParamSet(n, 1, 65537, psid=(ps.psid + 100) % 256,
+
+def rule_start(case, ps, write_latency, pauses=False):
+    """Rings, slots and the objects named by the rejected commands."""
+    one_limb = params.ParamSet(ps.n, 1, 65537, psid=(ps.psid + 100) % 256,
                                seed=case.seed + 1)
 
-    # Quick reads keep the fetches dense. Writes are answered within a few
-    # cycles, so the channel idles between bursts.
+    # Quick reads keep the fetches dense
     case.line("latency", 8, 24)
-    case.line("write_latency", 1, 8)
+    case.line("write_latency", *write_latency)
     case.line("reorder", 1)
     if pauses:
         case.line("backpressure", RULE_PAUSES)
@@ -1093,60 +1102,116 @@ def case_cpl_rule(case, pauses):
     case.enable()
     sk = fhe.SecretKey(ps, case.rng)
 
-    # Objects named by the rejected commands. None is read, and the key is
-    # a real one, so that no range rule fires ahead of the intended one.
-    key_addr, _ = case.put_key(ps, fhe.relin_key(ps, sk, STREAM_L, case.rng))
+    # None of these is read, and the key is a real one, so that no range
+    # rule fires ahead of the intended one
+    key_addr, _ = case.put_key(ps, fhe.relin_key(ps, sk, ps.L, case.rng))
     check_objects = (case.put_ct(ps, fresh_ct(case, ps, sk, 1))[0],
                      case.put_ct(ps, fresh_ct(case, ps, sk, 1))[0],
-                     key_addr, case.put_result(1, n))
+                     key_addr, case.put_result(1, ps.n))
 
     def reject(ring, position):
-        return flood_reject(case, ring, position, n, check_objects)
+        return flood_reject(case, ring, position, ps.n, check_objects)
 
-    def post_group(number, members):
-        group = []
-        for k, (op, limbs) in enumerate(members):
-            job, _ = run_linear(case, ps, sk, op, limbs, ring=0,
-                                tag=0x0A00 | (number << 4) | k)
-            job.watch = "group%d_%d" % (number, k)
-            wb_watch(case, job.watch, job.result, limbs, n, job.cpl)
-            group.append(job)
-        case.doorbell(0)
-        return group
+    return sk, reject
 
-    def finish_group(group):
-        for job in group:
-            case.finish(job)
-            case.line("wb_expect", job.watch, 1)
-            case.line("cpl_after_header", job.watch, CPL_WRITES_MAX,
-                      CPL_BASE_CYCLES, CPL_WRITE_CYCLES, CPL_BODY_CYCLES)
 
-    # Rings 1 to 3 never run dry while a group is open
-    groups = {wave: (number, members)
-              for number, (wave, members) in enumerate(RULE_GROUPS)}
+def rule_job(case, ps, sk, op, limbs, name, tag):
+    job, _ = run_linear(case, ps, sk, op, limbs, ring=0, tag=tag)
+    job.watch = name
+    wb_watch(case, name, job.result, limbs, ps.n, job.cpl)
+    return job
+
+
+def rule_check(case, job):
+    case.finish(job)
+    case.line("wb_expect", job.watch, 1)
+    case.line("cpl_after_header", job.watch, CPL_WRITES_MAX, CPL_BASE_CYCLES,
+              CPL_WRITE_CYCLES, CPL_BODY_CYCLES)
+
+
+def rule_flood(case, reject, groups, waves):
+    """Rejects on rings 1 to 3 with groups of ring 0 posted among them."""
     open_groups = {}
     posted = [flood_wave(case, reject, wave) for wave in range(FLOOD_AHEAD)]
     for jobs in posted:
         flood_post(case, jobs)
-    for wave in range(RULE_WAVES):
+    for wave in range(waves):
         if wave in groups:
-            open_groups[wave + RULE_FINISH_AFTER] = post_group(*groups[wave])
-        if wave in open_groups:
-            finish_group(open_groups.pop(wave))
+            open_groups[wave + RULE_FINISH_AFTER] = groups[wave]()
+            case.doorbell(0)
+        for job in open_groups.pop(wave, ()):
+            rule_check(case, job)
         jobs = posted.pop(0)
         for job in jobs:
             expect_cpl_line(case, job)
         for job in jobs:
             bound_events(case, job)
-        if wave + FLOOD_AHEAD < RULE_WAVES:
+        if wave + FLOOD_AHEAD < waves:
             wave_jobs = flood_wave(case, reject, wave + FLOOD_AHEAD)
             posted.append(flood_post(case, wave_jobs))
     assert not open_groups and not posted
 
-    # Without pauses every completion must have been measured. Pauses may
-    # leave a job without an idle cycle after t_H, but not every job.
-    jobs = sum(len(members) for _, members in RULE_GROUPS)
-    case.line("cpl_measured", 1 if pauses else jobs)
+
+def rule_params(case, limbs):
+    return params.ParamSet(STREAM_N, limbs, STREAM_T,
+                           psid=1 + case.seed % 200, seed=case.seed)
+
+
+def case_cpl_rule(case, pauses, measured):
+    """Linear jobs among rejects, with the write channel mostly idle."""
+    ps = rule_params(case, STREAM_L)
+    sk, reject = rule_start(case, ps, (1, 8), pauses)
+
+    def group(number, members):
+        return lambda: [rule_job(case, ps, sk, op, limbs,
+                                 "group%d_%d" % (number, k),
+                                 0x0A00 | (number << 4) | k)
+                        for k, (op, limbs) in enumerate(members)]
+
+    groups = {wave: group(number, members)
+              for number, (wave, members) in enumerate(RULE_GROUPS)}
+    rule_flood(case, reject, groups, RULE_WAVES)
+    case.line("cpl_measured", measured)
+
+
+def case_cpl_rule_idle(case):
+    """Linear jobs, each alone on the bus from its doorbell to its completion."""
+    ps = rule_params(case, STREAM_L)
+    sk, reject = rule_start(case, ps, (1, 8))
+
+    # A wave of rejects runs to its last completion before each job is
+    # posted, and the job completes before the next wave, so no other write
+    # can meet the job's write-back
+    for number, (op, limbs) in enumerate(RULE_JOBS):
+        jobs = flood_post(case, flood_wave(case, reject, number))
+        for job in jobs:
+            expect_cpl_line(case, job)
+        for job in jobs:
+            bound_events(case, job)
+        job = rule_job(case, ps, sk, op, limbs, "job%d" % number,
+                       0x0A00 | number)
+        case.doorbell(0)
+        rule_check(case, job)
+    case.line("cpl_measured", len(RULE_JOBS))
+
+
+def case_cpl_rule_busy(case):
+    """Pairs of jobs among rejects with slow write responses."""
+    lmax = case.cfg["lmax"]
+    ps = rule_params(case, lmax)
+    sk, reject = rule_start(case, ps, BUSY_WRITE_LATENCY)
+
+    def pair(number, members):
+        return lambda: [rule_job(case, ps, sk, op, lmax * quarters // 4,
+                                 "pair%d_%d" % (number, k),
+                                 0x0B00 | (number << 4) | k)
+                        for k, (op, quarters) in enumerate(members)]
+
+    groups = {wave: pair(number, members)
+              for number, (wave, *members) in enumerate(BUSY_PAIRS)}
+    rule_flood(case, reject, groups, BUSY_WAVES)
+    case.line("cpl_measured", 0)
+    case.line("cpl_reached", *BUSY_REACH)
 
 
 # ----------------------------------------------------------------------------
@@ -1166,8 +1231,10 @@ CASES = {
     "reject_limbs_l1": case_reject_limbs_l1,
     "reject_cpl_bus": case_reject_cpl_bus,
     "cpl_behind_rejects": case_cpl_behind_rejects,
-    "cpl_rule_idle": lambda case: case_cpl_rule(case, pauses=False),
-    "cpl_rule_pause": lambda case: case_cpl_rule(case, pauses=True),
+    "cpl_rule_idle": case_cpl_rule_idle,
+    "cpl_rule_overlap": lambda case: case_cpl_rule(case, False, 0),
+    "cpl_rule_pause": lambda case: case_cpl_rule(case, True, 1),
+    "cpl_rule_busy": case_cpl_rule_busy,
 }
 
 
