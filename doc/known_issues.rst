@@ -145,29 +145,33 @@ weaknesses of the design are listed below.
        section 6.3). No bound from a kill to the end of the job's DMA
        traffic is proved, and the completion rules at the ports are
        derived from the proved count and the structure of bxm_dma.
-   * - ``top_cpl_rule_idle`` fails on the large build
-     - Every one of its nine completions met both rules at the ports, but
-       the case also requires every completion to be measured with
-       counted cycles, and on the present RTL one completion (group3_0)
-       followed its header with no idle write cycle, so 8 of 9 were
-       measured (``make case C=cpl_rule_idle BUILD=large``, seed 1). The
-       earlier body reads of a younger job and the added pipeline
-       registers moved the write-backs of the case against each other. The small build still
-       measures all nine. The case stays in the list, and is listed in
-       ``dv/known_fail.txt`` until its jobs are spaced so that every
-       completion again sees an idle write channel.
-   * - Completion rules at the ports checked at small counts only
-     - ``cpl_rule_idle`` and ``cpl_rule_pause`` (``make case C=<case>``,
-       both builds, seed 1) check both rules at nine completions each.
-       At most 9 cycles were counted against limits of 128 and 192, and
-       at most one other control write and two body bursts fell between
-       a header and its completion, so the allowances of 8 per write and
-       32 per body burst are exercised only at n = 1 and m = 2. In
-       ``cpl_behind_rejects`` the write channel is never idle after t_H,
-       so only the count of other control writes is checked (four on both
-       builds against the limit of eight). No case checks the rules
-       beside an aborted job or a software reset, under which they do not
-       hold.
+   * - Completion rules at the ports not reached at eight other control
+       writes
+     - The figures below are from ``make case C=<case> BUILD=<build>``,
+       seed 1, at commit a69db60. ``cpl_rule_idle`` runs each job alone on
+       the write channel and measures all nine completions with 8 counted
+       cycles each on both builds. ``cpl_rule_busy`` brings the counts
+       furthest. At most 4 other control writes and 30 body bursts (small
+       build) or 41 (large build) fell between a header and its
+       completion, and every completion met both rules. Every other
+       control write in these intervals was a rejected completion. The
+       reject queue holds a rejected command until its completion has its
+       write response, so at most four rejected completions are unanswered
+       at once, and those issued behind the header are answered only after
+       it (Brixham-FHE Interface Specification, section 3.5). The other job
+       offers one control write at a time, and its header and completion
+       fell outside the interval in every completion of the case. Reaching
+       8 would need them and further rejected completions within the same
+       interval, and no case places them there, so the limit of 8 and the
+       allowance of 8 cycles per write are checked at n = 4 at most. The
+       intervals that held body bursts had no counted cycle, so the
+       allowance of 32 cycles per body burst is checked only trivially.
+       Counted cycles were seen at n = 4 with m = 0 (up to 4,
+       ``cpl_rule_busy`` on the large build), at n = 1 (up to 8,
+       ``cpl_rule_overlap`` and ``cpl_rule_pause``) and at m = 2 (5
+       cycles, ``cpl_rule_overlap`` on the large build). No case checks the
+       rules beside an aborted job or a software reset, under which they do
+       not hold.
    * - Register-file reads cross the block pins of bxm_ntt through a
        select
      - Every other signal between the layout blocks of bxm_ntt, or from

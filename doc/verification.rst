@@ -245,7 +245,11 @@ checked so far had a counted cycle, so a case that means to measure the
 rule on cycles cannot pass on a write channel that was never idle. The
 rule on cycles holds only while the other job is not aborted, so a case
 shows with ``wb_idle`` that every job it expects to abort has completed
-before the write-back began.
+before the write-back began. ``cpl_reached`` prints the largest n and m of
+the completions checked so far and stops the run unless one of them had at
+least WRITES other control writes and BODIES body bursts, so a case that
+means to exercise the allowances at larger counts cannot pass at small
+ones.
 
 ``wb_expect`` then checks the counts. A job that aborts before
 write-back issues no header or body write, and n write-backs of one
@@ -333,6 +337,8 @@ Command                                        Action
 ``cpl_after_header NAME WRITES BASE PW PB``    completion of ``wb_watch`` NAME against the rules at the ports
                                                (section 1.5), all decimal
 ``cpl_measured MIN``                           at least MIN completions checked with counted cycles, decimal
+``cpl_reached WRITES BODIES``                  one completion checked with at least WRITES other control writes
+                                               and BODIES body bursts, decimal
 ``order NAME1 NAME2``                          watched read NAME2 seen after watched read NAME1
 ``wait_watch NAME TIMEOUT``                    waits until the event of watch NAME is seen, decimal cycles
 ``abort_watch NAME``                           records the bursts outstanding at the event of watch NAME
@@ -600,13 +606,29 @@ a row says otherwise, every result is exact and every bound is the
        stalls on AW, W and B. The completion meets the rules at the ports
        (``cpl_after_header``), and every command reports its own status,
        tag and phase at its own entry within the bound of its fetch.
-   * - top_cpl_rule_idle, top_cpl_rule_pause
-     - cpl_rule_idle, cpl_rule_pause
-     - nine one- and two-limb ADD, SUB and PTADD jobs among commands that
-       the command check rejects, with write responses of 1 to 8 cycles so
-       the write channel idles after t_H, without and with 25% stalls. Every
-       completion meets both rules at the ports, with counted cycles in
-       every completion (idle) or at least one (pause).
+   * - top_cpl_rule_idle
+     - cpl_rule_idle
+     - nine one- and two-limb ADD, SUB and PTADD jobs on ring 0, each run
+       alone after a wave of 96 commands on rings 1 to 3 that the command
+       check rejects, with write responses of 1 to 8 cycles. Every
+       completion meets both rules at the ports, and all nine are measured
+       with counted cycles.
+   * - top_cpl_rule_overlap, top_cpl_rule_pause
+     - cpl_rule_overlap, cpl_rule_pause
+     - the same nine jobs in groups of up to two among rejected commands
+       that never run dry, so that write-backs and rejected completions can
+       meet, without and with 25% stalls. Every completion meets both
+       rules, and one with no counted cycle meets the rule on cycles
+       trivially. At least one completion is measured with counted cycles
+       in the pause case, and none need be in the overlap case.
+   * - top_cpl_rule_busy
+     - cpl_rule_busy
+     - four pairs of ADD, SUB and PTADD jobs at the build's largest limb
+       count among rejected commands, with write responses of 300 to 1,500
+       cycles, so that rejected completions and the younger job's body
+       bursts are issued while the older job's header awaits its response.
+       Every completion meets both rules, and one has at least 4 other
+       control writes and 8 body bursts (``cpl_reached 4 8``).
    * - top_ctmul_back_to_back
      - ctmul_back_to_back
      - two maximum-size multiplies in flight, scratchpad peaks
@@ -745,6 +767,17 @@ a row says otherwise, every result is exact and every bound is the
      -
      - no ring command lost or duplicated, and at most one writer reaches a
        bank per cycle (section 6)
+
+The jobs of cpl_rule_idle are spaced so that each completion is measured
+whatever the timing of the design. Ring 0 is rung only after every
+command posted before it, the rejected wave included, has its completion,
+and the next wave is posted only after the job's completion. A completion
+is visible in memory only at its write response, so the write channel is
+idle at each doorbell, and the job's own writes are the only ones until
+its completion. The body's responses precede the header write, and the
+completion is issued only after the header's response (Brixham-FHE
+Interface Specification, section 3.4), so in the cycle of that response
+no write is offered or unanswered, and at least that cycle is counted.
 
 4.2 Malformed input
 -------------------
@@ -1105,7 +1138,9 @@ target multiply with           none                                          bot
 reordering only
 stream_mix, reset_ids_full,    both builds                                   none
 cpl_behind_rejects,
-cpl_rule_idle, cpl_rule_pause
+cpl_rule_idle, cpl_rule_pause,
+cpl_rule_overlap,
+cpl_rule_busy
 stream2000                     none                                          neither, ``make stream2000``
 ============================== ============================================= =====================================
 

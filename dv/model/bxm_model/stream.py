@@ -1076,6 +1076,12 @@ RULE_PAUSES = 25
 # younger job's body is written while the older job's header awaits its
 # response, and responses of 300 to 1,500 cycles keep four rejected
 # completions queued behind that header.
+#
+# The case reaches 4 of the 8 other control writes that the rule allows.
+# The reject queue holds a command until its completion's response, so no
+# more than four rejected completions wait at once, and the other job's
+# header and completion do not fall between the older job's header and
+# completion.
 BUSY_PAIRS = ((0, ("add", 4), ("add", 4)),
               (3, ("sub", 4), ("ptadd", 4)),
               (6, ("ptadd", 4), ("add", 4)),

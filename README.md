@@ -229,7 +229,7 @@ running on the 8 cores. It is listed below.
 | `.ci/run` | 19.5 min | 141.5 CPU-min (large 56.2, small 50.7, mutants 32.5, formal 1.6, coverage 0.1, setup 0.5) | 30 min, 60 CPU-min | 09b1c6e | `.ci/run` stage lines |
 | `.ci/run`, with two layout runs and a gate-level build beside it | 37.7 min | 191.0 CPU-min (large 75.5, small 71.6, mutants 41.7, formal 1.5, setup 0.5) | 30 min, 60 CPU-min | c71a124 | `.ci/run` stage lines |
 
-The quiet run passed all 201 checks. The loaded run passed 208 checks and failed `top_cpl_rule_idle` on the large build, which is now listed as a known failure. The wall-clock aim is met and the
+The quiet run passed all 201 checks. The loaded run passed 208 checks and failed `top_cpl_rule_idle` on the large build. Its jobs have since been spaced so that every completion is measured, and it passes on both builds (a69db60). The wall-clock aim is met and the
 CPU-time aim is missed, which is listed in the known-issues list.
 
 ### 5.7 Synthesis and layout
