@@ -250,3 +250,62 @@ bind bxm_ntt_table bxm_ntt_table_sva #(
     .step        (group_step),
     .build_valid (g_scalar[0].valid_reg || g_scalar[1].valid_reg)
 );
+
+// ----------------------------------------------------------------------------
+// Store rows: none overwritten before its grant, one request a cycle
+// ----------------------------------------------------------------------------
+module bxm_ntt_port_sva (
+    input logic clk,
+    input logic rst,
+    input logic flush,
+    input logic req_valid,
+    input logic req_ready,
+    input logic port_store,
+    input logic port_last,
+    input logic fetch,
+    input logic ram_valid,
+    input logic advance,
+    input logic stage_valid,
+    input logic skid_valid
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (rst);
+
+  logic store_pop;
+  logic stage_pop;
+
+  assign store_pop = req_valid && req_ready && port_store;
+  assign stage_pop = store_pop && !skid_valid;
+
+  // A read replaces the buffer output only once its row is in the store
+  // register, and a load replaces the register only once its row is granted
+  // or in a free skid row
+  a_ram_row_kept: assert property (fetch && ram_valid |-> advance);
+  a_stage_row_kept: assert property (advance && stage_valid && !stage_pop |-> !skid_valid || store_pop);
+  a_advance_has_row: assert property (advance |-> ram_valid);
+
+  // Once a store has started, its rows go out back to back
+  a_store_back_to_back: assert property (req_valid && port_store && !(req_ready && port_last) |=>
+      req_valid || flush);
+
+  c_store_skid: cover property (advance && stage_valid && !stage_pop);
+  c_store_stall_full: cover property (skid_valid && stage_valid && ram_valid && !store_pop);
+
+endmodule
+
+bind bxm_ntt_port bxm_ntt_port_sva u_bxm_ntt_port_sva (
+    .clk        (clk),
+    .rst        (rst),
+    .flush      (flush),
+    .req_valid  (req_valid),
+    .req_ready  (req_ready),
+    .port_store (port_store_reg),
+    .port_last  (port_last),
+    .fetch      (fetch_reg),
+    .ram_valid  (ram_valid_reg),
+    .advance    (advance_reg),
+    .stage_valid(stage_valid_reg),
+    .skid_valid (skid_valid_reg)
+);

@@ -267,6 +267,7 @@ module bxm_ntt #(
   wire store_copy;
   wire [4:0] store_row;
   wire [1:0] store_logc;
+  wire store_advance;
   wire [ROW_W-1:0] store_data;
 
   bxm_ntt_port #(
@@ -322,6 +323,7 @@ module bxm_ntt #(
       .store_copy   (store_copy),
       .store_row    (store_row),
       .store_logc   (store_logc),
+      .store_advance(store_advance),
       .store_data   (store_data)
   );
 
@@ -465,6 +467,7 @@ module bxm_ntt #(
   // the first reset edge.
   wire load_enable = load_valid && !rst;
   wire store_enable = store_fetch && !rst;
+  wire advance_enable = store_advance && !rst;
   wire read_enable = read_valid && !rst;
 
   assign write_valid = result_valid && !flush_reg && !rst;
@@ -472,36 +475,37 @@ module bxm_ntt #(
   bxm_ntt_buffer #(
       .LANES(LANES)
   ) u_buffer (
-      .clk         (clk),
-      .load_valid  (load_enable),
-      .load_buffer (load_buffer),
-      .load_row    (load_row),
-      .load_logc   (load_logc),
-      .load_data   (load_data),
-      .store_valid (store_enable),
-      .store_buffer(store_buffer),
-      .store_copy  (store_copy),
-      .store_row   (store_row),
-      .store_logc  (store_logc),
-      .store_data  (store_data),
-      .read_valid  (read_enable),
-      .read_two    (read_two),
-      .read_buffer (read_buffer),
-      .read_copy   (read_copy),
-      .read_logc   (read_logc),
-      .read_row_a  (read_row_a),
-      .read_row_b  (read_row_b),
-      .read_data_a (read_data_a),
-      .read_data_b (read_data_b),
-      .write_valid (write_valid),
-      .write_two   (write_two),
-      .write_buffer(write_buffer),
-      .write_copy  (write_copy),
-      .write_logc  (write_logc),
-      .write_row_a (write_row_a),
-      .write_row_b (write_row_b),
-      .write_data_a(write_data_a),
-      .write_data_b(write_data_b)
+      .clk          (clk),
+      .load_valid   (load_enable),
+      .load_buffer  (load_buffer),
+      .load_row     (load_row),
+      .load_logc    (load_logc),
+      .load_data    (load_data),
+      .store_valid  (store_enable),
+      .store_buffer (store_buffer),
+      .store_copy   (store_copy),
+      .store_row    (store_row),
+      .store_logc   (store_logc),
+      .store_advance(advance_enable),
+      .store_data   (store_data),
+      .read_valid   (read_enable),
+      .read_two     (read_two),
+      .read_buffer  (read_buffer),
+      .read_copy    (read_copy),
+      .read_logc    (read_logc),
+      .read_row_a   (read_row_a),
+      .read_row_b   (read_row_b),
+      .read_data_a  (read_data_a),
+      .read_data_b  (read_data_b),
+      .write_valid  (write_valid),
+      .write_two    (write_two),
+      .write_buffer (write_buffer),
+      .write_copy   (write_copy),
+      .write_logc   (write_logc),
+      .write_row_a  (write_row_a),
+      .write_row_b  (write_row_b),
+      .write_data_a (write_data_a),
+      .write_data_b (write_data_b)
   );
 
   // --------------------------------------------------------------------------

@@ -13,14 +13,15 @@ module bxm_ntt_buffer #(
     input  wire [              4:0] load_row,
     input  wire [              1:0] load_logc,
     input  wire [LANES*`BXM_MW-1:0] load_data,
-    // Rows to store, data one cycle later
+    // Rows to store, data taken into the store register on store_advance
     input  wire                     store_valid,
     input  wire                     store_buffer,
     input  wire                     store_copy,
     input  wire [              4:0] store_row,
     input  wire [              1:0] store_logc,
+    input  wire                     store_advance,
     output wire [LANES*`BXM_MW-1:0] store_data,
-    // Butterfly operands, two rows, data one cycle later
+    // Butterfly operands, two rows, data two cycles later
     input  wire                     read_valid,
     input  wire                     read_two,
     input  wire                     read_buffer,
@@ -124,9 +125,22 @@ module bxm_ntt_buffer #(
   // --------------------------------------------------------------------------
   // Read data
   // --------------------------------------------------------------------------
-  assign store_data  = ram_data[store_ram_reg];
-  assign read_data_a = ram_data[read_ram_reg];
-  assign read_data_b = ram_data[{read_ram_reg[1], !read_ram_reg[0]}];
+  // The rows leave for bxm_ntt_port and bxm_ntt_compute from registers after
+  // the bank select. The store register loads only on store_advance, so a
+  // row that a stalled grant leaves owed stays in it.
+  reg [ROW_W-1:0] store_data_reg;
+  reg [ROW_W-1:0] read_data_a_reg;
+  reg [ROW_W-1:0] read_data_b_reg;
+
+  always @(posedge clk) begin
+    if (store_advance) store_data_reg <= ram_data[store_ram_reg];
+    read_data_a_reg <= ram_data[read_ram_reg];
+    read_data_b_reg <= ram_data[{read_ram_reg[1], !read_ram_reg[0]}];
+  end
+
+  assign store_data  = store_data_reg;
+  assign read_data_a = read_data_a_reg;
+  assign read_data_b = read_data_b_reg;
 
   // Row b of a beat sits in the other bank
   /* verilator lint_off UNUSEDSIGNAL */

@@ -76,8 +76,9 @@ module bxm_ntt_compute #(
   localparam [BW-1:0] ONE_BATCH = 1;
   localparam [SW-1:0] ONE_SEQ = 1;
 
-  // Twiddle multiply, the butterfly, then the result rows are registered
-  localparam integer TW_LAT = 8;
+  // Twiddle controls registered, the twiddle multiply, the butterfly, then
+  // the result rows are registered
+  localparam integer TW_LAT = 9;
   localparam integer BF_LAT = 10;
   localparam integer RESULT_LAT = TW_LAT + BF_LAT;
   localparam integer WB_LAT = RESULT_LAT + 1;
@@ -367,6 +368,24 @@ module bxm_ntt_compute #(
   // --------------------------------------------------------------------------
   // Twiddles
   // --------------------------------------------------------------------------
+  // The tables send the group scales of an operation from registers a cycle
+  // after its issue, so its twiddle controls are delayed to meet them.
+  reg twiddle_ctx_reg;
+  reg [4:0] twiddle_index_reg;
+  reg [2:0] twiddle_loge_reg;
+  reg [2:0] twiddle_stage_reg;
+  reg twiddle_stride_reg;
+  reg twiddle_scale_reg;
+
+  always @(posedge clk) begin
+    twiddle_ctx_reg    <= compute_ctx_reg;
+    twiddle_index_reg  <= compute_op_reg;
+    twiddle_loge_reg   <= compute_loge;
+    twiddle_stage_reg  <= compute_stage;
+    twiddle_stride_reg <= compute_stride;
+    twiddle_scale_reg  <= compute_scale;
+  end
+
   wire [ROW_W-1:0] twiddle;
 
   bxm_ntt_twiddle #(
@@ -376,17 +395,17 @@ module bxm_ntt_compute #(
       .rst             (rst),
       .p               (lane_p_reg),
       .mu              (lane_mu_reg),
-      .ninv            (ctx_ninv[compute_ctx_reg*MW+:MW]),
-      .seeds           (ctx_seeds[compute_ctx_reg*SEEDS*MW+:SEEDS*MW]),
-      .logn            (compute_logn),
-      .base_table      (base_tables[compute_ctx_reg*64*MW+:64*MW]),
-      .group_scale_low (group_scales_low[compute_ctx_reg*MW+:MW]),
-      .group_scale_high(group_scales_high[compute_ctx_reg*MW+:MW]),
-      .issue_index     (compute_op_reg),
-      .issue_loge      (compute_loge),
-      .issue_stage     (compute_stage),
-      .issue_stride    (compute_stride),
-      .issue_scale     (compute_scale),
+      .ninv            (ctx_ninv[twiddle_ctx_reg*MW+:MW]),
+      .seeds           (ctx_seeds[twiddle_ctx_reg*SEEDS*MW+:SEEDS*MW]),
+      .logn            (logn[twiddle_ctx_reg]),
+      .base_table      (base_tables[twiddle_ctx_reg*64*MW+:64*MW]),
+      .group_scale_low (group_scales_low[twiddle_ctx_reg*MW+:MW]),
+      .group_scale_high(group_scales_high[twiddle_ctx_reg*MW+:MW]),
+      .issue_index     (twiddle_index_reg),
+      .issue_loge      (twiddle_loge_reg),
+      .issue_stage     (twiddle_stage_reg),
+      .issue_stride    (twiddle_stride_reg),
+      .issue_scale     (twiddle_scale_reg),
       .twiddle         (twiddle)
   );
 
@@ -396,11 +415,15 @@ module bxm_ntt_compute #(
   assign fire = lanes_valid;
 
   // Rows and banks are worked out a stage early and registered, so the
-  // buffer sees registers only. Operands are fetched one cycle ahead of the
-  // butterfly.
-  wire [4:0] fetch_index = op_index_pipe_reg[TW_LAT-3];
-  wire [1:0] fetch_mode = op_mode_pipe_reg[TW_LAT-3];
-  wire [2:0] fetch_loge = loge_of_logc(op_logc_pipe_reg[TW_LAT-3]);
+  // buffer sees registers only. Operands are fetched two cycles ahead of the
+  // butterflies, because the parent registers them after the bank select.
+  // A stage reads rows that the stage before it wrote, and with E = 128 on
+  // 16 lanes the first such read comes in the cycle after the write. The
+  // pipeline from buffer read to write-back must not grow without a gap
+  // between the stages of a batch.
+  wire [4:0] fetch_index = op_index_pipe_reg[TW_LAT-4];
+  wire [1:0] fetch_mode = op_mode_pipe_reg[TW_LAT-4];
+  wire [2:0] fetch_loge = loge_of_logc(op_logc_pipe_reg[TW_LAT-4]);
   wire [4:0] fetch_half_row = half_row(fetch_index, fetch_loge);
   wire [4:0] fetch_row_a = (fetch_mode == MODE_CT) ? fetch_half_row :
                            (fetch_mode == MODE_GS) ? {fetch_index[3:0], 1'b0} : fetch_index;
@@ -431,11 +454,11 @@ module bxm_ntt_compute #(
     write_row_b_reg <= result_row_a + ((result_mode == MODE_GS) ? row_step(result_loge) : 5'd1);
   end
 
-  assign read_valid   = op_valid_pipe_reg[TW_LAT-2];
+  assign read_valid   = op_valid_pipe_reg[TW_LAT-3];
   assign read_two     = read_two_reg;
-  assign read_buffer  = op_buffer_pipe_reg[TW_LAT-2];
-  assign read_copy    = op_copy_pipe_reg[TW_LAT-2];
-  assign read_logc    = op_logc_pipe_reg[TW_LAT-2];
+  assign read_buffer  = op_buffer_pipe_reg[TW_LAT-3];
+  assign read_copy    = op_copy_pipe_reg[TW_LAT-3];
+  assign read_logc    = op_logc_pipe_reg[TW_LAT-3];
   assign read_row_a   = read_row_a_reg;
   assign read_row_b   = read_row_b_reg;
 

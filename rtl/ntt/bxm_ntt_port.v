@@ -61,6 +61,7 @@ module bxm_ntt_port #(
     output wire                     store_copy,
     output wire [              4:0] store_row,
     output wire [              1:0] store_logc,
+    output wire                     store_advance,
     input  wire [LANES*`BXM_MW-1:0] store_data
 );
 
@@ -186,11 +187,14 @@ module bxm_ntt_port #(
   // --------------------------------------------------------------------------
   // Store read-ahead
   // --------------------------------------------------------------------------
-  // Buffer reads are decided a cycle ahead and issued from registers, so the
-  // grant never reaches the buffer in its own cycle. Up to two rows are
-  // owed to the port at once: one in the read or at the buffer output, and
-  // one in the skid row, which takes the buffer output when a read would
-  // overwrite a row that is not yet granted. That keeps one row a cycle.
+  // A buffer row reaches the port two cycles after its read, through the
+  // buffer output and the parent's store register. The read and the
+  // register load are both decided a cycle ahead and issued from registers,
+  // so the grant never reaches the buffer in its own cycle. Up to three rows
+  // are owed at once: one at the buffer output, one in the store register
+  // and one in the skid row, which takes the store register's row when the
+  // register is reloaded before that row is granted. That keeps one row a
+  // cycle under any grant pattern.
   wire store_inverse = ctx_inverse[store_ctx];
   wire store_stride = store_inverse ? store_second : !store_second;
   wire [2:0] store_loge = group_log(store_stride, logn[store_ctx]);
@@ -201,25 +205,35 @@ module bxm_ntt_port #(
   reg fetch_copy_reg;
   reg [1:0] fetch_logc_reg;
   reg ram_valid_reg;
+  reg advance_reg;
+  reg stage_valid_reg;
   reg skid_valid_reg;
   reg [ROW_W-1:0] skid_data_reg;
   wire grant;
   wire port_last;
 
+  // A granted row leaves the skid first, then the store register
   wire store_pop = grant && port_store_reg;
-  wire [1:0] store_owed = {1'b0, fetch_reg} + {1'b0, ram_valid_reg} + {1'b0, skid_valid_reg} -
-                          {1'b0, store_pop};
+  wire stage_pop = store_pop && !skid_valid_reg;
+  wire skid_take = advance_reg && stage_valid_reg && !stage_pop;
+  wire skid_next = skid_take || (skid_valid_reg && !store_pop);
+  wire stage_next = advance_reg ? ram_valid_reg : stage_valid_reg && !stage_pop;
+  wire ram_next = fetch_reg || (ram_valid_reg && !advance_reg);
+
+  // The register is reloaded only where its row can move to the skid, and the
+  // buffer is read only where its output row moves to the register
+  wire advance_more = ram_next && !(skid_next && stage_next);
   wire fetch_more = port_busy_reg && port_store_reg && !flush &&
-                    (fetch_next_reg != BUF_ROWS[5:0]) && (store_owed < 2'd2);
-  wire skid_take = fetch_reg && ram_valid_reg && !(store_pop && !skid_valid_reg);
+                    (fetch_next_reg != BUF_ROWS[5:0]) && (!ram_next || advance_more);
 
   assign store_fetch = fetch_reg;
   assign store_row = fetch_row_reg;
   assign store_buffer = port_buffer_reg;
   assign store_copy = fetch_copy_reg;
   assign store_logc = fetch_logc_reg;
+  assign store_advance = advance_reg;
 
-  assign req_valid = port_busy_reg && (!port_store_reg || ram_valid_reg || skid_valid_reg) &&
+  assign req_valid = port_busy_reg && (!port_store_reg || stage_valid_reg || skid_valid_reg) &&
                      (!flush || hold_reg);
   assign req_write = port_store_reg;
   assign req_mode = port_stride ? `BXM_SPAD_STRIDE : `BXM_SPAD_ROW;
@@ -241,39 +255,35 @@ module bxm_ntt_port #(
 
   always @(posedge clk) begin
     if (rst) begin
-      fetch_reg      <= 1'b0;
-      fetch_row_reg  <= 5'd0;
-      fetch_next_reg <= 6'd0;
-      fetch_copy_reg <= 1'b0;
-      fetch_logc_reg <= 2'd0;
-      ram_valid_reg  <= 1'b0;
-      skid_valid_reg <= 1'b0;
+      fetch_reg       <= 1'b0;
+      fetch_row_reg   <= 5'd0;
+      fetch_next_reg  <= 6'd0;
+      fetch_copy_reg  <= 1'b0;
+      fetch_logc_reg  <= 2'd0;
+      ram_valid_reg   <= 1'b0;
+      advance_reg     <= 1'b0;
+      stage_valid_reg <= 1'b0;
+      skid_valid_reg  <= 1'b0;
     end else if (port_start_store) begin
-      fetch_reg      <= 1'b1;
-      fetch_row_reg  <= 5'd0;
-      fetch_next_reg <= 6'd1;
-      fetch_copy_reg <= store_loge[0] ^ (store_inverse && store_stride);
-      fetch_logc_reg <= logc_of(store_loge);
-      ram_valid_reg  <= 1'b0;
-      skid_valid_reg <= 1'b0;
+      fetch_reg       <= 1'b1;
+      fetch_row_reg   <= 5'd0;
+      fetch_next_reg  <= 6'd1;
+      fetch_copy_reg  <= store_loge[0] ^ (store_inverse && store_stride);
+      fetch_logc_reg  <= logc_of(store_loge);
+      ram_valid_reg   <= 1'b0;
+      advance_reg     <= 1'b0;
+      stage_valid_reg <= 1'b0;
+      skid_valid_reg  <= 1'b0;
     end else begin
       fetch_reg <= fetch_more;
       if (fetch_more) begin
         fetch_row_reg  <= fetch_next_reg[4:0];
         fetch_next_reg <= fetch_next_reg + 6'd1;
       end
-
-      // A granted row leaves the skid first, then the buffer output
-      if (fetch_reg) begin
-        ram_valid_reg <= 1'b1;
-      end else if (store_pop && !skid_valid_reg) begin
-        ram_valid_reg <= 1'b0;
-      end
-      if (skid_take) begin
-        skid_valid_reg <= 1'b1;
-      end else if (store_pop) begin
-        skid_valid_reg <= 1'b0;
-      end
+      ram_valid_reg   <= ram_next;
+      advance_reg     <= advance_more;
+      stage_valid_reg <= stage_next;
+      skid_valid_reg  <= skid_next;
     end
   end
 

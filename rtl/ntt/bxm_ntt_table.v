@@ -29,7 +29,7 @@ module bxm_ntt_table #(
     input  wire [           4:0] prefetch_index,
     input  wire [           2:0] prefetch_loge,
     input  wire [           2:0] prefetch_stage,
-    // Table reads for the twiddle lanes
+    // Table reads for the twiddle lanes, group scales a cycle after the issue
     output wire [64*`BXM_MW-1:0] base_table,
     output wire [   `BXM_MW-1:0] group_scale_low,
     output wire [   `BXM_MW-1:0] group_scale_high
@@ -253,11 +253,12 @@ module bxm_ntt_table #(
   // Both banks are read at one address. An operation spanning two groups
   // reads the even slot from bank 0 and the odd one from bank 1, an
   // operation of one group uses the bank of its slot. The scales of a
-  // contiguous operation are read in the cycle before its issue, so they
-  // reach the twiddle lanes with the issue. A build read is one cycle ahead
-  // of its multiply instead. The sequencer also asks for reads that no issue
-  // follows, which are dropped until both builds are complete, so they never
-  // meet a build write.
+  // contiguous operation are read in the cycle before its issue, so the step
+  // takes them at the issue and the twiddle lanes a cycle later, from the
+  // output registers. A build read is one cycle ahead of its multiply
+  // instead. The sequencer also asks for reads that no issue follows, which
+  // are dropped until both builds are complete, so they never meet a build
+  // write.
   wire [2:0] issue_gpb_log = (issue_loge < LOG_BEAT[2:0]) ? LOG_BEAT[2:0] - issue_loge : 3'd0;
   wire issue_two = (issue_gpb_log != 3'd0);
   wire [3:0] issue_groups_log = LOG_BUF[3:0] - {1'b0, issue_loge};
@@ -430,8 +431,17 @@ module bxm_ntt_table #(
     end
   endgenerate
 
-  assign group_scale_low  = slot_low;
-  assign group_scale_high = slot_high;
+  // Group scales to the compute block
+  reg [MW-1:0] scale_low_reg;
+  reg [MW-1:0] scale_high_reg;
+
+  always @(posedge clk) begin
+    scale_low_reg  <= slot_low;
+    scale_high_reg <= slot_high;
+  end
+
+  assign group_scale_low  = scale_low_reg;
+  assign group_scale_high = scale_high_reg;
 
   // Busy while a scalar multiplier holds an operation. The flag is a
   // register, so each valid pipe stops one stage short of the result.
