@@ -168,18 +168,6 @@ weaknesses of the design are listed below.
        builds against the limit of eight). No case checks the rules
        beside an aborted job or a software reset, under which they do not
        hold.
-   * - Register-file reads cross the block pins of bxm_ntt through a
-       select
-     - Every other signal between the layout blocks of bxm_ntt, or from
-       the parent into a block, leaves a register. The batch-buffer rows
-       that the parent passes to bxm_ntt_port and bxm_ntt_compute are a
-       select of the buffer's register-file outputs by a registered
-       index, and so are the group scales that each bxm_ntt_table passes
-       to bxm_ntt_compute. The receiving block adds at most a two- or
-       three-way select before its next register. Passing the unselected
-       outputs across would double the operand pins of bxm_ntt_compute.
-       No layout of the split has been run, so these paths are timed only
-       against the port budget of each block run.
    * - Inputs of bxm_sksc_const and the slice reset pass logic at block pins
      - Every other signal that bxm_bconv and bxm_sksc send to a slice or
        to the constant block leaves a register. bxm_sksc_const takes its

@@ -131,9 +131,12 @@ stage and never from the whole table.
 The unit is laid out as four blocks (two twiddle tables, the compute
 stage and the scratchpad port) in a parent that keeps the constants and
 the batch buffers. Every signal between two blocks, or from the parent
-into a block, leaves a register, except the register-file read data.
-The registers that carry controls and results across block pins are
-listed below.
+into a block, leaves a register with no logic between the register and
+the pin. Register-file reads are registered after their bank or slot
+select on the sending side. The scratchpad request of bxm_ntt_port
+passes through the parent to the unit's ports with no logic. The
+registers that carry controls, rows and group scales across block pins
+are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -167,22 +170,82 @@ listed below.
      - bxm_ntt_compute
      - write_data_a_reg, write_data_b_reg
      - 1 cycle per batch
-
-A store reads each buffer row a cycle ahead of its scratchpad request.
-The port decides each read from its own state, including the grant of
-that cycle, and issues it from registers in the next cycle. At most two
-rows are owed to the port, one in the read or at the buffer output and
-one in a skid row. The skid row takes the buffer output when a new read
-would overwrite a row not yet granted. A store therefore moves one row
-per cycle under any grant pattern, and a stalled request keeps its data.
+   * - read_data_a, read_data_b
+     - parent (bxm_ntt_buffer)
+     - read_data_a_reg, read_data_b_reg
+     - 1 cycle per batch, with the group scales
+   * - group_scale_low, group_scale_high
+     - bxm_ntt_table
+     - scale_low_reg, scale_high_reg
+     - 1 cycle per batch, with the operand rows
+   * - store_data
+     - parent (bxm_ntt_buffer)
+     - store_data_reg, loaded on store_advance
+     - 1 cycle per batch
+   * - store_advance
+     - bxm_ntt_port
+     - advance_reg
+     - none
 
 A table reads the group scales of a contiguous operation in the cycle
-before the operation issues and steps them on in the issue cycle. The
-sequencer decides both a cycle early from its own next state, and a
-table ignores reads until both of its builds are complete. A micro-op
-counts as loaded only from the cycle its table has taken the start.
-Loaded rows are registered after the load transform. The buffer enables
-are held off in reset.
+before the operation issues, steps them on in the issue cycle and sends
+them from its scale registers in the next cycle. The sequencer decides
+the read and the step a cycle early from its own next state, and a
+table ignores reads until both of its builds are complete. The compute
+block delays the twiddle controls of each operation by one register to
+meet its scales. The butterflies take their operands in the same cycle
+from the parent's operand registers, which the buffer read reaches two
+cycles ahead. An operation is therefore written back 20 cycles after
+its issue, and the buffer read stays 7 cycles after the issue. With
+E = 128 on 16 lanes a stage reads its first row in the cycle after the
+stage before it wrote that row, so this pipeline has no cycle to spare.
+
+A store reads each buffer row two cycles ahead of its scratchpad
+request, one cycle to the buffer output and one to the store register
+in the parent. The port decides each read and each load of the store
+register from its own state, including the grant of that cycle, and
+issues both from registers in the next cycle. At most three rows are
+owed to the port, one at the buffer output, one in the store register
+and one in a skid row. The store register is loaded only when its row
+is granted in that cycle or moves to a free skid row, and the buffer is
+read only when its output row moves to the store register in that
+cycle. A store therefore moves one row per cycle under any grant
+pattern, and a stalled request keeps its data. Its first row is
+requested three cycles after the store starts.
+
+The cycles that the pin registers add are listed below, on seed 1, with
+the selects at the pins (commit b57423f, or c71a124 where named, whose
+RTL is the same) and with the registers (commit d31fcde). Every run was
+bit-exact with the reference model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 27 27
+
+   * - Run
+     - Selects at the pins
+     - With registers
+   * - ``make unit T=ntt BUILD=small``, back-to-back N = 8,192 at full
+       grant
+     - 58,320 cycles, 98.3% lane use
+     - 58,341 cycles, 98.2% lane use
+   * - ``make unit T=ntt BUILD=large``, back-to-back N = 16,384 at full
+       grant
+     - 31,440 cycles, 97.7% lane use
+     - 31,461 cycles, 97.6% lane use
+   * - ``make case C=ctmul_n8192_l4 BUILD=small``
+     - 437,035 cycles, 97.7% lane use
+     - 437,130 cycles, 97.6% lane use
+   * - ``make case C=rotate_n8192_l4 BUILD=small``
+     - 163,866 cycles, 98.5% lane use
+     - 163,875 cycles, 98.5% lane use
+   * - ``make case C=ctmul_n16384_l8 BUILD=large``
+     - 673,546 cycles, 96.7% lane use, commit c71a124
+     - 673,770 cycles, 96.6% lane use
+
+A micro-op counts as loaded only from the cycle its table has taken the
+start. Loaded rows are registered after the load transform. The buffer
+enables are held off in reset.
 
 2.2 bxm_mmul
 ------------
