@@ -348,13 +348,44 @@ corners and one port path per corner are written to
 ``6_clock_latency.rpt`` in the run's reports. A run with no flop of
 its own gives its delays from the clock port.
 
+A parent and its blocks agree on one rule: the parent's clock tree
+reaches every flop inside a block at the time it reaches the parent's
+own flops. A block's clock pin therefore receives the clock earlier than
+the parent's flops by the block's insertion delay, the delay of the
+block's own tree from its clock pin to its flops. That delay is carried
+in the block's Liberty model as ``min_clock_tree_path`` (used at BC) and
+``max_clock_tree_path`` (used at WC), which the flow's abstract step
+writes from the block's routed tree. Clock tree synthesis in the parent
+reads it, builds one tree for the block and RAM macros and one for the
+parent's flops, and balances the two with the insertion delay added to
+each block pin, which is the flow's default (no ``-no_insertion_delay``
+in ``CTS_ARGS``). A block's inputs are then held for the 50 ps its run
+assumed, plus the parent's wire and clock-to-output delay, and its
+outputs have the setup time its run assumed. The RAM macros have no
+tree of their own and are balanced to their clock pins.
+
 The two sides of a block pin are checked in different runs. The
 block's run checks the logic from its input pins to its registers and
 from its registers to its output pins against the delays above. The
 parent's run times every block pin in full at both corners through the
-block's Liberty model, whose clock path includes the block's own tree,
-so it checks the parent's logic and wires on the other side and the
-arrival of its tree at the block's clock pin.
+block's Liberty model, whose setup and hold values at each pin include
+the block's own tree, so it checks the parent's logic and wires on the
+other side and the arrival of its tree at the block's clock pin. The
+parent's ``6_clock_latency.rpt`` ends with the worst hold path from one
+of its registers into a block input at each corner and one line that
+gives the clock arrival at that register, at the block's clock pin and
+at the block flop that captures, which is the pin arrival plus the
+block's insertion delay (``syn/block_clock.tcl``). The rule holds where
+the register and the block flop are clocked within the tree's skew of
+each other.
+
+The platform's wire estimate for clock nets (51 ohm per um) is higher
+than that of every routing layer from M2 up, while clock nets are
+routed from M4 up. On a parent of about 580 um this made clock tree
+synthesis see 350 to 450 ps of skew and repair hold against it, so a
+parent estimates its clock wires on M5 (``syn/parasitics.tcl``,
+``CLOCK_RC_LAYER``). Timing after routing is taken on extracted
+parasitics, as for every run.
 
 3.4 Floorplan
 -------------
@@ -376,8 +407,10 @@ before pin placement, so the tree does not spend its first few hundred
 microns reaching the middle. Blocks are kept 20 um apart
 (``MACRO_PLACE_HALO`` 10 10, against 2 2 elsewhere), because narrower
 channels lose their rows to the macro grid halo and trap the cells
-placed in them (DPL-0036). Clock tree synthesis clusters the lane and
-RAM macros eight at a time over at most 400 um (``CTS_ARGS``).
+placed in them (DPL-0036). Clock tree synthesis runs with the flow's
+sink clustering and its default macro clustering. The earlier setting of
+eight macros over at most 400 um per cluster gave no better hold slack
+once the clock wires were estimated on M5 (section 3.3).
 
 3.5 Pass criteria
 -----------------

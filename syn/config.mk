@@ -209,13 +209,17 @@ export CORE_MARGIN        = 2
 # setting leaves lose their rows to the macro grid halo and trap the cells
 # placed in them (DPL-0036).
 export MACRO_PLACE_HALO   = 10 10
-# The clock tree of a parent runs from the middle of its bottom edge, and
-# the lane and RAM macros are clustered eight at a time. In bxm_mmul this
-# narrowed the spread of the macro clock arrivals at the slow corner from
-# 680 ps to 390 ps.
-export PRE_IO_PLACEMENT_TCL = $(SYN_DIR)/clock_pin.tcl
-export CTS_ARGS           = -sink_clustering_enable -repair_clock_nets \
-                            -macro_clustering_size 8 -macro_clustering_max_diameter 400
+# The clock tree of a parent runs from the middle of its bottom edge. Clock
+# tree synthesis builds one tree for the block and RAM macros and one for
+# the parent's flops, and pulls each block's clock pin ahead by the
+# insertion delay in its Liberty model (min_clock_tree_path and
+# max_clock_tree_path), so the flops inside a block are clocked with the
+# parent's own (Brixham-FHE Implementation, section 3.3). Clock wires are
+# estimated on the layers they are routed on (syn/parasitics.tcl).
+export PRE_IO_PLACEMENT_TCL  = $(SYN_DIR)/clock_pin.tcl
+export CTS_ARGS              = -sink_clustering_enable -repair_clock_nets
+export LAYER_PARASITICS_FILE = $(SYN_DIR)/parasitics.tcl
+export CLOCK_RC_LAYER        = M5
 endif
 endif
 

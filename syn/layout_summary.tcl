@@ -76,7 +76,7 @@ puts $summary [format "supply_open %d" $supply_open]
 close $summary
 
 # ----------------------------------------------------------------------------
-# Clock arrival at the flops and the port reference, per corner
+# Clock arrival at the flops and one port path, per corner
 # ----------------------------------------------------------------------------
 set latency $::env(REPORTS_DIR)/6_clock_latency.rpt
 file delete $latency
@@ -87,4 +87,10 @@ foreach port [lrange [all_inputs -no_clocks] 0 0] {
   foreach corner $::env(CORNERS) {
     report_checks -from $port -path_delay min -corner $corner -format full_clock_expanded >> $latency
   }
+}
+
+# A parent also gives the clock at one of its registers and at the block flop
+# that the register feeds (syn/block_clock.tcl)
+if {[info exists ::env(SYNTH_BLACKBOXES)] && $::env(SYNTH_BLACKBOXES) ne ""} {
+  source [file join $::env(BXM_SYN_DIR) block_clock.tcl]
 }
