@@ -389,7 +389,8 @@ synth-all:
 # ----------------------------------------------------------------------------
 # Equivalence: make gl-equiv, each lane leaf or block netlist against its RTL
 # ----------------------------------------------------------------------------
-# syn/equiv.sh proves one module with cec and writes its PASS or FAIL line.
+# syn/equiv.sh proves one module with cec, or with dsec where it leaves
+# flip-flops as registers, and writes its PASS or FAIL line.
 # By default it proves the lane leaves of make synth. EQUIV_UNIT=<units>
 # proves instead the blocks and the parent of each unit from
 # make synth-blocks at BUILD, each at the parameters in its run's params.txt

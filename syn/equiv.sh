@@ -16,7 +16,7 @@ libs=$flow/platforms/asap7/lib/NLDM
 seq=$libs/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
 dont_use="-dont_use *x1p*_ASAP7* -dont_use *xp*_ASAP7* -dont_use SDF* -dont_use ICG*"
 mkdir -p "$out"
-rm -f "$out/rtl.aig" "$out/netlist.aig" "$out/netlist.v" "$out/boxes.v" "$out/cells.txt" "$out/cec.log" "$out/result.txt"
+rm -f "$out"/*.aig "$out"/*flops.txt "$out/netlist.v" "$out/boxes.v" "$out/cells.txt" "$out/cec.log" "$out/result.txt"
 
 verdict() {
   echo "$1 equiv $name $2" | tee "$out/result.txt"
@@ -57,17 +57,22 @@ drop_params() {
 # black-box cells, and expose turns each port of one into an input or an
 # output named <cell>.<port>. The flow names every flip-flop after the
 # register bit it drives (rename -wire), and the RTL side repeats that
-# step, so the cut points pair up by name. A register or instance that one
-# side lacks leaves an unmatched name, which fails.
+# step, so the cut points pair up by name. A RAM macro or placed block that
+# one side lacks leaves an unmatched name, which fails.
 #
-# A flip-flop that drives no named wire, such as the read register of a
-# memory kept in flops, keeps an internal name that the netlist writer
-# renumbers. Such flip-flops are not cut. They stay registers with a zero
-# start on both sides, and the proof becomes sequential (below).
-cut="read_liberty -overwrite -lib $seq
+# Only the flip-flops whose name both sides hold are cut (the other side's
+# list is read as @paired). Every other flip-flop stays a register with a
+# zero start on both sides, and the proof becomes sequential (below). This
+# covers a flip-flop that drives no named wire, such as the read register
+# of a memory kept in flops, whose internal name the netlist writer
+# renumbers. It also covers two registers that hold equal bits, which
+# synthesis merges into one flip-flop named after either of them.
+cut_points() {
+  echo "select -set paired -read $1
+  read_liberty -overwrite -lib $seq
   hierarchy -check -top $top
   flatten
-  expose -evert $top/t:DFF* $top/n:*\$_*_ %i $top/t:fake* $box_cells
+  expose -evert $top/t:DFF* @paired %i $top/t:fake* $box_cells
   read_liberty -overwrite -ignore_miss_func $seq
   hierarchy -top $top
   flatten
@@ -75,6 +80,28 @@ cut="read_liberty -overwrite -lib $seq
   setundef -zero -undriven
   aigmap
   opt_clean -purge"
+}
+
+# ----------------------------------------------------------------------------
+# Netlist flip-flops
+# ----------------------------------------------------------------------------
+# Combinational cells take their functions from the Liberty files. Fill,
+# tap and decap cells of a placed netlist have no function and are deleted.
+# The netlist is read once for its list of flip-flops, before the RTL side,
+# and again for the proof.
+drop_params "$netlist" > "$out/netlist.v"
+read_netlist="read_liberty -ignore_miss_func $libs/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz
+  read_liberty -ignore_miss_func $libs/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz
+  read_liberty -ignore_miss_func $libs/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz
+  read_liberty -ignore_miss_func $libs/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz
+  $read_macros
+  read_verilog $out/netlist.v
+  delete t:TAPCELL* t:FILLER* t:DECAP*"
+yosys -q -l "$out/flops.log" -p "
+  $read_netlist
+  tee -q -o $out/cells.txt select -count $top/t:* $top/t:bxm_* %d $top/t:fake* %d
+  tee -q -a $out/cells.txt select -count $top/t:DFF*
+  select -write $out/netlist_flops.txt $top/t:DFF*" || { verdict FAIL "netlist not read, see $out/flops.log"; exit 1; }
 
 # ----------------------------------------------------------------------------
 # RTL side
@@ -98,28 +125,19 @@ yosys -q -l "$out/rtl.log" -p "
   dfflibmap -liberty $seq $dont_use
   opt
   $write_boxes
-  $cut
+  select -write $out/rtl_flops.txt $top/t:DFF*
+  $(cut_points $out/netlist_flops.txt)
   write_aiger -symbols $out/rtl.aig" || { verdict FAIL "RTL not read, see $out/rtl.log"; exit 1; }
 
 # ----------------------------------------------------------------------------
 # Netlist side
 # ----------------------------------------------------------------------------
-# Combinational cells take their functions from the Liberty files. Fill,
-# tap and decap cells of a placed netlist have no function and are deleted.
-drop_params "$netlist" > "$out/netlist.v"
 yosys -q -l "$out/netlist.log" -p "
-  read_liberty -ignore_miss_func $libs/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz
-  read_liberty -ignore_miss_func $libs/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz
-  read_liberty -ignore_miss_func $libs/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz
-  read_liberty -ignore_miss_func $libs/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz
-  $read_macros
   $read_boxes
-  read_verilog $out/netlist.v
-  delete t:TAPCELL* t:FILLER* t:DECAP*
-  tee -q -o $out/cells.txt select -count $top/t:* $top/t:bxm_* %d $top/t:fake* %d
-  tee -q -a $out/cells.txt select -count $top/t:DFF*
-  $cut
+  $read_netlist
+  $(cut_points $out/rtl_flops.txt)
   write_aiger -symbols $out/netlist.aig" || { verdict FAIL "netlist not read, see $out/netlist.log"; exit 1; }
+sort "$out/rtl_flops.txt" "$out/netlist_flops.txt" | uniq -u > "$out/unpaired_flops.txt"
 
 # ----------------------------------------------------------------------------
 # Proof
@@ -159,14 +177,28 @@ case "$kept" in
       { verdict FAIL "register names not dropped"; exit 1; } ;;
   *) verdict FAIL "AIGER files not read"; exit 1 ;;
 esac
-timeout $((limit + 60)) yosys-abc -c "$check $out/rtl.aig $out/netlist.aig" > "$out/cec.log" 2>&1
+(cd "$out" && rm -f sm*.aig && timeout $((limit + 60)) yosys-abc -c "$check rtl.aig netlist.aig") > "$out/cec.log" 2>&1
 rc=$?
+took=$(grep -o 'Time = .*' "$out/cec.log" | tail -1 | tr -s ' ' | cut -d' ' -f3-)
+
+# dsec writes out the part of the miter that it left undecided. Where no
+# register is left in it, that part is combinational and is collapsed into
+# BDDs. The XOR trees of the CRC-32C steps in bxm_dma are decided this way
+# in under a second, while SAT sweeping did not decide them in 400 s.
+rest=$(sed -n 's/^The unsolved reduced miter is written into file "\(.*\)"\./\1/p' "$out/cec.log")
+if [ $rc -eq 0 ] && [ -n "$rest" ] && [ "$(latches "$out/$rest")" = 0 ]; then
+  (cd "$out" && timeout $((limit + 60)) yosys-abc -c "read $rest; collapse; strash; iprove; time") >> "$out/cec.log" 2>&1
+  rc=$?
+  took="$took, BDDs in $(sed -n 's/^elapse: \([0-9.]*\) seconds.*/\1 sec/p' "$out/cec.log")"
+fi
+
 size=$(grep -o '[0-9]* objects' "$out/cells.txt" | awk '{ n[NR] = $1 } END { print n[1] " cells, " n[2] " flip-flops" }')
 test "$kept" = "0 0" || size="$size, registers kept $(echo $kept | tr ' ' /)"
-if [ $rc -eq 0 ] && grep -q "^Networks are equivalent" "$out/cec.log"; then
-  verdict PASS "in $(grep -o 'Time = .*' "$out/cec.log" | tail -1 | tr -s ' ' | cut -d' ' -f3-), $size"
-elif grep -q "NOT EQUIVALENT" "$out/cec.log"; then
-  verdict FAIL "not equivalent, see $out/cec.log"
+if [ $rc -eq 0 ] && grep -q "^Networks are equivalent\|^UNSATISFIABLE" "$out/cec.log"; then
+  verdict PASS "in $took, $size"
+elif grep -q "NOT EQUIVALENT\|^SATISFIABLE" "$out/cec.log"; then
+  differs=$(sed -n 's/^Verification failed for at least [0-9]* outputs*: *//p' "$out/cec.log" | head -1)
+  verdict FAIL "not equivalent${differs:+ at $differs}, see $out/cec.log"
 else
   verdict FAIL "undecided or stopped (exit $rc), see $out/cec.log"
 fi
