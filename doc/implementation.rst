@@ -929,51 +929,107 @@ to its RTL with ABC's ``cec``, the flip-flops of both sides paired by
 name. ``make gl-equiv EQUIV_UNIT=<units> BUILD=reduced`` proves the
 block and parent netlists of ``make synth-blocks`` in the same way, each
 at the parameters that its synthesis run recorded and with the blocks
-and RAM macros that it places as black boxes on both sides. A flip-flop
-that drives no named wire stays a register on both sides, and ``dsec``
-then decides the proof. Each netlist writes a PASS or FAIL line to
-``build/equiv/results.txt`` (``results-<build>-<units>.txt`` for
-blocks), and the target fails on any FAIL. The method is described in
+and RAM macros that it places as black boxes on both sides. Each
+netlist writes a PASS or FAIL line to ``build/equiv/results.txt``
+(``results-<build>-<units>.txt`` for blocks), and the target fails on
+any FAIL, an undecided proof included. The method is described in
 Brixham-FHE Verification, section 5.7.
 
-The latest proof of each netlist is listed below. The proof time is
-that of the ``cec`` or ``dsec`` step alone.
+Only the flip-flops whose name both sides hold are cut and paired. A
+flip-flop that one side names differently, or lacks, stays a register
+with a zero start on both sides, and ``dsec`` then decides the proof.
+Two cases arise. A flip-flop that drives no named wire, such as the
+read register of a memory kept in flops, keeps an internal name that
+the netlist writer renumbers. Two registers that hold equal bits are
+merged by synthesis into one flip-flop, which either side may name
+after the other register. Where ``dsec`` leaves a part of the miter
+with no register in it undecided, that part is collapsed into BDDs.
+The CRC-32C steps of bxm_dma_ingest and bxm_dma_wr, which are trees of
+XOR gates that the netlist groups differently from the RTL, are decided
+this way in under a second, while SAT sweeping did not decide them in
+400 s.
 
-=============== ============ ======== ========== ================== =================== ====== ======= ========================================
-Netlist         Parameters   Standard Flip-flops Black boxes        Result              Proof  Commit  Command
-                             cells                                                      time
-=============== ============ ======== ========== ================== =================== ====== ======= ========================================
-bxm_ntt_bfly    none         27,383   1,355      none               pass                32.3 s 0d9757f ``make gl-equiv EQUIV_LEAVES="bconv_lane
-                                                                                                       mulred ntt_bfly"``
-bxm_mmul_lane   none         25,377   979        none               pass                29.6 s 700713c ``make gl-equiv``
-bxm_bconv_lane  none         25,433   960        none               pass                31.6 s 0d9757f as bxm_ntt_bfly
-bxm_ksw_lane    none         26,035   917        none               pass                58.2 s 700713c ``make gl-equiv``
-bxm_mulred      none         24,292   731        none               pass                32.9 s 0d9757f as bxm_ntt_bfly
-bxm_bconv_slice MW=36        6,215    1,152      1 bxm_bconv_lane   pass                1.4 s  fddd852 ``make gl-equiv EQUIV_UNIT="bconv sksc
-                                                                                                       ntt" BUILD=reduced``
-bxm_bconv       LANES=16,    18,386   3,474      8 bxm_bconv_slice, pass                8.0 s  fddd852 as bxm_bconv_slice
-                MAC_LANES=8,                     28 RAM macros
-                LMAX=2
-bxm_sksc_slice  MW=36        5,604    872        1 bxm_bconv_lane   pass                1.5 s  0d9757f ``make gl-equiv EQUIV_UNIT="sksc ntt"
-                                                                                                       BUILD=reduced``
-bxm_sksc_const  LMAX=2,      30,913   5,805      1 bxm_mulred       pass with ``dsec``, 2.6 s  0d9757f as bxm_sksc_slice
-                MW=36                                               4 flip-flops kept
-                                                                    as registers
-bxm_sksc        LANES=16,    11,379   945        1 bxm_sksc_const,  pass                4.3 s  0d9757f as bxm_sksc_slice
-                MAC_LANES=8,                     8 bxm_sksc_slice,
-                LMAX=2                           33 RAM macros
-bxm_ntt_table   LANES=16     35,300   5,007      2 bxm_mulred       pass                29.5 s 6e52002 ``make gl-equiv EQUIV_UNIT=ntt
-                                                                                                       BUILD=reduced``
-bxm_ntt_compute LANES=16,    21,378              16 bxm_ntt_bfly,   fail, 2 merged             6e52002 as bxm_ntt_table
-                BW=4                             16 bxm_mulred      flip-flops named
-                                                                    differently
-bxm_ntt_port    LANES=16,    15,257   741        none               pass                28.1 s 6e52002 as bxm_ntt_table
-                BW=4
-bxm_ntt         LANES=16,    25,001              2 bxm_ntt_table,   fail, 2 merged             6e52002 as bxm_ntt_table
-                LOGN_MAX=12                      bxm_ntt_compute,   flip-flops named
-                                                 bxm_ntt_port,      differently
-                                                 36 RAM macros
-=============== ============ ======== ========== ================== =================== ====== ======= ========================================
+The latest proof of each netlist is listed below. The proof time is
+that of the ``cec`` or ``dsec`` step, followed by that of the BDD step
+where there is one. A count of kept flip-flops holds for each side, and
+``unpaired_flops.txt`` in the proof's folder names them.
+
+================ ================ ======== ========== ==================== ==================== ============== ======= ========================================
+Netlist          Parameters       Standard Flip-flops Black boxes          Result               Proof          Commit  Command
+                                  cells                                                         time
+================ ================ ======== ========== ==================== ==================== ============== ======= ========================================
+bxm_ntt_bfly     none             27,383   1,355      none                 pass                 32.3 s         0d9757f ``make gl-equiv EQUIV_LEAVES="bconv_lane
+                                                                                                                       mulred ntt_bfly"``
+bxm_mmul_lane    none             25,377   979        none                 pass                 29.6 s         700713c ``make gl-equiv``
+bxm_bconv_lane   none             25,433   960        none                 pass                 31.6 s         0d9757f as bxm_ntt_bfly
+bxm_ksw_lane     none             26,035   917        none                 pass                 58.2 s         700713c ``make gl-equiv``
+bxm_mulred       none             24,292   731        none                 pass                 32.9 s         0d9757f as bxm_ntt_bfly
+bxm_bconv_slice  MW=36            6,215    1,152      1 bxm_bconv_lane     pass                 1.4 s          fddd852 ``make gl-equiv EQUIV_UNIT="bconv sksc
+                                                                                                                       ntt" BUILD=reduced``
+bxm_bconv        LANES=16,        18,386   3,474      8 bxm_bconv_slice,   pass                 8.0 s          fddd852 as bxm_bconv_slice
+                 MAC_LANES=8,                         28 RAM macros
+                 LMAX=2
+bxm_sksc_slice   MW=36            5,604    872        1 bxm_bconv_lane     pass                 1.5 s          0d9757f ``make gl-equiv EQUIV_UNIT="sksc ntt"
+                                                                                                                       BUILD=reduced``
+bxm_sksc_const   LMAX=2, MW=36    30,913   5,805      1 bxm_mulred         pass with ``dsec``,  2.6 s          0d9757f as bxm_sksc_slice
+                                                                           4 flip-flops kept
+bxm_sksc         LANES=16,        11,379   945        1 bxm_sksc_const, 8  pass                 4.3 s          0d9757f as bxm_sksc_slice
+                 MAC_LANES=8,                         bxm_sksc_slice, 33
+                 LMAX=2                               RAM macros
+bxm_ntt_table    LANES=16         35,300   5,007      2 bxm_mulred         pass                 11.0 s         1ca3d66 ``make gl-equiv EQUIV_UNIT=ntt
+                                                                                                                       BUILD=reduced``
+bxm_ntt_compute  LANES=16, BW=4   22,884   1,533      16 bxm_ntt_bfly, 16  pass                 3.7 s          1ca3d66 as bxm_ntt_table
+                                                      bxm_mulred
+bxm_ntt_port     LANES=16, BW=4   18,519   1,334      none                 pass                 10.1 s         1ca3d66 as bxm_ntt_table
+bxm_ntt          LANES=16,        25,030   1,420      2 bxm_ntt_table,     pass with ``dsec``,  0.7 s          1ca3d66 as bxm_ntt_table
+                 LOGN_MAX=12                          bxm_ntt_compute,     1 flip-flop kept
+                                                      bxm_ntt_port, 36 RAM
+                                                      macros
+bxm_cmd_sb       NQ=8, LLPS=32    19,186   1,159      none                 pass                 3.5 s          1ca3d66 ``make gl-equiv EQUIV_UNIT=cmd
+                                                                                                                       BUILD=reduced``
+bxm_cmd_prog     LLPS=32          8,561    505        none                 pass with ``dsec``,  9.8 s          1ca3d66 as bxm_cmd_sb
+                                                                           24 flip-flops kept
+bxm_cmd_dispatch none             5,788    457        none                 pass                 1.9 s          1ca3d66 as bxm_cmd_sb
+bxm_cmd_ctl      none             4,238    360        none                 pass with ``dsec``,  0.05 s         1ca3d66 as bxm_cmd_sb
+                                                                           1 flip-flop kept
+bxm_cmd_fetch    AXI_DW=256       3,893    669        none                 pass with ``dsec``,  0.21 s         1ca3d66 as bxm_cmd_sb
+                                                                           2 flip-flops kept
+bxm_cmd_reject   DEPTH=4          2,857    477        none                 pass with ``dsec``,  0.03 s         1ca3d66 as bxm_cmd_sb
+                                                                           6 flip-flops kept
+bxm_cmd          the nine of the  32,808   5,877      bxm_cmd_sb,          pass with ``dsec``,  8.2 s          1ca3d66 as bxm_cmd_sb
+                 reduced build                        bxm_cmd_prog,        8 flip-flops kept
+                                                      bxm_cmd_dispatch,
+                                                      bxm_cmd_ctl,
+                                                      bxm_cmd_fetch,
+                                                      bxm_cmd_reject
+bxm_dma_ingest   LANES=16,        27,789   5,418      none                 pass with ``dsec``   21.8 s + 1.0 s 1ca3d66 ``make gl-equiv EQUIV_UNIT=dma
+                 AXI_DW=256                                                and BDDs, 9                                 BUILD=reduced``
+                                                                           flip-flops kept
+bxm_dma_wr       LANES=16,        18,055   3,243      3 RAM macros         pass with ``dsec``   18.4 s + 0.5 s 1ca3d66 as bxm_dma_ingest
+                 AXI_DW=256                                                and BDDs, 2
+                                                                           flip-flops kept
+bxm_dma_pool     DW=256, IDS=28,  18,228   2,880      20 RAM macros        pass                 2.9 s          1ca3d66 as bxm_dma_ingest
+                 SHARE=14,
+                 FLOOR=6
+bxm_dma          LANES=16,        25,117   3,908      bxm_dma_ingest,      pass with ``dsec``   17.8 s + 0.5 s 1ca3d66 as bxm_dma_ingest
+                 AXI_DW=256,                          bxm_dma_wr,          and BDDs, 7
+                 LOGN_MAX=12,                         bxm_dma_pool, 12 RAM flip-flops kept
+                 LMAX=2                               macros
+bxm_auto_sign    POSITIONS=32,    13,906   1,152      none                 pass                 4.3 s          1ca3d66 ``make gl-equiv EQUIV_UNIT=auto
+                 MW=36                                                                                                 BUILD=reduced``
+bxm_auto_net     LOG_A=6, WIDTH=9 10,728   1,152      none                 pass                 1.4 s          1ca3d66 as bxm_auto_sign
+bxm_auto         LANES=16,        17,681   2,348      2 bxm_auto_sign, 4   pass                 2.8 s          1ca3d66 as bxm_auto_sign
+                 LOGN_MAX=12                          bxm_auto_net, 51 RAM
+                                                      macros
+bxm_spad_arb     LANES=16,        9,076    5,438      none                 pass                 0.49 s         1ca3d66 ``make gl-equiv EQUIV_UNIT=spad
+                 NREQ=8, IW=3,                                                                                         BUILD=reduced``
+                 CLW=4
+bxm_ram_sp       WIDTH=43,        369      3          12 RAM macros        pass                 0.01 s         1ca3d66 as bxm_spad_arb
+                 DEPTH=12288,
+                 AW=14
+bxm_spad         LANES=16,        31,314   4,286      16 bxm_ram_sp,       pass                 11.9 s         1ca3d66 as bxm_spad_arb
+                 SPAD_DEPTH=12288                     bxm_spad_arb
+================ ================ ======== ========== ==================== ==================== ============== ======= ========================================
 
 The leaf netlists of the 700713c proofs come from ``make synth`` on
 commit 85ef3b5, and those of the 0d9757f proofs from
@@ -981,10 +1037,33 @@ commit 85ef3b5, and those of the 0d9757f proofs from
 commit d2a99a6, with the same cell and flip-flop counts. Each block and
 parent netlist comes from ``make synth-blocks UNIT=<unit> BUILD=reduced``
 on a commit whose RTL of that unit is unchanged at the commit of the
-proof. A copy of the bxm_mulred netlist with one XNOR2 cell changed to
-XOR2 fails the same check as not equivalent. The proofs of bxm_ntt and
-bxm_ntt_compute fail because synthesis merged two flip-flops that hold
-equal bits (of ``ctx_logn_reg`` and ``ctx_logn_code_reg`` in the parent,
-and two stages of ``op_loge_pipe_reg`` in bxm_ntt_compute) and named the
-survivor after the other register than the RTL side does. The blocks of
-bxm_cmd, bxm_dma, bxm_auto and bxm_spad have not been proved.
+proof, which for the 1ca3d66 proofs is b57423f. Every flip-flop kept
+in those proofs drives no named wire, except in bxm_cmd_prog, where
+synthesis merged bit 4 of ``count_reg`` and of ``d_st_reg``, named
+after ``d_st_reg`` on the RTL side and after ``count_reg`` in the
+netlist. With every flip-flop paired by name, as before commit 1ca3d66,
+ABC could not build the miter of that netlist.
+
+The netlists of bxm_ntt and bxm_ntt_compute synthesized from commit
+6e52002 hold merged flip-flops (two bits of ``ctx_logn_reg`` and
+``ctx_logn_code_reg`` in the parent, and two stages of
+``op_loge_pipe_reg`` in bxm_ntt_compute) that are named after the other
+register than on the RTL side. With every flip-flop paired by name,
+ABC could not build their miters. With the flip-flops kept as registers, bxm_ntt passes with
+3 kept in 0.75 s and bxm_ntt_compute with 1 kept in 5.1 s
+(``make gl-equiv EQUIV_UNIT=ntt BUILD=reduced`` on a copy of 6e52002
+with the ``syn/equiv.sh`` of 1ca3d66). The present RTL no longer
+holds those register pairs.
+
+Copies of netlists with one cell changed fail as not equivalent. The
+bxm_ntt_port and bxm_dma_wr copies were run on commit 1ca3d66, with
+``EQUIV_NETLISTS`` naming a folder with the changed copy and the unit's
+other netlists. A bxm_mulred netlist with one XNOR2 changed to XOR2
+fails ``cec``. A bxm_ntt_port netlist with one XNOR2 changed to XOR2
+fails ``cec``, which names the D inputs of 36 ``load_data`` flip-flops.
+A bxm_dma_wr netlist with one XOR2 changed to XNOR2 four gates before
+the D input of ``crc_run_reg[5]`` fails ``dsec`` in its simulation. The
+6e52002 bxm_ntt netlist with the AO21 that drives the merged flip-flop
+``ctx_logn_code_reg[1][0]`` changed to OA21 fails ``dsec``, with that
+flip-flop kept as a register. ``dsec`` does not name the output that
+differs.
