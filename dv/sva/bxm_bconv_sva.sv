@@ -1,5 +1,5 @@
 // ============================================================================
-// bxm_bconv_sva.sv : shared conversion checks bound to bxm_bconv
+// bxm_bconv_sva.sv : conversion and slice reset checks bound to bxm_bconv
 // ============================================================================
 bind bxm_bconv bxm_conv_sva #(
     .LANES(LANES)
@@ -35,4 +35,21 @@ bind bxm_bconv bxm_conv_sva #(
     .y_read     (y_read),
     .w_write    (1'b0),
     .w_read     (1'b0)
+);
+
+// Slices of group 0, standing for every group
+bind bxm_bconv bxm_block_reset_sva #(
+    .INPUTS(6)
+) u_bxm_bconv_slice_reset_sva (
+    .clk(clk),
+    .rst(rst),
+    .block_rst(group_rst[0]),
+    .block_input({
+      group_mul_valid[0],
+      group_acc_valid[0],
+      group_red_valid[0],
+      group_r_pre_write[0],
+      group_r_write[0],
+      group_z_write[0]
+    })
 );

@@ -1,5 +1,5 @@
 // ============================================================================
-// bxm_sksc_sva.sv : shared conversion checks bound to bxm_sksc
+// bxm_sksc_sva.sv : conversion, constant and reset checks bound to bxm_sksc
 // ============================================================================
 bind bxm_sksc bxm_conv_sva #(
     .LANES(LANES)
@@ -35,4 +35,36 @@ bind bxm_sksc bxm_conv_sva #(
     .y_read     (y_read),
     .w_write    (w_write),
     .w_read     (w_read)
+);
+
+bind bxm_sksc bxm_sksc_const_sva u_bxm_sksc_const_sva (
+    .clk           (clk),
+    .rst           (rst),
+    .flushing      (flushing),
+    .quiet         (quiet),
+    .c_req_valid   (c_req_valid),
+    .loader_pending(u_loader.pending_reg),
+    .loader_hold   (u_loader.hold_reg),
+    .loader_aborted(const_aborted),
+    .fold_issue    (u_const.fold_issue),
+    .fold_busy     (const_busy)
+);
+
+// Slices of every group and the constant block
+bind bxm_sksc_group bxm_block_reset_sva #(
+    .INPUTS(5)
+) u_bxm_sksc_slice_reset_sva (
+    .clk        (clk),
+    .rst        (rst),
+    .block_rst  (rst_reg),
+    .block_input({mul_valid_reg, acc_valid_reg, red_valid_reg, v_write_reg, gamma_write_reg})
+);
+
+bind bxm_sksc bxm_block_reset_sva #(
+    .INPUTS(2)
+) u_bxm_sksc_const_reset_sva (
+    .clk        (clk),
+    .rst        (rst),
+    .block_rst  (const_rst_reg),
+    .block_input({const_start_reg, c_rsp_valid_reg})
 );

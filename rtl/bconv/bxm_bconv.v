@@ -492,6 +492,7 @@ module bxm_bconv #(
   wire [    GROUPS-1:0] group_z_write;
   wire [  GROUPS*3-1:0] group_z_slot;
   wire [    GROUPS-1:0] group_z_buf;
+  wire [    GROUPS-1:0] group_rst;
 
   genvar group;
   generate
@@ -516,6 +517,15 @@ module bxm_bconv #(
       reg           z_write_reg;
       reg [    2:0] z_slot_reg;
       reg           z_buf_reg;
+      reg           rst_reg;
+
+      // Slice reset
+      // The slices leave reset a cycle after the unit, which is idle in that
+      // cycle and sends them no strobe.
+      (* keep *)
+      always @(posedge clk) begin
+        rst_reg <= rst;
+      end
 
       // Strobes
       (* keep *)
@@ -576,6 +586,7 @@ module bxm_bconv #(
       assign group_z_write[group]       = z_write_reg;
       assign group_z_slot[group*3+:3]   = z_slot_reg;
       assign group_z_buf[group]         = z_buf_reg;
+      assign group_rst[group]           = rst_reg;
     end
   endgenerate
 
@@ -591,7 +602,7 @@ module bxm_bconv #(
           .MW(MW)
       ) u_slice (
           .clk        (clk),
-          .rst        (rst),
+          .rst        (group_rst[LANE_GROUP]),
           .src_x      (group_src_x[LANE_GROUP]),
           .src_y      (group_src_y[LANE_GROUP]),
           .src_r_pre  (group_src_r_pre[LANE_GROUP]),

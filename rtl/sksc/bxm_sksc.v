@@ -3,6 +3,7 @@
 // ============================================================================
 `include "bxm_defs.vh"
 `include "bxm_slot_defs.vh"
+`include "bxm_sksc_defs.vh"
 
 module bxm_sksc #(
     parameter LANES     = 64,
@@ -46,8 +47,8 @@ module bxm_sksc #(
   localparam integer SLOTS = 8;
   localparam integer NBSK = `BXM_BSK_COUNT;
   localparam integer NBMAX = `BXM_SLOT_NB_MAX;
-  localparam integer NMOD = LMAX + NBSK;
   localparam integer NMAT = `BXM_BCONV_COLS * LMAX;
+  localparam integer NMBQ = NBMAX * LMAX;
   localparam integer XROWS = LMAX + NBSK;
   localparam integer XAW = $clog2(XROWS * SLOTS);
   localparam integer YAW = $clog2(LMAX * SLOTS);
@@ -55,19 +56,35 @@ module bxm_sksc #(
   localparam integer MROW_W = MAC_LANES * MW;
   localparam integer MUW = MW + 5;
   localparam integer PIPE = 13;
-  localparam integer MODW = $clog2(NMOD);
   localparam integer SLOT_LAST_I = SLOTS - 1;
 
 
   // Program phases
-  localparam [3:0] PH_WAIT = 4'd0;
-  localparam [3:0] PH_S = 4'd1;
-  localparam [3:0] PH_DRAIN = 4'd2;
-  localparam [3:0] PH_V = 4'd3;
-  localparam [3:0] PH_W = 4'd4;
-  localparam [3:0] PH_G = 4'd5;
-  localparam [3:0] PH_O = 4'd6;
-  localparam [3:0] PH_FINISH = 4'd7;
+  localparam [3:0] PH_WAIT = `BXM_SKSC_PH_WAIT;
+  localparam [3:0] PH_S = `BXM_SKSC_PH_S;
+  localparam [3:0] PH_DRAIN = `BXM_SKSC_PH_DRAIN;
+  localparam [3:0] PH_V = `BXM_SKSC_PH_V;
+  localparam [3:0] PH_W = `BXM_SKSC_PH_W;
+  localparam [3:0] PH_G = `BXM_SKSC_PH_G;
+  localparam [3:0] PH_O = `BXM_SKSC_PH_O;
+  localparam [3:0] PH_FINISH = `BXM_SKSC_PH_FINISH;
+
+  // Constant segments
+  localparam [3:0] SEG_INFO = `BXM_SKSC_SEG_INFO;
+  localparam [3:0] SEG_QMOD = `BXM_SKSC_SEG_QMOD;
+  localparam [3:0] SEG_BMOD = `BXM_SKSC_SEG_BMOD;
+  localparam [3:0] SEG_TW = `BXM_SKSC_SEG_TW;
+  localparam [3:0] SEG_HW = `BXM_SKSC_SEG_HW;
+  localparam [3:0] SEG_MAT = `BXM_SKSC_SEG_MAT;
+  localparam [3:0] SEG_QINV = `BXM_SKSC_SEG_QINV;
+  localparam [3:0] SEG_TQINV = `BXM_SKSC_SEG_TQINV;
+  localparam [3:0] SEG_HQINV = `BXM_SKSC_SEG_HQINV;
+  localparam [3:0] SEG_MBINV = `BXM_SKSC_SEG_MBINV;
+  localparam [3:0] SEG_BINV = `BXM_SKSC_SEG_BINV;
+  localparam [3:0] SEG_NMINV = `BXM_SKSC_SEG_NMINV;
+  localparam [3:0] SEG_MBQ = `BXM_SKSC_SEG_MBQ;
+  localparam [3:0] SEG_MQ = `BXM_SKSC_SEG_MQ;
+  localparam [3:0] SEG_END = `BXM_SKSC_SEG_END;
 
   // Operand sources
   localparam [2:0] SRC_X = 3'd0;
@@ -85,10 +102,13 @@ module bxm_sksc #(
   localparam [2:0] DST_OUT = 3'd5;
 
   localparam [3:0] BSK_MSK = `BXM_BSK_MSK;
-  localparam [7:0] COLS_V = `BXM_BCONV_COLS;
   localparam [4:0] LMAX_V = LMAX[4:0];
   localparam [2:0] SLOT_LAST = SLOT_LAST_I[2:0];
-  localparam [MW-1:0] ONE = {{(MW - 1) {1'b0}}, 1'b1};
+  localparam [11:0] MOD_BASE = `BXM_SLOT_MOD_BASE;
+  localparam [4:0] MI_B0 = `BXM_MI_B0;
+  localparam [4:0] MI_MSK = `BXM_MI_MSK;
+  localparam [6:0] NMAT_V = NMAT[6:0];
+  localparam [6:0] NMBQ_V = NMBQ[6:0];
 
   // Pipeline record fields
   localparam integer R_VALID = 0;
@@ -163,35 +183,39 @@ module bxm_sksc #(
   end
 
   // --------------------------------------------------------------------------
-  // Constants
+  // Constant requests
   // --------------------------------------------------------------------------
-  wire                     c_quiet;
-  wire [              3:0] const_nb;
-  wire [      NMOD*MW-1:0] mod_p;
-  wire [     NMOD*MUW-1:0] mod_mu;
-  wire [      LMAX*MW-1:0] tw;
-  wire [      LMAX*MW-1:0] hw;
-  wire [      NMAT*MW-1:0] mat;
-  wire [      NBSK*MW-1:0] tq_fold;
-  wire [      NBSK*MW-1:0] h_fold;
-  wire [      NBSK*MW-1:0] nq_fold;
-  wire [     NBMAX*MW-1:0] binv;
-  wire [NBMAX*LMAX*MW-1:0] mbq;
-  wire [      LMAX*MW-1:0] mq;
-  wire [      LMAX*MW-1:0] nmq;
+  // The slot loader stays beside the micro-op control, so the kill and the
+  // constant port reach it without crossing a block pin. The constant block
+  // takes each response with its place in the load from the registers below
+  // and the loader, and its ready is ignored while the start is in its flop.
+  wire           loader_quiet;
+  wire           loader_loaded;
+  wire           const_aborted;
+  wire           const_ready;
+  wire           const_busy;
+  wire [    3:0] const_nb;
+  wire [ MW-1:0] const_operand_b;
+  wire [ MW-1:0] const_operand_alt;
+  wire [ MW-1:0] const_addend;
+  wire [MUW-1:0] const_red_mu;
+  wire [ MW-1:0] const_red_p;
+  wire [ MW-1:0] const_msk;
+  wire [    3:0] cq_seg;
+  wire [    6:0] cq_off;
+  wire [   11:0] cq_lvl;
+  wire [    3:0] cr_seg;
+  wire [    6:0] cr_off;
+  wire [    4:0] cq_bsk = cq_off[5:1];
+  wire [    4:0] cq_bsk_mi = (cq_bsk == 5'd10) ? MI_MSK : MI_B0 + cq_bsk;
+  reg  [   11:0] cq_word;
 
-  // Inputs of the constant block
-  // The block is placed apart from this logic, so every input it takes
-  // from here leaves a flop, and its ready is ignored while the start is in
-  // that flop. The kill reaches it from the ports.
-  reg                      const_start_reg;
-  reg                      const_job_reg;
-  reg  [              2:0] const_slot_reg;
-  reg  [              3:0] const_limbs_reg;
-  reg                      c_rsp_valid_reg;
-  reg  [             63:0] c_rsp_data_reg;
-  reg  [              3:0] nb_reg;
-  wire                     const_ready;
+  reg            const_start_reg;
+  reg  [    2:0] const_slot_reg;
+  reg  [    3:0] const_limbs_reg;
+  reg            c_rsp_valid_reg;
+  reg  [   63:0] c_rsp_data_reg;
+  reg  [    3:0] nb_reg;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -204,7 +228,6 @@ module bxm_sksc #(
   end
 
   always @(posedge clk) begin
-    const_job_reg   <= uop[`BXM_UOP_JOB];
     const_slot_reg  <= uop[`BXM_UOP_SLOT];
     const_limbs_reg <= uop_limbs;
     c_rsp_data_reg  <= c_rsp_data;
@@ -213,77 +236,106 @@ module bxm_sksc #(
 
   assign c_ready = const_ready && !const_start_reg;
 
-  bxm_sksc_const #(
-      .LMAX(LMAX),
-      .MW  (MW)
-  ) u_const (
-      .clk        (clk),
-      .rst        (rst),
-      .start      (const_start_reg),
-      .job        (const_job_reg),
-      .kill_valid (kill_valid),
-      .kill_job   (kill_job),
-      .slot       (const_slot_reg),
-      .limbs      (const_limbs_reg),
-      .ready      (const_ready),
-      .quiet      (c_quiet),
-      .c_req_valid(c_req_valid),
-      .c_req_ready(c_req_ready),
-      .c_req_addr (c_req_addr),
-      .c_rsp_valid(c_rsp_valid_reg),
-      .c_rsp_data (c_rsp_data_reg),
-      .nb         (const_nb),
-      .mod_p      (mod_p),
-      .mod_mu     (mod_mu),
-      .tw         (tw),
-      .hw         (hw),
-      .mat        (mat),
-      .tq_fold    (tq_fold),
-      .h_fold     (h_fold),
-      .nq_fold    (nq_fold),
-      .binv       (binv),
-      .mbq        (mbq),
-      .mq         (mq),
-      .nmq        (nmq)
+  // Segment table
+  function [6:0] seg_length;
+    input [3:0] seg;
+    begin
+      case (seg)
+        SEG_INFO:  seg_length = 7'd1;
+        SEG_QMOD:  seg_length = {1'b0, LMAX_V, 1'b0};
+        SEG_BMOD:  seg_length = 7'd22;
+        SEG_TW:    seg_length = {2'b00, LMAX_V};
+        SEG_HW:    seg_length = {2'b00, LMAX_V};
+        SEG_MAT:   seg_length = NMAT_V;
+        SEG_QINV:  seg_length = 7'd11;
+        SEG_TQINV: seg_length = 7'd11;
+        SEG_HQINV: seg_length = 7'd11;
+        SEG_MBINV: seg_length = 7'd10;
+        SEG_BINV:  seg_length = 7'd10;
+        SEG_NMINV: seg_length = 7'd1;
+        SEG_MBQ:   seg_length = NMBQ_V;
+        default:   seg_length = {2'b00, LMAX_V};
+      endcase
+    end
+  endfunction
+
+  always @(*) begin
+    case (cq_seg)
+      SEG_INFO:  cq_word = `BXM_SLOT_W_INFO;
+      SEG_QMOD:  cq_word = MOD_BASE + {cq_off[6:1], 5'd0} + {11'd0, cq_off[0]};
+      SEG_BMOD:  cq_word = MOD_BASE + {2'b00, cq_bsk_mi, 5'd0} + {11'd0, cq_off[0]};
+      SEG_TW:    cq_word = cq_lvl + `BXM_LREC_SKSC_TW;
+      SEG_HW:    cq_word = cq_lvl + `BXM_LREC_SKSC_HW;
+      SEG_MAT:   cq_word = cq_lvl + `BXM_LREC_BCONV_MAT;
+      SEG_QINV:  cq_word = cq_lvl + `BXM_LREC_SKSC_QINV;
+      SEG_TQINV: cq_word = cq_lvl + `BXM_LREC_SKSC_TQINV;
+      SEG_HQINV: cq_word = cq_lvl + `BXM_LREC_SKSC_HQINV;
+      SEG_MBINV: cq_word = cq_lvl + `BXM_LREC_SKSC_MBINV;
+      SEG_BINV:  cq_word = cq_lvl + `BXM_LREC_SKSC_BINV_MSK;
+      SEG_NMINV: cq_word = cq_lvl + `BXM_LREC_SKSC_NMINV_MSK;
+      SEG_MBQ:   cq_word = cq_lvl + `BXM_LREC_SKSC_MB_Q;
+      SEG_MQ:    cq_word = cq_lvl + `BXM_LREC_SKSC_M_Q;
+      default:   cq_word = cq_lvl + `BXM_LREC_SKSC_NM_Q;
+    endcase
+  end
+
+  // Loader, aborted by a kill of the held job
+  bxm_slot_loader #(
+      .SEGMENTS(SEG_END)
+  ) u_loader (
+      .clk           (clk),
+      .rst           (rst),
+      .start         (const_start_reg),
+      .abort         (kill_hit),
+      .slot          (const_slot_reg),
+      .limbs         (const_limbs_reg),
+      .loaded        (loader_loaded),
+      .aborted       (const_aborted),
+      .quiet         (loader_quiet),
+      .req_segment   (cq_seg),
+      .req_offset    (cq_off),
+      .req_level_word(cq_lvl),
+      .req_length    (seg_length(cq_seg)),
+      .req_word      (cq_word),
+      .rsp_segment   (cr_seg),
+      .rsp_offset    (cr_off),
+      .rsp_length    (seg_length(cr_seg)),
+      .c_req_valid   (c_req_valid),
+      .c_req_ready   (c_req_ready),
+      .c_req_addr    (c_req_addr),
+      .c_rsp_valid   (c_rsp_valid_reg)
   );
 
   // --------------------------------------------------------------------------
   // Program walk
   // --------------------------------------------------------------------------
-  reg  [   3:0] phase_reg;
-  reg  [   3:0] after_drain_reg;
-  reg  [   9:0] batch_reg;
-  reg  [   3:0] block_reg;
-  reg  [   2:0] slot_idx_reg;
-  reg  [   4:0] term_reg;
-  reg           prev_red_reg;
-  reg  [   4:0] prev_mi_reg;
-  reg  [MW-1:0] operand_b_reg;
-  reg  [MW-1:0] operand_alt_reg;
+  reg  [3:0] phase_reg;
+  reg  [3:0] after_drain_reg;
+  reg  [9:0] batch_reg;
+  reg  [3:0] block_reg;
+  reg  [2:0] slot_idx_reg;
+  reg  [4:0] term_reg;
+  reg        prev_red_reg;
+  reg  [4:0] prev_mi_reg;
 
-  wire          x_full;
-  wire          out_room;
-  wire          io_idle;
+  wire       x_full;
+  wire       out_room;
+  wire       io_idle;
 
-  wire [   4:0] l_last = limbs_reg - 5'd1;
-  wire [   3:0] v_col = (block_reg == nb_reg) ? BSK_MSK : block_reg;
-  wire [   7:0] mat_index = {3'd0, term_reg} * COLS_V + {4'd0, v_col};
-  wire [   7:0] mbq_index = {4'd0, block_reg} * 8'd10 + {3'd0, term_reg};
-  wire [   3:0] w_col = (block_reg == nb_reg) ? BSK_MSK : block_reg;
+  wire [4:0] l_last = limbs_reg - 5'd1;
+  wire [3:0] v_col = (block_reg == nb_reg) ? BSK_MSK : block_reg;
+  wire [3:0] w_col = (block_reg == nb_reg) ? BSK_MSK : block_reg;
 
-  reg           op_valid;
-  reg  [   2:0] op_src;
-  reg  [   2:0] op_dst;
-  reg  [   4:0] op_idx;
-  reg           op_buf;
-  reg           op_first;
-  reg           op_last;
-  reg           op_reduce;
-  reg  [   4:0] op_mi;
-  reg  [MW-1:0] op_b;
-  reg  [MW-1:0] op_alt;
-  reg  [MW-1:0] op_addend;
-  reg           op_end;
+  reg        op_valid;
+  reg  [2:0] op_src;
+  reg  [2:0] op_dst;
+  reg  [4:0] op_idx;
+  reg        op_buf;
+  reg        op_first;
+  reg        op_last;
+  reg        op_reduce;
+  reg  [4:0] op_mi;
+  reg        op_end;
 
   always @(*) begin
     op_valid  = 1'b0;
@@ -295,18 +347,13 @@ module bxm_sksc #(
     op_last   = 1'b1;
     op_reduce = 1'b1;
     op_mi     = {1'b0, block_reg};
-    op_b      = {MW{1'b0}};
-    op_alt    = {MW{1'b0}};
-    op_addend = {MW{1'b0}};
     op_end    = 1'b1;
     case (phase_reg)
       // s_i = e_i t (q/q_i)^-1 + h (q/q_i)^-1 mod q_i
       PH_S: begin
-        op_valid  = 1'b1;
-        op_idx    = {1'b0, block_reg};
-        op_dst    = DST_Y;
-        op_b      = tw[block_reg*MW+:MW];
-        op_addend = hw[block_reg*MW+:MW];
+        op_valid = 1'b1;
+        op_idx   = {1'b0, block_reg};
+        op_dst   = DST_Y;
       end
       // v_k = sum_i s_i [q/q_i]_(m_k)
       PH_V: begin
@@ -318,21 +365,18 @@ module bxm_sksc #(
         op_buf   = block_reg[0];
         op_mi    = LMAX_V + {1'b0, v_col};
         op_dst   = op_last ? DST_V : DST_NONE;
-        op_b     = mat[mat_index*MW+:MW];
       end
       // w_j from e_j and v_j with the folded factors, and the m_sk share of gamma
       PH_W: begin
-        op_valid  = 1'b1;
-        op_first  = (term_reg == 5'd0);
-        op_last   = (term_reg == 5'd1);
-        op_end    = op_last;
-        op_src    = op_last ? SRC_V : SRC_X;
-        op_idx    = op_last ? {1'b0, block_reg} : LMAX_V + {1'b0, block_reg};
-        op_buf    = block_reg[0];
-        op_mi     = LMAX_V + {1'b0, w_col};
-        op_dst    = op_last ? DST_W : DST_NONE;
-        op_b      = op_last ? nq_fold[w_col*MW+:MW] : tq_fold[w_col*MW+:MW];
-        op_addend = h_fold[w_col*MW+:MW];
+        op_valid = 1'b1;
+        op_first = (term_reg == 5'd0);
+        op_last  = (term_reg == 5'd1);
+        op_end   = op_last;
+        op_src   = op_last ? SRC_V : SRC_X;
+        op_idx   = op_last ? {1'b0, block_reg} : LMAX_V + {1'b0, block_reg};
+        op_buf   = block_reg[0];
+        op_mi    = LMAX_V + {1'b0, w_col};
+        op_dst   = op_last ? DST_W : DST_NONE;
       end
       // gamma through m_sk, the last term carries the m_sk share with weight one
       PH_G: begin
@@ -343,7 +387,6 @@ module bxm_sksc #(
         op_end   = op_last;
         op_mi    = LMAX_V + {1'b0, BSK_MSK};
         op_dst   = op_last ? DST_G : DST_NONE;
-        op_b     = op_last ? ONE : binv[term_reg[3:0]*MW+:MW];
       end
       // out_i = sum_j w_j [M/b_j]_(q_i) - gamma [M]_(q_i)
       PH_O: begin
@@ -353,8 +396,6 @@ module bxm_sksc #(
         op_end   = op_last;
         op_src   = op_last ? SRC_G : SRC_W;
         op_dst   = op_last ? DST_OUT : DST_NONE;
-        op_b     = op_last ? nmq[block_reg*MW+:MW] : mbq[mbq_index*MW+:MW];
-        op_alt   = mq[block_reg*MW+:MW];
       end
       default: ;
     endcase
@@ -369,7 +410,7 @@ module bxm_sksc #(
   wire out_issue = issue && (op_dst == DST_OUT);
 
   reg [REC_W-1:0] pipe_reg[1:PIPE];
-  reg [MW-1:0] addend_reg[1:6];
+  reg [MW-1:0] addend_reg[2:6];
   reg pipe_busy;
   integer busy_stage;
   integer stage;
@@ -484,11 +525,10 @@ module bxm_sksc #(
     end
   end
 
+  // Addend delay, from its register in the constant block
   always @(posedge clk) begin
-    operand_b_reg   <= op_b;
-    operand_alt_reg <= op_alt;
-    addend_reg[1]   <= op_addend;
-    for (addend_stage = 2; addend_stage <= 6; addend_stage = addend_stage + 1) begin
+    addend_reg[2] <= const_addend;
+    for (addend_stage = 3; addend_stage <= 6; addend_stage = addend_stage + 1) begin
       addend_reg[addend_stage] <= addend_reg[addend_stage-1];
     end
   end
@@ -510,9 +550,7 @@ module bxm_sksc #(
   wire [      2:0] s1_src = rec1[R_SRC+:3];
   wire             s7_red = rec7[R_VALID] && rec7[R_LAST] && rec7[R_REDUCE];
   wire             s8_red = rec8[R_VALID] && rec8[R_LAST] && rec8[R_REDUCE];
-  wire [      4:0] s9_mi = pipe_reg[9][R_MI+:5];
   wire [      4:0] red_mu_mi = rec6[R_MI+:5];
-  wire [      4:0] red_p_mi = s8_red ? rec8[R_MI+:5] : s9_mi;
   wire             s12_done = rec12[R_VALID] && rec12[R_LAST] && rec12[R_REDUCE];
   wire [      2:0] s12_dst = rec12[R_DST+:3];
   wire             s13_done = rec13[R_VALID] && rec13[R_LAST] && rec13[R_REDUCE];
@@ -520,14 +558,55 @@ module bxm_sksc #(
   wire [      2:0] s13_slot = rec13[R_SLOT+:3];
   wire [      4:0] s13_idx = rec13[R_IDX+:5];
 
-  // Reduction constants, selected a stage ahead of their group copies
-  reg  [  MUW-1:0] red_mu_reg;
-  reg  [   MW-1:0] red_p_reg;
+  // The p index is formed a cycle early, from stages 7 and 8, so that it
+  // reaches the constant block from a register.
+  reg  [      4:0] red_p_mi_reg;
 
   always @(posedge clk) begin
-    red_mu_reg <= mod_mu[red_mu_mi[MODW-1:0]*MUW+:MUW];
-    red_p_reg  <= mod_p[red_p_mi[MODW-1:0]*MW+:MW];
+    red_p_mi_reg <= s7_red ? rec7[R_MI+:5] : rec8[R_MI+:5];
   end
+
+  // --------------------------------------------------------------------------
+  // Constant block
+  // --------------------------------------------------------------------------
+  // The block is placed apart from this logic, so every input it takes from
+  // here leaves a register. It selects the operands of the issue cycle from
+  // the walk registers and returns them from its own registers, a stage
+  // ahead of their group copies, as it does the reduction constants.
+  reg const_rst_reg;
+
+  (* keep *)
+  always @(posedge clk) begin
+    const_rst_reg <= rst;
+  end
+
+  bxm_sksc_const #(
+      .LMAX(LMAX),
+      .MW  (MW)
+  ) u_const (
+      .clk         (clk),
+      .rst         (const_rst_reg),
+      .start       (const_start_reg),
+      .aborted     (const_aborted),
+      .ready       (const_ready),
+      .busy        (const_busy),
+      .rsp_valid   (c_rsp_valid_reg),
+      .rsp_data    (c_rsp_data_reg),
+      .rsp_segment (cr_seg),
+      .rsp_offset  (cr_off),
+      .phase       (phase_reg),
+      .term        (term_reg),
+      .block       (block_reg),
+      .red_mu_index(red_mu_mi),
+      .red_p_index (red_p_mi_reg),
+      .nb          (const_nb),
+      .operand_b   (const_operand_b),
+      .operand_alt (const_operand_alt),
+      .addend      (const_addend),
+      .red_mu      (const_red_mu),
+      .red_p       (const_red_p),
+      .msk         (const_msk)
+  );
 
   // --------------------------------------------------------------------------
   // Working buffers of the s_i and the w_j
@@ -623,16 +702,16 @@ module bxm_sksc #(
           .src_w      (s1_src == SRC_W),
           .src_slot   (rec1[R_SLOT+:3]),
           .src_buf    (rec1[R_BUF]),
-          .operand_b  (operand_b_reg),
-          .operand_alt(operand_alt_reg),
+          .operand_b  (const_operand_b),
+          .operand_alt(const_operand_alt),
           .mul_valid  (rec2[R_VALID]),
           .acc_valid  (rec6[R_VALID]),
           .acc_first  (rec6[R_FIRST]),
           .addend     (addend_reg[6]),
           .red_valid  (s8_red),
-          .red_mu     (red_mu_reg),
-          .red_p      (red_p_reg),
-          .msk        (mod_p[(LMAX+NBSK-1)*MW+:MW]),
+          .red_mu     (const_red_mu),
+          .red_p      (const_red_p),
+          .msk        (const_msk),
           .v_write    (s12_done && (s12_dst == DST_V)),
           .gamma_write(s12_done && (s12_dst == DST_G)),
           .write_slot (rec12[R_SLOT+:3]),
@@ -694,17 +773,13 @@ module bxm_sksc #(
       .rd_data    (rd_data)
   );
 
-  assign quiet = io_idle && !pipe_busy && c_quiet;
+  assign quiet = io_idle && !pipe_busy && loader_quiet && !const_busy;
 
-  // Fields that this unit leaves unread
+  // Fields that this unit leaves unread. The constant block finds the end of
+  // the load from the response segment itself.
   /* verilator lint_off UNUSEDSIGNAL */
   wire unused_ok = &{1'b0, uop[`BXM_UOP_W-1:46], uop[`BXM_UOP_MI], uop[`BXM_UOP_OP],
-                     uop_coefs, uop_batches[15:10], s13_idx, red_p_mi, red_mu_mi, kill_hit};
-
-  // Stage 7 reductions, read by the bound checker only
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_checked = &{1'b0, s7_red};
-  /* verilator lint_on UNUSEDSIGNAL */
+                     uop_coefs, uop_batches[15:10], s13_idx, loader_loaded};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

@@ -3,41 +3,37 @@
 // ============================================================================
 `include "bxm_defs.vh"
 `include "bxm_slot_defs.vh"
+`include "bxm_sksc_defs.vh"
 
 module bxm_sksc_const #(
     parameter LMAX = 8,
     parameter MW   = 36
 ) (
-    input  wire                                    clk,
-    input  wire                                    rst,
-    input  wire                                    start,
-    input  wire                                    job,
-    input  wire                                    kill_valid,
-    input  wire                                    kill_job,
-    input  wire [                             2:0] slot,
-    input  wire [                             3:0] limbs,
-    output wire                                    ready,
-    output wire                                    quiet,
-    // Slot constants
-    output wire                                    c_req_valid,
-    input  wire                                    c_req_ready,
-    output wire [                            14:0] c_req_addr,
-    input  wire                                    c_rsp_valid,
-    input  wire [                            63:0] c_rsp_data,
-    // Tables
-    output wire [                             3:0] nb,
-    output wire [    (LMAX+`BXM_BSK_COUNT)*MW-1:0] mod_p,
-    output wire [(LMAX+`BXM_BSK_COUNT)*(MW+5)-1:0] mod_mu,
-    output wire [                     LMAX*MW-1:0] tw,
-    output wire [                     LMAX*MW-1:0] hw,
-    output wire [     `BXM_BCONV_COLS*LMAX*MW-1:0] mat,
-    output wire [           `BXM_BSK_COUNT*MW-1:0] tq_fold,
-    output wire [           `BXM_BSK_COUNT*MW-1:0] h_fold,
-    output wire [           `BXM_BSK_COUNT*MW-1:0] nq_fold,
-    output wire [         `BXM_SLOT_NB_MAX*MW-1:0] binv,
-    output wire [    `BXM_SLOT_NB_MAX*LMAX*MW-1:0] mbq,
-    output wire [                     LMAX*MW-1:0] mq,
-    output wire [                     LMAX*MW-1:0] nmq
+    input  wire          clk,
+    input  wire          rst,
+    input  wire          start,
+    input  wire          aborted,
+    output wire          ready,
+    output wire          busy,
+    // Slot words with their place in the load
+    input  wire          rsp_valid,
+    input  wire [  63:0] rsp_data,
+    input  wire [   3:0] rsp_segment,
+    input  wire [   6:0] rsp_offset,
+    // Operand selects, from the program walk registers
+    input  wire [   3:0] phase,
+    input  wire [   4:0] term,
+    input  wire [   3:0] block,
+    input  wire [   4:0] red_mu_index,
+    input  wire [   4:0] red_p_index,
+    // Operands, issue stage plus one
+    output wire [   3:0] nb,
+    output wire [MW-1:0] operand_b,
+    output wire [MW-1:0] operand_alt,
+    output wire [MW-1:0] addend,
+    output wire [MW+4:0] red_mu,
+    output wire [MW-1:0] red_p,
+    output wire [MW-1:0] msk
 );
 
   // --------------------------------------------------------------------------
@@ -54,47 +50,64 @@ module bxm_sksc_const #(
   localparam integer MATW = $clog2(NMAT);
   localparam integer MBQW = $clog2(NMBQ);
 
-  localparam [3:0] SEG_INFO = 4'd0;
-  localparam [3:0] SEG_QMOD = 4'd1;
-  localparam [3:0] SEG_BMOD = 4'd2;
-  localparam [3:0] SEG_TW = 4'd3;
-  localparam [3:0] SEG_HW = 4'd4;
-  localparam [3:0] SEG_MAT = 4'd5;
-  localparam [3:0] SEG_QINV = 4'd6;
-  localparam [3:0] SEG_TQINV = 4'd7;
-  localparam [3:0] SEG_HQINV = 4'd8;
-  localparam [3:0] SEG_MBINV = 4'd9;
-  localparam [3:0] SEG_BINV = 4'd10;
-  localparam [3:0] SEG_NMINV = 4'd11;
-  localparam [3:0] SEG_MBQ = 4'd12;
-  localparam [3:0] SEG_MQ = 4'd13;
-  localparam [3:0] SEG_NMQ = 4'd14;
-  localparam [3:0] SEG_END = 4'd15;
+  localparam [3:0] PH_S = `BXM_SKSC_PH_S;
+  localparam [3:0] PH_V = `BXM_SKSC_PH_V;
+  localparam [3:0] PH_W = `BXM_SKSC_PH_W;
+  localparam [3:0] PH_G = `BXM_SKSC_PH_G;
+  localparam [3:0] PH_O = `BXM_SKSC_PH_O;
 
-  localparam [11:0] MOD_BASE = `BXM_SLOT_MOD_BASE;
-  localparam [4:0] MI_B0 = `BXM_MI_B0;
-  localparam [4:0] MI_MSK = `BXM_MI_MSK;
+  localparam [3:0] SEG_INFO = `BXM_SKSC_SEG_INFO;
+  localparam [3:0] SEG_QMOD = `BXM_SKSC_SEG_QMOD;
+  localparam [3:0] SEG_BMOD = `BXM_SKSC_SEG_BMOD;
+  localparam [3:0] SEG_TW = `BXM_SKSC_SEG_TW;
+  localparam [3:0] SEG_HW = `BXM_SKSC_SEG_HW;
+  localparam [3:0] SEG_MAT = `BXM_SKSC_SEG_MAT;
+  localparam [3:0] SEG_QINV = `BXM_SKSC_SEG_QINV;
+  localparam [3:0] SEG_TQINV = `BXM_SKSC_SEG_TQINV;
+  localparam [3:0] SEG_HQINV = `BXM_SKSC_SEG_HQINV;
+  localparam [3:0] SEG_MBINV = `BXM_SKSC_SEG_MBINV;
+  localparam [3:0] SEG_BINV = `BXM_SKSC_SEG_BINV;
+  localparam [3:0] SEG_NMINV = `BXM_SKSC_SEG_NMINV;
+  localparam [3:0] SEG_MBQ = `BXM_SKSC_SEG_MBQ;
+  localparam [3:0] SEG_MQ = `BXM_SKSC_SEG_MQ;
+  localparam [3:0] SEG_NMQ = `BXM_SKSC_SEG_NMQ;
+  localparam [3:0] SEG_END = `BXM_SKSC_SEG_END;
+
+  localparam [3:0] BSK_MSK = `BXM_BSK_MSK;
+  localparam [7:0] COLS_V = `BXM_BCONV_COLS;
   localparam [4:0] LMAX_V = LMAX[4:0];
-  localparam [6:0] NMAT_V = NMAT[6:0];
-  localparam [6:0] NMBQ_V = NMBQ[6:0];
+  localparam [MW-1:0] ONE = {{(MW - 1) {1'b0}}, 1'b1};
 
   // --------------------------------------------------------------------------
   // Tables
   // --------------------------------------------------------------------------
-  reg [    3:0] nb_reg;
-  reg [ MW-1:0] mod_p_reg [ 0:NMOD-1];
-  reg [MUW-1:0] mod_mu_reg[ 0:NMOD-1];
-  reg [ MW-1:0] tw_reg    [ 0:LMAX-1];
-  reg [ MW-1:0] hw_reg    [ 0:LMAX-1];
-  reg [ MW-1:0] mat_reg   [ 0:NMAT-1];
-  reg [ MW-1:0] qinv_reg  [ 0:NBSK-1];
-  reg [ MW-1:0] tqinv_reg [ 0:NBSK-1];
-  reg [ MW-1:0] hqinv_reg [ 0:NBSK-1];
-  reg [ MW-1:0] mbinv_reg [ 0:NBSK-1];
-  reg [ MW-1:0] binv_reg  [0:NBMAX-1];
-  reg [ MW-1:0] mbq_reg   [ 0:NMBQ-1];
-  reg [ MW-1:0] mq_reg    [ 0:LMAX-1];
-  reg [ MW-1:0] nmq_reg   [ 0:LMAX-1];
+  reg  [         3:0] nb_reg;
+  reg  [      MW-1:0] mod_p_reg [ 0:NMOD-1];
+  reg  [     MUW-1:0] mod_mu_reg[ 0:NMOD-1];
+  reg  [      MW-1:0] tw_reg    [ 0:LMAX-1];
+  reg  [      MW-1:0] hw_reg    [ 0:LMAX-1];
+  reg  [      MW-1:0] mat_reg   [ 0:NMAT-1];
+  reg  [      MW-1:0] qinv_reg  [ 0:NBSK-1];
+  reg  [      MW-1:0] tqinv_reg [ 0:NBSK-1];
+  reg  [      MW-1:0] hqinv_reg [ 0:NBSK-1];
+  reg  [      MW-1:0] mbinv_reg [ 0:NBSK-1];
+  reg  [      MW-1:0] binv_reg  [0:NBMAX-1];
+  reg  [      MW-1:0] mbq_reg   [ 0:NMBQ-1];
+  reg  [      MW-1:0] mq_reg    [ 0:LMAX-1];
+  reg  [      MW-1:0] nmq_reg   [ 0:LMAX-1];
+
+  wire [ NMOD*MW-1:0] mod_p;
+  wire [NMOD*MUW-1:0] mod_mu;
+  wire [ LMAX*MW-1:0] tw;
+  wire [ LMAX*MW-1:0] hw;
+  wire [ NMAT*MW-1:0] mat;
+  wire [ NBSK*MW-1:0] tq_fold;
+  wire [ NBSK*MW-1:0] h_fold;
+  wire [ NBSK*MW-1:0] nq_fold;
+  wire [NBMAX*MW-1:0] binv;
+  wire [ NMBQ*MW-1:0] mbq;
+  wire [ LMAX*MW-1:0] mq;
+  wire [ LMAX*MW-1:0] nmq;
 
   genvar index;
   generate
@@ -124,105 +137,13 @@ module bxm_sksc_const #(
     end
   endgenerate
 
-  assign nb = nb_reg;
+  assign nb  = nb_reg;
+  assign msk = mod_p_reg[NMOD-1];
 
-  // --------------------------------------------------------------------------
-  // Segment table
-  // --------------------------------------------------------------------------
-  function [6:0] seg_length;
-    input [3:0] seg;
-    begin
-      case (seg)
-        SEG_INFO:  seg_length = 7'd1;
-        SEG_QMOD:  seg_length = {1'b0, LMAX_V, 1'b0};
-        SEG_BMOD:  seg_length = 7'd22;
-        SEG_TW:    seg_length = {2'b00, LMAX_V};
-        SEG_HW:    seg_length = {2'b00, LMAX_V};
-        SEG_MAT:   seg_length = NMAT_V;
-        SEG_QINV:  seg_length = 7'd11;
-        SEG_TQINV: seg_length = 7'd11;
-        SEG_HQINV: seg_length = 7'd11;
-        SEG_MBINV: seg_length = 7'd10;
-        SEG_BINV:  seg_length = 7'd10;
-        SEG_NMINV: seg_length = 7'd1;
-        SEG_MBQ:   seg_length = NMBQ_V;
-        default:   seg_length = {2'b00, LMAX_V};
-      endcase
-    end
-  endfunction
-
-  // Abort
-  // The kill comes straight from the unit's ports, because no request may
-  // start in the cycle after a kill. A kill in the cycle of the start is
-  // matched against the job being started.
-  reg job_reg;
-
-  always @(posedge clk) begin
-    if (start) job_reg <= job;
-  end
-
-  wire        abort = kill_valid && (kill_job == (start ? job : job_reg));
-
-  wire        loaded;
-  wire        loader_quiet;
-  wire        aborted;
-  wire [ 3:0] cq_seg;
-  wire [ 6:0] cq_off;
-  wire [11:0] cq_lvl;
-  wire [ 3:0] cr_seg;
-  wire [ 6:0] cr_off;
-  wire [ 4:0] cq_bsk = cq_off[5:1];
-  wire [ 4:0] cq_bsk_mi = (cq_bsk == 5'd10) ? MI_MSK : MI_B0 + cq_bsk;
-  reg  [11:0] cq_word;
-
-  always @(*) begin
-    case (cq_seg)
-      SEG_INFO:  cq_word = `BXM_SLOT_W_INFO;
-      SEG_QMOD:  cq_word = MOD_BASE + {cq_off[6:1], 5'd0} + {11'd0, cq_off[0]};
-      SEG_BMOD:  cq_word = MOD_BASE + {2'b00, cq_bsk_mi, 5'd0} + {11'd0, cq_off[0]};
-      SEG_TW:    cq_word = cq_lvl + `BXM_LREC_SKSC_TW;
-      SEG_HW:    cq_word = cq_lvl + `BXM_LREC_SKSC_HW;
-      SEG_MAT:   cq_word = cq_lvl + `BXM_LREC_BCONV_MAT;
-      SEG_QINV:  cq_word = cq_lvl + `BXM_LREC_SKSC_QINV;
-      SEG_TQINV: cq_word = cq_lvl + `BXM_LREC_SKSC_TQINV;
-      SEG_HQINV: cq_word = cq_lvl + `BXM_LREC_SKSC_HQINV;
-      SEG_MBINV: cq_word = cq_lvl + `BXM_LREC_SKSC_MBINV;
-      SEG_BINV:  cq_word = cq_lvl + `BXM_LREC_SKSC_BINV_MSK;
-      SEG_NMINV: cq_word = cq_lvl + `BXM_LREC_SKSC_NMINV_MSK;
-      SEG_MBQ:   cq_word = cq_lvl + `BXM_LREC_SKSC_MB_Q;
-      SEG_MQ:    cq_word = cq_lvl + `BXM_LREC_SKSC_M_Q;
-      default:   cq_word = cq_lvl + `BXM_LREC_SKSC_NM_Q;
-    endcase
-  end
-
-  bxm_slot_loader #(
-      .SEGMENTS(SEG_END)
-  ) u_loader (
-      .clk           (clk),
-      .rst           (rst),
-      .start         (start),
-      .abort         (abort),
-      .slot          (slot),
-      .limbs         (limbs),
-      .loaded        (loaded),
-      .aborted       (aborted),
-      .quiet         (loader_quiet),
-      .req_segment   (cq_seg),
-      .req_offset    (cq_off),
-      .req_level_word(cq_lvl),
-      .req_length    (seg_length(cq_seg)),
-      .req_word      (cq_word),
-      .rsp_segment   (cr_seg),
-      .rsp_offset    (cr_off),
-      .rsp_length    (seg_length(cr_seg)),
-      .c_req_valid   (c_req_valid),
-      .c_req_ready   (c_req_ready),
-      .c_req_addr    (c_req_addr),
-      .c_rsp_valid   (c_rsp_valid)
-  );
-
-  wire [5:0] cr_mod = cr_off[6:1] + ((cr_seg == SEG_BMOD) ? {1'b0, LMAX_V} : 6'd0);
-  wire [MW-1:0] word = c_rsp_data[MW-1:0];
+  // Table writes
+  wire loaded = (rsp_segment == SEG_END);
+  wire [5:0] rsp_mod = rsp_offset[6:1] + ((rsp_segment == SEG_BMOD) ? {1'b0, LMAX_V} : 6'd0);
+  wire [MW-1:0] word = rsp_data[MW-1:0];
 
   // --------------------------------------------------------------------------
   // Folded factors
@@ -247,9 +168,9 @@ module bxm_sksc_const #(
   wire [4:0] fold_mi = LMAX_V + {1'b0, fold_k_reg};
   wire [MW-1:0] fold_p = mod_p_reg[fold_mi[MODW-1:0]];
   wire [MUW-1:0] fold_mu = mod_mu_reg[fold_mi[MODW-1:0]];
-  wire [MW-1:0] fold_a = (fold_op_reg == 2'd0) ? tqinv_reg[fold_k_reg] :
-                         (fold_op_reg == 2'd1) ? hqinv_reg[fold_k_reg] :
-                         fold_p - qinv_reg[fold_k_reg];
+  wire [ MW-1:0] fold_a = (fold_op_reg == 2'd0) ? tqinv_reg[fold_k_reg] :
+                          (fold_op_reg == 2'd1) ? hqinv_reg[fold_k_reg] :
+                          fold_p - qinv_reg[fold_k_reg];
   wire fold_issue = loaded && fold_ready_reg && !fold_done_reg && !fold_busy_reg && !aborted;
   wire fold_valid;
   wire [MW-1:0] fold_r;
@@ -277,28 +198,28 @@ module bxm_sksc_const #(
   );
 
   always @(posedge clk) begin
-    if (c_rsp_valid) begin
-      case (cr_seg)
-        SEG_INFO: nb_reg <= c_rsp_data[27:24];
+    if (rsp_valid) begin
+      case (rsp_segment)
+        SEG_INFO: nb_reg <= rsp_data[27:24];
         SEG_QMOD, SEG_BMOD: begin
-          if (cr_off[0]) begin
-            mod_mu_reg[cr_mod[MODW-1:0]] <= c_rsp_data[MUW-1:0];
+          if (rsp_offset[0]) begin
+            mod_mu_reg[rsp_mod[MODW-1:0]] <= rsp_data[MUW-1:0];
           end else begin
-            mod_p_reg[cr_mod[MODW-1:0]] <= word;
+            mod_p_reg[rsp_mod[MODW-1:0]] <= word;
           end
         end
-        SEG_TW:    tw_reg[cr_off[LW-1:0]] <= word;
-        SEG_HW:    hw_reg[cr_off[LW-1:0]] <= word;
-        SEG_MAT:   mat_reg[cr_off[MATW-1:0]] <= word;
-        SEG_QINV:  qinv_reg[cr_off[3:0]] <= word;
-        SEG_TQINV: tqinv_reg[cr_off[3:0]] <= word;
-        SEG_HQINV: hqinv_reg[cr_off[3:0]] <= word;
-        SEG_MBINV: mbinv_reg[cr_off[3:0]] <= word;
-        SEG_BINV:  binv_reg[cr_off[3:0]] <= word;
+        SEG_TW:    tw_reg[rsp_offset[LW-1:0]] <= word;
+        SEG_HW:    hw_reg[rsp_offset[LW-1:0]] <= word;
+        SEG_MAT:   mat_reg[rsp_offset[MATW-1:0]] <= word;
+        SEG_QINV:  qinv_reg[rsp_offset[3:0]] <= word;
+        SEG_TQINV: tqinv_reg[rsp_offset[3:0]] <= word;
+        SEG_HQINV: hqinv_reg[rsp_offset[3:0]] <= word;
+        SEG_MBINV: mbinv_reg[rsp_offset[3:0]] <= word;
+        SEG_BINV:  binv_reg[rsp_offset[3:0]] <= word;
         SEG_NMINV: mbinv_reg[4'd10] <= word;
-        SEG_MBQ:   mbq_reg[cr_off[MBQW-1:0]] <= word;
-        SEG_MQ:    mq_reg[cr_off[LW-1:0]] <= word;
-        SEG_NMQ:   nmq_reg[cr_off[LW-1:0]] <= word;
+        SEG_MBQ:   mbq_reg[rsp_offset[MBQW-1:0]] <= word;
+        SEG_MQ:    mq_reg[rsp_offset[LW-1:0]] <= word;
+        SEG_NMQ:   nmq_reg[rsp_offset[LW-1:0]] <= word;
         default:   ;
       endcase
     end
@@ -316,16 +237,16 @@ module bxm_sksc_const #(
   // --------------------------------------------------------------------------
   always @(posedge clk) begin
     if (rst) begin
-      fold_k_reg    <= 4'd0;
-      fold_op_reg   <= 2'd0;
-      fold_busy_reg <= 1'b0;
-      fold_done_reg <= 1'b1;
+      fold_k_reg     <= 4'd0;
+      fold_op_reg    <= 2'd0;
+      fold_busy_reg  <= 1'b0;
+      fold_done_reg  <= 1'b1;
       fold_ready_reg <= 1'b0;
     end else if (start) begin
-      fold_k_reg    <= 4'd0;
-      fold_op_reg   <= 2'd0;
-      fold_busy_reg <= 1'b0;
-      fold_done_reg <= 1'b0;
+      fold_k_reg     <= 4'd0;
+      fold_op_reg    <= 2'd0;
+      fold_busy_reg  <= 1'b0;
+      fold_done_reg  <= 1'b0;
       fold_ready_reg <= 1'b0;
     end else begin
       fold_ready_reg <= loaded;
@@ -345,8 +266,7 @@ module bxm_sksc_const #(
   end
 
   // Ready leaves a flop, cleared by a start so it never shows the last job's
-  // tables. Quiet stays combinational, because a request taken in the cycle
-  // of a kill must hold the unit in its flush.
+  // tables
   reg ready_reg;
 
   always @(posedge clk) begin
@@ -358,11 +278,69 @@ module bxm_sksc_const #(
   end
 
   assign ready = ready_reg;
-  assign quiet = loader_quiet && !fold_busy_reg;
+  assign busy  = fold_busy_reg;
+
+  // --------------------------------------------------------------------------
+  // Operands
+  // --------------------------------------------------------------------------
+  // The selects come from the program walk registers of the issue cycle, so
+  // the operands leave this block from registers in the cycle after it.
+  wire [   3:0] col = (block == nb_reg) ? BSK_MSK : block;
+  wire [   7:0] mat_index = {3'd0, term} * COLS_V + {4'd0, col};
+  wire [   7:0] mbq_index = {4'd0, block} * 8'd10 + {3'd0, term};
+  wire          term_last = (term == {1'b0, nb_reg});
+
+  reg  [MW-1:0] select_b;
+  reg  [MW-1:0] select_alt;
+  reg  [MW-1:0] select_addend;
+
+  always @(*) begin
+    select_b      = {MW{1'b0}};
+    select_alt    = {MW{1'b0}};
+    select_addend = {MW{1'b0}};
+    case (phase)
+      PH_S: begin
+        select_b      = tw[block*MW+:MW];
+        select_addend = hw[block*MW+:MW];
+      end
+      PH_V:    select_b = mat[mat_index*MW+:MW];
+      PH_W: begin
+        select_b      = (term == 5'd1) ? nq_fold[col*MW+:MW] : tq_fold[col*MW+:MW];
+        select_addend = h_fold[col*MW+:MW];
+      end
+      PH_G:    select_b = term_last ? ONE : binv[term[3:0]*MW+:MW];
+      PH_O: begin
+        select_b   = term_last ? nmq[block*MW+:MW] : mbq[mbq_index*MW+:MW];
+        select_alt = mq[block*MW+:MW];
+      end
+      default: ;
+    endcase
+  end
+
+  // Operand and reduction registers, a stage ahead of their group copies
+  reg [ MW-1:0] operand_b_reg;
+  reg [ MW-1:0] operand_alt_reg;
+  reg [ MW-1:0] addend_reg;
+  reg [MUW-1:0] red_mu_reg;
+  reg [ MW-1:0] red_p_reg;
+
+  always @(posedge clk) begin
+    operand_b_reg   <= select_b;
+    operand_alt_reg <= select_alt;
+    addend_reg      <= select_addend;
+    red_mu_reg      <= mod_mu[red_mu_index[MODW-1:0]*MUW+:MUW];
+    red_p_reg       <= mod_p[red_p_index[MODW-1:0]*MW+:MW];
+  end
+
+  assign operand_b   = operand_b_reg;
+  assign operand_alt = operand_alt_reg;
+  assign addend      = addend_reg;
+  assign red_mu      = red_mu_reg;
+  assign red_p       = red_p_reg;
 
   // Slot word bits and index carries that this unit leaves unread
   /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_ok = &{1'b0, c_rsp_data[63:MUW], cr_mod, fold_mi};
+  wire unused_ok = &{1'b0, rsp_data[63:MUW], rsp_mod, fold_mi, red_mu_index, red_p_index};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

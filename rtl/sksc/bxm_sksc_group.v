@@ -66,6 +66,15 @@ module bxm_sksc_group #(
   reg           gamma_write_reg;
   reg [    2:0] write_slot_reg;
   reg           write_buf_reg;
+  reg           rst_reg;
+
+  // Slice reset
+  // The slices leave reset a cycle after the unit, which is idle in that
+  // cycle and sends them no strobe.
+  (* keep *)
+  always @(posedge clk) begin
+    rst_reg <= rst;
+  end
 
   // Strobes
   (* keep *)
@@ -115,7 +124,7 @@ module bxm_sksc_group #(
           .MW(MW)
       ) u_slice (
           .clk        (clk),
-          .rst        (rst),
+          .rst        (rst_reg),
           .src_x      (src_x_reg),
           .src_y      (src_y_reg),
           .src_v      (src_v_reg),

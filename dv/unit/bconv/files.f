@@ -12,6 +12,7 @@ rtl/bconv/bxm_bconv_io.v
 rtl/bconv/bxm_bconv_const.v
 rtl/bconv/bxm_bconv.v
 dv/sva/bxm_conv_sva.sv
+dv/sva/bxm_block_reset_sva.sv
 dv/sva/bxm_bconv_sva.sv
 dv/sva/bxm_fifo_ram_sva.sv
 dv/unit/common/bxm_unit_resp.sv

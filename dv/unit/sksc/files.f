@@ -14,6 +14,8 @@ rtl/sksc/bxm_sksc_slice.v
 rtl/sksc/bxm_sksc_group.v
 rtl/sksc/bxm_sksc.v
 dv/sva/bxm_conv_sva.sv
+dv/sva/bxm_block_reset_sva.sv
+dv/sva/bxm_sksc_const_sva.sv
 dv/sva/bxm_sksc_sva.sv
 dv/sva/bxm_fifo_ram_sva.sv
 dv/unit/common/bxm_unit_resp.sv
