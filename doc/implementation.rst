@@ -271,10 +271,10 @@ bxm_spad    reduced bxm_ram_sp       16        369       12     8b5ad9d  same ru
 bxm_bconv   reduced parent           1         18,386    28     d2a99a6  ``make synth-blocks UNIT=bconv
                                                                          BUILD=reduced``
 bxm_bconv   reduced bxm_bconv_slice  8         6,215     0      d2a99a6  same run
-bxm_sksc    reduced parent           1         11,379    33     d2a99a6  ``make synth-blocks UNIT=sksc
+bxm_sksc    reduced parent           1         5,039     33     1b475e4  ``make synth-blocks UNIT=sksc
                                                                          BUILD=reduced``
-bxm_sksc    reduced bxm_sksc_const   1         30,913    0      d2a99a6  same run
-bxm_sksc    reduced bxm_sksc_slice   8         5,604     0      d2a99a6  same run
+bxm_sksc    reduced bxm_sksc_const   1         38,803    0      1b475e4  same run
+bxm_sksc    reduced bxm_sksc_slice   8         5,904     0      1b475e4  same run
 bxm_ntt     reduced parent           1         25,001    36     6e52002  ``make synth-blocks UNIT=ntt
                                                                          BUILD=reduced``
 bxm_ntt     reduced bxm_ntt_table    2         35,300    0      6e52002  same run
@@ -290,6 +290,9 @@ the parent, because their parameters differ and one macro cannot serve
 both. A block keeps the logic that its parent's constant inputs and
 unread outputs would have removed, so a split unit has more cells than
 the same unit synthesized whole (bxm_cmd 77,409 against 66,296).
+bxm_sksc_const also selects the operands of each issue from its tables,
+which took its ports from 4,522 to 330 bits at the reduced size and its
+own cells to 38,803 (commit 1b475e4).
 
 3.2 Power grid
 --------------

@@ -172,27 +172,19 @@ weaknesses of the design are listed below.
        cycles, ``cpl_rule_overlap`` on the large build). No case checks the
        rules beside an aborted job or a software reset, under which they do
        not hold.
-   * - Inputs of bxm_sksc_const and the slice reset pass logic at block pins
-     - Every other signal that bxm_bconv and bxm_sksc send to a slice or
-       to the constant block leaves a register. bxm_sksc_const takes its
-       kill straight from the unit's kill ports, because no constant
-       request may start in the cycle after a kill. Its slot-constant
-       handshake is unregistered (``c_req_ready`` in, ``c_req_valid``,
-       ``c_req_addr`` and ``quiet`` out through logic), and ``quiet``
-       must stay so, because a request taken in the cycle of a kill must
-       keep the unit in its flush. The constant tables pass the parent's
-       table select (up to 104 entries) before ``operand_b_reg``, and
-       ``rst`` reaches every slice straight from the unit's reset port.
-       No layout of bxm_sksc has been run, so these paths are timed only
-       against the port budget of each block run.
    * - Block grids and paths between blocks of the split units not checked
        in layout
      - ``make synth-blocks BUILD=reduced`` puts every block and parent
-       under 40,000 cells (largest bxm_ntt_table with 35,300 and the
-       bxm_cmd parent with 32,249). The parent power grid has run only in
+       under 40,000 cells (largest bxm_sksc_const with 38,803 at commit
+       1b475e4, bxm_ntt_table with 35,300 and the bxm_cmd parent with
+       32,249). The parent power grid has run only in
        bxm_mmul and bxm_ksw, and the flow does not check that every
        macro's supply pins are joined. Paths between blocks are timed
-       only in a parent run, and no parent of a split unit has run.
+       only in a parent run, and no parent of a split unit has run. In
+       bxm_bconv and bxm_sksc every signal that crosses a block pin, the
+       resets included, now leaves a register (Brixham-FHE Unit
+       Interfaces and Micro-ops, sections 2.3 and 2.4, commit 1b475e4),
+       but no layout of either unit confirms those paths.
    * - Exhaustive Shenoy-Kumaresan sweep outside CI
      - ``make unit T=sksc`` checks every integer of the exact range and a
        pair sweep at 10 bits. The sweep over all 147,413,303 residue

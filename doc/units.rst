@@ -309,6 +309,22 @@ appears 12 cycles after the issue. A MAP of l = 4 and NB + 1 = 6 at
 N = 4,096 takes 6,544 cycles at full grant (``make unit T=bconv
 BUILD=small``).
 
+Each group also copies ``rst`` into a register of its own, which drives
+the reset pins of its slices, so the slices leave reset one cycle after
+the rest of the unit. No transfer can meet that cycle. The pin reset and
+the clear step of a software reset reset the whole unit, and no port
+accepts a transfer while the logic behind it is in reset (Brixham-FHE
+Interface Specification, sections 9.1 and 9.2). No port of the unit feeds a
+slice directly, and in the unit's first cycle out of reset every group
+strobe is still at its reset value. A micro-op accepted in that cycle
+reaches the slices only after its constants and its first input rows
+are in. A reset of one cycle, as the clear step gives, resets the slices
+in the cycle after it, when they still hold their state from before the
+reset, but nothing reads their results then, because the pipeline
+records that time every read are reset with the unit. The bound checker
+``bxm_block_reset_sva`` asserts that no group strobe is set while the
+slices are in reset.
+
 2.4 bxm_sksc
 ------------
 
@@ -327,17 +343,136 @@ LIMBS   l, which also selects the per-level record
 The unit reads a row of each source LP before it writes that row, so
 it can run in place with DST = SRC0.
 
-The slices of bxm_sksc are served in groups of four in the same way.
-The working buffers and the input buffer are read a cycle after the
-issue, and the slice registers both operands and the lane result that
-feeds the centred gamma step, so a lane result appears 13 cycles after
-the issue. The constant block takes its start, job, slot, limb count
-and constant responses from registers, and its ready output leaves a
-register, which adds three cycles before each micro-op runs. Its kill
-input comes straight from the unit's kill ports, because no constant
-request may start in the cycle after a kill. A SCALE of l = 4 and
-NB + 1 = 6 at N = 4,096 takes 10,392 cycles at full grant
-(``make unit T=sksc BUILD=small``).
+The slices of bxm_sksc are served in groups of four in the same way, and
+each group drives the reset pins of its slices from its own register, as
+in bxm_bconv. The working buffers and the input buffer are read a cycle
+after the issue, and the slice registers both operands and the lane
+result that feeds the centred gamma step, so a lane result appears 13
+cycles after the issue. A SCALE of l = 4 and NB + 1 = 6 at N = 4,096
+takes 10,392 cycles at full grant (``make unit T=sksc BUILD=small``).
+
+The constant block (bxm_sksc_const) holds the slot constants of the
+micro-op, folds the Bsk factors and selects the operands of each issue.
+The slot loader and its segment table stay in the parent beside the
+micro-op control, so the kill ports and the constant port reach the
+loader without crossing a block pin. The signals that cross the pins of
+the constant block are listed below with the register that drives each.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 18 48
+
+   * - Signal
+     - Sent by
+     - Register
+   * - rst
+     - parent
+     - const_rst_reg
+   * - start
+     - parent
+     - const_start_reg
+   * - aborted
+     - parent (loader)
+     - abort_reg
+   * - rsp_valid, rsp_data
+     - parent
+     - c_rsp_valid_reg, c_rsp_data_reg
+   * - rsp_segment, rsp_offset
+     - parent (loader)
+     - cr_seg_reg, cr_off_reg
+   * - phase, term, block
+     - parent
+     - phase_reg, term_reg, block_reg
+   * - red_mu_index, red_p_index
+     - parent
+     - the MI field of stage 6 of the record pipeline, red_p_mi_reg
+   * - ready, busy
+     - bxm_sksc_const
+     - ready_reg, fold_busy_reg
+   * - nb
+     - bxm_sksc_const
+     - nb_reg
+   * - operand_b, operand_alt, addend
+     - bxm_sksc_const
+     - operand_b_reg, operand_alt_reg, addend_reg
+   * - red_mu, red_p, msk
+     - bxm_sksc_const
+     - red_mu_reg, red_p_reg, the m_sk entry of mod_p_reg
+
+The block selects each operand from the walk registers of the issue
+cycle, with up to 96 matrix entries behind one select, and sends it from
+its own register in the next cycle, the stage at which the parent's
+operand registers stood, so the pipeline is unchanged. The p index of
+the reducer is formed a cycle early, from stages 7 and 8 of the record
+pipeline, for the same reason. The loader and the block start from
+const_start_reg, the slot words reach both through c_rsp_valid_reg, and
+the block's ready leaves a register, which adds three cycles before each
+micro-op runs, as before the move. The ready is ignored while the start
+is in its register. The block
+leaves reset one cycle after the unit, like the slices, and in that
+cycle its start and its registered response are still at their reset
+values.
+
+A kill of the held job aborts the loader in the cycle of the kill, so
+no constant request starts in the cycle after it. The loader counts a
+request taken in the cycle of the kill among those outstanding, which
+keeps the unit in its flush until the answer has come. The block takes
+the abort from the loader's register, so its fold starts nothing from
+the cycle after the kill, and the flush also waits for the fold's busy
+register. Registering the kill and the handshake at the block pins with
+a one-cycle guard does not keep these rules. With the kill a cycle late
+the loader would offer a new request in the cycle after a kill, which
+the bound checker forbids at the unit's port
+(``a_no_const_after_kill``). A registered ``c_req_ready`` needs a
+request buffer in the parent, whose entries that the port does not yet
+offer would have to be dropped at a kill for the same reason, and the
+loader's count of outstanding requests would then be wrong. The bound checker ``bxm_sksc_const_sva``
+asserts that the unit flushes only with the loader aborted, that the
+fold issues nothing once aborted, and that a flush ends with no request
+offered or outstanding and the fold idle.
+
+The pin registers and the move of the loader left every cycle count
+unchanged. The runs below were made
+before it (commit cfddffd, or d31fcde where named, whose RTL is the
+same) and after it (commit 1b475e4), on seed 1, and every run was
+bit-exact with the reference model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 27 27
+
+   * - Run
+     - Before
+     - After
+   * - ``make unit T=bconv BUILD=small``, l = 4, NB + 1 = 6,
+       N = 4,096 at full grant
+     - 6,544 cycles
+     - 6,544 cycles
+   * - ``make unit T=bconv BUILD=large``, l = 8, NB + 1 = 10,
+       N = 4,096 at full grant
+     - 8,085 cycles
+     - 8,085 cycles
+   * - ``make unit T=sksc BUILD=small``, l = 4, NB + 1 = 6,
+       N = 4,096 at full grant
+     - 10,392 cycles
+     - 10,392 cycles
+   * - ``make unit T=sksc BUILD=large``, l = 8, NB + 1 = 10,
+       N = 4,096 at full grant
+     - 14,050 cycles
+     - 14,050 cycles
+   * - ``make case C=ctmul_n8192_l4 BUILD=small``
+     - 437,130 cycles, 97.6% lane use, commit d31fcde
+     - 437,130 cycles, 97.6% lane use
+   * - ``make case C=ctmul_n16384_l8 BUILD=large``
+     - 673,770 cycles, 96.6% lane use, commit d31fcde
+     - 673,770 cycles, 96.6% lane use
+
+Every other line that the two unit benches print, the toy sweeps of
+bxm_sksc included, is the same before and after. The small-build cases
+that kill or abort a job beside or inside a multiply (mal_class_ops,
+ecc_double_relin, ecc_double_relin_nmax, kill_beside_key and
+stream_mix) pass at commit 1b475e4 (``make case C=<case>
+BUILD=small``).
 
 2.5 bxm_ksw
 -----------

@@ -757,7 +757,8 @@ a row says otherwise, every result is exact and every bound is the
      -
      - fast conversion with the m~ step at residues q_i - 1, scale-and-round
        and Shenoy-Kumaresan over the exact range and a pair sweep at 10
-       bits, with ``bxm_conv_sva`` bound. Every residue tuple of three
+       bits, with ``bxm_conv_sva`` and ``bxm_block_reset_sva`` bound, and
+       ``bxm_sksc_const_sva`` on bxm_sksc. Every residue tuple of three
        primes below 2^10 runs only with ``make sksc_full``.
    * - model
      -
