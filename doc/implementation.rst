@@ -437,7 +437,7 @@ is listed below. Cells are the standard cells of the final netlist
 without fill and tap cells, and slack is in picoseconds. A run that did
 not finish gives its cells after synthesis and the best figures it
 reached, with the step in the result column. Each run was made by
-``make pnr`` under a memory limit of 7 to 12 GiB with ``PNR_CORES`` 4 or
+``make pnr`` under a memory limit of 7 to 18 GiB with ``PNR_CORES`` 3 to
 5, on a machine shared with other jobs, so wall times are long for the
 cell counts.
 
@@ -504,9 +504,9 @@ cell counts.
      - +26.2
      - 0
      - 0
-     - 22.1 min
-     - 7.8 GB
-     - 5bcd158
+     - 32.8 min
+     - 8.1 GB
+     - b57423f
      - ``make pnr UNIT=mmul_lane``
    * - bxm_ksw_lane (leaf)
      - full
@@ -520,9 +520,9 @@ cell counts.
      - +26.4
      - 0
      - 0
-     - 22.9 min
-     - 7.9 GB
-     - 5bcd158
+     - 28.9 min
+     - 8.0 GB
+     - b57423f
      - ``make pnr UNIT=ksw_lane``
    * - bxm_bconv_lane (leaf)
      - full
@@ -672,46 +672,71 @@ cell counts.
      - ``make pnr UNIT=auto_sign BUILD=reduced``
    * - bxm_mmul (parent, 16 bxm_mmul_lane)
      - reduced
-     - failed in clock tree synthesis, hold repair at its buffer limit
-       (RSZ-0060) on the lane inputs
+     - ended in detailed routing by the run's 12 GiB memory cap, after
+       clock tree synthesis and global routing had repaired hold
      - after synthesis, not recorded
+     - 337,558 (581 um square)
+     - 47.8% at floorplan
+     - +405.3 after global routing
+     - -0.6 after global routing
      -
      -
-     - not reached
-     - -51.0 after repair
      -
-     -
-     -
-     - 11,261
-     - 6.8 min
-     - 2.2 GB
-     - 5bcd158
+     - 5,723 (4,869 in clock tree synthesis, 854 after global routing)
+     - 31.9 min
+     - 12.6 GB
+     - c43650a
      - ``make pnr UNIT=mmul BUILD=reduced``
    * - bxm_ksw (parent, 16 bxm_ksw_lane)
      - reduced
-     - ended in detailed routing by the run's 10 GiB memory cap,
-       no setup or hold violation after global routing
+     - stopped after global routing with a setup violation that repair
+       could not remove, to give detailed routing of bxm_mmul the memory
      - after synthesis, not recorded
+     - 350,345 core (592 um square)
+     - 47.4% at floorplan
+     - -65.1 after global routing
+     - -1.8 after global routing
      -
      -
-     - +1.1 after global routing
-     - +3.2 after global routing
      -
-     -
-     -
-     - 3,251
-     - 22.6 min
-     - 10.0 GB
-     - 5bcd158
+     - 1,829 (1,502 in clock tree synthesis, 327 after global routing)
+     - 34 min
+     - 4.8 GB
+     - c43650a
      - ``make pnr UNIT=ksw BUILD=reduced``
 
 The lane leaves are laid out on the platform's block grid. The
 bxm_mulred and bxm_bconv_lane runs above were made on the platform's
 core grid, whose supply pins are on M6 and whose signals reach M7, so
-their views cannot be placed in a parent. The hold failure of bxm_mmul
-is on paths from its group registers to the ``in_x`` and ``in_y``
-inputs of the lanes, whose capture flops sit behind each lane's own
-clock tree.
+their views cannot be placed in a parent. The bxm_mmul_lane and
+bxm_ksw_lane rows come from runs on commit b57423f, whose leaf settings
+and lane RTL are those of c43650a, and they repeat the figures of the
+earlier runs of the same leaves. The bxm_mmul parent ran on the settings
+of c43650a (section 3.3) with the bxm_mmul RTL of b57423f, which is
+unchanged there. Its worst hold slack after global routing, -0.6 ps at
+BC, is on a lane's ``in_x`` input, and the flow repairs no hold after
+detailed routing.
+
+The clock of a parent register and of the block flop it feeds was read
+with ``syn/block_clock.tcl`` on the bxm_mmul database after clock tree
+synthesis (``4_cts.odb`` of the run above). On the worst hold path into
+a lane, the group register was clocked at 785.5 ps and the lane flop at
+930.3 ps at WC (lane clock pin 749.1 ps plus 181.2 ps of insertion
+delay), and at 551.0 ps and 701.2 ps at BC (pin 606.5 ps plus 94.7 ps).
+Clock tree synthesis balances the macro tree against the register tree
+at their roots, so a lane flop and the group register next to it still
+differ by the skew of the two trees, about 150 ps here, which hold repair
+made up with the buffers in the table.
+
+The bxm_ksw parent ran with the same settings and a memory cap of
+18 GiB. Its worst setup path after global routing runs from the ``mu``
+copy register of lane group 0 to the ``mu`` input of lane 0, where the
+lane's model asks for 1,369 ps of setup, because ``mu`` enters the
+first multiply of the lane's mod-down with no register at the lane's
+pin. The lane's clock pin was reached 450 ps before the copy register
+at WC, which is the lane's insertion delay of about 190 ps and 260 ps of
+skew between the two trees. The worst hold path, -1.8 ps at BC, runs
+from the ``rd_data`` input to a RAM macro of the join delay.
 
 bxm_regs (small build, whole), bxm_ntt_bfly, bxm_bconv_lane and
 bxm_mulred on the block grid, the blocks of bxm_dma, bxm_bconv,

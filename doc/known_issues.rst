@@ -44,25 +44,34 @@ weaknesses of the design are listed below.
        final beat arrives. Inside a stream of transfers, ingest and the
        key stream take one beat per cycle, and in-order returns give 0.99
        to 1.00.
-   * - Layout of bxm_mmul misses hold at its lane inputs
-     - At the reduced size, with its 16 lanes as macros laid out in the
-       same run folder and every lane pin driven by a group register,
-       clock tree synthesis stopped at the hold repair buffer limit
-       (RSZ-0060) after 11,261 buffers with -51.0 ps left on the ``in_x``
-       and ``in_y`` inputs of the lanes (``make pnr UNIT=mmul
-       BUILD=reduced``, commit 5bcd158). The setup miss of the earlier
-       run, from ``p_reg`` through ``p_minus_one``, was not reached. The
-       lane's Liberty model puts its capture flops behind its own clock
-       tree, which the parent's tree does not balance against, and no run
-       has tried to give the tree the macros' insertion delay.
-   * - Layout of bxm_ksw not routed
-     - At the reduced size, with its 16 lanes as macros, clock tree
-       synthesis closed hold with 3,244 buffers, and after global routing
-       repair left no setup or hold violation (worst setup +1.1 ps on a
-       lane's ``mu`` input, worst hold +3.2 ps on a register-file input). Detailed routing was then ended by the run's
-       10 GiB memory cap at 10.0 GiB (``make pnr UNIT=ksw BUILD=reduced``,
-       commit 5bcd158, 22.6 minutes). It has not been rerun with a larger
-       cap.
+   * - Layout of bxm_mmul not routed
+     - At the reduced size, with its 16 lanes as macros and the parent's
+       clock tree balanced to the lanes' insertion delay (Brixham-FHE
+       Implementation, section 3.3), clock tree synthesis closed hold
+       with 4,869 buffers and repair after global routing left a worst
+       setup slack of +405.3 ps at WC and a worst hold slack of -0.6 ps
+       at BC on a lane's ``in_x`` input, after 854 more buffers. Detailed
+       routing was then ended by the run's 12 GiB memory cap at 12.6 GB
+       (``make pnr UNIT=mmul BUILD=reduced``, settings of commit
+       c43650a). It has not been rerun with a larger cap, and the flow
+       repairs no hold after detailed routing, so the -0.6 ps may remain.
+       A lane flop is clocked about 150 ps after the group register that
+       feeds it, because clock tree synthesis balances the lane tree
+       against the register tree only at their roots.
+   * - Layout of bxm_ksw misses setup at the lanes' ``mu`` inputs
+     - At the reduced size, with the settings of commit c43650a and an
+       18 GiB memory cap, repair after global routing left a worst setup
+       slack of -65.1 ps at WC from a ``mu`` copy register to a lane's
+       ``mu`` input and a worst hold slack of -1.8 ps at BC from
+       ``rd_data`` to a RAM macro (``make pnr UNIT=ksw BUILD=reduced``,
+       stopped after global routing). The lane takes ``mu``, ``q``,
+       ``inv``, ``fix`` and ``top_half`` into logic with no register at
+       its pins, so its model asks for 1,369 ps of setup at ``mu``, and
+       the lane's flops were clocked about 260 ps before the copy
+       register. The earlier run, with the clock wires estimated at the
+       platform's value and macros clustered eight at a time, met setup
+       by +1.1 ps after global routing. Detailed routing of the parent
+       has not been run to the end.
    * - Layout of bxm_cmd_sb not routed
      - The block closed hold in clock tree synthesis with 2,245 buffers
        and was stopped by hand in detailed routing with 784 router
