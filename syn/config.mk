@@ -169,6 +169,10 @@ export PRE_FINAL_REPORT_TCL = $(SYN_DIR)/reset_timed.tcl
 export POST_FINAL_REPORT_TCL = $(SYN_DIR)/layout_summary.tcl
 endif
 
+# The range and version compares of the scoreboard left 784 router
+# violations at 35%, so bxm_cmd_sb is floorplanned looser.
+BLOCK_UTILIZATION_cmd_sb := 25
+
 # Hierarchical layout
 # A lane leaf is laid out on the platform's block grid, with its ring,
 # straps and supply pins on M4 and M5 and its signals kept at M5 and below,
@@ -189,7 +193,7 @@ else ifneq ($(filter $(UNIT),$(LAYOUT_ALL_BLOCKS)),)
 export PDN_TCL            = $(SYN_DIR)/pdn.tcl
 export PDN_TOP_LAYER      = $(if $(LEAVES),M6,M5)
 export MAX_ROUTING_LAYER  = $(PDN_TOP_LAYER)
-export CORE_UTILIZATION   = 35
+export CORE_UTILIZATION   = $(or $(BLOCK_UTILIZATION_$(UNIT)),35)
 export PRE_FLOORPLAN_TCL  = $(SYN_DIR)/block_floorplan.tcl
 export BLOCK_PIN_LAYERS   = $(IO_PLACER_H) $(IO_PLACER_V)
 else ifneq ($(LEAVES),)
