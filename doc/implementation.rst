@@ -396,7 +396,7 @@ parasitics, as for every run.
 A leaf or block is floorplanned at ``CORE_UTILIZATION`` 35, and a unit
 laid out whole or a parent at 40, with ``PLACE_DENSITY`` 0.50. bxm_cmd_sb
 is floorplanned at 25 (``BLOCK_UTILIZATION_cmd_sb``), because its run at
-35 left 784 router violations where the scoreboard's compares crowd. The pin
+35 was stopped in detailed routing with 784 router violations. The pin
 placer keeps two tracks between pins on M4 and M5, so a block with many
 ports and few cells can have more pins than its edges hold (PPL-0024).
 ``syn/block_floorplan.tcl`` runs before the floorplan of every block

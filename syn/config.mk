@@ -169,8 +169,8 @@ export PRE_FINAL_REPORT_TCL = $(SYN_DIR)/reset_timed.tcl
 export POST_FINAL_REPORT_TCL = $(SYN_DIR)/layout_summary.tcl
 endif
 
-# The range and version compares of the scoreboard left 784 router
-# violations at 35%, so bxm_cmd_sb is floorplanned looser.
+# bxm_cmd_sb stopped in detailed routing with 784 router violations at
+# 35%, so it is floorplanned looser.
 BLOCK_UTILIZATION_cmd_sb := 25
 
 # Hierarchical layout
