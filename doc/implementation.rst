@@ -674,8 +674,10 @@ cell counts.
      - ``make pnr UNIT=auto_sign BUILD=reduced``
    * - bxm_mmul (parent, 16 bxm_mmul_lane)
      - reduced
-     - ended in detailed routing by the run's 12 GiB memory cap, after
-       clock tree synthesis and global routing had repaired hold
+     - not routed: detailed routing was ended by memory caps of 12 and
+       16 GiB, and with 18 GiB and three threads it held 17.4 GB and had
+       done 10% of its first pass (1,564 violations) after 6.5 minutes,
+       when it was stopped by hand
      - after synthesis, not recorded
      - 337,558 (581 um square)
      - 47.8% at floorplan
@@ -685,8 +687,9 @@ cell counts.
      -
      -
      - 5,723 (4,869 in clock tree synthesis, 854 after global routing)
-     - 31.9 min
-     - 12.6 GB
+     - 31.9 min to the first cap, then 5.0 and 10.4 min from global
+       routing
+     - 16.8 GB at the 16 GiB cap
      - c43650a
      - ``make pnr UNIT=mmul BUILD=reduced``
    * - bxm_ksw (parent, 16 bxm_ksw_lane)

@@ -50,11 +50,15 @@ weaknesses of the design are listed below.
        Implementation, section 3.3), clock tree synthesis closed hold
        with 4,869 buffers and repair after global routing left a worst
        setup slack of +405.3 ps at WC and a worst hold slack of -0.6 ps
-       at BC on a lane's ``in_x`` input, after 854 more buffers. Detailed
-       routing was then ended by the run's 12 GiB memory cap at 12.6 GB
+       at BC on a lane's ``in_x`` input, after 854 more buffers
        (``make pnr UNIT=mmul BUILD=reduced``, settings of commit
-       c43650a). It has not been rerun with a larger cap, and the flow
-       repairs no hold after detailed routing, so the -0.6 ps may remain.
+       c43650a). Detailed routing was ended by memory caps of 12 GiB
+       (12.6 GB) and, restarted from global routing, 16 GiB (16.8 GB). A
+       third start with 18 GiB and three threads held 17.4 GB, had done
+       10% of its first pass with 1,564 violations after 6.5 minutes and
+       was stopped by hand, so the parent needs the whole machine for
+       about an hour or more of detailed routing. The flow repairs no
+       hold after detailed routing, so the -0.6 ps may remain.
        A lane flop is clocked about 150 ps after the group register that
        feeds it, because clock tree synthesis balances the lane tree
        against the register tree only at their roots.
