@@ -64,7 +64,7 @@ Unit                  Small     Small     Small    Large     Large     Large    
 bxm_ntt_bfly (leaf)   27,383    3,497     +432     same      same      same     740be54  unchanged
 bxm_mmul_lane (leaf)  25,377    3,187     +489     same      same      same     740be54  unchanged
 bxm_bconv_lane (leaf) 25,433    3,195     +670     same      same      same     316dc82  unchanged
-bxm_ksw_lane (leaf)   26,035    3,251     +512     same      same      same     740be54  unchanged
+bxm_ksw_lane (leaf)   26,035    3,251     +512     same      same      same     740be54  changed
 bxm_mulred (leaf)     24,292    2,980     +353     same      same      same     740be54  unchanged
 bxm_regs              34,576    93,376    +1,339   37,261    93,953    +1,401   1bb78f5, changed
                                                                                 5cc994e
@@ -80,7 +80,7 @@ bxm_ntt               1,054,153 139,187   +684     3,628,792 471,812   +411     
 bxm_mmul              421,589   57,504    +825     1,677,024 222,515   +783     316dc82  unchanged
 bxm_bconv             1,046,109 155,667   +961     2,072,006 303,344   +960     316dc82  changed
 bxm_sksc              1,066,836 162,585   +751     2,079,352 326,125   +751     316dc82  changed
-bxm_ksw               429,962   61,355    +714     1,700,472 232,753   +739     316dc82  unchanged
+bxm_ksw               429,962   61,355    +714     1,700,472 232,753   +739     316dc82  changed
 bxm_auto              86,749    16,018    +1,351   185,634   32,170    +1,160   740be54  changed
 ===================== ========= ========= ======== ========= ========= ======== ======== =========
 

@@ -371,8 +371,11 @@ MODDROP in place over limb i (DST = SRC0).
 The lanes take every input from a register. The source rows come from
 the staged-row registers, the joined term from one register per lane,
 and the modulus and mod-down constants from one copy per group of four
-lanes. A mod-down row gives its result 13 cycles after its last source
-row arrives, 12 in the lane and one in the registers in front of it.
+lanes. Each lane registers every input again before any logic, so no
+path runs from a lane pin into its multiplier. A mod-down row gives its
+result 14 cycles after its last source row arrives, 13 in the lane
+(one of them in its input stage) and one in the registers in front of
+it.
 
 2.6 bxm_auto
 ------------

@@ -67,8 +67,11 @@ module bxm_ksw #(
   localparam integer LOG_LANES = $clog2(LANES);
 
   // Fire to lane result, and fire to the joined row at the ring output. The
-  // lanes take their inputs from registers one cycle after the fire.
-  localparam integer LANE_LAT = 13;
+  // lanes take their inputs from registers one cycle after the fire and
+  // register them again in their own input stage. The joined term passes
+  // that stage along with the rest, so it is due at the lane pin 12 cycles
+  // after the fire, one after the ring output.
+  localparam integer LANE_LAT = 14;
   localparam integer JOIN_LAT = 11;
   localparam integer GROUP_LANES = 4;
   localparam integer GROUPS = LANES / GROUP_LANES;

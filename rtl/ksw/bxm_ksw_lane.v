@@ -19,6 +19,16 @@ module bxm_ksw_lane #(
     output wire [MW-1:0] out_r
 );
 
+  reg           valid_reg;
+  reg  [MW-1:0] q_reg;
+  reg  [MW+4:0] mu_reg;
+  reg  [MW-1:0] inv_reg;
+  reg  [MW-1:0] fix_reg;
+  reg  [MW-1:0] top_half_reg;
+  reg  [MW-1:0] in_a_reg;
+  reg  [MW-1:0] in_top_reg;
+  reg  [MW-1:0] join_term_reg;
+
   reg  [MW-1:0] a_reg;
   reg           negative_reg;
   reg           negative_late_reg;
@@ -32,6 +42,28 @@ module bxm_ksw_lane #(
   wire          scaled_valid;
   wire [MW-1:0] scaled;
 
+  // Input stage
+  // Every pin is registered before any logic, so the parent's paths end at
+  // the lane pins and the multiplier paths start inside the lane.
+  always @(posedge clk) begin
+    if (rst) begin
+      valid_reg <= 1'b0;
+    end else begin
+      valid_reg <= in_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    q_reg         <= q;
+    mu_reg        <= mu;
+    inv_reg       <= inv;
+    fix_reg       <= fix;
+    top_half_reg  <= top_half;
+    in_a_reg      <= in_a;
+    in_top_reg    <= in_top;
+    join_term_reg <= join_term;
+  end
+
   // Top residue reduced to q
   bxm_modadd #(
       .MW(MW)
@@ -39,17 +71,17 @@ module bxm_ksw_lane #(
       .clk      (clk),
       .rst      (rst),
       .en       (1'b1),
-      .p        (q),
-      .in_valid (in_valid),
-      .in_a     (in_top),
+      .p        (q_reg),
+      .in_valid (valid_reg),
+      .in_a     (in_top_reg),
       .in_b     ({MW{1'b0}}),
       .out_valid(low_valid),
       .out_r    (low)
   );
 
   always @(posedge clk) begin
-    a_reg             <= in_a;
-    negative_reg      <= (in_top > top_half);
+    a_reg             <= in_a_reg;
+    negative_reg      <= (in_top_reg > top_half_reg);
     negative_late_reg <= negative_reg;
   end
 
@@ -60,7 +92,7 @@ module bxm_ksw_lane #(
       .clk      (clk),
       .rst      (rst),
       .en       (1'b1),
-      .p        (q),
+      .p        (q_reg),
       .in_valid (low_valid),
       .in_a     (a_reg),
       .in_b     (low),
@@ -74,10 +106,10 @@ module bxm_ksw_lane #(
       .clk      (clk),
       .rst      (rst),
       .en       (1'b1),
-      .p        (q),
+      .p        (q_reg),
       .in_valid (diff_valid),
       .in_a     (diff),
-      .in_b     (negative_late_reg ? fix : {MW{1'b0}}),
+      .in_b     (negative_late_reg ? fix_reg : {MW{1'b0}}),
       .out_valid(centred_valid),
       .out_r    (centred)
   );
@@ -89,11 +121,11 @@ module bxm_ksw_lane #(
       .clk      (clk),
       .rst      (rst),
       .en       (1'b1),
-      .p        (q),
-      .mu       (mu),
+      .p        (q_reg),
+      .mu       (mu_reg),
       .in_valid (centred_valid),
       .in_a     (centred),
-      .in_b     (inv),
+      .in_b     (inv_reg),
       .out_valid(scaled_valid),
       .out_r    (scaled)
   );
@@ -105,10 +137,10 @@ module bxm_ksw_lane #(
       .clk      (clk),
       .rst      (rst),
       .en       (1'b1),
-      .p        (q),
+      .p        (q_reg),
       .in_valid (scaled_valid),
       .in_a     (scaled),
-      .in_b     (join_term),
+      .in_b     (join_term_reg),
       .out_valid(out_valid),
       .out_r    (out_r)
   );
