@@ -84,9 +84,10 @@ bxm_ksw               429,962   61,355    +714     1,700,472 232,753   +739     
 bxm_auto              86,749    16,018    +1,351   185,634   32,170    +1,160   740be54  changed
 ===================== ========= ========= ======== ========= ========= ======== ======== =========
 
-Every unit meets the clock at the slow corner. A leaf's worst path
-starts at its modulus or accumulate input, which inside a unit comes
-from a register. The large bxm_ntt took 14.7 minutes at a peak of
+Every unit meets the clock at the slow corner. In the runs above, a
+leaf's worst path started at its modulus or accumulate input, which
+inside a unit comes from a register. bxm_ksw_lane has since registered
+every input at its pin and has not been synthesized again. The large bxm_ntt took 14.7 minutes at a peak of
 1.5 GB against the leaf models, and its worst path runs from ``rd_data`` into the buffer macros.
 Its 3,628,792 cells include the 64 bxm_ntt_bfly and 68 bxm_mulred
 leaves at their leaf counts, which leaves about 224,000 of its own.

@@ -75,7 +75,10 @@ weaknesses of the design are listed below.
        register. The earlier run, with the clock wires estimated at the
        platform's value and macros clustered eight at a time, met setup
        by +1.1 ps after global routing. Detailed routing of the parent
-       has not been run to the end.
+       has not been run to the end. bxm_ksw_lane now registers every
+       input at its pin, one more cycle of lane latency, so the lane's
+       first logic after ``mu`` sits behind a register; the leaf and the
+       parent have not been synthesized or laid out since.
    * - Layout of bxm_cmd_sb not routed
      - The block closed hold in clock tree synthesis with 2,245 buffers
        and was stopped by hand in detailed routing with 784 router
