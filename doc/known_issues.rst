@@ -80,10 +80,15 @@ weaknesses of the design are listed below.
        first logic after ``mu`` sits behind a register; the leaf and the
        parent have not been synthesized or laid out since.
    * - Layout of bxm_cmd_sb not routed
-     - The block closed hold in clock tree synthesis with 2,245 buffers
-       and was stopped by hand in detailed routing with 784 router
-       violations left after the second optimization pass
-       (``make pnr UNIT=cmd_sb BUILD=reduced``).
+     - At 35% utilization the block closed hold in clock tree synthesis
+       with 2,245 buffers and was stopped by hand in detailed routing
+       with 784 router violations left after the second optimization
+       pass (``make pnr UNIT=cmd_sb BUILD=reduced``, commit 6e52002). At
+       25% (commit 8042411) global routing left +800.7 ps of setup slack,
+       the first pass of detailed routing ended with 5,036 violations,
+       and the run was ended by its 7 GiB memory cap at 7.4 GB during
+       the second pass, 22 minutes after its start. The scoreboard's
+       range and version compares have not been changed.
    * - Units and blocks not laid out
      - No unit that places blocks has passed ``make pnr``. bxm_regs
        (small build, whole), bxm_ntt_bfly and bxm_bconv_lane on the block
