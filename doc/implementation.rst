@@ -626,20 +626,20 @@ cell counts.
      - ``make pnr UNIT=cmd_prog BUILD=reduced``
    * - bxm_cmd_sb
      - reduced
-     - stopped by hand in detailed routing, 784 router violations after
-       the second optimization pass
-     - 19,186 after synthesis
+     - ended by the run's 7 GiB memory cap in the second pass of
+       detailed routing, 5,036 router violations after the first
+     - 19,186 after synthesis (6e52002)
      -
-     - 35% at floorplan
+     - 25% at floorplan
+     - +800.7 after global routing
+     - no violation in clock tree synthesis
      -
-     - closed in clock tree synthesis
      -
-     -
-     - 784
-     - 2,245
-     - 61 min
-     - not recorded
-     - 6e52002
+     - 5,036
+     - 0
+     - 22.3 min
+     - 7.4 GB
+     - 8042411
      - ``make pnr UNIT=cmd_sb BUILD=reduced``
    * - bxm_auto_net
      - reduced
