@@ -628,7 +628,7 @@ cell counts.
      - reduced
      - ended by the run's 7 GiB memory cap in the second pass of
        detailed routing, 5,036 router violations after the first
-     - 19,186 after synthesis (6e52002)
+     - 19,186 after synthesis
      -
      - 25% at floorplan
      - +800.7 after global routing
