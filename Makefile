@@ -93,10 +93,19 @@ elab:
 # ----------------------------------------------------------------------------
 # One unit bench: make unit T=<name>
 # ----------------------------------------------------------------------------
+# A unit bench is compiled as one C++ file, which takes about a third less
+# CPU time than one file per class for a model of this size. Most benches
+# run for a few seconds and build at -O0. sksc and barrett run longer, and
+# a ksw mutant that hangs runs to the bench's watchdog, so these build at
+# -O1. The options are given to Verilator's own make, so make test, make
+# mutants and a run by hand build a bench alike.
+UNITS_O1  := sksc barrett ksw
+UNIT_OPT   = $(if $(filter $(T),$(UNITS_O1)),OPT_FAST=-O1,OPT_FAST=-O0 OPT_GLOBAL=-O0)
+
 unit:
 	@test -n "$(T)" || (echo "usage: make unit T=<name>" && exit 2)
 	@mkdir -p $(OUT)/unit
-	@verilator $(VFLAGS) $(GPARAMS) -f dv/unit/$(T)/files.f --top-module tb_$(T) \
+	@verilator $(VFLAGS) $(GPARAMS) -MAKEFLAGS "VM_PARALLEL_BUILDS=0 $(UNIT_OPT)" -f dv/unit/$(T)/files.f --top-module tb_$(T) \
 	  -Mdir $(OUT)/unit/$(T) -o sim > $(OUT)/unit-$(T).build.log 2>&1 || \
 	  (tail -30 $(OUT)/unit-$(T).build.log; exit 1)
 	@cd $(OUT)/unit/$(T) && rm -f coverage.dat && ./sim +verilator+seed+$(SEED) +verilator+rand+reset+2 +seed=$(SEED) $(UNIT_ARGS) \
@@ -138,7 +147,11 @@ TB_WRAP  ?= $(TB_WRAP_$(BUILD))
 # Verilator otherwise joins its C++ files into one file per compile job.
 # GCC at -Os takes more CPU time on a joined file than on its parts, and a
 # joined file cannot be spread over several cores.
-TB_VFLAGS := --output-groups 0
+#
+# GCC's partial redundancy elimination and code hoisting spend minutes on a
+# few of the large evaluation functions and do not speed up the simulation,
+# so both are turned off. This halves the compile time of the testbench.
+TB_VFLAGS := --output-groups 0 -CFLAGS "-fno-tree-pre -fno-code-hoisting"
 
 $(TB)/sim: $(wildcard rtl/*/*.v rtl/include/*.vh dv/tb/*.sv dv/tb/*.vlt dv/sva/*.sv dv/macro/*.v) rtl/bxm.f \
            dv/tb/files.f
@@ -196,13 +209,8 @@ $(RESDIR)/model: FORCE
 	@mkdir -p $(RESDIR); if $(call TIMED_CHECK,model) env PYTHONPATH=dv/model $(PYTHON) -m pytest -q dv/model > $(OUT)/model.log 2>&1; \
 	  $(call VERDICT,model)
 
-# A bench that runs for a few seconds builds at -O0, which halves its compile
-# time. sksc and barrett run long enough to keep the default optimization.
-UNITS_O0 := $(filter-out sksc barrett,$(UNITS))
-O0_FLAGS := OPT_FAST=-O0 OPT_GLOBAL=-O0
-
 $(RESDIR)/unit_%: FORCE
-	@mkdir -p $(RESDIR); if $(call TIMED_CHECK,unit_$*) $(MAKE) --no-print-directory unit T=$* JOBS=2 $(if $(filter $*,$(UNITS_O0)),$(O0_FLAGS)) \
+	@mkdir -p $(RESDIR); if $(call TIMED_CHECK,unit_$*) $(MAKE) --no-print-directory unit T=$* JOBS=2 \
 	  > $(OUT)/unit-$*.make.log 2>&1; \
 	  $(call VERDICT,unit_$*)
 
@@ -268,7 +276,12 @@ TIMED = /usr/bin/time -f "%e %U %S" -o build/stage-$(1).time $(2); rc=$$?; \
 #
 # A stage that ends without its results file, or fails without a FAIL
 # line, adds one, so a missing target or a crash never reads as a pass.
-CI_STAGES := large small formal mutants
+#
+# Each stage holds one slot of the pool, so with PAR=2 only two stages run
+# at a time. The mutant table starts first because its rows run one after
+# another on one worker there, and a build left to run alone at the end can
+# still spread its cases over both cores.
+CI_STAGES := mutants large small formal
 
 ci:
 	@mkdir -p build $(COV_OUT) build/formal
@@ -287,7 +300,7 @@ ci-large ci-small: ci-%:
 	@$(call TIMED,$*,$(MAKE) --no-print-directory BUILD=$* results RESULTS_JOBS=)
 
 ci-formal:
-	@$(call TIMED,formal,$(MAKE) --no-print-directory formal > build/formal.log 2>&1); \
+	@$(call TIMED,formal,$(MAKE) --no-print-directory formal FORMAL_JOBS= > build/formal.log 2>&1); \
 	  if [ $$rc -ne 0 -o ! -s build/formal/results.txt ] && ! grep -qs '^FAIL' build/formal/results.txt; then \
 	    echo "FAIL formal formal" >> build/formal/results.txt; fi
 
@@ -301,7 +314,7 @@ ci-mutants:
 MUTANT_UNITS := regs dma check spad mmul bconv sksc ksw auto ntt cmd
 
 mutants:
-	$(PYTHON) dv/mutants/run.py -j $(MUTANT_WORKERS) --o0 "$(UNITS_O0)" small $(MUTANT_UNITS)
+	$(PYTHON) dv/mutants/run.py -j $(MUTANT_WORKERS) small $(MUTANT_UNITS)
 
 # ----------------------------------------------------------------------------
 # Formal: SymbiYosys proofs of dv/formal, each with its cover task
@@ -314,6 +327,10 @@ FORMAL_PROOFS := $(sort $(basename $(notdir $(wildcard dv/formal/*.sby))))
 FORMAL_OUT    := build/formal
 FORMAL_LIMIT  ?= 600
 FORMAL_PAR    ?= 3
+
+# make ci clears FORMAL_JOBS, so the proofs take their slots from its pool and
+# never share a core with more jobs than PAR allows
+FORMAL_JOBS   ?= -j $(FORMAL_PAR)
 
 $(FORMAL_OUT)/%.verdict: FORCE
 	@mkdir -p $(FORMAL_OUT) && rm -rf $(FORMAL_OUT)/$*_* $@
@@ -331,7 +348,7 @@ $(FORMAL_OUT)/%.verdict: FORCE
 formal:
 	@rm -f $(FORMAL_OUT)/results.txt && mkdir -p $(FORMAL_OUT)
 	@test -n "$(FORMAL_PROOFS)" || { echo "FAIL formal_proofs formal" > $(FORMAL_OUT)/results.txt; exit 1; }
-	@$(MAKE) --no-print-directory -j $(FORMAL_PAR) $(addprefix $(FORMAL_OUT)/,$(addsuffix .verdict,$(FORMAL_PROOFS)))
+	@$(MAKE) --no-print-directory $(FORMAL_JOBS) $(addprefix $(FORMAL_OUT)/,$(addsuffix .verdict,$(FORMAL_PROOFS)))
 	@cat $(addprefix $(FORMAL_OUT)/,$(addsuffix .verdict,$(FORMAL_PROOFS))) > $(FORMAL_OUT)/results.txt
 	@! grep -q "^FAIL" $(FORMAL_OUT)/results.txt
 

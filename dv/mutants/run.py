@@ -131,8 +131,8 @@ def elaborates(target, build):
 # ----------------------------------------------------------------------------
 # One mutant
 # ----------------------------------------------------------------------------
-# Every copy shares one compiler cache, so after the first build of a bench
-# a mutant build compiles only the C++ files that its fault changes.
+# Every copy shares one compiler cache, so the Verilator runtime is compiled
+# once for all mutant builds
 def environment():
     env = dict(os.environ, TMPDIR="/tmp")
     env.setdefault("CCACHE_DIR", str(ROOT / "build/ccache"))
@@ -143,9 +143,9 @@ def row_build(test, build):
     return next((word.split("=", 1)[1] for word in test.split() if word.startswith("BUILD=")), build)
 
 
-def run_one(row, place, build, accepted, quick):
+def run_one(row, place, build, accepted):
     started = time.monotonic()
-    ident, unit, kind, verdict, cpu = run_row(row, place, build, accepted, quick)
+    ident, unit, kind, verdict, cpu = run_row(row, place, build, accepted)
     return ident, unit, kind, verdict, time.monotonic() - started, cpu
 
 
@@ -157,7 +157,7 @@ def test_cpu(target):
         return 0.0
 
 
-def run_row(row, place, build, accepted, quick):
+def run_row(row, place, build, accepted):
     ident, unit, _, _, kind, _, new, test = row
     target = WORK / ident
     copy_tree(target)
@@ -167,13 +167,12 @@ def run_row(row, place, build, accepted, quick):
         return ident, unit, kind, "waived", 0.0
 
     # Mutant builds carry no coverage counters, because no report reads
-    # their data and the counters slow both the compile and the run
+    # their data and the counters slow both the compile and the run. The
+    # Makefile picks each bench's optimization as make test does.
     test_build = row_build(test, build)
     command = ["/usr/bin/time", "-f", "%U %S", "-o", str(target / "test.time"),
                "make", "--no-print-directory", "-C", str(target), f"BUILD={build}", "JOBS=2",
                "COVERAGE=0"] + test.split()
-    if test.split()[0] == "unit" and any(f"T={bench}" in test.split() for bench in quick):
-        command += ["OPT_FAST=-O0", "OPT_GLOBAL=-O0"]
     try:
         result = subprocess.run(command, capture_output=True, text=True, timeout=LIMIT_SECONDS,
                                 env=environment())
@@ -200,7 +199,6 @@ def run_row(row, place, build, accepted, quick):
 def main():
     parser = argparse.ArgumentParser(prog="run.py")
     parser.add_argument("-j", "--workers", type=int, default=max(1, (os.cpu_count() or 2) // 2))
-    parser.add_argument("--o0", default="", help="unit benches that build at -O0")
     parser.add_argument("build")
     parser.add_argument("names", nargs="+")
     args = parser.parse_args()
@@ -208,7 +206,6 @@ def main():
     rows = [line.split("\t") for line in TABLE.read_text().splitlines()[1:] if line.strip()]
     rows = [row for row in rows if row[0] in args.names or row[1] in args.names]
     accepted = waived()
-    quick = args.o0.split()
 
     # Every row is placed before any build, and an unplaced row fails the run
     verdicts, placed = [], []
@@ -223,20 +220,11 @@ def main():
             print(f"{row[0]}: line found at {place[0]}:{place[1]}")
         placed.append((row, place))
 
-    # First one row of each bench, so that its cache is filled early, and
-    # rows on another build ahead of the rest because their benches are longer
-    first = {}
-    for index, (row, _) in enumerate(placed):
-        first.setdefault(row[7], index)
-
-    def rank(index):
-        test = placed[index][0][7]
-        return (first[test] != index, row_build(test, args.build) == args.build, index)
-
-    placed = [placed[index] for index in sorted(range(len(placed)), key=rank)]
+    # Rows on another build go first because their benches are longer
+    placed.sort(key=lambda item: row_build(item[0][7], args.build) == args.build)
 
     with concurrent.futures.ThreadPoolExecutor(args.workers) as pool:
-        verdicts += list(pool.map(lambda item: run_one(item[0], item[1], args.build, accepted, quick), placed))
+        verdicts += list(pool.map(lambda item: run_one(item[0], item[1], args.build, accepted), placed))
     verdicts.sort()
     for ident, unit, kind, verdict, seconds, cpu in verdicts:
         print(f"{ident} {unit} {kind} {verdict} {seconds:.0f} s wall, {cpu:.0f} s CPU of the test")
