@@ -108,16 +108,14 @@ weaknesses of the design are listed below.
        stand for the present RTL.
    * - Per-landing CPU time above its aim
      - ``.ci/run`` aims at about half an hour on 8 cores and at most about
-       60 CPU-minutes. On a clean clone of the merged tree with an empty
-       ccache it took 19.5 minutes and 141.5 CPU-minutes (large 56.2,
-       small 50.7, mutants 32.5, formal 1.6, from the stage lines of
-       ``.ci/run``). The large testbench build (1,737 CPU-s), the unit
-       benches, the cases of both builds and the mutant table take most
-       of it, and no single simulation passed 300 CPU-s. On two cores the
-       run would take about 71 minutes, inside the 120-minute landing
-       limit but not well inside it.
-   * - Item
-     - Reason
+       60 CPU-minutes. On a clean clone of commit 7f8930f with an empty
+       ccache and nothing else running it took 11.8 minutes and 69.6
+       CPU-minutes (large 25.9, small 26.7, mutants 16.1, formal 0.7,
+       from the stage lines of ``.ci/run``). The two testbench builds
+       (407 and 230 CPU-s), the unit benches, the cases of both builds and
+       the mutant table take most of it. On two cores the run would take
+       about 35 to 45 minutes, inside the 120-minute landing limit, but
+       no run on two cores has been made.
    * - Gate-level cases of bxm_ntt, bxm_sksc, bxm_mmul and bxm_ksw run
        with one netlist per leaf
      - The requirement is one passing top-level case per unit netlist.

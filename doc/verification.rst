@@ -1061,14 +1061,18 @@ The fault runs of ``dv/unit/axi_bfm/faults.sh`` are not part of
 
 ``PAR`` checks run at a time, by default one per core (``nproc``). The
 testbench is built first with one compile job per core, and the cases
-then run longest first. Each unit bench builds with two compile jobs
-and, except ``sksc`` and ``barrett``, whose runs are longer, at ``-O0``
-(Verilator's ``OPT_FAST`` and ``OPT_GLOBAL``), because a unit bench
-spends most of its time in the C++ compiler. Where ccache is installed
-every Verilator build compiles through it, so the Verilator runtime is
-compiled once per run. The wall-clock and CPU seconds and the peak
-memory of every check are written to ``build/<build>/times.txt``,
-costliest first.
+then run longest first. A unit bench is compiled as one C++ file
+(Verilator's ``VM_PARALLEL_BUILDS=0``), because a unit bench spends most
+of its time in the C++ compiler and one file costs about a third less
+CPU time than one file per class. It builds at ``-O0`` (``OPT_FAST`` and
+``OPT_GLOBAL``), except ``sksc``, ``barrett`` and ``ksw``, which build at
+``-O1`` because their runs, or the runs of their mutants, are long. The
+``unit`` target passes these options to Verilator's own make, so
+``make test``, ``make mutants`` and ``make unit`` build a bench alike.
+Where ccache is installed every Verilator build compiles through it, so
+the Verilator runtime is compiled once per run for each set of options.
+The wall-clock and CPU seconds and the peak memory of every check are
+written to ``build/<build>/times.txt``, costliest first.
 
 Every Verilator build of ``make test`` carries line, branch and
 cover-point counters, and every run writes its ``coverage.dat`` into its
@@ -1183,14 +1187,14 @@ wall-clock time, so that load on the machine does not decide the
 outcome. A proof that runs out of either counts as unproved.
 
 A mutant copy is built without coverage counters (``COVERAGE=0``) and
-with the optimization that ``make test`` uses for the same bench. Every
-copy compiles through the ccache folder of the repository, so the C++ of
-each unit bench is compiled in full once, by a first row of that bench
-that runs ahead of the others, and a later mutant build compiles only
-the files that its fault changes. ``MUTANT_WORKERS`` rows run at a time,
-by default half of ``PAR`` rounded up, each with two compile jobs. The
-verdict line of each row gives its wall-clock seconds and the CPU
-seconds of its build and test.
+with the optimization and the single C++ file that ``make test`` uses for
+the same bench (section 5.1). Every copy compiles through the ccache
+folder of the repository, so the Verilator runtime is compiled once for
+all copies, and the bench itself is compiled in full for every row.
+Rows whose test names another build run first, because their benches
+are longer. ``MUTANT_WORKERS`` rows run at a time, by default half of
+``PAR`` rounded up. The verdict line of each row gives its wall-clock
+seconds and the CPU seconds of its build and test.
 
 5.4 Coverage
 ------------
@@ -1249,12 +1253,16 @@ because only localparams call them.
 5.5 CI
 ------
 
-``make ci`` runs five stages: the per-landing checks of the large build,
-those of the small build, ``make formal``, ``make mutants`` and
+``make ci`` runs five stages: ``make mutants``, the per-landing checks
+of the large build, those of the small build, ``make formal`` and
 ``make coverage``. The first four run side by side and draw on one pool
 of ``PAR`` jobs, so the two testbench builds overlap and a core left idle
-by one stage is taken by another. Coverage reads the data of both builds
-and runs after them. Each stage runs in its own sub-make, which waits
+by one stage is taken by another. Each stage holds one job of the pool,
+so with ``PAR=2`` two stages run at a time and the next starts when one
+ends. The mutant stage is listed first because with ``PAR=2`` it has one
+worker and its rows run one after another, while a build that is left
+to run alone at the end spreads its cases over both cores. Coverage
+reads the data of both builds and runs after them. Each stage runs in its own sub-make, which waits
 for every check of that stage, so its line gives the stage's own
 wall-clock span and CPU seconds, children included, even though the
 spans overlap. A ``checks`` line gives the four together. The run then
@@ -1263,10 +1271,11 @@ failure and the totals. ``.ci/run`` prints the same line for its package
 installation. The measured results are kept in the README.
 
 Every make and Verilator build below ``make ci`` takes its compile jobs
-from that pool, so ``JOBS`` sets only Verilator's own threads there. Only
-the first job of each mutant worker runs beside the pool, which puts
-about ``MUTANT_WORKERS`` - 1 jobs more than ``PAR`` on the machine while
-the mutant stage runs. ``TB_WRAP_<build>`` and ``ELAB_WRAP_<build>`` are
+from that pool, so ``JOBS`` sets only Verilator's own threads there. The
+proofs of ``make formal`` take their jobs from the pool too (``make ci``
+clears ``FORMAL_JOBS``). Only the first job of each mutant worker runs
+beside the pool, which puts about ``MUTANT_WORKERS`` - 1 jobs more than
+``PAR`` on the machine while the mutant stage runs. ``TB_WRAP_<build>`` and ``ELAB_WRAP_<build>`` are
 put in front of the testbench build and of Yosys in ``make elab``, to
 pass a build through a job queue or a memory cap, because the
 elaboration of the large build can pass 2 GB (``make elab
@@ -1275,7 +1284,13 @@ BUILD=large``).
 The testbench build passes ``--output-groups 0`` to Verilator, so that
 GCC compiles the per-cycle code at ``-Os`` file by file across the pool
 rather than as one joined file per compile job, which costs more CPU
-time and runs on one core.
+time and runs on one core. It also turns off GCC's partial redundancy
+elimination and code hoisting (``-fno-tree-pre -fno-code-hoisting``),
+which spent minutes on a few large evaluation functions. In two
+``.ci/run`` rehearsals on clean clones, before and after this change
+(commits 74bfc6a and 7f8930f), the testbench build took 916 and 407
+CPU-s on the large build and 391 and 230 CPU-s on the small one, and the
+longest case, ``stream_mix``, took 182 and 161 CPU-s on the large build.
 
 Each stage leaves a results file of ``PASS name build`` and
 ``FAIL name build`` lines, which ``dv/summary.py`` reads with the
@@ -1346,7 +1361,8 @@ has a second prove task for its verdict bound. A proof passes only when
 all its tasks report PASS within ``FORMAL_LIMIT`` seconds of wall-clock
 time (600 by default). An error, a failed base case, a failed or
 undecided induction step, an unreached cover point, a missing tool or a
-time-out is a FAIL. ``FORMAL_PAR`` proofs run at a time (3 by default).
+time-out is a FAIL. ``FORMAL_PAR`` proofs run at a time (3 by default),
+or under ``make ci`` as many as its pool has free.
 Each proof prints one line with its verdict and its wall-clock and CPU
 seconds, and ``build/formal/results.txt`` holds one line per proof in
 the form ``PASS formal_<name> formal``. ``make formal`` exits non-zero
