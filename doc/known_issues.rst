@@ -113,9 +113,11 @@ weaknesses of the design are listed below.
        CPU-minutes (large 25.9, small 26.7, mutants 16.1, formal 0.7,
        from the stage lines of ``.ci/run``). The two testbench builds
        (407 and 230 CPU-s), the unit benches, the cases of both builds and
-       the mutant table take most of it. On two cores the run would take
-       about 35 to 45 minutes, inside the 120-minute landing limit, but
-       no run on two cores has been made.
+       the mutant table take most of it. On two cores (``taskset -c 6,7
+       make ci PAR=2``) the code of 2550b80, before its merge with the
+       cases added since, took 31.9 minutes and 63.6 CPU-minutes, inside
+       the 120-minute landing limit. The case simulations, about half of
+       that, are untouched by the compile options.
    * - Gate-level cases of bxm_ntt, bxm_sksc, bxm_mmul and bxm_ksw run
        with one netlist per leaf
      - The requirement is one passing top-level case per unit netlist.

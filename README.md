@@ -231,9 +231,14 @@ below.
 | `.ci/run`, 8 cores, nothing else running, testbench C++ without PRE and code hoisting | 11.8 min | 69.6 CPU-min (large 25.9, small 26.7, mutants 16.1, formal 0.7, coverage 0.1, setup 0.2) | 30 min, 60 CPU-min | 7f8930f | `.ci/run` stage lines |
 
 The runs of the last two rows passed all 215 checks, with every mutant
-killed or accepted. The wall-clock aim is met and the
-CPU-time aim is missed by about 10 CPU-minutes, which is listed in the
-known-issues list. No run on a 2-core machine has been made.
+killed or accepted. On two cores (`taskset -c 6,7 make ci PAR=2`, clean
+build folder, empty ccache, quiet machine) the code of 2550b80, before
+its merge with the cases added since, took 31.9 minutes and 63.6
+CPU-minutes (large 24.2, small 24.2, mutants 14.5, formal 0.6, coverage
+0.1) against 43.2 minutes and 76.3 CPU-minutes for b57423f, and passed
+its 208 checks apart from one failure then listed as known. The
+wall-clock aim is met on 8 cores, and the CPU-time aim is missed by
+about 4 to 10 CPU-minutes, which is listed in the known-issues list.
 
 ### 5.7 Synthesis and layout
 
