@@ -440,7 +440,7 @@ is listed below. Cells are the standard cells of the final netlist
 without fill and tap cells, and slack is in picoseconds. A run that did
 not finish gives its cells after synthesis and the best figures it
 reached, with the step in the result column. Each run was made by
-``make pnr`` under a memory limit of 7 to 18 GiB with ``PNR_CORES`` 3 to
+``make pnr`` under a memory limit of 7 to 21.2 GiB with ``PNR_CORES`` 3 to
 5, on a machine shared with other jobs, so wall times are long for the
 cell counts.
 
@@ -675,10 +675,12 @@ cell counts.
      - ``make pnr UNIT=auto_sign BUILD=reduced``
    * - bxm_mmul (parent, 16 bxm_mmul_lane)
      - reduced
-     - not routed: detailed routing was ended by memory caps of 12 and
-       16 GiB, and with 18 GiB and three threads it held 17.4 GB and had
-       done 10% of its first pass (1,564 violations) after 6.5 minutes,
-       when it was stopped by hand
+     - not routed: restarted from global routing under a 21.2 GiB limit,
+       the first pass of detailed routing ended with 8,862 violations
+       after 75.7 min, and the second pass had 7,412 at 10% after
+       9.9 min, when the run was stopped by hand because it held the
+       machine's memory (earlier starts were ended by limits of 12 and
+       16 GiB, and one at 18 GiB was stopped at 10% of the first pass)
      - after synthesis, not recorded
      - 337,558 (581 um square)
      - 47.8% at floorplan
@@ -686,11 +688,10 @@ cell counts.
      - -0.6 after global routing
      -
      -
-     -
+     - 8,862 after the first pass
      - 5,723 (4,869 in clock tree synthesis, 854 after global routing)
-     - 31.9 min to the first cap, then 5.0 and 10.4 min from global
-       routing
-     - 16.8 GB at the 16 GiB cap
+     - 86 min of detailed routing in the last start, three threads
+     - 20.7 GB in the first pass, 21.5 GB resident in the second
      - c43650a
      - ``make pnr UNIT=mmul BUILD=reduced``
    * - bxm_ksw (parent, 16 bxm_ksw_lane)

@@ -52,16 +52,22 @@ weaknesses of the design are listed below.
        setup slack of +405.3 ps at WC and a worst hold slack of -0.6 ps
        at BC on a lane's ``in_x`` input, after 854 more buffers
        (``make pnr UNIT=mmul BUILD=reduced``, settings of commit
-       c43650a). Detailed routing was ended by memory caps of 12 GiB
-       (12.6 GB) and, restarted from global routing, 16 GiB (16.8 GB). A
-       third start with 18 GiB and three threads held 17.4 GB, had done
-       10% of its first pass with 1,564 violations after 6.5 minutes and
-       was stopped by hand, so the parent needs the whole machine for
-       about an hour or more of detailed routing. The flow repairs no
-       hold after detailed routing, so the -0.6 ps may remain.
-       A lane flop is clocked about 150 ps after the group register that
-       feeds it, because clock tree synthesis balances the lane tree
-       against the register tree only at their roots.
+       c43650a). Detailed routing was started four times from that
+       result. Limits of 12 and 16 GiB ended the first two, and the third
+       was stopped at 10% of its first pass. The fourth, under a 21.2 GiB
+       limit with three threads, finished its first pass in 75.7 minutes
+       with 8,862 violations at a peak of 20.7 GB, held 21.5 GB in the
+       second pass and was stopped by hand at 10% of that pass (7,412
+       violations) because it left too little of the machine for any
+       other work and its second pass ran slower than the first. Its
+       figures are the best reached. The 581 um die with 34,509 nets
+       needs more memory in detailed routing than one run can be given
+       here beside other work, so a smaller parent (fewer lanes per
+       run, or a die sized closer to its macros) is the next step. The
+       flow repairs no hold after detailed routing, so the -0.6 ps may
+       remain. A lane flop is clocked about 150 ps after the group
+       register that feeds it, because clock tree synthesis balances the
+       lane tree against the register tree only at their roots.
    * - Layout of bxm_ksw misses setup at the lanes' ``mu`` inputs
      - At the reduced size, with the settings of commit c43650a and an
        18 GiB memory cap, repair after global routing left a worst setup

@@ -260,7 +260,7 @@ passed layout.
 | bxm_check | 15,099 cells, +1,469 ps | 19,561 cells, +1,450 ps | small build, whole, pass with +1,123.6 ps of setup and +28.8 ps of hold slack |
 | bxm_spad | 57,684 cells, +1,134 ps | 250,073 cells, +1,111 ps | reduced, two blocks, not run |
 | bxm_ntt | 1,054,153 cells, +684 ps | 3,628,792 cells, +411 ps | reduced, three blocks holding the lane leaves, not run |
-| bxm_mmul | 421,589 cells, +825 ps | 1,677,024 cells, +783 ps | reduced, 16 lane leaves as blocks, lane leaf passes, parent clean of setup with -0.6 ps of hold after global routing, detailed routing not finished (above 17 GB of memory) |
+| bxm_mmul | 421,589 cells, +825 ps | 1,677,024 cells, +783 ps | reduced, 16 lane leaves as blocks, lane leaf passes, parent clean of setup with -0.6 ps of hold after global routing, first pass of detailed routing left 8,862 violations at 20.7 GB and the run was stopped in the second pass |
 | bxm_bconv | 1,046,109 cells, +961 ps | 2,072,006 cells, +960 ps | reduced, one slice block holding the lane leaf, lane leaf ran out of machine memory in detailed routing, slice and parent not run |
 | bxm_sksc | 1,066,836 cells, +751 ps | 2,079,352 cells, +751 ps | reduced, two blocks holding the lane leaves, not run |
 | bxm_ksw | 429,962 cells, +714 ps | 1,700,472 cells, +739 ps | reduced, 16 lane leaves as blocks, lane leaf passes, parent misses setup by 65 ps at the lanes' `mu` inputs after global routing |
