@@ -731,6 +731,13 @@ pnr-all:
 	  $(MAKE) --no-print-directory pnr UNIT=$${run%%:*} BUILD=$${run##*:} || status=1; \
 	done; exit $$status
 
+# The supply-pin check of the final summary, on any database of a run from
+# its power grid on (2_floorplan.odb and later), so that a parent's grid can
+# be checked before it is placed.
+pnr-supply:
+	@test -n "$(ODB)" || (echo "usage: make pnr-supply ODB=<database>" && exit 2)
+	@BXM_SUPPLY_DB=$(abspath $(ODB)) $(PNR_WRAP) openroad -no_init -exit syn/supply_pins.tcl
+
 # Block split of one unit: make synth-blocks UNIT=<unit> BUILD=reduced
 # runs the flow's synthesis step as make pnr would, for every block the unit
 # places (and the blocks they place) and then the unit with its blocks as

@@ -9,7 +9,8 @@ import re
 import sys
 
 CORNERS = ("WC", "BC")
-SUMMARY_KEYS = ("cells", "macros", "cell_area", "die_area", "utilization", "unrouted", "supply_open")
+SUMMARY_KEYS = ("cells", "macros", "cell_area", "die_area", "utilization", "unrouted", "supply_open",
+                "supply_macros", "supply_pins", "supply_unjoined")
 DRC_KEY = "detailedroute__route__drc_errors"
 
 
@@ -27,6 +28,7 @@ def one_file(run, pattern):
 def read_summary(path):
     slack = {}
     values = {}
+    unjoined = []
     with open(path) as summary:
         for line in summary:
             fields = line.split()
@@ -36,6 +38,8 @@ def read_summary(path):
                 slack[fields[1]] = (float(fields[3]), float(fields[5]))
             elif len(fields) == 2 and fields[0] in SUMMARY_KEYS:
                 values[fields[0]] = float(fields[1])
+            elif len(fields) == 4 and fields[0] == "unjoined_pin":
+                unjoined.append(f"{fields[1]}/{fields[2]} ({fields[3]})")
             else:
                 raise RunError(f"unparsed line in {path}: {line.rstrip()}")
     for corner in CORNERS:
@@ -44,7 +48,10 @@ def read_summary(path):
     for key in SUMMARY_KEYS:
         if key not in values:
             raise RunError(f"no {key} in {path}")
-    return slack, values
+    if len(unjoined) != values["supply_unjoined"]:
+        raise RunError(f"{len(unjoined)} unjoined pins listed against a count of "
+                       f"{int(values['supply_unjoined'])} in {path}")
+    return slack, values, unjoined
 
 
 def read_time(path):
@@ -85,7 +92,7 @@ def report(run):
         if exit_status != 0:
             raise RunError(f"flow exit status {exit_status}")
 
-        slack, values = read_summary(one_file(run, "reports/asap7/*/base/6_layout_summary.rpt"))
+        slack, values, unjoined = read_summary(one_file(run, "reports/asap7/*/base/6_layout_summary.rpt"))
         with open(one_file(run, "logs/asap7/*/base/5_2_route.json")) as metrics:
             route = json.load(metrics)
         if DRC_KEY not in route:
@@ -104,6 +111,10 @@ def report(run):
             row["why"].append(f"{int(values['unrouted'])} unrouted nets")
         if values["supply_open"]:
             row["why"].append(f"{int(values['supply_open'])} supply nets with open shapes or pins")
+        if values["supply_macros"] != values["macros"]:
+            row["why"].append(f"{int(values['macros'] - values['supply_macros'])} macros without supply pins")
+        for pin in unjoined:
+            row["why"].append(f"macro supply pin {pin} not joined to the grid")
         if not row["why"]:
             row["verdict"] = "PASS"
     except (OSError, ValueError, IndexError, RunError) as error:

@@ -73,6 +73,12 @@ foreach net {VDD VSS} {
   }
 }
 puts $summary [format "supply_open %d" $supply_open]
+
+# ----------------------------------------------------------------------------
+# Macro supply pins
+# ----------------------------------------------------------------------------
+source [file join $::env(BXM_SYN_DIR) supply_pins.tcl]
+bxm_supply_pins $block $summary
 close $summary
 
 # ----------------------------------------------------------------------------
