@@ -319,9 +319,47 @@ Unit whose blocks place blocks ``syn/pdn.tcl``               M7              M7
 The grid of a block or parent has followpin rails on M1 and M2, a ring
 and straps on its top layers, and one macro grid for each group of
 macros that share a supply pin layer. A parent's ring sits outside its
-core, so the core is set 2 um inside the die (``CORE_MARGIN``). Note
-that the flow does not check that every macro's supply pins are joined,
-so the grid of each parent must be inspected in its first run.
+core, so the core is set 2 um inside the die (``CORE_MARGIN``).
+
+The flow does not check that the grid reaches the supply pins of every
+macro, so the final summary of every run checks each of them
+(``syn/supply_pins.tcl``). A power or ground pin of a RAM or block macro
+is joined when a special wire of the pin's own net on the pin's layer,
+or a special via of that net with the pin's layer as its bottom or top
+layer, touches or overlaps one of the pin's shapes. A via is taken at its
+outline. The summary gives the macros, the supply pins checked and the
+pins not joined, and lists each pin not joined by instance, pin and net.
+``syn/layout_report.py`` fails the run on a pin not joined, on a macro
+without supply pins, and on a missing count or one that disagrees with
+the pins listed. ``make pnr-supply ODB=<database>`` runs the same check
+on one database of a run from its power grid on, so the grid of a parent
+can be checked before placement, and fails on a pin not joined.
+
+The check was run with ``make pnr-supply`` on commit 67b02d5, on copies
+of the databases of the section 4 runs listed below. Two copies had the
+special wires and vias of one supply net removed inside one macro, on
+the layers that touch its pins, to open one pin.
+
+=============================== =============== ====== =========== ========== ======
+Database                        Copy            Macros Supply pins Not joined Result
+=============================== =============== ====== =========== ========== ======
+bxm_ksw, ``5_1_grt.odb``        as run          37     74          0          pass
+bxm_ksw, ``5_1_grt.odb``        VDD removed at  37     74          1          fail
+                                one RAM macro
+bxm_mmul, ``5_1_grt.odb``       as run          34     68          0          pass
+bxm_mmul, ``5_1_grt.odb``       VSS removed at  34     68          1          fail
+                                one lane macro
+bxm_mmul_lane, ``6_final.odb``  as run          0      0           0          pass
+=============================== =============== ====== =========== ========== ======
+
+Each failing copy listed only the pin whose wires were removed. The
+whole summary step, ``syn/layout_summary.tcl`` with the check, was also
+run again on a copy of the bxm_mmul_lane run through the flow's ``run``
+target, and ``syn/layout_report.py`` passed it. A copy of that run whose summary
+carried the macro count and check lines of the broken bxm_ksw database
+was failed with the open pin listed, and so were copies with the check
+lines left out or with a count of one and no pin listed. The parent
+runs themselves have not been repeated with the check in place.
 
 3.3 Port budgets
 ----------------
@@ -351,6 +389,34 @@ SDC that each later step writes keeps it. The clock latency at both
 corners and one port path per corner are written to
 ``6_clock_latency.rpt`` in the run's reports. A run with no flop of
 its own gives its delays from the clock port.
+
+The AXI ports of Brixham-FHE are ports of bxm_dma and bxm_regs, so the
+runs of those two units are where their delays are checked. Both groups
+get the delays above, as listed below, relative to ``clk`` at the
+reference flop of the run that checks them.
+
+=================== ======== ======== ======== ======== ======== =======================================
+Port group          Unit     Input    Input    Output   Output   Checked by
+                             min (ps) max (ps) min (ps) max (ps)
+=================== ======== ======== ======== ======== ======== =======================================
+AXI4 master         bxm_dma  50       500      0        500      ``make pnr UNIT=dma BUILD=reduced``,
+(``m_aw*``,                                                      parent with its three blocks
+``m_w*``, ``m_b*``,
+``m_ar*``,
+``m_r*``)
+AXI4-Lite slave     bxm_regs 50       500      0        500      ``make pnr UNIT=regs BUILD=small``,
+(``s_aw*``,                                                      whole
+``s_w*``, ``s_b*``,
+``s_ar*``,
+``s_r*``)
+=================== ======== ======== ======== ======== ======== =======================================
+
+In bxm_dma the write address, write data and write response channels
+run straight into bxm_dma_wr, so the parent's run times those pins
+through the block's model and the block's own run checks the logic
+behind them against the same delays. The read address and read data
+channels are registered in the parent. Neither run has been made yet
+(section 4), so these delays have not been checked on a layout.
 
 A parent and its blocks agree on one rule: the parent's clock tree
 reaches every flop inside a block at the time it reaches the parent's
@@ -421,16 +487,17 @@ once the clock wires were estimated on M5 (section 3.3).
 3.5 Pass criteria
 -----------------
 
-A run passes when every signal net of two or more pins has wires, the
+A run passes when every signal net of two or more pins has wires, every
+supply pin of every macro is joined to the grid (section 3.2), the
 detailed router reports no DRC violation, and the worst setup and hold
 slack are 0 ps or more at both WC and BC. ``syn/layout_summary.tcl``
-writes the slack per corner, the cells, macros, areas and unrouted nets
-after the final report. ``syn/layout_report.py`` reads that summary,
-the router's metrics, the hold buffers that the flow's logs report and
-the ``/usr/bin/time`` record of the run, prints one row per run and
-fails the run on a violation, a missing file or section, a line it
-cannot parse, a flow exit status other than 0, or a run ended by the
-out-of-memory killer or the memory limit.
+writes the slack per corner, the cells, macros, areas, unrouted nets and
+macro supply pins after the final report. ``syn/layout_report.py`` reads
+that summary, the router's metrics, the hold buffers that the flow's
+logs report and the ``/usr/bin/time`` record of the run, prints one row
+per run and fails the run on a violation, a missing file or section, a
+line it cannot parse, a flow exit status other than 0, or a run ended by
+the out-of-memory killer or the memory limit.
 
 4 Layout results
 ================
