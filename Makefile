@@ -59,7 +59,7 @@ RESULTS  := $(OUT)/results.txt
 
 .PHONY: all lint test test_full elab unit case model results coverage ci ci-large ci-small ci-formal \
         ci-mutants mutants sksc_full synth \
-        synth-all pnr pnr-all synth-blocks stream2000 formal print-params clean FORCE
+        synth-all pnr pnr-all pnr-supply synth-blocks stream2000 formal print-params clean FORCE
 
 all: test
 

@@ -205,8 +205,9 @@ weaknesses of the design are listed below.
        under 40,000 cells (largest bxm_sksc_const with 38,803 at commit
        1b475e4, bxm_ntt_table with 35,300 and the bxm_cmd parent with
        32,249). The parent power grid has run only in
-       bxm_mmul and bxm_ksw, and the flow does not check that every
-       macro's supply pins are joined. Paths between blocks are timed
+       bxm_mmul and bxm_ksw, whose databases after global routing have
+       every macro supply pin joined (``make pnr-supply``, Brixham-FHE
+       Implementation, section 3.2). Paths between blocks are timed
        only in a parent run, and no parent of a split unit has run. In
        bxm_bconv and bxm_sksc every signal that crosses a block pin, the
        resets included, now leaves a register (Brixham-FHE Unit

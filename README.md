@@ -103,7 +103,7 @@ below, where `<b>` is `large`, `small` or `reduced`.
 | `make test_full BUILD=<b>` | the per-landing checks and the rest of the case cross (release) |
 | `make stream2000` | the 2,000-job stream on both builds (release) |
 | `make sksc_full` | the exhaustive Shenoy-Kumaresan sweep (release) |
-| `make synth`, `make synth-blocks`, `make pnr`, `make gl`, `make gl-equiv` | synthesis, layout and gate level (Brixham-FHE Implementation) |
+| `make synth`, `make synth-blocks`, `make pnr`, `make pnr-supply`, `make gl`, `make gl-equiv` | synthesis, layout, the macro supply-pin check and gate level (Brixham-FHE Implementation) |
 
 Every `make test` writes the wall-clock and CPU seconds and the peak
 memory of each check to `build/<b>/times.txt`. The case lists are
