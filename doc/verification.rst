@@ -758,8 +758,13 @@ a row says otherwise, every result is exact and every bound is the
      - fast conversion with the m~ step at residues q_i - 1, scale-and-round
        and Shenoy-Kumaresan over the exact range and a pair sweep at 10
        bits, with ``bxm_conv_sva`` and ``bxm_block_reset_sva`` bound, and
-       ``bxm_sksc_const_sva`` on bxm_sksc. Every residue tuple of three
-       primes below 2^10 runs only with ``make sksc_full``.
+       ``bxm_sksc_const_sva`` on bxm_sksc. The sksc bench kills a micro-op
+       in its constant load, in its run and while the Bsk factors are
+       folded, and resets the unit for one cycle in the constant load and
+       while the lanes issue, each reset followed by a micro-op taken in the
+       first cycle after it and checked against the reference model. Every
+       residue tuple of three primes below 2^10 runs only with ``make
+       sksc_full``.
    * - model
      -
      - reference model against galois NTTs over each prime, a schoolbook

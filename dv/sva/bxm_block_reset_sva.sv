@@ -24,4 +24,9 @@ module bxm_block_reset_sva #(
   c_block_reset_end :
   cover property (block_rst);
 
+  // Only a reset that meets a strobe tests the rule above. After a reset
+  // from idle every strobe is low whatever the design does.
+  c_block_reset_in_traffic :
+  cover property (block_rst && $past(block_input != '0));
+
 endmodule

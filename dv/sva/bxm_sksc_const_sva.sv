@@ -11,7 +11,8 @@ module bxm_sksc_const_sva (
     input logic       loader_hold,
     input logic       loader_aborted,
     input logic       fold_issue,
-    input logic       fold_busy
+    input logic       fold_busy,
+    input logic       fold_pending
 );
 
   default clocking cb @(posedge clk);
@@ -33,5 +34,9 @@ module bxm_sksc_const_sva (
 
   c_flush_end :
   cover property (flushing && quiet);
+
+  // A kill after the last slot word and before the last fold
+  c_fold_aborted :
+  cover property (loader_aborted && fold_pending);
 
 endmodule

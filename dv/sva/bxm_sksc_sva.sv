@@ -47,7 +47,8 @@ bind bxm_sksc bxm_sksc_const_sva u_bxm_sksc_const_sva (
     .loader_hold   (u_loader.hold_reg),
     .loader_aborted(const_aborted),
     .fold_issue    (u_const.fold_issue),
-    .fold_busy     (const_busy)
+    .fold_busy     (const_busy),
+    .fold_pending  (u_const.loaded && !u_const.fold_done_reg)
 );
 
 // Slices of every group and the constant block

@@ -140,7 +140,7 @@ module bxm_sksc_const #(
   assign nb  = nb_reg;
   assign msk = mod_p_reg[NMOD-1];
 
-  // Table writes
+  // Response place
   wire loaded = (rsp_segment == SEG_END);
   wire [5:0] rsp_mod = rsp_offset[6:1] + ((rsp_segment == SEG_BMOD) ? {1'b0, LMAX_V} : 6'd0);
   wire [MW-1:0] word = rsp_data[MW-1:0];
@@ -160,7 +160,7 @@ module bxm_sksc_const #(
   reg [MW-1:0] fold_a_reg;
   reg [MW-1:0] fold_b_reg;
 
-  // Operand select
+  // Fold operands
   // The operands are registered before the multiply, because the table
   // selects and the subtract do not fit in front of the Barrett estimate.
   // fold_ready_reg holds off the issue for the cycle after k or op moves
@@ -197,6 +197,7 @@ module bxm_sksc_const #(
       .out_r    (fold_r)
   );
 
+  // Table writes
   always @(posedge clk) begin
     if (rsp_valid) begin
       case (rsp_segment)

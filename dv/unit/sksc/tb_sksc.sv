@@ -3,6 +3,7 @@
 // ============================================================================
 `include "bxm_defs.vh"
 `include "bxm_regs_defs.vh"
+`include "bxm_sksc_defs.vh"
 
 module tb_sksc;
 
@@ -23,6 +24,7 @@ module tb_sksc;
   localparam integer WATCHDOG_CYCLES = 5_000_000;
   localparam integer WATCHDOG_FULL = 400_000_000;
   localparam integer KILL_BOUND = 100;
+  localparam integer FOLD_KILL_DELAY = 150;
   localparam integer SRC0_LP = 2;
   localparam integer SRC1_LP = 12;
   localparam integer DST_LP = 26;
@@ -245,8 +247,21 @@ module tb_sksc;
     uop_valid[side] <= 1'b0;
   endtask
 
-  task automatic run_uop(input int slot, input int limbs, input int bsk, input bit job);
-    int start;
+  // A reset of one cycle, with the next micro-op offered so that the unit
+  // must take it in the first cycle after the reset
+  task automatic reset_with_uop(input logic [`BXM_UOP_W-1:0] word);
+    rst          <= 1'b1;
+    uop_valid[0] <= 1'b1;
+    uop          <= word;
+    @(posedge clk);
+    rst <= 1'b0;
+    @(posedge clk);
+    if (!uop_ready[0]) $fatal(1, "micro-op not taken in the first cycle after reset");
+    uop_valid[0] <= 1'b0;
+  endtask
+
+  // Windows, counters and marked destination of the next micro-op
+  task automatic prepare_uop(input int limbs, input int bsk);
     set_windows(limbs, bsk);
     done_count = 0;
     u_resp.row_reads  = 0;
@@ -254,7 +269,17 @@ module tb_sksc;
     for (int i = 0; i < limbs; i++) begin
       for (int c = 0; c < N; c++) u_resp.mem[DST_LP+i][c] = MARK;
     end
+  endtask
+
+  task automatic run_uop(input int slot, input int limbs, input int bsk, input bit job);
+    prepare_uop(limbs, bsk);
     send_uop(make_uop(slot, limbs, job));
+    finish_uop(limbs, bsk);
+  endtask
+
+  // One done pulse and the row counts of a whole micro-op
+  task automatic finish_uop(input int limbs, input int bsk);
+    int start;
     start = cycle;
     while (done_count == 0) begin
       @(posedge clk);
@@ -522,13 +547,23 @@ module tb_sksc;
     $display("l=%0d |Bsk|=%0d N=%0d at full grant: %0d cycles", case_limbs, case_bsk, N,
              cycle - start);
 
-    // Kill during the constant load and in mid-operation
+    // Kill during the constant load, in mid-operation, and while the Bsk
+    // factors are folded after the last slot word has arrived
     u_resp.grant_percent = 70;
-    for (int trial = 0; trial < 2; trial++) begin
+    for (int trial = 0; trial < 3; trial++) begin
       done_count = 0;
       ack_count  = 0;
       send_uop(make_uop(case_slot, case_limbs, 1'b1));
-      repeat (trial == 0 ? 30 : 4000) @(posedge clk);
+      if (trial < 2) begin
+        repeat (trial == 0 ? 30 : 4000) @(posedge clk);
+      end else begin
+        while (!c_req_valid[0]) @(posedge clk);
+        while (c_req_valid[0]) @(posedge clk);
+        repeat (FOLD_KILL_DELAY) @(posedge clk);
+        if (!u_dut.u_const.loaded || u_dut.u_const.fold_done_reg) begin
+          $fatal(1, "kill outside the fold of the Bsk factors");
+        end
+      end
       kill_valid <= 1'b1;
       kill_job   <= 1'b1;
       @(posedge clk);
@@ -557,6 +592,27 @@ module tb_sksc;
     for (int c = 0; c < LMAX; c++) load_case();
     run_uop(case_slot, case_limbs, case_bsk, 1'b0);
     check_case(101);
+
+    // Resets of one cycle while slot words stream in at one a cycle, and
+    // while the lanes issue every cycle. The micro-op taken in the first
+    // cycle after each reset must give the reference result.
+    for (int trial = 0; trial < 2; trial++) begin
+      prepare_uop(case_limbs, case_bsk);
+      u_resp.const_percent = (trial == 0) ? 100 : 60;
+      send_uop(make_uop(case_slot, case_limbs, 1'b1));
+      if (trial == 0) begin
+        repeat (40) @(posedge clk);
+      end else begin
+        while (u_dut.phase_reg != `BXM_SKSC_PH_V) @(posedge clk);
+        repeat (5) @(posedge clk);
+      end
+      reset_with_uop(make_uop(case_slot, case_limbs, 1'b0));
+      prepare_uop(case_limbs, case_bsk);
+      u_resp.const_percent = 60;
+      finish_uop(case_limbs, case_bsk);
+      check_case(102 + trial);
+    end
+    $display("reset in the constant load and in the lanes: both results exact");
 
     // Toy set: every E whose F lies in the exact range with a margin of q on
     // each side, then every (eb, es) pair for four values of eq. With
