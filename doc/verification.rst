@@ -711,6 +711,91 @@ a row says otherwise, every result is exact and every bound is the
      - a pin reset while a software reset drains (STATUS.SRST 1, CTRL 0 in
        the first cycle after it), and each reset during a slot load, after
        which SLOT_STATUS reads 0 and the slot loads again
+   * - top_meet_fetch_order
+     - meet_fetch_order
+     - rejected commands and one fetch read error on the four rings, made
+       ready in one cycle by setting ENABLE, in three rounds. Nothing is
+       fetched while ENABLE is clear, and the completions follow the
+       round-robin order from ring 0, from the ring after the one served
+       last, and from ring 0 again after a software reset (section 4.7)
+   * - top_meet_doorbell_sweep
+     - meet_doorbell_sweep
+     - 72 pairs of rejected commands on one ring, the second doorbell 0 to
+       245 cycles after the first, one cycle apart across the first
+       command's fetch. Both complete in order at their own entries, ERR
+       counts 144 and HEAD ends at TAIL.
+   * - top_meet_enable_clear
+     - meet_enable_clear
+     - ENABLE cleared with two jobs running and a third accepted. All three
+       are exact, commands posted meanwhile on two rings stay unfetched
+       (HEAD held, entries zero) and are exact once ENABLE is set
+   * - top_meet_overlap_partial
+     - meet_overlap_partial
+     - a younger job whose operand header, or a younger rotation whose key
+       header, lies in the last 64 bytes of an older job's result body
+       reports PARAM, because it reads the older result, and a younger
+       one-limb result inside the older result body is written over it
+   * - top_meet_result_in_operands
+     - meet_result_in_operands
+     - a result header inside the body of A with the result running into
+       B, a result starting 128 bytes ahead of A, and a result over B, each
+       exact
+   * - top_meet_reject_overlap_barrier
+     - meet_reject_overlap_barrier
+     - rejected commands with BARRIER set (SLOT and MALFORMED) that name a
+       running job's operands and result complete within the bound of
+       their fetch while the job runs. The job's operand A is untouched,
+       and its result and that of a valid job writing a range they name
+       are exact.
+   * - top_meet_reload_queued
+     - meet_reload_queued
+     - a reload of slot 3 started with two of its jobs running and a third
+       accepted and waiting for an index. The three are exact on the old
+       contents, a job posted after the start is exact on the new ones,
+       and the command behind it is fetched after the last beat of the load
+       (``order``)
+   * - top_meet_load_other_slot
+     - meet_load_other_slot
+     - a load of slot 3 while a PTMUL on slot 0 transforms ends within
+       20,000 cycles with the PTMUL's entry still zero, then jobs on both
+       slots are exact
+   * - top_meet_load_during_load
+     - meet_load_during_load
+     - a start, SLOT_INDEX and SLOT_ADDR written during a load at 1,000
+       cycles of latency. The start is ignored, so slot 4 stays unloaded
+       and a command on it reports SLOT at its check, the registers read
+       the new values, and the next start loads slot 4 from that address
+   * - top_meet_two_accepted
+     - meet_two_accepted
+     - a short add and a long PTMUL hold both indices, two adds are
+       accepted behind them, and the rejected command after those
+       completes only after the short add (``cpl_order``), because it is
+       fetched once the first waiting add has an index
+   * - top_meet_reload_limbs
+     - meet_reload_limbs
+     - a MODDROP on a two-limb slot fetched while the slot reloads to
+       L = 1 reports LIMBS within the bound of the load's last beat, and
+       ten adds on two rings behind it run on the new contents, with the
+       load done within 20,000 cycles
+   * - top_meet_start_sweep
+     - meet_start_sweep
+     - a one-limb add on slot 0 with a reload of slot 0 from its own image
+       started 180 to 240 cycles after the doorbell, in steps of 2. Each add
+       is exact on either contents and each load ends OK.
+   * - top_meet_soft_reset_queue
+     - meet_soft_reset_queue
+     - a software reset with two jobs running, one accepted and waiting
+       for an index and three rejected commands whose completion writes
+       wait 3,000 cycles for their responses. The rejected completions are
+       written, the jobs leave no completion and no result header, register
+       writes and a load start during the reset are cleared or ignored, and
+       a job after the new set-up is exact.
+   * - top_meet_ring_rebase
+     - meet_ring_rebase
+     - BASE and CQ of ring 1 moved to empty memory and SIZE_LOG2 of ring 2
+       lowered while both hold pending commands. The jobs of ring 0 are
+       exact, every job ends (STATUS) and two later jobs of ring 0 are
+       exact.
    * - unit_axi_bfm
      - faults.sh
      - memory model, lite master and both checkers, nine injected protocol
@@ -1040,6 +1125,140 @@ stream2000   large  24 s       2,046 s                pass                      
 In each passing run all 1,400 valid results of stream2000 (140 of
 stream_mix) were exact and every malformed job reported its own class.
 
+4.7 Requests that meet
+----------------------
+
+Every statement of the Brixham-FHE Interface Specification on requests
+that meet on one address or resource is listed below with the tests that
+check it at the ports. Section numbers are those of the interface
+specification, and the rows of its section 8 come first in its order. A
+unit bench checks at the ports of its unit only. "None" marks a statement
+that no test checks.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Statement (section)
+     - Checked by
+   * - Doorbell during a fetch of the same ring, no command lost or
+       fetched twice (8)
+     - top_meet_doorbell_sweep, formal_cmd
+   * - Two or more rings ready in one cycle, round-robin, ring 0 first
+       after reset (8)
+     - top_meet_fetch_order, top_reject_two_rings, unit_cmd
+   * - TAIL written in the cycle HEAD advances (8)
+     - top_meet_doorbell_sweep, which steps the doorbell across the fetch
+       one cycle at a time but cannot see the cycle of the HEAD update
+   * - Doorbell while CTRL.ENABLE is 0 (8)
+     - top_meet_fetch_order, top_meet_enable_clear
+   * - Clearing ENABLE lets fetched commands and jobs in flight complete
+       (6.3)
+     - top_meet_enable_clear
+   * - Slot load started while commands or jobs on that slot are in
+       flight (8, 6.4)
+     - top_c4_slot_reload, top_meet_reload_queued, top_meet_load_other_slot,
+       unit_regs, unit_cmd
+   * - Command naming a slot whose load has started waits and is checked
+       against the new contents (8, 3.2)
+     - top_galois_after_reload, top_galois_after_grow,
+       top_galois_bad_reload, top_meet_reload_limbs, unit_cmd
+   * - A stream of commands on a slot under load does not postpone the
+       load (8)
+     - top_meet_reload_limbs
+   * - Command fetched around the cycle of the start write, free (8)
+     - top_meet_start_sweep
+   * - Commands behind a command waiting for a slot load are not fetched
+       until its verdict (8, 3.2)
+     - top_meet_reload_queued
+   * - Load start while a load runs is ignored, and SLOT_INDEX and
+       SLOT_ADDR written during a load apply to the next one (8, 6.4)
+     - top_meet_load_during_load
+   * - Rejected command behind an accepted command waiting for an
+       in-flight index (8, 3.2)
+     - top_reject_behind_wait, unit_cmd
+   * - Command behind two accepted commands waiting for in-flight
+       indices is fetched only once the first has an index (8, 3.2)
+     - top_meet_two_accepted. top_reject_behind_wait posts the same
+       pattern and checks the statuses only.
+   * - Two rejected commands complete in fetch order (8)
+     - top_reject_two_rings, top_reject_near_completion,
+       top_meet_fetch_order, unit_cmd
+   * - Fetch read error beside rejected commands, BUS in fetch order (8)
+     - top_meet_fetch_order, unit_cmd
+   * - Rejected command and a job completion ready in one cycle (8)
+     - top_reject_near_completion, top_reject_beside_job, unit_cmd
+   * - Rejected command with BARRIER set (8, 7.5)
+     - top_meet_reject_overlap_barrier, unit_cmd
+   * - Rejected command whose ranges overlap a job's ranges (8, 7.5)
+     - top_meet_reject_overlap_barrier
+   * - Bus error on a rejected command's completion while jobs run
+       (8, 7.5)
+     - top_reject_cpl_bus, unit_cmd
+   * - Two jobs whose ranges overlap, the younger waits before its first
+       read (8, 3.3)
+     - top_dependent_other_ring, top_r9_reordered_writes,
+       top_c3_wait_on_abort_overlap, top_meet_overlap_partial, unit_cmd
+   * - Two jobs with the same result range, memory ends with the younger
+       result (8)
+     - top_c1_reused_result, top_meet_overlap_partial
+   * - Job waiting on an older job that aborts (8, 3.3)
+     - top_c3_wait_on_abort_barrier, top_c3_wait_on_abort_overlap, unit_cmd
+   * - Completion order between jobs and rejected commands, free (8)
+     - every case with two or more jobs, each completion at its own entry
+   * - Two in-flight jobs with one tag (8, 5.4)
+     - top_c2_shared_tag, unit_cmd
+   * - W1C of INT_STATUS.CPL in the cycle a completion sets it (8)
+     - unit_regs
+   * - Counter write in the cycle of an event (8, 6.6)
+     - unit_regs
+   * - Write to BASE, SIZE_LOG2 or CQ while the ring is not idle (8, 6.5)
+     - top_meet_ring_rebase
+   * - AXI4-Lite write and read in one cycle (8, 2.2)
+     - unit_regs. top_r7_reset_first_access and top_reset_idle present a
+       write and a read of another register in one cycle.
+   * - AW and W in one cycle, or either first (8, 2.2)
+     - every case, through the skew of the AXI4-Lite master, and
+       unit_axi_bfm
+   * - Register write during a software reset, load start ignored (8, 9.2)
+     - top_meet_soft_reset_queue, unit_regs
+   * - Register read in the cycle the engine updates that register, free
+       (8)
+     - every ``poll`` of HEAD, STATUS and SLOT_STATUS
+   * - Software reset in mid-traffic (8, 9.2)
+     - top_soft_reset_mid_traffic, top_soft_reset_key_stream,
+       top_soft_reset_ids_full, top_soft_reset_write_back,
+       top_meet_soft_reset_queue, unit_cmd
+   * - Pin reset during a software reset (9.2)
+     - top_reset_in_soft_reset
+   * - Access in the first cycle after a reset (9.1, 9.2)
+     - top_r7_reset_first_access, top_r7_soft_reset_first_access,
+       top_reset_idle
+   * - Result range overlapping operand ranges of the same job (3.4, 7.3)
+     - top_c1_result_is_operand, top_meet_result_in_operands
+   * - Result range overlapping the key range, MALFORMED (7.3)
+     - top_mal_cmd_key_overlap, top_mal_cmd_key_overlap_hdr, unit_cmd
+   * - Error in the younger job aborts it while the older runs on (3.3,
+       7.4)
+     - top_c2_shared_tag, top_kill_beside_ntt, top_kill_beside_key
+   * - Body reads of two jobs in one stream, key stream beside it (3.3)
+     - unit_cmd (test_overlap), top_barrier. top_add_behind_ctmul measures
+       the wait without a bound.
+   * - Scratchpad room for both jobs, the older counted until its scrub
+       (3.3)
+     - top_ctmul_back_to_back, top_two_in_flight, unit_cmd
+   * - Completions k and k + size share one entry (3.1)
+     - top_ring_wrap_min, top_ring_wrap_max
+   * - INT_STATUS.CPL set only after the completion's write response (6.5)
+     - top_four_rings_irq, top_reject_cpl_bus
+   * - Error log cleared in the cycle of a logged read (6.7)
+     - unit_spad, unit_regs
+
+The specification states no rule for a key or plaintext read by two jobs
+in flight. No overlap wait of section 3.3 applies to ranges that both
+jobs only read, and the stream cases share one relinearization key and a
+pool of plaintexts between jobs in flight.
+
 5 Runs
 ======
 
@@ -1146,6 +1365,7 @@ cpl_behind_rejects,
 cpl_rule_idle, cpl_rule_pause,
 cpl_rule_overlap,
 cpl_rule_busy
+meet cases of section 4.7      small build                                   large build
 stream2000                     none                                          neither, ``make stream2000``
 ============================== ============================================= =====================================
 
