@@ -796,6 +796,12 @@ a row says otherwise, every result is exact and every bound is the
        lowered while both hold pending commands. The jobs of ring 0 are
        exact, every job ends (STATUS) and two later jobs of ring 0 are
        exact.
+   * - top_meet_write_read_same_cycle
+     - meet_write_read_same_cycle
+     - a write and a read of one register (a ring's BASE_LO, then
+       WATCHDOG) presented in the first cycle after a software reset and
+       after a pin reset, each with jobs in flight. Both reads return the
+       written value, and a job after the new set-up is exact.
    * - unit_axi_bfm
      - faults.sh
      - memory model, lite master and both checkers, nine injected protocol
@@ -1215,8 +1221,7 @@ that no test checks.
    * - Write to BASE, SIZE_LOG2 or CQ while the ring is not idle (8, 6.5)
      - top_meet_ring_rebase
    * - AXI4-Lite write and read in one cycle (8, 2.2)
-     - unit_regs. top_r7_reset_first_access and top_reset_idle present a
-       write and a read of another register in one cycle.
+     - top_meet_write_read_same_cycle, unit_regs
    * - AW and W in one cycle, or either first (8, 2.2)
      - every case, through the skew of the AXI4-Lite master, and
        unit_axi_bfm
@@ -1365,7 +1370,8 @@ cpl_behind_rejects,
 cpl_rule_idle, cpl_rule_pause,
 cpl_rule_overlap,
 cpl_rule_busy
-meet cases of section 4.7      small build                                   large build
+meet cases of section 4.7      small build, except meet_start_sweep          large build, and meet_start_sweep on
+                                                                             the small build
 stream2000                     none                                          neither, ``make stream2000``
 ============================== ============================================= =====================================
 

@@ -619,7 +619,7 @@ def case_reload_limbs(case):
     drop = case.job(0, "moddrop", slot, 0xE01, a=a_addr,
                     result=case.put_result(1, n), status="limbs")
     case.expect_zero_header(drop)
-    drop.events = [("drop_after_load", "watch", load_end)]
+    drop.events = [("load_end", "watch", load_end)]
     adds = [base.run_linear(case, new_ps, new_sk, "add", 1, ring=k % 2,
                             slot=slot, tag=0xE02 + k)[0] for k in range(10)]
     case.doorbell(0)
@@ -747,6 +747,47 @@ def case_ring_rebase(case):
         case.finish(job)
 
 
+def case_write_read_same_cycle(case):
+    n = 4096
+    ps = base.new_params(case, n, limbs=1)
+    sk = base.start(case, ps, rings=(0,))
+    for k in range(2):
+        base.run_linear(case, ps, sk, "add", 1, tag=0x1200 + k)
+    case.doorbell(0)
+    case.cycles(1500)
+
+    # The write and the read of one register meet in the first cycle after
+    # each reset, each reset with jobs in flight, and the read returns the
+    # written value
+    ring_base = base.RING_MEM + base.RING_STRIDE * 2
+    case.line("soft_reset_then_write", 200_000,
+              "%x" % ring_reg(2, "BASE_LO"), "%x" % (ring_base & 0xFFFFFFFF),
+              "%x" % ring_reg(2, "BASE_LO"), "%x" % (ring_base & 0xFFFFFFFF),
+              "ffffffff")
+    case.poll(base.REG_CTRL, 0, base.CTRL_SOFT_RESET, 1000)
+    case.read(ring_reg(2, "BASE_LO"), ring_base & 0xFFFFFFFF)
+
+    case.cq_set = 1
+    case.setup_rings((2,))
+    case.load_slot(0, ps)
+    case.enable()
+    for k in range(2):
+        base.run_linear(case, ps, sk, "add", 1, ring=2, tag=0x1202 + k)
+    case.doorbell(2)
+    case.cycles(1500)
+    case.line("reset_then_write", 10, "%x" % REG_WATCHDOG, "1234567",
+              "%x" % REG_WATCHDOG, "1234567", "ffffffff")
+    case.read(REG_WATCHDOG, 0x1234567)
+
+    case.cq_set = 2
+    case.setup_rings((3,))
+    case.load_slot(0, ps)
+    case.enable()
+    job, _ = base.run_linear(case, ps, sk, "add", 1, ring=3, tag=0x1210)
+    case.doorbell(3)
+    case.finish(job)
+
+
 # ----------------------------------------------------------------------------
 # Registry
 # ----------------------------------------------------------------------------
@@ -765,6 +806,7 @@ GENERATORS = {
     "meet_start_sweep": case_start_sweep,
     "meet_soft_reset_queue": case_soft_reset_queue,
     "meet_ring_rebase": case_ring_rebase,
+    "meet_write_read_same_cycle": case_write_read_same_cycle,
 }
 
 
