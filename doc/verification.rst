@@ -717,7 +717,7 @@ a row says otherwise, every result is exact and every bound is the
        ready in one cycle by setting ENABLE, in three rounds. Nothing is
        fetched while ENABLE is clear, and the completions follow the
        round-robin order from ring 0, from the ring after the one served
-       last, and from ring 0 again after a software reset (section 4.7)
+       last, and from ring 0 again after a software reset
    * - top_meet_doorbell_sweep
      - meet_doorbell_sweep
      - 72 pairs of rejected commands on one ring, the second doorbell 0 to
@@ -771,6 +771,12 @@ a row says otherwise, every result is exact and every bound is the
        accepted behind them, and the rejected command after those
        completes only after the short add (``cpl_order``), because it is
        fetched once the first waiting add has an index
+   * - top_meet_shared_objects
+     - meet_shared_objects
+     - pairs of rotations, PTMULs and CTMULs at N = 4,096 with t = 257 on
+       two rings, in flight together, each pair reading one Galois key,
+       one plaintext or one relinearization key and operand B. Every
+       result is exact.
    * - top_meet_reload_limbs
      - meet_reload_limbs
      - a MODDROP on a two-limb slot fetched while the slot reloads to
@@ -1137,9 +1143,9 @@ stream_mix) were exact and every malformed job reported its own class.
 Every statement of the Brixham-FHE Interface Specification on requests
 that meet on one address or resource is listed below with the tests that
 check it at the ports. Section numbers are those of the interface
-specification, and the rows of its section 8 come first in its order. A
-unit bench checks at the ports of its unit only. "None" marks a statement
-that no test checks.
+specification. The rows of its section 8 come in its order, with related
+statements of other sections beside them and the rest at the end. A unit
+bench checks at the ports of its unit only.
 
 .. list-table::
    :header-rows: 1
@@ -1211,7 +1217,9 @@ that no test checks.
    * - Job waiting on an older job that aborts (8, 3.3)
      - top_c3_wait_on_abort_barrier, top_c3_wait_on_abort_overlap, unit_cmd
    * - Completion order between jobs and rejected commands, free (8)
-     - every case with two or more jobs, each completion at its own entry
+     - every case with two or more jobs, each completion at its own entry,
+       among them top_two_in_flight on one ring and top_c1_reused_result
+       on two
    * - Two in-flight jobs with one tag (8, 5.4)
      - top_c2_shared_tag, unit_cmd
    * - W1C of INT_STATUS.CPL in the cycle a completion sets it (8)
@@ -1247,8 +1255,10 @@ that no test checks.
        7.4)
      - top_c2_shared_tag, top_kill_beside_ntt, top_kill_beside_key
    * - Body reads of two jobs in one stream, key stream beside it (3.3)
-     - unit_cmd (test_overlap), top_barrier. top_add_behind_ctmul measures
-       the wait without a bound.
+     - unit_cmd (test_overlap) and top_kill_beside_key for the key stream.
+       top_add_behind_ctmul measures the younger job's wait without a
+       bound. No test checks that every body read of the older job comes
+       before the first of the younger job.
    * - Scratchpad room for both jobs, the older counted until its scrub
        (3.3)
      - top_ctmul_back_to_back, top_two_in_flight, unit_cmd
@@ -1259,10 +1269,11 @@ that no test checks.
    * - Error log cleared in the cycle of a logged read (6.7)
      - unit_spad, unit_regs
 
-The specification states no rule for a key or plaintext read by two jobs
-in flight. No overlap wait of section 3.3 applies to ranges that both
-jobs only read, and the stream cases share one relinearization key and a
-pool of plaintexts between jobs in flight.
+The specification states no rule for a key, plaintext or operand read by
+two jobs in flight, and no overlap wait of its section 3.3 applies to
+ranges that both jobs only read. top_meet_shared_objects checks that
+case, and stream_mix and stream2000 share one relinearization key and a
+pool of plaintexts between their jobs.
 
 5 Runs
 ======

@@ -597,6 +597,61 @@ def case_two_accepted(case):
     case.line("cpl_order", "%x" % short.cpl, "%x" % behind.cpl)
 
 
+def shared_job(case, ps, op, ring, tag, a_ct, b_obj=None, b_addr=0,
+               key=None, key_addr=0, g=0):
+    """PTMUL, CTMUL or rotation that reads a shared plaintext or key."""
+    limbs = a_ct.limbs
+    a_addr, _ = case.put_ct(ps, a_ct)
+    if op == "ptmul":
+        res = fhe.op_ptmul(ps, a_ct, b_obj)
+        res.est, ok = fhe.estimate(ps, op, limbs, a_ct.est)
+    elif op == "ctmul":
+        res = fhe.op_ctmul(ps, a_ct, b_obj, key)
+        res.est, ok = fhe.estimate(ps, op, limbs, a_ct.est, b_obj.est)
+    else:
+        res = fhe.op_rotate(ps, a_ct, g, key)
+        res.est, ok = fhe.estimate(ps, op, limbs, a_ct.est)
+    assert ok
+    job = case.job(ring, op, 0, tag, a=a_addr, b=b_addr, key=key_addr,
+                   result=case.put_result(limbs, ps.n), galois=g, est=res.est,
+                   timeout=case.timeout_for(6 * limbs * ps.n, 2_000_000))
+    case.expect_result(job, ps, res)
+    return job
+
+
+def case_shared_objects(case):
+    n = 4096
+    limbs = min(2, case.cfg["lmax"])
+    ps = base.new_params(case, n, limbs=limbs, t=257)
+    sk = base.start(case, ps, rings=(0, 1))
+    g = 2 * n - 1
+    glk = fhe.galois_key(ps, sk, g, limbs, case.rng)
+    glk_addr, _ = case.put_key(ps, glk)
+    rlk = fhe.relin_key(ps, sk, limbs, case.rng)
+    rlk_addr, _ = case.put_key(ps, rlk)
+    pt = fhe.Plaintext(base.message(case, ps))
+    pt_addr, _ = case.put_pt(ps, pt)
+    shared_b = base.fresh_ct(case, ps, sk, limbs)
+    shared_b_addr, _ = case.put_ct(ps, shared_b)
+
+    # Each pair reads one key, plaintext or operand B, the second job on
+    # the other ring posted while the first runs
+    shares = (("rotate", {"key": glk, "key_addr": glk_addr, "g": g}),
+              ("ptmul", {"b_obj": pt, "b_addr": pt_addr}),
+              ("ctmul", {"b_obj": shared_b, "b_addr": shared_b_addr,
+                         "key": rlk, "key_addr": rlk_addr}))
+    for k, (op, objects) in enumerate(shares):
+        pair = [shared_job(case, ps, op, ring, 0x1300 + 0x10 * k + ring,
+                           base.fresh_ct(case, ps, sk, limbs), **objects)
+                for ring in (0, 1)]
+        case.doorbell(0)
+        case.cycles(20)
+        case.doorbell(1)
+        case.poll(base.REG_STATUS, STATUS_JOBS, STATUS_JOBS, 50_000)
+        for job in pair:
+            case.finish(job)
+
+
 def case_reload_limbs(case):
     slot = 2
     n = 4096
@@ -802,6 +857,7 @@ GENERATORS = {
     "meet_load_other_slot": case_load_other_slot,
     "meet_load_during_load": case_load_during_load,
     "meet_reload_limbs": case_reload_limbs,
+    "meet_shared_objects": case_shared_objects,
     "meet_two_accepted": case_two_accepted,
     "meet_start_sweep": case_start_sweep,
     "meet_soft_reset_queue": case_soft_reset_queue,
