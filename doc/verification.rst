@@ -777,6 +777,12 @@ a row says otherwise, every result is exact and every bound is the
        two rings, in flight together, each pair reading one Galois key,
        one plaintext or one relinearization key and operand B. Every
        result is exact.
+   * - top_meet_body_stream_order
+     - meet_body_stream_order
+     - an add of L limbs and an independent one-limb subtract on another
+       ring 20 cycles later, with in-order responses. The first body words
+       of the younger job arrive after the last words of both older bodies
+       (``order``), and both results are exact.
    * - top_meet_reload_limbs
      - meet_reload_limbs
      - a MODDROP on a two-limb slot fetched while the slot reloads to
@@ -1255,10 +1261,9 @@ bench checks at the ports of its unit only.
        7.4)
      - top_c2_shared_tag, top_kill_beside_ntt, top_kill_beside_key
    * - Body reads of two jobs in one stream, key stream beside it (3.3)
-     - unit_cmd (test_overlap) and top_kill_beside_key for the key stream.
-       top_add_behind_ctmul measures the younger job's wait without a
-       bound. No test checks that every body read of the older job comes
-       before the first of the younger job.
+     - top_meet_body_stream_order, and unit_cmd (test_overlap) and
+       top_kill_beside_key for the key stream. top_add_behind_ctmul
+       measures the younger job's wait without a bound.
    * - Scratchpad room for both jobs, the older counted until its scrub
        (3.3)
      - top_ctmul_back_to_back, top_two_in_flight, unit_cmd

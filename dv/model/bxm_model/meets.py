@@ -652,6 +652,32 @@ def case_shared_objects(case):
             case.finish(job)
 
 
+def case_body_stream_order(case):
+    n = 4096
+    ps = base.new_params(case, n)
+    sk = base.start(case, ps, rings=(0, 1))
+
+    # In-order responses at a fixed latency, so the R beats of the watched
+    # words follow the order of their AR requests
+    older, _ = linear_job(case, ps, sk, "add", ps.L, 0, 0x1401)
+    older_a_end = older.a_addr + 64 + 16 * ps.L * n - 8
+    older_b_end = older.b_addr + older.b_len - 8
+    younger, _ = linear_job(case, ps, sk, "sub", 1, 1, 0x1402)
+    for name, address in (("older_a_last", older_a_end),
+                          ("older_b_last", older_b_end),
+                          ("younger_a_first", younger.a_addr + 64),
+                          ("younger_b_first", younger.b_addr + 64)):
+        case.line("watch", name, "%x" % address)
+    case.doorbell(0)
+    case.cycles(20)
+    case.doorbell(1)
+    case.finish(older)
+    case.finish(younger)
+    for first in ("older_a_last", "older_b_last"):
+        for second in ("younger_a_first", "younger_b_first"):
+            case.line("order", first, second)
+
+
 def case_reload_limbs(case):
     slot = 2
     n = 4096
@@ -857,6 +883,7 @@ GENERATORS = {
     "meet_load_other_slot": case_load_other_slot,
     "meet_load_during_load": case_load_during_load,
     "meet_reload_limbs": case_reload_limbs,
+    "meet_body_stream_order": case_body_stream_order,
     "meet_shared_objects": case_shared_objects,
     "meet_two_accepted": case_two_accepted,
     "meet_start_sweep": case_start_sweep,
