@@ -836,7 +836,9 @@ Bit  Field        Content
 ==== ============ ==========================================================
 
 WATCHDOG holds the job limit of section 3.5. Its reset value of
-0x01000000 cycles is about 42 ms.
+0x01000000 cycles is about 42 ms. Each job compares its count with the
+present value of the register, so a write also applies to jobs whose
+watchdog is already running.
 
 6.4 Slot load
 -------------
@@ -1243,10 +1245,14 @@ engine updates that register
 Software reset in mid-traffic     Jobs in flight end without completions,
                                   and the engine is cleared once no AXI4
                                   transaction is outstanding (section 9.2).
-                                  A rejected command whose verdict is in
-                                  gets its completion before the clear. A
-                                  command still in its check or waiting for
-                                  an in-flight index gets none.
+                                  A command that has passed its slot test
+                                  when STATUS.SRST is set finishes its
+                                  check, and if it is rejected it gets its
+                                  completion before the clear, also where
+                                  its verdict waits for room in the reject
+                                  queue. A command before its slot test,
+                                  accepted, or waiting for an in-flight
+                                  index gets none.
 ================================= ===========================================
 
 9 Reset
@@ -1287,8 +1293,9 @@ bursts below. An address offered earlier may still wait for its ready.
 
 * The read of a command whose fetch was already requested, which is at
   most one burst on ID 28 or 29.
-* The completion writes of rejected commands whose verdict is in
-  (section 8).
+* The completion writes of rejected commands whose verdict is in, or
+  comes from a check that had passed its slot test when STATUS.SRST was
+  set (section 8).
 
 The clear comes at most 500 cycles after the last R or B response to a
 transaction that was outstanding at the request or was started under
