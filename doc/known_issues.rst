@@ -224,6 +224,13 @@ weaknesses of the design are listed below.
        micro-op offered during reset would be taken and dropped. bxm_cmd
        resets with the units and offers nothing in reset, so the top level
        never does this, and no test offers one.
+   * - Two meeting rules without a case
+     - The interface specification states that a command rejected after
+       its slot test, when a software reset is requested during its check,
+       still gets its completion (sections 8 and 9.2), and that a write to
+       WATCHDOG applies to running jobs (section 6.3). No case places a
+       software reset inside that part of a check or writes WATCHDOG while
+       a job runs, so both rules rest on the design's structure.
    * - Exhaustive Shenoy-Kumaresan sweep outside CI
      - ``make unit T=sksc`` checks every integer of the exact range and a
        pair sweep at 10 bits. The sweep over all 147,413,303 residue
