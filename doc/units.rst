@@ -12,10 +12,11 @@ seen from outside are given in the interface specification.
 =============
 
 Every unit runs on ``clk`` and takes one active-high synchronous reset,
-``rst``. The top drives the units' ``rst`` from a register that is set by
-the pin reset and by the clear step of a software reset, so a software
-reset returns every unit to its reset state after the engine has
-quiesced. Handshakes are valid and ready. A transfer happens in a cycle
+``rst``. The top drives the units' ``rst`` with the pin reset ORed with
+``soft_clear``, a register of bxm_regs that is high for the one cycle of
+the clear step of a software reset, so a software reset returns every
+unit to its reset state after the engine has quiesced. bxm_regs itself
+takes the pin reset alone. Handshakes are valid and ready. A transfer happens in a cycle
 in which both are high, valid never waits for ready, and the payload is
 stable while valid is high and ready is low. Pulses are one cycle wide.
 
