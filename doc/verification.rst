@@ -268,6 +268,15 @@ to the clear exceeds the bound of the interface specification
 The check prints the time from the request and from the last response
 and the count of bursts let through.
 
+In every cycle in which the units' reset is high while the pin reset is
+low, the run stops when the block offers an address or write data on the
+memory port or when a burst is still open, because a transfer in that
+cycle would meet logic in reset. In the first cycle after a pin reset no
+valid of either port may be high. A rise of the units' reset more than
+two cycles after a pin reset counts as the clear of a software reset. A
+second SOFT_RESET write while the drain check is armed keeps the check
+of the first request.
+
 ``expect_reads`` counts read bursts from AR to the RLAST beat on the
 port. The units' reset is seen through a probe bound to ``bxm_cmd``,
 whose ``rst`` input is driven by the top's reset register, so
@@ -325,6 +334,9 @@ Command                                        Action
                                                compared with D under M, in the first cycle after it
 ``soft_reset_then_write T ADDR DATA [R D M]``  software reset, then the same accesses in the first cycle
                                                after the units' reset falls, within T decimal cycles
+``clear_then_write T ADDR DATA [R D M]``       the same accesses in the first cycle after the clear of the
+                                               software reset already requested, within T decimal cycles
+``expect_soft_clears N``                       exactly N software reset clears since the start, decimal
 ``expect_reads MIN``                           at least MIN read bursts outstanding, decimal
 ``expect_reset_reads MIN``                     at least MIN read bursts outstanding at the last reset, decimal
 ``wait_reads MIN TIMEOUT``                     waits until at least MIN read bursts are outstanding, decimal
@@ -711,6 +723,37 @@ a row says otherwise, every result is exact and every bound is the
      - a pin reset while a software reset drains (STATUS.SRST 1, CTRL 0 in
        the first cycle after it), and each reset during a slot load, after
        which SLOT_STATUS reads 0 and the slot loads again
+   * - top_reset_one_cycle
+     - reset_one_cycle
+     - a pin reset held for a single rising edge while a rotation streams
+       its key and three jobs wait behind it, a ring base write and an ID
+       read in the first cycle after it, no completion and no valid result
+       header for the killed jobs, then a rotation and an add exact
+   * - top_soft_reset_twice, top_soft_reset_after_reset
+     - soft_reset_twice, soft_reset_after_reset
+     - a second SOFT_RESET write while the first reset drains, and a
+       software reset written in the first cycle after a pin reset. Each
+       gives exactly one clear (``expect_soft_clears``), CTRL reads 0 in the
+       first cycle after it, a ring base written in that cycle survives
+       5,000 more cycles, and the jobs after it are exact.
+   * - top_soft_reset_stalled
+     - soft_reset_stalled
+     - a software reset while a key streams, with 80% stalls on AR, AW and
+       W and write responses of 300 to 600 cycles, so that addresses wait
+       for their ready across the request. The checks of section 1.5 at the
+       clear, then jobs on other data exact.
+   * - top_class_pairs
+     - class_pairs
+     - 17 jobs on four rings, each with two classes that are adjacent in
+       the priority of the interface specification (section 7.2), as listed
+       in section 4.2. Each reports the class that the priority names, with
+       no result header, within 20,000 cycles of that class's event, ERR of
+       each status counts its jobs, and an add afterwards is exact.
+   * - top_class_pairs_late
+     - class_pairs_late
+     - an add at the build's largest size with q_(l-1) in the last word of
+       B and bits 3 and 17 flipped in every word of bank 5 during ingest.
+       It reports RANGE, not ECC, and an add afterwards is exact.
    * - unit_axi_bfm
      - faults.sh
      - memory model, lite master and both checkers, nine injected protocol
@@ -818,6 +861,44 @@ malformed command             mal_cmd_opcode, mal_cmd_reserved, mal_cmd_word5,  
                               mal_cmd_align, mal_cmd_high, mal_cmd_unused_key,
                               mal_cmd_galois, mal_cmd_key_overlap
 ============================= ========================================================= ==========
+
+``class_pairs`` gives each job two faults whose classes are adjacent in
+the priority order, and ``class_pairs_late`` adds RANGE with ECC. The
+pairs and the status that each must report are listed below. No case
+pairs ECC with WATCHDOG, because the words of an operand can be flipped
+only after ingest has written them.
+
+============================= ============================================= ==========
+Case and job                  Faults                                        Status
+============================= ============================================= ==========
+class_pairs fetch_bus_slot    SLVERR on the command fetch, unloaded slot    BUS, tag 0
+class_pairs slot_galois       unloaded slot, ROTATE with g = 4              SLOT
+class_pairs slot_malformed    unloaded slot, reserved bit 12 of word 0      SLOT
+class_pairs malformed_limbs   word 5 set, MODDROP on a slot with L = 1      MALFORMED
+class_pairs malformed_galois  word 6 set, ROTATE with g = 4                 MALFORMED
+class_pairs limbs_param       MODDROP on a slot with L = 1, A of another    LIMBS
+                              PSID
+class_pairs galois_param      g = 2N + 1, A of another PSID                 GALOIS
+class_pairs overlap_param     result inside the key body at the header      MALFORMED
+                              lengths, A of another PSID
+class_pairs bus_param         SLVERR on the header of B, A of another PSID  BUS
+class_pairs param_limbs       A of another PSID, A and B of zero limbs      PARAM
+class_pairs level_limbs       A and B of zero limbs at level 0              LIMBS
+class_pairs limbs_galois      A and key of zero limbs, key GALOIS 5 for     LIMBS
+                              g = 2N - 1
+class_pairs galois_noise      key GALOIS 5 for g = 2N - 1, A noise 0xFF00   GALOIS
+class_pairs noise_crc         A noise 0xFF00 and a wrong CRC                NOISE
+class_pairs bus_crc           DECERR on the last beat of A, wrong CRC       BUS
+class_pairs crc_range         q_(l-1) in the last word of A, wrong CRC      CRC
+class_pairs range_crc         q_0 + 5 in word 3 of A, wrong CRC             RANGE
+class_pairs_late              q_(l-1) in the last word of B, bank 5         RANGE
+                              flipped during ingest
+============================= ============================================= ==========
+
+The slot of the command-check pairs at L = 1 is slot 1, loaded with a
+one-limb parameter set, and the unloaded slot is slot 7. Reads return in
+order at 200 cycles in class_pairs, so the last beat of a body is also
+the last to arrive.
 
 ``mal_class_ops`` raises every class of the table except GALOIS once with
 each of the seven operations, and GALOIS once with ROTATE. It runs at
@@ -1141,6 +1222,11 @@ stream, stream_all,            none                                          bot
 chain_sum, chain_equality
 target multiply with           none                                          both builds, seeds 1, 2 and 3
 reordering only
+class_pairs, reset_one_cycle,  small build                                   large build
+soft_reset_twice,
+soft_reset_after_reset,
+soft_reset_stalled,
+class_pairs_late
 stream_mix, reset_ids_full,    both builds                                   none
 cpl_behind_rejects,
 cpl_rule_idle, cpl_rule_pause,

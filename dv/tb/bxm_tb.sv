@@ -466,7 +466,8 @@ module bxm_tb #(
     int offset;
     int advance;
 
-    if (addr == `BXM_REG_CTRL && data[`BXM_CTRL_SOFT_RESET]) arm_soft_reset();
+    // A second request while one drains keeps the first request's check
+    if (addr == `BXM_REG_CTRL && data[`BXM_CTRL_SOFT_RESET] && !srst_armed) arm_soft_reset();
     u_lite.write(LITE_AW'(addr), LITE_DW'(data));
 
     // Jobs killed by a software reset never complete
@@ -924,6 +925,43 @@ module bxm_tb #(
 
   bind bxm_cmd bxm_tb_reset_probe u_tb_reset_probe (.rst(rst));
 
+  // Pin reset as sampled at the last edge, and the cycle of that edge
+  bit     rst_sampled = 1'b1;
+  longint pin_reset_last = 0;
+  int     soft_clears = 0;
+
+  always @(posedge clk) begin
+    rst_sampled = rst;
+    if (rst) pin_reset_last = now();
+  end
+
+  // A units' reset that rises with the pin low and away from a pin reset is
+  // the clear step of a software reset
+  always @(posedge unit_rst) if (!rst && now() - pin_reset_last > 2) soft_clears++;
+
+  int soft_clear_falls = 0;
+
+  always @(negedge unit_rst) if (!rst && now() - pin_reset_last > 2) soft_clear_falls++;
+
+  // No transfer may meet logic in reset, and the clear finds no burst open.
+  // Sampled between edges, after the bookkeeping of the last edge.
+  always @(negedge clk) begin
+    if (!rst && unit_rst) begin
+      if (m_arvalid || m_awvalid || m_wvalid)
+        fail($sformatf("AXI4 valid raised while the units are in reset (AR %b, AW %b, W %b)",
+                       m_arvalid, m_awvalid, m_wvalid));
+      if (reads_open != 0 || writes_open != 0)
+        fail($sformatf("%0d read and %0d write bursts open while the units are in reset",
+                       reads_open, writes_open));
+    end
+    if (!rst && rst_sampled) begin
+      if (m_arvalid || m_awvalid || m_wvalid || s_bvalid || s_rvalid)
+        fail($sformatf(
+             "valid raised in the first cycle after reset (AR %b, AW %b, W %b, lite B %b, lite R %b)",
+             m_arvalid, m_awvalid, m_wvalid, s_bvalid, s_rvalid));
+    end
+  end
+
   // ==========================================================================
   // Software reset drain
   // ==========================================================================
@@ -945,6 +983,7 @@ module bxm_tb #(
   longint          ar_shown = -1;
   longint          aw_shown = -1;
   longint          last_response = -1;
+  int              srst_falls = 0;
 
   // The completion queues are kept before clear_rings drops them
   function automatic void arm_soft_reset();
@@ -954,6 +993,7 @@ module bxm_tb #(
     end
     srst_bursts.delete();
     srst_request = -1;
+    srst_falls   = soft_clear_falls;
     srst_armed   = 1'b1;
   endfunction
 
@@ -965,7 +1005,6 @@ module bxm_tb #(
   // Each burst is stamped with the first cycle its address was offered
   always @(posedge clk) begin
     if (rst) begin
-      srst_armed = 1'b0;
       ar_shown   = -1;
       aw_shown   = -1;
       srst_bursts.delete();
@@ -1016,7 +1055,8 @@ module bxm_tb #(
     srst_armed = 1'b0;
   endtask
 
-  always @(negedge unit_rst) if (srst_armed && !rst) check_soft_reset(now());
+  always @(negedge unit_rst)
+    if (srst_armed && !rst && now() - pin_reset_last > 2) check_soft_reset(now());
 
   // Write, and optionally read, with no master delay so that both are
   // presented in the current cycle
@@ -1242,9 +1282,12 @@ module bxm_tb #(
         repeat (dec(words[1])) @(posedge clk);
       end
 
+      // A pin reset drops the drain check here rather than on its edges, so
+      // a software reset requested in the first cycle after it stays armed
       "reset": begin
         need(words, 1);
         reset_reads = reads_open;
+        srst_armed  = 1'b0;
         rst <= 1'b1;
         repeat (dec(words[1])) @(posedge clk);
         clear_rings();
@@ -1255,6 +1298,7 @@ module bxm_tb #(
         if (words.size() != 4 && words.size() != 7)
           fail("reset_then_write takes N ADDR DATA [RADDR RDATA RMASK]");
         reset_reads = reads_open;
+        srst_armed  = 1'b0;
         rst <= 1'b1;
         repeat (dec(words[1])) @(posedge clk);
         clear_rings();
@@ -1278,6 +1322,30 @@ module bxm_tb #(
           fail($sformatf("software reset did not clear the units within %0d cycles", limit));
         $display("software reset cleared the units %0d cycles after the request", now() - start);
         first_cycle_access(words, 2);
+      end
+
+      "clear_then_write": begin
+        if (words.size() != 4 && words.size() != 7)
+          fail("clear_then_write takes TIMEOUT ADDR DATA [R D M]");
+        if (!srst_armed) fail("clear_then_write with no software reset requested");
+        limit = dec(words[1]);
+        falls = srst_falls;
+        if (soft_clear_falls != falls) fail("software reset ended before clear_then_write");
+        start = now();
+        while (soft_clear_falls == falls && now() - start <= limit)
+          @(soft_clear_falls or posedge clk);
+        if (soft_clear_falls == falls)
+          fail($sformatf("software reset did not clear the units within %0d cycles", limit));
+        $display("software reset cleared the units %0d cycles after the request",
+                 now() - srst_request);
+        first_cycle_access(words, 2);
+      end
+
+      "expect_soft_clears": begin
+        need(words, 1);
+        $display("%0d software reset clears so far", soft_clears);
+        if (soft_clears != int'(dec(words[1])))
+          fail($sformatf("%0d software reset clears, expected %s", soft_clears, words[1]));
       end
 
       "expect_reads": begin
