@@ -1222,7 +1222,7 @@ stream, stream_all,            none                                          bot
 chain_sum, chain_equality
 target multiply with           none                                          both builds, seeds 1, 2 and 3
 reordering only
-class_pairs, reset_one_cycle,  small build                                   large build
+class_pairs, reset_one_cycle,  both builds                                   none
 soft_reset_twice,
 soft_reset_after_reset,
 soft_reset_stalled,

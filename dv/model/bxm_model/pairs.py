@@ -233,9 +233,9 @@ def case_class_pairs_late(case):
     An add at the build's largest size has q_(l-1) in the last word of B.
     Bits 3 and 17 of every word of bank 5 are flipped 12,000 cycles after
     the doorbell, when ingest has written part of operand A, so a row that
-    holds A reads back uncorrectable wherever the job's region lies. The
-    interface specification starts compute once the operands are in, so
-    RANGE on the last beat of B is found first.
+    holds A reads back uncorrectable wherever the job's region lies.
+    Compute starts once the operands are in, so RANGE on the last beat of B
+    is found first.
     """
     n = 1 << case.cfg["logn_max"]
     limbs = case.cfg["lmax"]
