@@ -258,8 +258,9 @@ share the read channel with the body reads.
 
 Each coefficient word is compared with its modulus as it arrives, and
 the CRC-32C of each body is compared with its header once the body has
-arrived. Compute starts when the operands are in, and the key of a
-multiply or rotation is streamed during compute. The younger job starts
+arrived. A compute micro-op starts once the limb polynomials it reads
+are in, so compute can overlap the ingest of later limbs, and the key of
+a multiply or rotation is streamed during compute. The younger job starts
 compute only after the older job's last compute micro-op has completed,
 or, if the older job was aborted, once it counts as done. The younger
 job's reads and checks therefore overlap the older job's compute and
@@ -1077,6 +1078,10 @@ body whose CRC is also wrong reports RANGE, because it is found before
 the body ends. A
 CRC mismatch counts as found on the last beat of its body, so a range
 error on that beat, or on any later beat of the job, reports CRC.
+Because compute reads a limb polynomial as soon as it is in
+(section 3.3), an uncorrectable scratchpad error in a limb read early
+can be found before a range error in a later limb of the same job, and
+is then the class reported.
 
 7.3 Malformed commands
 ----------------------

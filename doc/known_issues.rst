@@ -36,6 +36,19 @@ weaknesses of the design are listed below.
        not overlap the key stream must shrink by about 34,000 cycles.
        Without backpressure the job takes 680,591 cycles on every seed
        (``make case C=ctmul_n16384_l8 BUILD=large``).
+   * - ``top_class_pairs_late`` expects RANGE and sees ECC
+     - The case adds two operands at the build's largest size, puts
+       q_(l-1) in the last word of B and flips two bits of every word of
+       bank 5 12,000 cycles after the doorbell (``make case
+       C=class_pairs_late BUILD=small``, and the same on the large
+       build). It expects RANGE, on the reading that compute waits for
+       every operand. The engine reports ECC with T_DETECT 12,747, from a
+       row that bxm_mmul read long before B's last beat, because each
+       compute micro-op starts once its own limb polynomials are in. The
+       interface specification now says so (sections 3.3 and 7.2), so ECC
+       is the first class found and the case's expected class depends on
+       the compute schedule. The case stays in, failing. A form whose
+       flip lands only after B's last beat has not been written.
    * - Read rate of a lone LP with interleaved responses
      - A single LP with nothing queued behind it is read at 0.86 to 0.89
        beats per cycle from request to last beat (``make unit T=dma``).
