@@ -581,18 +581,18 @@ cell counts.
    * - bxm_ksw_lane (leaf)
      - full
      - pass
-     - 25,675
-     - 9,678
+     - 25,897
+     - 9,985
      - 35.3%
-     - +330.7
-     - +30.3
-     - +1,219.8
-     - +26.4
+     - +616.4
+     - +23.5
+     - +1,627.9
+     - +27.9
      - 0
      - 0
-     - 28.9 min
-     - 8.0 GB
-     - b57423f
+     - 28.7 min
+     - 8.2 GB
+     - c8138e4
      - ``make pnr UNIT=ksw_lane``
    * - bxm_bconv_lane (leaf)
      - full

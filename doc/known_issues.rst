@@ -96,8 +96,10 @@ weaknesses of the design are listed below.
        by +1.1 ps after global routing. Detailed routing of the parent
        has not been run to the end. bxm_ksw_lane now registers every
        input at its pin, one more cycle of lane latency, so the lane's
-       first logic after ``mu`` sits behind a register; the leaf and the
-       parent have not been synthesized or laid out since.
+       first logic after ``mu`` sits behind a register. The leaf with its
+       input stage passes layout with +616.4 ps of setup slack at WC
+       (``make pnr UNIT=ksw_lane``, commit c8138e4). The parent has not
+       been laid out since.
    * - Layout of bxm_cmd_sb not routed
      - At 35% utilization the block closed hold in clock tree synthesis
        with 2,245 buffers and was stopped by hand in detailed routing
