@@ -252,7 +252,7 @@ bind bxm_ntt_table bxm_ntt_table_sva #(
 );
 
 // ----------------------------------------------------------------------------
-// Store rows: none overwritten before its grant, one request a cycle
+// Store rows: none overwritten before it is taken, one request a cycle
 // ----------------------------------------------------------------------------
 module bxm_ntt_port_sva (
     input logic clk,
@@ -260,8 +260,11 @@ module bxm_ntt_port_sva (
     input logic flush,
     input logic req_valid,
     input logic req_ready,
+    input logic req_write,
+    input logic req_last,
+    input logic offer,
+    input logic take,
     input logic port_store,
-    input logic port_last,
     input logic fetch,
     input logic ram_valid,
     input logic advance,
@@ -276,22 +279,26 @@ module bxm_ntt_port_sva (
   logic store_pop;
   logic stage_pop;
 
-  assign store_pop = req_valid && req_ready && port_store;
+  assign store_pop = take && port_store;
   assign stage_pop = store_pop && !skid_valid;
 
   // A read replaces the buffer output only once its row is in the store
-  // register, and a load replaces the register only once its row is granted
+  // register, and a load replaces the register only once its row is taken
   // or in a free skid row
   a_ram_row_kept: assert property (fetch && ram_valid |-> advance);
   a_stage_row_kept: assert property (advance && stage_valid && !stage_pop |-> !skid_valid || store_pop);
   a_advance_has_row: assert property (advance |-> ram_valid);
 
+  // The request registers take a row only when empty or granted
+  a_take_free: assert property (take |-> offer && (!req_valid || req_ready));
+
   // Once a store has started, its rows go out back to back
-  a_store_back_to_back: assert property (req_valid && port_store && !(req_ready && port_last) |=>
+  a_store_back_to_back: assert property (req_valid && req_write && !(req_ready && req_last) |=>
       req_valid || flush);
 
   c_store_skid: cover property (advance && stage_valid && !stage_pop);
   c_store_stall_full: cover property (skid_valid && stage_valid && ram_valid && !store_pop);
+  c_offer_held: cover property (offer && req_valid && !req_ready);
 
 endmodule
 
@@ -299,10 +306,13 @@ bind bxm_ntt_port bxm_ntt_port_sva u_bxm_ntt_port_sva (
     .clk        (clk),
     .rst        (rst),
     .flush      (flush),
-    .req_valid  (req_valid),
+    .req_valid  (req_valid_reg),
     .req_ready  (req_ready),
+    .req_write  (req_write_reg),
+    .req_last   (req_last_reg),
+    .offer      (offer),
+    .take       (take),
     .port_store (port_store_reg),
-    .port_last  (port_last),
     .fetch      (fetch_reg),
     .ram_valid  (ram_valid_reg),
     .advance    (advance_reg),

@@ -152,10 +152,10 @@ module bxm_ntt_port #(
   reg port_pass_last_reg;
   reg [BW-1:0] port_batch_reg;
   reg [4:0] port_row_reg;
-  reg hold_reg;
   reg idle_reg;
   reg retire_reg;
   reg first_stored_reg;
+  reg stored_ctx_reg;
 
   wire port_inverse = ctx_inverse[port_ctx_reg];
   wire [3:0] port_logn = logn[port_ctx_reg];
@@ -193,8 +193,8 @@ module bxm_ntt_port #(
   // so the grant never reaches the buffer in its own cycle. Up to three rows
   // are owed at once: one at the buffer output, one in the store register
   // and one in the skid row, which takes the store register's row when the
-  // register is reloaded before that row is granted. That keeps one row a
-  // cycle under any grant pattern.
+  // register is reloaded before that row is taken into the request
+  // registers. That keeps one row a cycle under any grant pattern.
   wire store_inverse = ctx_inverse[store_ctx];
   wire store_stride = store_inverse ? store_second : !store_second;
   wire [2:0] store_loge = group_log(store_stride, logn[store_ctx]);
@@ -209,11 +209,11 @@ module bxm_ntt_port #(
   reg stage_valid_reg;
   reg skid_valid_reg;
   reg [ROW_W-1:0] skid_data_reg;
-  wire grant;
+  wire take;
   wire port_last;
 
-  // A granted row leaves the skid first, then the store register
-  wire store_pop = grant && port_store_reg;
+  // A taken row leaves the skid first, then the store register
+  wire store_pop = take && port_store_reg;
   wire stage_pop = store_pop && !skid_valid_reg;
   wire skid_take = advance_reg && stage_valid_reg && !stage_pop;
   wire skid_next = skid_take || (skid_valid_reg && !store_pop);
@@ -233,21 +233,10 @@ module bxm_ntt_port #(
   assign store_logc = fetch_logc_reg;
   assign store_advance = advance_reg;
 
-  assign req_valid = port_busy_reg && (!port_store_reg || stage_valid_reg || skid_valid_reg) &&
-                     (!flush || hold_reg);
-  assign req_write = port_store_reg;
-  assign req_mode = port_stride ? `BXM_SPAD_STRIDE : `BXM_SPAD_ROW;
-  assign req_job = ctx_job[port_ctx_reg];
-  assign req_lp = (port_store_reg || port_second_reg) ? dst[port_ctx_reg] : src[port_ctx_reg];
-  assign req_row = port_spad_row[9:0];
-  assign req_logn = logn_code[port_ctx_reg];
-  assign req_wdata = skid_valid_reg ? skid_data_reg : store_data;
-  assign grant = req_valid && req_ready;
   assign port_last = (port_row_reg == BUF_ROWS[4:0] - 5'd1);
 
   wire port_start_store = !port_busy_reg && !flush && store_ready;
   wire port_start_load = !port_busy_reg && !flush && !store_ready && load_ready;
-  wire store_finish = grant && port_last && port_store_reg;
 
   always @(posedge clk) begin
     if (skid_take) skid_data_reg <= store_data;
@@ -287,6 +276,87 @@ module bxm_ntt_port #(
     end
   end
 
+  // --------------------------------------------------------------------------
+  // Request registers
+  // --------------------------------------------------------------------------
+  // Every request field leaves a register at the unit pin. The port offers
+  // its next row and the registers take it when they are empty or granted,
+  // so a run of rows still goes out one a cycle. A kill stops the offer at
+  // once, and a row already in the registers waits for its grant.
+  reg req_valid_reg;
+  reg req_write_reg;
+  reg req_mode_reg;
+  reg req_job_reg;
+  reg [LPW-1:0] req_lp_reg;
+  reg [9:0] req_row_reg;
+  reg [1:0] req_logn_reg;
+  reg [ROW_W-1:0] req_wdata_reg;
+
+  // Buffer side of the row in the registers, for the read tags and the pass end
+  reg req_ctx_reg;
+  reg req_second_reg;
+  reg req_buffer_reg;
+  reg [4:0] req_buffer_row_reg;
+  reg [1:0] req_logc_reg;
+  reg req_last_reg;
+  reg req_pass_last_reg;
+
+  wire offer = port_busy_reg && (!port_store_reg || stage_valid_reg || skid_valid_reg) && !flush;
+  wire grant = req_valid_reg && req_ready;
+  wire req_valid_next = take || (req_valid_reg && !req_ready);
+  wire store_finish = grant && req_last_reg && req_write_reg;
+
+  assign take = offer && (!req_valid_reg || req_ready);
+
+  always @(posedge clk) begin
+    if (rst) begin
+      req_valid_reg      <= 1'b0;
+      req_write_reg      <= 1'b0;
+      req_mode_reg       <= 1'b0;
+      req_job_reg        <= 1'b0;
+      req_lp_reg         <= {LPW{1'b0}};
+      req_row_reg        <= 10'd0;
+      req_logn_reg       <= 2'd0;
+      req_ctx_reg        <= 1'b0;
+      req_second_reg     <= 1'b0;
+      req_buffer_reg     <= 1'b0;
+      req_buffer_row_reg <= 5'd0;
+      req_logc_reg       <= 2'd0;
+      req_last_reg       <= 1'b0;
+      req_pass_last_reg  <= 1'b0;
+    end else begin
+      req_valid_reg <= req_valid_next;
+      if (take) begin
+        req_write_reg <= port_store_reg;
+        req_mode_reg <= port_stride ? `BXM_SPAD_STRIDE : `BXM_SPAD_ROW;
+        req_job_reg <= ctx_job[port_ctx_reg];
+        req_lp_reg <= (port_store_reg || port_second_reg) ? dst[port_ctx_reg] : src[port_ctx_reg];
+        req_row_reg <= port_spad_row[9:0];
+        req_logn_reg <= logn_code[port_ctx_reg];
+        req_ctx_reg <= port_ctx_reg;
+        req_second_reg <= port_second_reg;
+        req_buffer_reg <= port_buffer_reg;
+        req_buffer_row_reg <= port_row_reg;
+        req_logc_reg <= port_logc;
+        req_last_reg <= port_last;
+        req_pass_last_reg <= port_pass_last_reg;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (take) req_wdata_reg <= skid_valid_reg ? skid_data_reg : store_data;
+  end
+
+  assign req_valid = req_valid_reg;
+  assign req_write = req_write_reg;
+  assign req_mode  = req_mode_reg;
+  assign req_job   = req_job_reg;
+  assign req_lp    = req_lp_reg;
+  assign req_row   = req_row_reg;
+  assign req_logn  = req_logn_reg;
+  assign req_wdata = req_wdata_reg;
+
   // Read tags, one per read in flight
   reg [RD_LAT-1:0] tag_valid_reg;
   reg [RD_LAT-1:0] tag_last_reg;
@@ -298,10 +368,10 @@ module bxm_ntt_port #(
   integer tag;
 
   always @(posedge clk) begin
-    tag_row_reg[0]  <= port_row_reg;
-    tag_logc_reg[0] <= port_logc;
-    tag_buffer_reg  <= {tag_buffer_reg[RD_LAT-2:0], port_buffer_reg};
-    tag_ctx_reg     <= {tag_ctx_reg[RD_LAT-2:0], port_ctx_reg};
+    tag_row_reg[0]  <= req_buffer_row_reg;
+    tag_logc_reg[0] <= req_logc_reg;
+    tag_buffer_reg  <= {tag_buffer_reg[RD_LAT-2:0], req_buffer_reg};
+    tag_ctx_reg     <= {tag_ctx_reg[RD_LAT-2:0], req_ctx_reg};
     for (tag = 1; tag < RD_LAT; tag = tag + 1) begin
       tag_row_reg[tag]  <= tag_row_reg[tag-1];
       tag_logc_reg[tag] <= tag_logc_reg[tag-1];
@@ -377,9 +447,9 @@ module bxm_ntt_port #(
       port_pass_last_reg <= 1'b0;
       port_batch_reg     <= {BW{1'b0}};
       port_row_reg       <= 5'd0;
-      hold_reg           <= 1'b0;
       retire_reg         <= 1'b0;
       first_stored_reg   <= 1'b0;
+      stored_ctx_reg     <= 1'b0;
       tag_valid_reg      <= {RD_LAT{1'b0}};
       tag_last_reg       <= {RD_LAT{1'b0}};
       tag_first_reg      <= {RD_LAT{1'b0}};
@@ -388,7 +458,7 @@ module bxm_ntt_port #(
     end else begin
       load_valid_reg <= tag_valid_reg[RD_LAT-1] && rd_valid;
       idle_reg       <= (tag_valid_reg[RD_LAT-2:0] == {(RD_LAT - 1) {1'b0}}) &&
-                        !(grant && !port_store_reg) && !(req_valid && !req_ready);
+                        !(grant && !req_write_reg) && !req_valid_next;
 
       if (pass_push) begin
         load_open_reg   <= 1'b1;
@@ -398,17 +468,19 @@ module bxm_ntt_port #(
       end
 
       // Read tags
-      tag_valid_reg <= {tag_valid_reg[RD_LAT-2:0], grant && !port_store_reg};
-      tag_last_reg  <= {tag_last_reg[RD_LAT-2:0], port_last};
-      tag_first_reg <= {tag_first_reg[RD_LAT-2:0], !port_second_reg};
+      tag_valid_reg <= {tag_valid_reg[RD_LAT-2:0], grant && !req_write_reg};
+      tag_last_reg  <= {tag_last_reg[RD_LAT-2:0], req_last_reg};
+      tag_first_reg <= {tag_first_reg[RD_LAT-2:0], !req_second_reg};
       if (tag_valid_reg[RD_LAT-1] && tag_last_reg[RD_LAT-1])
         load_done_reg <= load_done_reg + ONE_SEQ;
 
+      // Pass ends, on the grant of the last store row
+      retire_reg       <= store_finish && req_pass_last_reg && req_second_reg;
+      first_stored_reg <= store_finish && req_pass_last_reg && !req_second_reg;
+      if (store_finish) stored_ctx_reg <= req_ctx_reg;
+
       // Port transfers
-      hold_reg         <= req_valid && !req_ready;
-      retire_reg       <= store_finish && port_pass_last_reg && port_second_reg;
-      first_stored_reg <= store_finish && port_pass_last_reg && !port_second_reg;
-      if (grant) begin
+      if (take) begin
         port_row_reg <= port_row_reg + 5'd1;
         if (port_last) begin
           port_busy_reg <= 1'b0;
@@ -441,7 +513,7 @@ module bxm_ntt_port #(
       end
 
       // Kill: the port stops at the row boundary, the counters clear when quiet
-      if (flush && !hold_reg) port_busy_reg <= 1'b0;
+      if (flush) port_busy_reg <= 1'b0;
       if (clear) begin
         store_ptr_reg   <= 2'd0;
         load_open_reg   <= 1'b0;
@@ -460,7 +532,7 @@ module bxm_ntt_port #(
   assign store_done   = store_done_reg;
   assign retire       = retire_reg;
   assign first_stored = first_stored_reg;
-  assign port_ctx     = port_ctx_reg;
+  assign port_ctx     = stored_ctx_reg;
   assign idle         = idle_reg;
 
   // Row bits beyond the scratchpad row field
