@@ -133,10 +133,14 @@ stage and the scratchpad port) in a parent that keeps the constants and
 the batch buffers. Every signal between two blocks, or from the parent
 into a block, leaves a register with no logic between the register and
 the pin. Register-file reads are registered after their bank or slot
-select on the sending side. The scratchpad request of bxm_ntt_port
-passes through the parent to the unit's ports with no logic. The
-registers that carry controls, rows and group scales across block pins
-are listed below.
+select on the sending side. Every field of the scratchpad request
+leaves a register of bxm_ntt_port and passes through the parent to the
+unit's ports with no logic. The inputs from bxm_spad also end at
+registers of bxm_ntt_port. ``req_ready`` drives only the take of the
+request registers and the next state of the port, ``rd_valid`` is
+gated into ``load_valid_reg``, and ``rd_data`` goes through the load
+transform into ``load_data_reg``. The registers that carry controls,
+rows, group scales and the request across block pins are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -150,9 +154,15 @@ are listed below.
      - bxm_ntt_port
      - fetch_reg, fetch_row_reg, fetch_copy_reg, fetch_logc_reg
      - none
-   * - retire, first_stored
+   * - req_valid, req_write, req_mode, req_job, req_lp, req_row,
+       req_logn, req_wdata
      - bxm_ntt_port
-     - retire_reg, first_stored_reg
+     - req_valid_reg, req_write_reg, req_mode_reg, req_job_reg,
+       req_lp_reg, req_row_reg, req_logn_reg, req_wdata_reg
+     - 1 cycle per batch
+   * - retire, first_stored, port_ctx
+     - bxm_ntt_port
+     - retire_reg, first_stored_reg, stored_ctx_reg
      - 1 cycle per pass
    * - pass_push, push_ctx, push_second
      - parent
@@ -200,18 +210,28 @@ its issue, and the buffer read stays 7 cycles after the issue. With
 E = 128 on 16 lanes a stage reads its first row in the cycle after the
 stage before it wrote that row, so this pipeline has no cycle to spare.
 
-A store reads each buffer row two cycles ahead of its scratchpad
-request, one cycle to the buffer output and one to the store register
-in the parent. The port decides each read and each load of the store
-register from its own state, including the grant of that cycle, and
-issues both from registers in the next cycle. At most three rows are
-owed to the port, one at the buffer output, one in the store register
-and one in a skid row. The store register is loaded only when its row
-is granted in that cycle or moves to a free skid row, and the buffer is
-read only when its output row moves to the store register in that
-cycle. A store therefore moves one row per cycle under any grant
-pattern, and a stalled request keeps its data. Its first row is
-requested three cycles after the store starts.
+The port offers one row at a time to its request registers, which take
+it in a cycle where they are empty or granted. The port's row counter,
+its store rows and ``store_done`` step on the take, while the read tags
+and the pass ends (``retire``, ``first_stored``) follow the grant of the
+row in the registers. At full grant a run of rows therefore goes out
+one per cycle, one cycle later than the port's own state, and the gap
+between two batches stays at one cycle. A kill stops the offer at once,
+and a row already taken waits in the registers for its grant.
+
+A store reads each buffer row two cycles ahead of its take, one cycle
+to the buffer output and one to the store register in the parent. The
+port decides each read and each load of the store register from its
+own state, including the take of that cycle, and issues both from
+registers in the next cycle. At most three rows are owed to the port
+besides the one in the request registers, one at the buffer output, one
+in the store register and one in a skid row. The store register is
+loaded only when its row is taken in that cycle or moves to a free skid
+row, and the buffer is read only when its output row moves to the store
+register in that cycle. A store therefore moves one row per cycle under
+any grant pattern, and a stalled request keeps its data. Its first row
+is requested four cycles after the store starts, and the first row of a
+load two cycles after the load starts.
 
 The cycles that the pin registers add are listed below, on seed 1, with
 the selects at the pins (commit b57423f, or c71a124 where named, whose
