@@ -246,6 +246,12 @@ weaknesses of the design are listed below.
        WATCHDOG applies to running jobs (section 6.3). No case places a
        software reset inside that part of a check or writes WATCHDOG while
        a job runs, so both rules rest on the design's structure.
+   * - Two outputs of bxm_ntt with logic after their registers
+     - ``ntt_active`` is the OR of two registers, and ``uop_ready`` toward
+       bxm_cmd depends on the ``uop_valid`` and micro-op inputs of the
+       same cycle, a path from unit input to unit output. Every
+       scratchpad request output leaves a register (commit fdc8b9b).
+       No layout of bxm_ntt has timed these paths.
    * - Exhaustive Shenoy-Kumaresan sweep outside CI
      - ``make unit T=sksc`` checks every integer of the exact range and a
        pair sweep at 10 bits. The sweep over all 147,413,303 residue

@@ -264,6 +264,31 @@ bit-exact with the reference model.
      - 673,546 cycles, 96.7% lane use, commit c71a124
      - 673,770 cycles, 96.6% lane use
 
+The scratchpad request registers of bxm_ntt_port (commit fdc8b9b) cost
+the cycles listed below against commit c8138e4, seed 1, bit-exact in
+every run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 27 27
+
+   * - Run
+     - Request from logic
+     - Request from registers
+   * - ``make unit T=ntt BUILD=small``, back-to-back N = 8,192 at full
+       grant
+     - 58,341 cycles, 98.2% lane use
+     - 58,403 cycles, 98.1% lane use
+   * - ``make case C=ctmul_n8192_l4 BUILD=small``
+     - 437,137 cycles, 97.6% lane use
+     - 437,508 cycles, 97.5% lane use
+   * - ``make case C=rotate_n8192_l4 BUILD=small``
+     - 163,882 cycles, 98.5% lane use
+     - 164,013 cycles, 98.3% lane use
+   * - ``make case C=ctmul_n16384_l8 BUILD=large``
+     - 673,770 cycles, 96.6% lane use
+     - 673,774 cycles, 96.6% lane use
+
 A micro-op counts as loaded only from the cycle its table has taken the
 start. Loaded rows are registered after the load transform. The buffer
 enables are held off in reset.
