@@ -169,6 +169,10 @@ export PRE_FINAL_REPORT_TCL = $(SYN_DIR)/reset_timed.tcl
 export POST_FINAL_REPORT_TCL = $(SYN_DIR)/layout_summary.tcl
 endif
 
+# The lanes of bxm_ksw grew with their input stage, and the macro placer
+# then found no tiling for them at 75% packing (MPL-0003).
+PARENT_PACKING_ksw := 0.70
+
 # bxm_cmd_sb stopped in detailed routing with 784 router violations at
 # 35%, so it is floorplanned looser.
 BLOCK_UTILIZATION_cmd_sb := 25
@@ -204,7 +208,7 @@ export PDN_TOP_LAYER      = $(if $(PLACES_NESTED),M7,M6)
 # 40% the bxm_mmul die was 633 um on a side, while its 16 lane macros with
 # their halos fill a square of about 470 um.
 export PRE_FLOORPLAN_TCL       = $(SYN_DIR)/parent_floorplan.tcl
-export PARENT_MACRO_PACKING    = 0.75
+export PARENT_MACRO_PACKING    = $(or $(PARENT_PACKING_$(UNIT)),0.75)
 export PARENT_CELL_UTILIZATION = 0.50
 # A parent's ring on its two top layers sits outside the core, about
 # 1.7 um wide, so the core is set 2 um inside the die.
