@@ -375,12 +375,33 @@ Command                                        Action
 ``during_count MIN``                           at least MIN events of ``during`` inside their spans, decimal
 ``cpl_compare NAME CPL1 CPL2``                 prints T_DETECT and T_DONE of the completions at CPL1 and
                                                CPL2 and their differences
+``srst_cpl NAME CPL TAG ST NOISE B A``         completion at CPL against the last software reset request and
+                                               the beat of watch NAME, B and A decimal (below)
+``srst_cpl_count BEFORE BETWEEN AFTER``        at least that many ``srst_cpl`` requests in each place, decimal
+``watch_span NAME LO HI``                      watches every beat from LO up to HI
+``wait_span NAME TIMEOUT``                     waits until every beat of span NAME has been read, decimal
+``within NAME MAX``                            at most MAX cycles since the event of watch NAME, decimal
 ``end``                                        ends the case
 ============================================== ==============================================================
 
 ``during`` fails only when a watch that it names was never seen, so a
 case can report where an event fell without checking it.
 ``during_count`` turns the report into a check.
+
+``srst_cpl`` places the last software reset request against the watched
+last beat of a rejected command. A request accepted B or more cycles
+before that beat, or with the command never fetched, must leave the
+entry unwritten. A request A or more cycles after it must find the entry
+written. Between the two either is allowed, because the ports do not
+show the cycles of the slot test and the verdict. Any entry written must
+hold the tag, status and noise given and phase 1. ``srst_cpl_count``
+makes sure that a sweep placed requests in all three places.
+meet_soft_reset_verdict uses B = 3, because fetch has stopped by the
+third cycle after the accepted write (interface specification, section
+9.2) and STATUS.SRST is taken to be set by then. It uses A = 8, which is
+the command verdict bound of section 3.5 at C = 0 with one cycle added
+for the path from the port to bxm_cmd, because no other command or job
+uses the slot constant port during the sweep.
 
 ``load`` writes card memory through the backdoor, so a case loads the
 commands and objects of its next jobs only after the completions that
@@ -826,6 +847,31 @@ a row says otherwise, every result is exact and every bound is the
        WATCHDOG) presented in the first cycle after a software reset and
        after a pin reset, each with jobs in flight. Both reads return the
        written value, and a job after the new set-up is exact.
+   * - top_meet_soft_reset_verdict
+     - meet_soft_reset_verdict
+     - 31 software resets, each after a fresh set-up of ring 0 with a
+       ROTATE of g = 4 on the loaded slot (GALOIS at the check) and a
+       one-limb add behind it. The requests are placed 0 to 220 cycles
+       after the doorbell and 0 to 80 cycles after the rotation's last
+       beat. Each is judged by ``srst_cpl`` with B = 3 and A = 8, the add
+       leaves no entry and neither command a result header, exactly one
+       clear follows each request, and a rotation and an add after the
+       sweep are exact.
+   * - top_meet_watchdog_write
+     - meet_watchdog_write
+     - WATCHDOG written while jobs at N = 4,096 with two limbs and t = 257
+       compute. Lowered to 1,000 at the middle word of a CTMUL's key, it
+       ends the CTMUL with WATCHDOG and no result header within 20,000
+       cycles of the write's response, and ERR[0x0B] reads 1. Set to the
+       Galois key's beat count before a rotation and raised to its reset
+       value once every beat of operand A is in, it lets the rotation
+       complete exactly. An add afterwards is exact. The key streams during
+       compute, so the count at the key's middle word is at least half the
+       key's beats and compute lasts longer than the key's beat count. The
+       raise is checked (``within``) to come at least 500 cycles before
+       that count has passed since the header of A. A rotation is used for
+       the raise because its key has three times the beats of its operand,
+       which leaves that margin on both builds.
    * - top_reset_one_cycle
      - reset_one_cycle
      - a pin reset held for a single rising edge while a rotation streams
@@ -858,6 +904,13 @@ a row says otherwise, every result is exact and every bound is the
        B and bits 3 and 17 flipped in every word of bank 5 during ingest.
        It expects RANGE, not ECC, and an add afterwards exact. It fails
        and is listed in the known issues.
+   * - top_class_pairs_order
+     - class_pairs_order
+     - the add of class_pairs_late with the flips of bank 5 made 16 cycles
+       after the R beat that carries q_(l-1), so RANGE is the first class
+       found whatever the compute schedule. It reports RANGE within 20,000
+       cycles of that beat, with no result header, and an add afterwards
+       is exact.
    * - unit_axi_bfm
      - faults.sh
      - memory model, lite master and both checkers, nine injected protocol
@@ -972,10 +1025,12 @@ malformed command             mal_cmd_opcode, mal_cmd_reserved, mal_cmd_word5,  
 ============================= ========================================================= ==========
 
 ``class_pairs`` gives each job two faults whose classes are adjacent in
-the priority order, and ``class_pairs_late`` adds RANGE with ECC. The
-pairs and the status that each must report are listed below. No case
-pairs ECC with WATCHDOG, because the words of an operand can be flipped
-only after ingest has written them.
+the priority order, and ``class_pairs_late`` adds RANGE with ECC.
+``class_pairs_order`` makes the same pair with the flips placed after the
+RANGE beat, so its outcome does not depend on when compute reads a limb
+polynomial. The pairs and the status that each must report are listed
+below. No case pairs ECC with WATCHDOG, because the words of an operand
+can be flipped only after ingest has written them.
 
 ============================= ============================================= ==========
 Case and job                  Faults                                        Status
@@ -1002,6 +1057,8 @@ class_pairs crc_range         q_(l-1) in the last word of A, wrong CRC      CRC
 class_pairs range_crc         q_0 + 5 in word 3 of A, wrong CRC             RANGE
 class_pairs_late              q_(l-1) in the last word of B, bank 5         RANGE
                               flipped during ingest
+class_pairs_order             q_(l-1) in the last word of B, bank 5         RANGE
+                              flipped after that word's beat
 ============================= ============================================= ==========
 
 The slot of the command-check pairs at L = 1 is slot 1, loaded with a
@@ -1334,7 +1391,7 @@ bench checks at the ports of its unit only.
    * - Software reset in mid-traffic (8, 9.2)
      - top_soft_reset_mid_traffic, top_soft_reset_key_stream,
        top_soft_reset_ids_full, top_soft_reset_write_back,
-       top_meet_soft_reset_queue, unit_cmd
+       top_meet_soft_reset_queue, top_meet_soft_reset_verdict, unit_cmd
    * - Pin reset during a software reset (9.2)
      - top_reset_in_soft_reset
    * - Access in the first cycle after a reset (9.1, 9.2)
@@ -1472,7 +1529,10 @@ class_pairs, reset_one_cycle,  both builds                                   non
 soft_reset_twice,
 soft_reset_after_reset,
 soft_reset_stalled,
-class_pairs_late
+class_pairs_late,
+class_pairs_order,
+meet_soft_reset_verdict,
+meet_watchdog_write
 stream_mix, reset_ids_full,    both builds                                   none
 cpl_behind_rejects,
 cpl_rule_idle, cpl_rule_pause,

@@ -2051,6 +2051,15 @@ module bxm_tb #(
   int during_total = 0;
   int during_inside = 0;
 
+  // Address spans of watch_span
+  longint unsigned span_lo[string];
+  longint unsigned span_hi[string];
+
+  // Software resets placed against a command beat, by outcome
+  int srst_before = 0;
+  int srst_between = 0;
+  int srst_after = 0;
+
   function automatic longint watch_cycle(input string name);
     if (read_flips.exists(name)) return read_flips[name].data_cycle;
     if (!watch_addr.exists(name)) fail($sformatf("no watch named %s", name));
@@ -2062,6 +2071,8 @@ module bxm_tb #(
     longint                 last_cycle;
     longint                 event_cycle;
     longint                 cycle;
+    longint                 limit;
+    longint                 start;
     string                  event_name;
     string                  place;
     longint unsigned        addr;
@@ -2105,6 +2116,98 @@ module bxm_tb #(
         if (during_inside < int'(dec(words[1])))
           fail($sformatf("%0d events inside their spans, the case needs %s", during_inside, words[1]
                ));
+      end
+
+      // Completion of a rejected command against the last software reset
+      // request. A request accepted at least BEFORE cycles ahead of the
+      // command's last beat leaves no entry, one AFTER cycles or more behind
+      // it leaves the entry with TAG, STATUS and NOISE, and one in between
+      // may leave either.
+      "srst_cpl": begin
+        longint beat;
+        longint lead;
+        longint written;
+        logic [63:0] word;
+        string outcome;
+        need(words, 7);
+        if (srst_request < 0) fail("srst_cpl with no software reset requested");
+        beat    = watch_cycle(words[1]);
+        addr    = hex(words[2]);
+        written = u_mem.write_seen(addr);
+        word    = u_mem.peek(addr);
+        lead    = beat < 0 ? -1 : beat - srst_request;
+        if (beat < 0 || lead >= dec(words[6])) begin
+          outcome = "before";
+          srst_before++;
+        end else if (-lead >= dec(words[7])) begin
+          outcome = "after";
+          srst_after++;
+        end else begin
+          outcome = "between";
+          srst_between++;
+        end
+        $display("srst_cpl %s: request at cycle %0d, command beat at %0d, %s, completion %s",
+                 words[1], srst_request, beat, outcome, written < 0 ? "not written" :
+                 $sformatf("written at cycle %0d", written));
+        if (outcome == "before" && (written >= 0 || word != '0))
+          fail($sformatf("completion %010h written for a command fetched after the request", addr));
+        if (outcome == "after" && written < 0)
+          fail($sformatf("no completion at %010h for a command checked before the request", addr));
+        if (written >= 0) begin
+          if (word[`BXM_CPL_TAG] != 16'(hex(words[3])) || word[`BXM_CPL_STATUS] != 8'(hex(words[4]))
+              || word[`BXM_CPL_NOISE] != 16'(hex(words[5])) || word[`BXM_CPL_PHASE] != 1'b1)
+            fail($sformatf(
+                 "completion %010h holds tag %04h status %02h noise %04h phase %0d, expected %s %s %s 1",
+                 addr, word[`BXM_CPL_TAG], word[`BXM_CPL_STATUS], word[`BXM_CPL_NOISE],
+                 word[`BXM_CPL_PHASE], words[3], words[4], words[5]));
+        end
+      end
+
+      // Requests of srst_cpl in each place, at least the numbers given
+      "srst_cpl_count": begin
+        need(words, 3);
+        $display("srst_cpl: %0d requests before the command, %0d between, %0d after", srst_before,
+                 srst_between, srst_after);
+        if (srst_before < int'(dec(words[1])) || srst_between < int'(dec(words[2])) ||
+            srst_after < int'(dec(words[3])))
+          fail($sformatf("software resets before, between and after the command: need %s %s %s",
+                         words[1], words[2], words[3]));
+      end
+
+      // Every beat of LO up to HI watched, for wait_span
+      "watch_span": begin
+        need(words, 3);
+        span_lo[words[1]] = hex(words[2]) & ~longint'(BEAT_BYTES - 1);
+        span_hi[words[1]] = hex(words[3]);
+        for (addr = span_lo[words[1]]; addr < span_hi[words[1]]; addr += BEAT_BYTES)
+          u_mem.watch_read(addr);
+      end
+
+      // Waits until every beat of span NAME has been read at least once
+      "wait_span": begin
+        need(words, 2);
+        if (!span_lo.exists(words[1])) fail($sformatf("no span named %s", words[1]));
+        limit = dec(words[2]);
+        start = now();
+        addr  = span_lo[words[1]];
+        forever begin
+          while (addr < span_hi[words[1]] && u_mem.read_seen(addr) >= 0) addr += BEAT_BYTES;
+          if (addr >= span_hi[words[1]]) break;
+          if (now() - start > limit)
+            fail($sformatf("span %s: beat %010h not read within %0d cycles", words[1], addr, limit));
+          @(posedge clk);
+        end
+        $display("span %s read by cycle %0d", words[1], now());
+      end
+
+      // At most MAX cycles since the event of watch NAME
+      "within": begin
+        need(words, 2);
+        event_cycle = watch_cycle(words[1]);
+        if (event_cycle < 0) fail($sformatf("event %s never seen", words[1]));
+        $display("within: %0d cycles since %s, limit %s", now() - event_cycle, words[1], words[2]);
+        if (now() - event_cycle > dec(words[2]))
+          fail($sformatf("%0d cycles since %s, limit %s", now() - event_cycle, words[1], words[2]));
       end
 
       // Counts of the same job alone and behind another, for the report

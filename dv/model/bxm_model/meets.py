@@ -4,7 +4,7 @@
 import numpy as np
 
 from . import cases as base
-from . import fhe, images, params
+from . import corners, fhe, images, params
 from .images import Memory
 from .stream import command_event, expect_cpl_line, finish_all, rejected
 
@@ -25,6 +25,13 @@ SLOT_MASK = 0xF1FF
 REBASE_OFFSET = 0x1_0000
 SOFT_RESET_TIMEOUT = 400_000
 LOAD_TIMEOUT = 3_000_000
+SWEEP_RING_STRIDE = 0x1000
+SWEEP_CQ_STRIDE = 0x400
+SWEEP_SIZE_LOG2 = 4
+VERDICT_BEFORE = 3
+VERDICT_AFTER = 8
+WATCHDOG_LOW = 1000
+WATCHDOG_MARGIN = 500
 
 
 # ----------------------------------------------------------------------------
@@ -869,6 +876,163 @@ def case_write_read_same_cycle(case):
     case.finish(job)
 
 
+def sweep_ring(case, index):
+    """Ring 0 at its own base and completion queue for sweep step index."""
+    ring_base = base.RING_MEM + SWEEP_RING_STRIDE * index
+    cq = base.CQ_MEM + base.CQ_SET_STRIDE + SWEEP_CQ_STRIDE * index
+    size = 1 << SWEEP_SIZE_LOG2
+    case.mem.put(cq, np.zeros(2 * size, dtype=np.uint64))
+    case.write(ring_reg(0, "BASE_LO"), ring_base & 0xFFFFFFFF)
+    case.write(ring_reg(0, "BASE_HI"), ring_base >> 32)
+    case.write(ring_reg(0, "SIZE_LOG2"), SWEEP_SIZE_LOG2)
+    case.write(ring_reg(0, "CQ_LO"), cq & 0xFFFFFFFF)
+    case.write(ring_reg(0, "CQ_HI"), cq >> 32)
+    case.rings[0] = {"base": ring_base, "cq": cq, "size": size, "count": 0,
+                     "posted": 0, "commands": []}
+    return ring_base
+
+
+def case_soft_reset_verdict(case):
+    """Software resets swept across the check of a rejected rotation.
+
+    Each step posts a ROTATE with g = 4 on the loaded slot, rejected with
+    GALOIS at its check, and an add behind it, then requests a software
+    reset at a cycle placed against the doorbell or against the last beat
+    of the rotation. The add never gets a completion. The rotation's
+    entry is judged by the bench from the request and beat cycles.
+    """
+    n = 4096
+    limbs = min(2, case.cfg["lmax"])
+    ps = base.new_params(case, n, limbs=limbs)
+    case.line("latency", 200, 200)
+    sk = fhe.SecretKey(ps, case.rng)
+    g = 2 * n - 1
+    glk = fhe.galois_key(ps, sk, g, limbs, case.rng)
+    key_addr, _ = case.put_key(ps, glk)
+    rotate_a, _ = case.put_ct(ps, base.fresh_ct(case, ps, sk, limbs))
+    add_a, _ = case.put_ct(ps, base.fresh_ct(case, ps, sk, 1))
+    add_b, _ = case.put_ct(ps, base.fresh_ct(case, ps, sk, 1))
+
+    # Early steps from the doorbell, the rest from the rotation's last beat
+    steps = [("doorbell", delay) for delay in (0, 120, 180)]
+    steps += [("doorbell", delay) for delay in range(196, 222, 2)]
+    steps += [("beat", delay) for delay in list(range(0, 12)) + [20, 40, 80]]
+    for index, (anchor, delay) in enumerate(steps):
+        ring_base = sweep_ring(case, index)
+        case.load_slot(0, ps)
+        case.enable()
+        tag = 0x1500 + 2 * index
+        rotation = case.job(0, "rotate", 0, tag, a=rotate_a, key=key_addr,
+                            result=case.put_result(limbs, n), galois=4,
+                            status="galois")
+        add = case.job(0, "add", 0, tag + 1, a=add_a, b=add_b,
+                       result=case.put_result(1, n))
+        beat = "verdict_beat_%d" % index
+        case.line("watch", beat, "%x" % (ring_base + 56))
+        case.doorbell(0)
+        if anchor == "beat":
+            case.line("wait_watch", beat, 5000)
+        if delay:
+            case.cycles(delay)
+        next_base = base.RING_MEM + SWEEP_RING_STRIDE * (index + 1)
+        case.line("soft_reset_then_write", SOFT_RESET_TIMEOUT,
+                  "%x" % ring_reg(0, "BASE_LO"), "%x" % next_base)
+        case.line("srst_cpl", beat, "%x" % rotation.cpl, "%x" % tag,
+                  "%x" % ST["galois"], 0, VERDICT_BEFORE, VERDICT_AFTER)
+        case.line("expect_soft_clears", index + 1)
+
+        # Neither command writes its result, and the add has no entry
+        memory = Memory()
+        memory.put(add.cpl, np.zeros(2, dtype=np.uint64))
+        for job in (rotation, add):
+            memory.put(job.result, np.zeros(8, dtype=np.uint64))
+        name = "expect_%s_step%d.hex" % (case.name, index)
+        case.expects[name] = memory
+        case.line("expect_mem", name)
+    case.line("srst_cpl_count", 3, 5, 3)
+
+    # A rotation and an add on fresh set-up are exact
+    sweep_ring(case, len(steps))
+    case.load_slot(0, ps)
+    case.enable()
+    rotation, _ = corners.rotate_job(case, ps,
+                                     base.fresh_ct(case, ps, sk, limbs), g,
+                                     glk, key_addr, 0x15F0)
+    add, _ = base.run_linear(case, ps, sk, "add", limbs, tag=0x15F1)
+    case.doorbell(0)
+    case.finish(rotation)
+    case.finish(add)
+
+
+def ctmul_operands(case, ps, sk, limbs):
+    a_addr, _ = case.put_ct(ps, base.fresh_ct(case, ps, sk, limbs))
+    b_addr, _ = case.put_ct(ps, base.fresh_ct(case, ps, sk, limbs))
+    return a_addr, b_addr
+
+
+def case_watchdog_write(case):
+    """WATCHDOG lowered while a CTMUL computes and raised during a rotation.
+
+    The key streams during compute, so its middle word arrives at least
+    half the key's beats after the first compute micro-op. A limit of
+    1,000 written then is below the elapsed count and the job must end
+    with WATCHDOG. In the second run the limit starts at the key's beat
+    count, which the key stream alone exceeds. It is raised to its reset
+    value once every operand beat is in, so compute has started, and
+    before that many cycles have passed since the header of A, ahead of
+    which compute cannot start.
+    """
+    n = 4096
+    limbs = 2
+    ps = base.new_params(case, n, limbs=limbs, t=257)
+    sk = base.start(case, ps)
+    rlk = fhe.relin_key(ps, sk, limbs, case.rng)
+    key_addr, key_len = case.put_key(ps, rlk)
+    timeout = case.timeout_for(6 * limbs * n, 2_000_000)
+
+    # Lowered below the elapsed count at the key's middle word
+    a_addr, b_addr = ctmul_operands(case, ps, sk, limbs)
+    lowered = case.job(0, "ctmul", 0, 0x1601, a=a_addr, b=b_addr,
+                       key=key_addr, result=case.put_result(limbs, n),
+                       status="watchdog", timeout=20_000)
+    case.expect_zero_header(lowered)
+    middle = key_addr + 64 + (key_len - 64) // 2
+    case.line("watch", "watchdog_key_middle", "%x" % middle)
+    case.doorbell(0)
+    case.line("wait_watch", "watchdog_key_middle", timeout)
+    case.write(REG_WATCHDOG, WATCHDOG_LOW)
+    case.finish(lowered)
+    case.cycles(case.max_latency + 200)
+    case.read(err_register("watchdog"), 1)
+
+    # Raised before the small limit can expire. A rotation reads one
+    # operand against a key of three times its beats, which leaves room
+    # between the end of ingest and the key's beat count on both builds.
+    g = 2 * n - 1
+    glk = fhe.galois_key(ps, sk, g, limbs, case.rng)
+    glk_addr, glk_len = case.put_key(ps, glk)
+    glk_beats = (glk_len - 64) // (8 * case.words_per_beat)
+    a_ct = base.fresh_ct(case, ps, sk, limbs)
+    a_addr, a_len = case.put_ct(ps, a_ct)
+    raised, _ = corners.rotate_job(case, ps, a_ct, g, glk, glk_addr, 0x1602,
+                                   a_addr=a_addr)
+    case.line("watch", "watchdog_a_header", "%x" % (a_addr + 56))
+    case.line("watch_span", "watchdog_a_body", "%x" % (a_addr + 64),
+              "%x" % (a_addr + a_len))
+    case.write(REG_WATCHDOG, glk_beats)
+    case.doorbell(0)
+    case.line("wait_span", "watchdog_a_body", timeout)
+    case.line("within", "watchdog_a_header", glk_beats - WATCHDOG_MARGIN)
+    case.write(REG_WATCHDOG, WATCHDOG_RESET)
+    case.finish(raised)
+
+    # The reset limit applies to the next job
+    case.read(REG_WATCHDOG, WATCHDOG_RESET)
+    job, _ = base.run_linear(case, ps, sk, "add", limbs, tag=0x1603)
+    case.doorbell(0)
+    case.finish(job)
+
+
 # ----------------------------------------------------------------------------
 # Registry
 # ----------------------------------------------------------------------------
@@ -890,6 +1054,8 @@ GENERATORS = {
     "meet_soft_reset_queue": case_soft_reset_queue,
     "meet_ring_rebase": case_ring_rebase,
     "meet_write_read_same_cycle": case_write_read_same_cycle,
+    "meet_soft_reset_verdict": case_soft_reset_verdict,
+    "meet_watchdog_write": case_watchdog_write,
 }
 
 

@@ -20,6 +20,7 @@ PAIR_RINGS = (0, 1, 2, 3)
 ECC_FLIP_CYCLE = 12_000
 ECC_BANK = 5
 ECC_BITS = (3, 17)
+ORDER_FLIP_DELAY = 16
 
 
 class Pairs:
@@ -258,6 +259,36 @@ def case_class_pairs_late(case):
     case.finish(good)
 
 
+def case_class_pairs_order(case):
+    """RANGE on the last beat of B, bank 5 flipped only after that beat.
+
+    The add and its fault are those of class_pairs_late, but the flips
+    wait for the R beat that carries q_(l-1) and 16 cycles more, so the
+    RANGE event has happened before any word can read back uncorrectable,
+    whatever the compute schedule.
+    """
+    n = 1 << case.cfg["logn_max"]
+    limbs = case.cfg["lmax"]
+    ps = base.new_params(case, n, limbs=limbs)
+    sk = base.start(case, ps)
+
+    job, _ = base.malformed_job(case, ps, sk, "range_last", limbs=limbs,
+                                tag=0x6B0)
+    base.watch_events(case, job)
+    case.doorbell(0)
+    case.line("wait_watch", job.events[0][0], job.timeout)
+    case.cycles(ORDER_FLIP_DELAY)
+    for bit in ECC_BITS:
+        case.line("ecc_flip_span", ECC_BANK, 0, case.cfg["spad_depth"], bit)
+    case.finish(job)
+    base.bound_events(case, job)
+
+    # A good job afterwards must be exact
+    good, _ = base.run_linear(case, ps, sk, "add", limbs, tag=0x6BF)
+    case.doorbell(0)
+    case.finish(good)
+
+
 def names(build):
     return list(GENERATORS)
 
@@ -265,4 +296,5 @@ def names(build):
 GENERATORS = {
     "class_pairs": case_class_pairs,
     "class_pairs_late": case_class_pairs_late,
+    "class_pairs_order": case_class_pairs_order,
 }
