@@ -47,8 +47,9 @@ weaknesses of the design are listed below.
        compute micro-op starts once its own limb polynomials are in. The
        interface specification now says so (sections 3.3 and 7.2), so ECC
        is the first class found and the case's expected class depends on
-       the compute schedule. The case stays in, failing. A form whose
-       flip lands only after B's last beat has not been written.
+       the compute schedule. The case stays in, failing.
+       ``class_pairs_order`` flips the bank only after the beat that
+       carries q_(l-1) and reports RANGE on both builds.
    * - Read rate of a lone LP with interleaved responses
      - A single LP with nothing queued behind it is read at 0.86 to 0.89
        beats per cycle from request to last beat (``make unit T=dma``).
@@ -239,13 +240,6 @@ weaknesses of the design are listed below.
        micro-op offered during reset would be taken and dropped. bxm_cmd
        resets with the units and offers nothing in reset, so the top level
        never does this, and no test offers one.
-   * - Two meeting rules without a case
-     - The interface specification states that a command rejected after
-       its slot test, when a software reset is requested during its check,
-       still gets its completion (sections 8 and 9.2), and that a write to
-       WATCHDOG applies to running jobs (section 6.3). No case places a
-       software reset inside that part of a check or writes WATCHDOG while
-       a job runs, so both rules rest on the design's structure.
    * - Two outputs of bxm_ntt with logic after their registers
      - ``ntt_active`` is the OR of two registers, and ``uop_ready`` toward
        bxm_cmd depends on the ``uop_valid`` and micro-op inputs of the
