@@ -57,6 +57,13 @@ kill_job        in  1            in-flight index to drop
 kill_ack        out 1            pulse once ``kill_job`` has no state left
 =============== === ============ ==========================================
 
+``uop_ready`` is low in every cycle in which ``rst`` is high, the first
+reset cycle included, because it is decoded from ``rst`` as well as from
+the unit's state. A micro-op offered in the first cycle after reset can
+be taken in that cycle. The path from ``rst`` to ``uop_ready`` stays in
+the unit's parent and crosses no block pin. The bound checker of each
+of these units asserts the rule (``a_no_accept_in_reset``).
+
 A unit may accept a new micro-op while earlier ones are still in its
 pipeline, and ``uop_done`` pulses once per accepted micro-op, in
 acceptance order. A micro-op is finished when its last scratchpad write

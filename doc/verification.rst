@@ -907,9 +907,11 @@ a row says otherwise, every result is exact and every bound is the
        bits, with ``bxm_conv_sva`` and ``bxm_block_reset_sva`` bound, and
        ``bxm_sksc_const_sva`` on bxm_sksc. The sksc bench kills a micro-op
        in its constant load, in its run and while the Bsk factors are
-       folded, and resets the unit for one cycle in the constant load and
-       while the lanes issue, each reset followed by a micro-op taken in the
-       first cycle after it and checked against the reference model. Every
+       folded, and the bconv bench in its constant load and in its run.
+       Both benches reset the unit for one cycle while slot words stream
+       in and while the lanes issue, each reset followed by a micro-op
+       taken in the first cycle after it and checked against the reference
+       model, so ``c_block_reset_in_traffic`` is hit on both units. Every
        residue tuple of three primes below 2^10 runs only with ``make
        sksc_full``.
    * - model

@@ -61,6 +61,9 @@ module bxm_auto_sva #(
   a_done_after_run: assert property (uop_done |-> $past(state_reg) == ST_RUN);
   a_no_accept_on_kill: assert property (kill_valid |-> !uop_ready);
 
+  // Checked in the first reset cycle as well, because the ready decodes rst
+  a_no_accept_in_reset: assert property (disable iff (1'b0) rst |-> !uop_ready);
+
   // Kill answered in time
   a_kill_ack: assert property (kill_valid |-> ##[1:100] kill_ack);
 

@@ -91,6 +91,9 @@ module bxm_conv_sva #(
   a_no_accept_on_kill: assert property (kill_valid |-> !uop_ready);
   a_no_done_killed: assert property (killed |-> !uop_done);
 
+  // Checked in the first reset cycle as well, because the ready decodes rst
+  a_no_accept_in_reset: assert property (disable iff (1'b0) rst |-> !uop_ready);
+
   // After a kill only a request already offered may stay up
   a_no_request_after_kill: assert property (killed && req_valid |-> held);
   a_no_const_after_kill: assert property (killed && c_req_valid |-> $past(c_req_valid && !c_req_ready));

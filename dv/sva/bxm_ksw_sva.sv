@@ -104,6 +104,9 @@ module bxm_ksw_sva #(
   a_no_accept_on_kill: assert property (kill_valid |-> !uop_ready);
   a_kill_ack: assert property (kill_valid |-> ##[1:100] kill_ack);
 
+  // Checked in the first reset cycle as well, because the ready decodes rst
+  a_no_accept_in_reset: assert property (disable iff (1'b0) rst |-> !uop_ready);
+
   // Every key request ends with ks_last after exactly its beats
   int beats_left[$];
   int beat_count;

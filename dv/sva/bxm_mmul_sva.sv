@@ -53,6 +53,9 @@ module bxm_mmul_sva #(
   a_no_accept_on_kill: assert property (kill_valid |-> !uop_ready);
   a_keys_only_running: assert property (ks_ready |-> state_reg == ST_RUN);
 
+  // Checked in the first reset cycle as well, because the ready decodes rst
+  a_no_accept_in_reset: assert property (disable iff (1'b0) rst |-> !uop_ready);
+
   // Kill answered in time
   a_kill_ack: assert property (kill_valid |-> ##[1:100] kill_ack);
 

@@ -63,6 +63,9 @@ module bxm_ntt_sva #(
   a_no_accept_on_kill: assert property (kill_valid |-> !uop_ready);
   a_kill_ack: assert property (kill_valid |-> ##[1:100] kill_ack);
 
+  // Checked in the first reset cycle as well, because the ready decodes rst
+  a_no_accept_in_reset: assert property (disable iff (1'b0) rst |-> !uop_ready);
+
   c_kill_while_active: cover property (kill_valid && ntt_active);
   c_two_held: cover property (ctx_valid_reg == 2'b11);
 

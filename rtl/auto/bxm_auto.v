@@ -160,7 +160,7 @@ module bxm_auto #(
   wire                  running = (state_reg == ST_RUN);
   wire                  flushing = (state_reg == ST_FLUSH);
 
-  assign uop_ready   = (state_reg == ST_IDLE) && !kill_valid;
+  assign uop_ready   = !rst && (state_reg == ST_IDLE) && !kill_valid;
   assign c_req_valid = (state_reg == ST_CONST) && !c_sent_reg;
   assign c_req_addr  = {slot_reg, MOD_BASE + {2'b00, mi_reg, 5'd0} + MREC_P};
 

@@ -37,7 +37,7 @@ module bxm_uop_control (
 
   assign accept = uop_valid && uop_ready;
   assign kill_hit = kill_valid && (state_reg != ST_IDLE) && (kill_job == job_reg);
-  assign uop_ready = (state_reg == ST_IDLE) && !kill_valid;
+  assign uop_ready = !rst && (state_reg == ST_IDLE) && !kill_valid;
   assign run_start = (state_reg == ST_CONST) && const_ready && !kill_hit;
   assign running = (state_reg == ST_RUN);
   assign flushing = (state_reg == ST_FLUSH);

@@ -185,7 +185,7 @@ module bxm_ksw #(
   wire                stream_done;
   wire                stream_idle;
 
-  assign uop_ready = (state_reg == ST_IDLE) && !kill_valid;
+  assign uop_ready = !rst && (state_reg == ST_IDLE) && !kill_valid;
 
   always @(posedge clk) begin
     if (accept) begin

@@ -154,7 +154,7 @@ module bxm_mmul #(
   wire [         1:0] const_words = is_ptadd ? 2'd3 : 2'd2;
   wire [        11:0] mod_word = MOD_BASE + {2'b00, mi_reg, 5'd0};
 
-  assign uop_ready = (state_reg == ST_IDLE) && !kill_valid;
+  assign uop_ready = !rst && (state_reg == ST_IDLE) && !kill_valid;
   assign c_req_valid = (state_reg == ST_CONST) && (c_sent_reg != const_words);
   assign c_req_addr = {
     slot_reg,

@@ -147,6 +147,17 @@ module tb_bconv;
   end
 
   // --------------------------------------------------------------------------
+  // Traffic met by a reset
+  // --------------------------------------------------------------------------
+  int reset_slot_words;
+  int reset_lane_strobes;
+
+  always @(posedge clk) begin
+    if (rst && c_rsp_valid) reset_slot_words++;
+    if (rst && u_dut.group_mul_valid[0]) reset_lane_strobes++;
+  end
+
+  // --------------------------------------------------------------------------
   // Vectors and tasks
   // --------------------------------------------------------------------------
   logic [63:0] vec[VEC_MAX];
@@ -197,6 +208,19 @@ module tb_bconv;
     uop       <= word;
     @(posedge clk);
     while (!uop_ready) @(posedge clk);
+    uop_valid <= 1'b0;
+  endtask
+
+  // A reset of one cycle, with the next micro-op offered so that the unit
+  // must take it in the first cycle after the reset
+  task automatic reset_with_uop(input logic [`BXM_UOP_W-1:0] word);
+    rst       <= 1'b1;
+    uop_valid <= 1'b1;
+    uop       <= word;
+    @(posedge clk);
+    rst <= 1'b0;
+    @(posedge clk);
+    if (!uop_ready) $fatal(1, "micro-op not taken in the first cycle after reset");
     uop_valid <= 1'b0;
   endtask
 
@@ -345,6 +369,46 @@ module tb_bconv;
     send_uop(make_uop(SRC_LP, DST_LP, 1'b0));
     wait_done(400_000);
     check_memory(101, DST_LP);
+
+    // Resets of one cycle while slot words stream in at one a cycle, and
+    // while the lanes of group 0 issue. The micro-op taken in the first
+    // cycle after each reset must give the reference result.
+    reset_slot_words   = 0;
+    reset_lane_strobes = 0;
+    for (int trial = 0; trial < 2; trial++) begin
+      place_case(SRC_LP, DST_LP);
+      u_resp.const_percent = (trial == 0) ? 100 : 60;
+      send_uop(make_uop(SRC_LP, DST_LP, 1'b1));
+      if (trial == 0) begin
+        while (!c_rsp_valid) @(posedge clk);
+        repeat (4) @(posedge clk);
+      end else begin
+        while (!u_dut.group_mul_valid[0]) @(posedge clk);
+        repeat (5) @(posedge clk);
+      end
+      reset_with_uop(make_uop(SRC_LP, DST_LP, 1'b0));
+
+      // Rows written before the reset are marked again
+      place_case(SRC_LP, DST_LP);
+      u_resp.const_percent = 60;
+      u_resp.row_reads  = 0;
+      u_resp.row_writes = 0;
+      done_count = 0;
+      wait_done(400_000);
+      repeat (2) @(posedge clk);
+      if (done_count != 1) $fatal(1, "reset trial %0d: %0d uop_done pulses", trial, done_count);
+      check_memory(102 + trial, DST_LP);
+      rows = case_n / LANES;
+      if (u_resp.row_reads != rows * case_limbs) begin
+        $fatal(1, "reset trial %0d: %0d row reads", trial, u_resp.row_reads);
+      end
+      if (u_resp.row_writes != rows * case_outs) begin
+        $fatal(1, "reset trial %0d: %0d row writes", trial, u_resp.row_writes);
+      end
+    end
+    if (reset_slot_words == 0) $fatal(1, "no reset met a slot word");
+    if (reset_lane_strobes == 0) $fatal(1, "no reset met a lane strobe");
+    $display("reset in the constant load and in the lanes: both results exact");
 
     $display("TEST PASSED");
     $finish;
