@@ -229,17 +229,6 @@ weaknesses of the design are listed below.
        resets included, now leaves a register (Brixham-FHE Unit
        Interfaces and Micro-ops, sections 2.3 and 2.4, commit 1b475e4),
        but no layout of either unit confirms those paths.
-   * - Block reset checker of bxm_bconv not exercised
-     - ``bxm_block_reset_sva`` is bound on bxm_bconv and bxm_sksc. Only
-       the bxm_sksc unit bench resets in mid-traffic (``make unit
-       T=sksc``), so on bxm_bconv the checker sees resets from idle only
-       and the cover ``c_block_reset_in_traffic`` is hit by bxm_sksc alone.
-   * - Micro-op ready during reset in bxm_bconv and bxm_sksc
-     - ``bxm_uop_control`` raises ``uop_ready`` from the second reset
-       cycle, because the idle state is decoded without the reset. A
-       micro-op offered during reset would be taken and dropped. bxm_cmd
-       resets with the units and offers nothing in reset, so the top level
-       never does this, and no test offers one.
    * - Two outputs of bxm_ntt with logic after their registers
      - ``ntt_active`` is the OR of two registers, and ``uop_ready`` toward
        bxm_cmd depends on the ``uop_valid`` and micro-op inputs of the
