@@ -50,49 +50,51 @@ leaves already built.
 -----------
 
 The results of ``make synth`` are listed below, with ``SYN_UNITS`` set
-to the unit or to a few units per run. The commit is the one that
-recorded the figures, the small build's first where the two builds were
-recorded apart. The last column says whether the RTL of the unit
-(its folder, or the leaf's own file) has changed since then, in which
-case the row is the last measured state rather than that of the present
-RTL. A leaf has the same netlist in both builds.
+to the five leaves in one run and then to each unit alone. The commit is
+the one that recorded the figures, the small build's first where the two
+builds were recorded apart. The last column says whether the RTL of the
+unit (its folder, or the leaf's own file) has changed since then, in
+which case the row is the last measured state rather than that of the
+present RTL. A leaf has the same netlist in both builds.
 
 ===================== ========= ========= ======== ========= ========= ======== ======== =========
 Unit                  Small     Small     Small    Large     Large     Large    Commit   Unit RTL
                       cells     area um2  slack ps cells     area um2  slack ps          since
 ===================== ========= ========= ======== ========= ========= ======== ======== =========
-bxm_ntt_bfly (leaf)   27,383    3,497     +432     same      same      same     740be54  unchanged
-bxm_mmul_lane (leaf)  25,377    3,187     +489     same      same      same     740be54  unchanged
-bxm_bconv_lane (leaf) 25,433    3,195     +670     same      same      same     316dc82  unchanged
-bxm_ksw_lane (leaf)   26,035    3,251     +512     same      same      same     740be54  changed
-bxm_mulred (leaf)     24,292    2,980     +353     same      same      same     740be54  unchanged
-bxm_regs              34,576    93,376    +1,339   37,261    93,953    +1,401   1bb78f5, changed
-                                                                                5cc994e
-bxm_cmd               157,578   19,285    +601     157,539   19,392    +538     0f7555d, changed
-                                                                                740be54
-bxm_dma               189,267   37,432    +1,044   152,178   87,617    +1,036   1f754e5  changed
-bxm_check             15,099    2,221     +1,469   19,561    2,887     +1,450   ad3e0d3, changed
-                                                                                740be54
-bxm_spad              57,684    1,308,632 +1,134   250,073   5,236,015 +1,111   1bb78f5, changed
-                                                                                445df45
-bxm_ntt               1,054,153 139,187   +684     3,628,792 471,812   +411     1e8b830, changed
-                                                                                c4b89ff
-bxm_mmul              421,589   57,504    +825     1,677,024 222,515   +783     316dc82  unchanged
-bxm_bconv             1,046,109 155,667   +961     2,072,006 303,344   +960     316dc82  changed
-bxm_sksc              1,066,836 162,585   +751     2,079,352 326,125   +751     316dc82  changed
-bxm_ksw               429,962   61,355    +714     1,700,472 232,753   +739     316dc82  changed
-bxm_auto              86,749    16,018    +1,351   185,634   32,170    +1,160   740be54  changed
+bxm_ntt_bfly (leaf)   27,383    3,497     +432     same      same      same     c8138e4  unchanged
+bxm_mmul_lane (leaf)  25,377    3,187     +489     same      same      same     c8138e4  unchanged
+bxm_bconv_lane (leaf) 25,433    3,195     +670     same      same      same     c8138e4  unchanged
+bxm_ksw_lane (leaf)   26,247    3,356     +773     same      same      same     c8138e4  unchanged
+bxm_mulred (leaf)     24,292    2,980     +353     same      same      same     c8138e4  unchanged
+bxm_regs              34,576    93,376    +1,339   37,261    93,953    +1,401   c8138e4  unchanged
+bxm_cmd               150,612   18,492    +439     149,894   18,454    +338     c8138e4  unchanged
+bxm_dma               86,439    24,015    +972     129,569   50,524    +1,069   c8138e4  unchanged
+bxm_check             14,923    2,199     +1,452   19,136    2,841     +1,475   c8138e4  unchanged
+bxm_spad              57,607    1,308,624 +1,150   251,733   5,236,083 +1,081   c8138e4  unchanged
+bxm_ntt               1,064,383 141,131   +683     3,658,579 478,379   +423     c8138e4  unchanged
+bxm_mmul              424,039   58,247    +847     killed                       c8138e4  unchanged
+bxm_bconv             1,050,350 156,744   +1,000   2,088,239 305,878   +1,000   c8138e4  unchanged
+bxm_sksc              1,073,642 164,849   +751     2,088,072 330,568   +751     c8138e4  unchanged
+bxm_ksw               433,432   63,410    +1,324   1,714,095 240,947   +1,312   c8138e4  unchanged
+bxm_auto              87,738    16,128    +1,343   185,878   32,199    +1,097   c8138e4  unchanged
 ===================== ========= ========= ======== ========= ========= ======== ======== =========
 
-Every unit meets the clock at the slow corner. In the runs above, a
-leaf's worst path started at its modulus or accumulate input, which
-inside a unit comes from a register. bxm_ksw_lane has since registered
-every input at its pin and has not been synthesized again. The large bxm_ntt took 14.7 minutes at a peak of
-1.5 GB against the leaf models, and its worst path runs from ``rd_data`` into the buffer macros.
-Its 3,628,792 cells include the 64 bxm_ntt_bfly and 68 bxm_mulred
-leaves at their leaf counts, which leaves about 224,000 of its own.
-The reduced bxm_ntt has 1,054,028 cells and 139,219 um2 and meets by
-+651 ps (``make synth BUILD=reduced SYN_UNITS=ntt``, commit 3be0119).
+Every unit that finished meets the clock at the slow corner. The large
+bxm_mmul was stopped by a 3 GiB memory limit on the run 29 seconds into
+Yosys, and has no figure at commit c8138e4. Its last figures, 1,677,024
+cells, 222,515 um2 and +783 ps at commit 316dc82, predate the lane group
+registers of bxm_mmul_group. Four leaves have their worst path from the
+modulus or accumulate input (``p``, ``acc_first``), which inside a unit
+comes from a register. bxm_ksw_lane registers every input at its pin,
+and its worst path now starts at ``q_reg``.
+
+The large bxm_ntt took 6.6 minutes at a peak of 1.6 GB against the leaf
+models, and its worst path runs from ``rd_data`` to ``load_data_reg``
+in ``bxm_ntt_port``. Its 3,658,579 cells include the 64 bxm_ntt_bfly
+and 68 bxm_mulred leaves at their leaf counts, which leaves about
+254,000 of its own. The reduced bxm_ntt has 1,054,028 cells and
+139,219 um2 and meets by +651 ps (``make synth BUILD=reduced
+SYN_UNITS=ntt``, commit 3be0119).
 
 1.2 Memories and arrays kept in flops
 -------------------------------------

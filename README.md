@@ -205,17 +205,19 @@ unit folder met the goal of 90% of lines and branches in both runs.
 
 ### 5.5 Proofs and mutants
 
-The formal proofs and the mutant table are summarized below. Both
-passed in the `.ci/run` of commit c71a124, and the CPU times are those of
-commit 09b1c6e. The proofs are unbounded,
-and their properties are listed in Brixham-FHE Verification, section 6.
+The formal proofs and the mutant table are summarized below. The
+proofs passed in `make formal` on commit c8138e4, three at a time, and
+the wall-clock and CPU seconds of each are those that the target
+printed. The mutant table passed in the `.ci/run` of commit c71a124.
+The proofs are unbounded, and their properties are listed in
+Brixham-FHE Verification, section 6.
 
 | Check | Result | Measured by |
 |---|---|---|
-| Ring path (cmd), no command lost or duplicated and the verdict bound | pass, k-induction at depth 4, 75 CPU-s | `make formal` |
-| Read-ID pool of bxm_dma (dma) | pass, k-induction at depth 4, 21 CPU-s | `make formal` |
-| Scratchpad arbiter (spad), at most one owner of the banks per cycle | pass, abc pdr, 7 CPU-s | `make formal` |
-| Completion bounds (cpl) | pass, k-induction at depth 4, 36 CPU-s | `make formal` |
+| Ring path (cmd), no command lost or duplicated and the verdict bound | pass, k-induction at depth 4, 13 s wall-clock, 36 CPU-s | `make formal` |
+| Read-ID pool of bxm_dma (dma) | pass, k-induction at depth 4, 7 s wall-clock, 11 CPU-s | `make formal` |
+| Scratchpad arbiter (spad), at most one owner of the banks per cycle | pass, abc pdr, 2 s wall-clock, 3 CPU-s | `make formal` |
+| Completion bounds (cpl) | pass, k-induction at depth 4, 15 s wall-clock, 21 CPU-s | `make formal` |
 | Mutant table, 30 one-line faults over the eleven units | 30 of 30 killed by their tests or accepted (proved equivalent or waived) | `make mutants` |
 
 ### 5.6 CI time
