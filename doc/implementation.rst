@@ -71,19 +71,22 @@ bxm_cmd               150,612   18,492    +439     149,894   18,454    +338     
 bxm_dma               86,439    24,015    +972     129,569   50,524    +1,069   c8138e4  unchanged
 bxm_check             14,923    2,199     +1,452   19,136    2,841     +1,475   c8138e4  unchanged
 bxm_spad              57,607    1,308,624 +1,150   251,733   5,236,083 +1,081   c8138e4  unchanged
-bxm_ntt               1,064,383 141,131   +683     3,658,579 478,379   +423     c8138e4  unchanged
-bxm_mmul              424,039   58,247    +847     killed                       c8138e4  unchanged
-bxm_bconv             1,050,350 156,744   +1,000   2,088,239 305,878   +1,000   c8138e4  unchanged
-bxm_sksc              1,073,642 164,849   +751     2,088,072 330,568   +751     c8138e4  unchanged
-bxm_ksw               433,432   63,410    +1,324   1,714,095 240,947   +1,312   c8138e4  unchanged
-bxm_auto              87,738    16,128    +1,343   185,878   32,199    +1,097   c8138e4  unchanged
+bxm_ntt               1,064,383 141,131   +683     3,658,579 478,379   +423     c8138e4  changed
+bxm_mmul              424,039   58,247    +847     1,690,518 225,709   +847     c8138e4  changed
+bxm_bconv             1,050,350 156,744   +1,000   2,088,239 305,878   +1,000   c8138e4  changed
+bxm_sksc              1,073,642 164,849   +751     2,088,072 330,568   +751     c8138e4  changed
+bxm_ksw               433,432   63,410    +1,324   1,714,095 240,947   +1,312   c8138e4  changed
+bxm_auto              87,738    16,128    +1,343   185,878   32,199    +1,097   c8138e4  changed
 ===================== ========= ========= ======== ========= ========= ======== ======== =========
 
-Every unit that finished meets the clock at the slow corner. The large
-bxm_mmul was stopped by a 3 GiB memory limit on the run 29 seconds into
-Yosys, and has no figure at commit c8138e4. Its last figures, 1,677,024
-cells, 222,515 um2 and +783 ps at commit 316dc82, predate the lane group
-registers of bxm_mmul_group. Four leaves have their worst path from the
+Every unit meets the clock at the slow corner. The large bxm_mmul took
+4.3 minutes at a peak of 4.1 GB, above the 3 GiB limit of the first
+run, and was rerun alone (``make synth BUILD=large SYN_UNITS=mmul``).
+Its worst path runs from a group's ``lane_mu`` register into a lane.
+Since c8138e4 the request of ``bxm_ntt_port`` leaves registers and the
+micro-op ready of bxm_mmul, bxm_bconv, bxm_sksc, bxm_ksw and bxm_auto is
+held low in reset, one gate each, so those rows are marked changed.
+Four leaves have their worst path from the
 modulus or accumulate input (``p``, ``acc_first``), which inside a unit
 comes from a register. bxm_ksw_lane registers every input at its pin,
 and its worst path now starts at ``q_reg``.

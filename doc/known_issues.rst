@@ -121,13 +121,13 @@ weaknesses of the design are listed below.
        killer of the shared machine and was not repeated
        (``make pnr UNIT=bconv_lane``). The runs that pass are listed in
        the implementation document.
-   * - Full-size synthesis figures predate the present RTL
-     - The ``make synth`` figures of bxm_regs, bxm_cmd, bxm_dma,
-       bxm_check, bxm_spad, bxm_ntt, bxm_bconv, bxm_sksc and bxm_auto in
-       the implementation document were recorded before later changes to
-       the RTL of those units, and neither build has been synthesized
-       again at full size since. Only the rows of the five lane leaves
-       stand for the present RTL.
+   * - Full-size synthesis figures one change behind
+     - ``make synth`` ran for every unit on both builds at commit c8138e4
+       (Brixham-FHE Implementation, section 1.1). Since then the
+       scratchpad request of bxm_ntt leaves registers and the micro-op
+       ready of bxm_mmul, bxm_bconv, bxm_sksc, bxm_ksw and bxm_auto is
+       held low in reset, and those six units have not been synthesized
+       again. The reduced bxm_ntt figure is from commit 3be0119.
    * - Per-landing CPU time above its aim
      - ``.ci/run`` aims at about half an hour on 8 cores and at most about
        60 CPU-minutes. On a clean clone of commit 7f8930f with an empty
