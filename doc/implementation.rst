@@ -64,7 +64,7 @@ Unit                  Small     Small     Small    Large     Large     Large    
 bxm_ntt_bfly (leaf)   27,383    3,497     +432     same      same      same     740be54  unchanged
 bxm_mmul_lane (leaf)  25,377    3,187     +489     same      same      same     740be54  unchanged
 bxm_bconv_lane (leaf) 25,433    3,195     +670     same      same      same     316dc82  unchanged
-bxm_ksw_lane (leaf)   26,035    3,251     +512     same      same      same     740be54  changed
+bxm_ksw_lane (leaf)   26,247    3,356     +773     same      same      same     8092eec  unchanged
 bxm_mulred (leaf)     24,292    2,980     +353     same      same      same     740be54  unchanged
 bxm_regs              34,576    93,376    +1,339   37,261    93,953    +1,401   1bb78f5, changed
                                                                                 5cc994e
@@ -77,18 +77,25 @@ bxm_spad              57,684    1,308,632 +1,134   250,073   5,236,015 +1,111   
                                                                                 445df45
 bxm_ntt               1,054,153 139,187   +684     3,628,792 471,812   +411     1e8b830, changed
                                                                                 c4b89ff
-bxm_mmul              421,589   57,504    +825     1,677,024 222,515   +783     316dc82  unchanged
+bxm_mmul              421,589   57,504    +825     1,677,024 222,515   +783     316dc82  changed
 bxm_bconv             1,046,109 155,667   +961     2,072,006 303,344   +960     316dc82  changed
 bxm_sksc              1,066,836 162,585   +751     2,079,352 326,125   +751     316dc82  changed
 bxm_ksw               429,962   61,355    +714     1,700,472 232,753   +739     316dc82  changed
 bxm_auto              86,749    16,018    +1,351   185,634   32,170    +1,160   740be54  changed
 ===================== ========= ========= ======== ========= ========= ======== ======== =========
 
-Every unit meets the clock at the slow corner. In the runs above, a
-leaf's worst path started at its modulus or accumulate input, which
-inside a unit comes from a register. bxm_ksw_lane has since registered
-every input at its pin and has not been synthesized again. The large bxm_ntt took 14.7 minutes at a peak of
-1.5 GB against the leaf models, and its worst path runs from ``rd_data`` into the buffer macros.
+Every unit meets the clock at the slow corner. In the runs above, the
+worst path of bxm_ntt_bfly, bxm_mmul_lane, bxm_bconv_lane and
+bxm_mulred started at its modulus or accumulate input, which inside a
+unit comes from a register. bxm_ksw_lane registers every input at its
+pin, and its worst path runs from ``q_reg`` into the Barrett reduction
+of its scaling step. Its row was measured by ``make synth BUILD=reduced
+SYN_UNITS="ksw_lane mmul_lane ksw mmul"`` on commit 8092eec. On the same
+commit, bxm_mmul_lane, bxm_bconv_lane and bxm_mulred gave again the cell
+counts and slacks of their rows, the last two with
+``SYN_UNITS="bconv_lane mulred sksc"``. The large bxm_ntt took 14.7
+minutes at a peak of 1.5 GB against the leaf models, and its worst path
+runs from ``rd_data`` into the buffer macros.
 Its 3,628,792 cells include the 64 bxm_ntt_bfly and 68 bxm_mulred
 leaves at their leaf counts, which leaves about 224,000 of its own.
 The reduced bxm_ntt has 1,054,028 cells and 139,219 um2 and meets by
@@ -877,36 +884,36 @@ seconds, or the largest process where marked).
      - 204 CPU-s
      - 8680ee5
      - ``make gl GL_UNIT="check regs" BUILD=small``
-   * - bxm_mmul, whole, lane 0 as netlist
-     - reduced
-     - 15,539 (18), plus 25,377 for one lane
-     - pass with all 16 lanes (3ece56d)
-     - ctmul_n4096_l2_t257: pass, 141,374 cycles
-     - 365 CPU-s
-     - 2.19 GiB
-     - 20 CPU-s
-     - 717e4fd
-     - ``make gl-case GL_UNIT=mmul GL_LANES=1 BUILD=reduced``
    * - bxm_mmul, whole, all 16 lanes as netlists
      - reduced
-     - 15,539 (18), plus 16 x 25,377
-     - pass (3ece56d)
-     - not run, build stopped at the 5 GiB limit after 3.5 min
-     -
-     - over 5 GiB
-     -
-     - 5c3ebf4
-     - ``make gl-case GL_UNIT=mmul BUILD=reduced``
+     - 17,989 (18), plus 16 x 25,377
+     - pass (8092eec)
+     - ctmul_n4096_l2_t257: pass, 142,169 cycles
+     - 998 CPU-s, 11.0 min wall
+     - 5.35 GiB, largest process
+     - 55 CPU-s
+     - 8092eec
+     - ``make gl-case GL_UNIT=mmul BUILD=reduced GL_JOBS=2``
    * - bxm_ksw, whole, lane 0 as netlist
      - reduced
-     - 13,426 (21), plus 26,035 for one lane
-     - pass with all 16 lanes (3ece56d)
-     - rotate_n4096_l2: pass, 34,813 cycles
-     - 342 CPU-s
-     - 2.10 GiB
-     - 6 CPU-s
-     - 717e4fd
+     - 13,398 (21), plus 26,247 for one lane
+     - pass with all 16 lanes (8092eec)
+     - rotate_n4096_l2: pass, 34,797 cycles
+     - 191 CPU-s, 2.2 min wall
+     - 1.04 GiB, largest process
+     - 3 CPU-s
+     - 8092eec
      - ``make gl-case GL_UNIT=ksw GL_LANES=1 BUILD=reduced``
+   * - bxm_ksw, whole, all 16 lanes as netlists
+     - reduced
+     - 13,398 (21), plus 16 x 26,247
+     - pass (8092eec)
+     - rotate_n4096_l2: pass, 34,797 cycles
+     - 1,096 CPU-s, 11.7 min wall
+     - 5.46 GiB, largest process
+     - 18 CPU-s
+     - 8092eec
+     - ``make gl-case GL_UNIT=ksw BUILD=reduced GL_JOBS=2``
    * - bxm_bconv, whole, lane 0 as netlist
      - reduced
      - 69,524 (28), plus 25,433 for one lane
@@ -938,6 +945,17 @@ seconds, or the largest process where marked).
      - 45 CPU-s
      - 407ef07
      - ``make gl GL_UNIT=sksc GL_LANES=1 BUILD=reduced``
+   * - bxm_sksc, whole, all 8 bxm_bconv_lane and the bxm_mulred as
+       netlists
+     - reduced
+     - 87,884 (33), plus 8 x 25,433 and 24,292
+     - pass (8092eec)
+     - ctmul_n4096_l2_t257: pass, 142,169 cycles
+     - 915 CPU-s, 10.4 min wall
+     - 4.32 GiB, largest process
+     - 45 CPU-s
+     - 8092eec
+     - ``make gl-case GL_UNIT=sksc BUILD=reduced GL_JOBS=2``
    * - bxm_sksc, blocks, every block and leaf as netlist
      - reduced
      - 11,379 (33), 30,913, 8 x 5,604, 8 x 25,433, 24,292
@@ -1011,6 +1029,14 @@ seconds, or the largest process where marked).
      - 8b5ad9d
      - ``make gl GL_UNIT=spad GL_BLOCKS=1 BUILD=reduced``
 
+The builds of bxm_mmul, bxm_ksw and bxm_sksc with every lane as a
+netlist ran in a 6 GiB memory cgroup with ``GL_JOBS=2``. Those of
+bxm_mmul and bxm_ksw reached that limit only with page cache counted,
+which the kernel reclaimed without ending a process, so the largest
+process is given for all three. The resident memory of the whole
+cgroup, sampled every two seconds, peaked at 5.35 GiB, 5.45 GiB and
+4.27 GiB.
+
 The bxm_spad netlist runs the multiply rather than the stream, because
 the stream's scratchpad bit flips reach into the RTL bank wrappers that
 its netlist has flattened. A copy of the bxm_auto_net netlist with one
@@ -1043,18 +1069,19 @@ bxm_spad            reduced 48,100 (192)   none                   pass   25 CPU-
                                                                          0.7 GB
 bxm_bconv           reduced 69,953 (28)    8 of 8 bxm_bconv_lane  pass   54 CPU-s, 39 CPU-s 700713c ``make gl-reset GL_UNIT=bconv BUILD=reduced``
                                                                          2.6 GB
-bxm_sksc            reduced 86,353 (33)    8 of 8 bxm_bconv_lane, pass   64 CPU-s, 45 CPU-s 3ece56d ``make gl-reset GL_UNIT=sksc BUILD=reduced``
+bxm_sksc            reduced 87,884 (33)    8 of 8 bxm_bconv_lane, pass   36 CPU-s, 22 CPU-s 8092eec ``make gl-reset GL_UNIT=sksc BUILD=reduced``
                                            1 of 1 bxm_mulred             3.0 GB
-bxm_mmul            reduced 15,539 (18)    16 of 16 bxm_mmul_lane pass   73 CPU-s, 52 CPU-s 3ece56d ``make gl-reset GL_UNIT=mmul BUILD=reduced``
-                                                                         3.8 GB
-bxm_ksw             reduced 13,426 (21)    16 of 16 bxm_ksw_lane  pass   71 CPU-s, 62 CPU-s 3ece56d ``make gl-reset GL_UNIT=ksw BUILD=reduced``
+bxm_mmul            reduced 17,989 (18)    16 of 16 bxm_mmul_lane pass   45 CPU-s, 26 CPU-s 8092eec ``make gl-reset GL_UNIT=mmul BUILD=reduced``
                                                                          3.9 GB
+bxm_ksw             reduced 13,398 (21)    16 of 16 bxm_ksw_lane  pass   39 CPU-s, 30 CPU-s 8092eec ``make gl-reset GL_UNIT=ksw BUILD=reduced``
+                                                                         4.0 GB
 bxm_ntt             reduced 130,024 (36)   1 of 16 bxm_ntt_bfly,  pass   48 CPU-s, 26 CPU-s 3ece56d ``make gl-reset GL_UNIT=ntt BUILD=reduced
                                            1 of 20 bxm_mulred            1.9 GB                     GL_LANES=1``
 =================== ======= ============== ====================== ====== ========= ======== ======= =============================================
 
-The reset checks of the block forms are the Reset from X column of
-section 5.1.
+The checks of commit 8092eec took 70 s (bxm_ksw), 72 s (bxm_mmul) and
+59 s (bxm_sksc) of wall time, compile and run together. The reset checks
+of the block forms are the Reset from X column of section 5.1.
 
 6 Netlist equivalence
 =====================
@@ -1095,9 +1122,9 @@ Netlist          Parameters       Standard Flip-flops Black boxes          Resul
 ================ ================ ======== ========== ==================== ==================== ============== ======= ========================================
 bxm_ntt_bfly     none             27,383   1,355      none                 pass                 32.3 s         0d9757f ``make gl-equiv EQUIV_LEAVES="bconv_lane
                                                                                                                        mulred ntt_bfly"``
-bxm_mmul_lane    none             25,377   979        none                 pass                 29.6 s         700713c ``make gl-equiv``
+bxm_mmul_lane    none             25,377   979        none                 pass                 15.0 s         8092eec ``make gl-equiv EQUIV_LEAVES=mmul_lane``
 bxm_bconv_lane   none             25,433   960        none                 pass                 31.6 s         0d9757f as bxm_ntt_bfly
-bxm_ksw_lane     none             26,035   917        none                 pass                 58.2 s         700713c ``make gl-equiv``
+bxm_ksw_lane     none             26,247   1,211      none                 pass                 19.5 s         8092eec ``make gl-equiv EQUIV_LEAVES=ksw_lane``
 bxm_mulred       none             24,292   731        none                 pass                 32.9 s         0d9757f as bxm_ntt_bfly
 bxm_bconv_slice  MW=36            6,215    1,152      1 bxm_bconv_lane     pass                 1.4 s          fddd852 ``make gl-equiv EQUIV_UNIT="bconv sksc
                                                                                                                        ntt" BUILD=reduced``
@@ -1166,10 +1193,10 @@ bxm_spad         LANES=16,        31,314   4,286      16 bxm_ram_sp,       pass 
                  SPAD_DEPTH=12288                     bxm_spad_arb
 ================ ================ ======== ========== ==================== ==================== ============== ======= ========================================
 
-The leaf netlists of the 700713c proofs come from ``make synth`` on
-commit 85ef3b5, and those of the 0d9757f proofs from
-``make synth SYN_UNITS="bconv_lane mulred ntt_bfly" BUILD=reduced`` on
-commit d2a99a6, with the same cell and flip-flop counts. Each block and
+The bxm_ksw_lane and bxm_mmul_lane netlists of the 8092eec proofs come
+from the run of section 1.1 on that commit, and those of the 0d9757f proofs
+from ``make synth SYN_UNITS="bconv_lane mulred ntt_bfly" BUILD=reduced``
+on commit d2a99a6, with the same cell and flip-flop counts. Each block and
 parent netlist comes from ``make synth-blocks UNIT=<unit> BUILD=reduced``
 on a commit whose RTL of that unit is unchanged at the commit of the
 proof, which for the 1ca3d66 proofs is b57423f. Every flip-flop kept
