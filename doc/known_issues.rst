@@ -140,29 +140,23 @@ weaknesses of the design are listed below.
        cases added since, took 31.9 minutes and 63.6 CPU-minutes, inside
        the 120-minute landing limit. The case simulations, about half of
        that, are untouched by the compile options.
-   * - Gate-level cases of bxm_ntt, bxm_sksc, bxm_mmul and bxm_ksw run
-       with one netlist per leaf
+   * - Gate-level case of bxm_ntt runs with one netlist per leaf
      - The requirement is one passing top-level case per unit netlist.
-       These four pass their case with one instance of each lane leaf as
-       a netlist and the other lanes as RTL (``make gl-case
-       GL_UNIT=<unit> GL_LANES=1 BUILD=reduced``), and the RTL lanes rely
-       on the equivalence proof of each leaf netlist. Verilator gives
-       every cell instance its own scope, so build memory grows with the
-       instances. bxm_mmul with its 16 lane netlists and bxm_mmul with
-       bxm_ksw passed 5 GiB during verilation and were stopped
-       (``make gl-case GL_UNIT=mmul BUILD=reduced`` and
-       ``GL_UNIT="mmul ksw"``). bxm_ntt with one netlist per leaf peaked
-       at 5.64 GiB of the 6 GiB that one gate-level build may take
-       (``make gl-case GL_UNIT=ntt GL_LANES=1 BUILD=reduced``), while
-       bxm_bconv with all 8 lane netlists peaked at 3.6 GiB once the C++
-       compile was separated (``make gl-case GL_UNIT=bconv
-       BUILD=reduced``).
-       The four have not been built with every lane as a netlist since
-       that change.
+       bxm_ntt passes its case with one instance of each lane leaf as a
+       netlist and the other lanes as RTL (``make gl-case GL_UNIT=ntt
+       GL_LANES=1 BUILD=reduced``), and the RTL lanes rely on the
+       equivalence proof of each leaf netlist. That build peaked at 5.64
+       GiB of the 6 GiB that one gate-level build may take. bxm_mmul,
+       bxm_ksw and bxm_sksc pass with every lane as a netlist at 5.35,
+       5.46 and 4.32 GiB (``make gl-case GL_UNIT=<unit> BUILD=reduced
+       GL_JOBS=2``, commit 8092eec), and bxm_bconv with all 8 lane
+       netlists at 3.6 GiB. ``make gl-all`` still runs bxm_mmul, bxm_ksw
+       and bxm_sksc with one lane per leaf, because the full builds fit
+       only a 6 GiB limit with little margin.
    * - Gate-level reset check of bxm_ntt with one netlist per leaf
      - bxm_ntt passes ``make gl-reset GL_UNIT=ntt GL_LANES=1
        BUILD=reduced``. With all 36 leaf netlists it has about 1.05
-       million cells, 2.4 times bxm_ksw, whose compile took 3.9 GB
+       million cells, 2.4 times bxm_ksw, whose reset check took 4.0 GB
        (``make gl-reset GL_UNIT=ksw BUILD=reduced``), so it was not tried
        within 6 GiB. Every other unit passes the reset
        check with every leaf as a netlist.
