@@ -139,7 +139,9 @@ weaknesses of the design are listed below.
        make ci PAR=2``) the code of 2550b80, before its merge with the
        cases added since, took 31.9 minutes and 63.6 CPU-minutes, inside
        the 120-minute landing limit. The case simulations, about half of
-       that, are untouched by the compile options.
+       that, are untouched by the compile options. Commit 1f92099, with
+       32 more cases, took 11.6 minutes and 74.4 CPU-minutes beside two
+       layout runs, so about 37 minutes are expected on two cores.
    * - Gate-level case of bxm_ntt runs with one netlist per leaf
      - The requirement is one passing top-level case per unit netlist.
        bxm_ntt passes its case with one instance of each lane leaf as a
