@@ -747,20 +747,21 @@ cell counts.
      - ``make pnr UNIT=mmul BUILD=reduced``
    * - bxm_ksw (parent, 16 bxm_ksw_lane)
      - reduced
-     - stopped after global routing with a setup violation that repair
-       could not remove, to give detailed routing of bxm_mmul the memory
-     - after synthesis, not recorded
-     - 350,345 core (592 um square)
-     - 47.4% at floorplan
-     - -65.1 after global routing
-     - -1.8 after global routing
+     - stopped by hand at the start of detailed routing, which needs more
+       memory than the run was given (bxm_mmul, above); clean after
+       global routing
+     - 31,796 placed, hold buffers included
+     - 383,454 core (623 um square)
+     - 44.6% at floorplan, 70% macro packing
+     - +35.8 after global routing
+     - +0.1 after global routing (repair's own figure)
      -
      -
      -
-     - 1,829 (1,502 in clock tree synthesis, 327 after global routing)
-     - 34 min
+     - 2,962 (2,353 in clock tree synthesis, 609 after global routing)
+     - 50 min to global routing
      - 4.8 GB
-     - c43650a
+     - c8138e4 with 70% macro packing (00bc1b1)
      - ``make pnr UNIT=ksw BUILD=reduced``
 
 The lane leaves are laid out on the platform's block grid. The

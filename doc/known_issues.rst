@@ -82,25 +82,21 @@ weaknesses of the design are listed below.
        remain. A lane flop is clocked about 150 ps after the group
        register that feeds it, because clock tree synthesis balances the
        lane tree against the register tree only at their roots.
-   * - Layout of bxm_ksw misses setup at the lanes' ``mu`` inputs
-     - At the reduced size, with the settings of commit c43650a and an
-       18 GiB memory cap, repair after global routing left a worst setup
-       slack of -65.1 ps at WC from a ``mu`` copy register to a lane's
-       ``mu`` input and a worst hold slack of -1.8 ps at BC from
-       ``rd_data`` to a RAM macro (``make pnr UNIT=ksw BUILD=reduced``,
-       stopped after global routing). The lane takes ``mu``, ``q``,
-       ``inv``, ``fix`` and ``top_half`` into logic with no register at
-       its pins, so its model asks for 1,369 ps of setup at ``mu``, and
-       the lane's flops were clocked about 260 ps before the copy
-       register. The earlier run, with the clock wires estimated at the
-       platform's value and macros clustered eight at a time, met setup
-       by +1.1 ps after global routing. Detailed routing of the parent
-       has not been run to the end. bxm_ksw_lane now registers every
-       input at its pin, one more cycle of lane latency, so the lane's
-       first logic after ``mu`` sits behind a register. The leaf with its
-       input stage passes layout with +616.4 ps of setup slack at WC
-       (``make pnr UNIT=ksw_lane``, commit c8138e4). The parent has not
-       been laid out since.
+   * - Layout of bxm_ksw not routed
+     - At the reduced size, with the lane input stage (commit c8138e4)
+       and the macros packed at 70% (00bc1b1), repair after global
+       routing left a worst setup slack of +35.8 ps at WC and a hold
+       slack of +0.1 ps by the repair's own count, after 2,353 hold
+       buffers in clock tree synthesis and 609 after global routing,
+       mostly at the lanes' registered inputs (``make pnr UNIT=ksw
+       BUILD=reduced``, 50 minutes to global routing, 4.8 GB). The run
+       was stopped at the start of detailed routing, because the
+       bxm_mmul parent, with a die of the same size, needed more than 20
+       GB there. The first attempt under the same clock rule (settings
+       of c43650a) missed setup by 65.1 ps at the lanes' ``mu`` inputs,
+       before the lanes registered their inputs. At 75% packing the
+       grown lanes left the macro placer no tiling (MPL-0003). Detailed
+       routing of the parent has not been run to the end.
    * - Layout of bxm_cmd_sb not routed
      - At 35% utilization the block closed hold in clock tree synthesis
        with 2,245 buffers and was stopped by hand in detailed routing

@@ -265,7 +265,7 @@ passed layout.
 | bxm_mmul | 424,039 cells, +847 ps | 1,690,518 cells, +847 ps | reduced, 16 lane leaves as blocks, lane leaf passes, parent clean of setup with -0.6 ps of hold after global routing, first pass of detailed routing left 8,862 violations at 20.7 GB and the run was stopped in the second pass |
 | bxm_bconv | 1,050,350 cells, +1,000 ps | 2,088,239 cells, +1,000 ps | reduced, one slice block holding the lane leaf, lane leaf ran out of machine memory in detailed routing, slice and parent not run |
 | bxm_sksc | 1,073,642 cells, +751 ps | 2,088,072 cells, +751 ps | reduced, two blocks holding the lane leaves, not run |
-| bxm_ksw | 433,432 cells, +1,324 ps | 1,714,095 cells, +1,312 ps | reduced, 16 lane leaves as blocks, lane leaf passes, parent misses setup by 65 ps at the lanes' `mu` inputs after global routing |
+| bxm_ksw | 433,432 cells, +1,324 ps | 1,714,095 cells, +1,312 ps | reduced, 16 lane leaves as blocks, lane leaf passes, lane leaf with its input stage passes, parent clean after global routing (+35.8 ps of setup), detailed routing not run |
 | bxm_auto | 87,738 cells, +1,343 ps | 185,878 cells, +1,097 ps | reduced, two slice blocks, both pass with +252.8 ps of setup and +51.3 ps of hold slack or more, parent has no recorded result |
 
 ## 6 Documents
