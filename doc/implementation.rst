@@ -750,7 +750,7 @@ cell counts.
      - stopped by hand at the start of detailed routing, which needs more
        memory than the run was given (bxm_mmul, above); clean after
        global routing
-     - 31,796 placed, hold buffers included
+     - 31,796 instances at the last detailed placement
      - 383,454 core (623 um square)
      - 44.6% at floorplan, 70% macro packing
      - +35.8 after global routing
