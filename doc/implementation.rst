@@ -580,21 +580,38 @@ cell counts.
      - ``make pnr UNIT=ksw_lane``
    * - bxm_bconv_lane (leaf)
      - full
-     - failed in detailed routing, machine out of memory, on the
-       platform's core grid
-     - 25,433 after synthesis
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     - 47.5 min
-     - 4.4 GB
-     - 7ba8cfa
+     - pass
+     - 25,016
+     - 9,515
+     - 35.2%
+     - +565.3
+     - +27.9
+     - +1,328.5
+     - +31.2
+     - 0
+     - 0
+     - 20.4 min
+     - 7.8 GB
+     - c8138e4, settings of 00bc1b1
      - ``make pnr UNIT=bconv_lane``
+   * - bxm_regs
+     - small
+     - stopped by hand in global routing, which was still removing
+       overflow in its 16th of 30 extra iterations after about 65 min
+       (placement left 2.65% of its routing tiles overflowed)
+     - 34,576 after synthesis
+     - 235,376 (485 um square)
+     - 40% at floorplan
+     -
+     -
+     -
+     -
+     -
+     - 4,506 in clock tree synthesis
+     - 117 min
+     - 3.7 GB before global routing
+     - c8138e4, settings of 00bc1b1
+     - ``make pnr UNIT=regs BUILD=small``
    * - bxm_cmd_reject
      - reduced
      - pass
@@ -765,12 +782,13 @@ cell counts.
      - ``make pnr UNIT=ksw BUILD=reduced``
 
 The lane leaves are laid out on the platform's block grid. The
-bxm_mulred and bxm_bconv_lane runs above were made on the platform's
+bxm_mulred run above was made on the platform's
 core grid, whose supply pins are on M6 and whose signals reach M7, so
-their views cannot be placed in a parent. The bxm_mmul_lane and
-bxm_ksw_lane rows come from runs on commit b57423f, whose leaf settings
-and lane RTL are those of c43650a, and they repeat the figures of the
-earlier runs of the same leaves. The bxm_mmul parent ran on the settings
+its view cannot be placed in a parent. The bxm_mmul_lane row comes from
+a run on commit b57423f, whose leaf settings and lane RTL are those of
+c43650a, and it repeats the figures of the earlier runs of that leaf.
+The bxm_ksw_lane and bxm_bconv_lane rows are from runs on c8138e4 with
+the settings of 00bc1b1, whose leaf settings are the same. The bxm_mmul parent ran on the settings
 of c43650a (section 3.3) with the bxm_mmul RTL of b57423f, which is
 unchanged there. Its worst hold slack after global routing, -0.6 ps at
 BC, is on a lane's ``in_x`` input, and the flow repairs no hold after

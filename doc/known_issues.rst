@@ -108,15 +108,17 @@ weaknesses of the design are listed below.
        the second pass, 22 minutes after its start. The scoreboard's
        range and version compares have not been changed.
    * - Units and blocks not laid out
-     - No unit that places blocks has passed ``make pnr``. bxm_regs
-       (small build, whole), bxm_ntt_bfly and bxm_bconv_lane on the block
-       grid, bxm_mulred on the block grid, the blocks of bxm_dma,
+     - No unit that places blocks has passed ``make pnr``. bxm_ntt_bfly
+       and bxm_mulred on the block grid, the blocks of bxm_dma,
        bxm_bconv, bxm_sksc, bxm_ntt and bxm_spad and every parent other
-       than bxm_mmul and bxm_ksw have no layout. The one run of
-       bxm_bconv_lane was ended in detailed routing by the out-of-memory
-       killer of the shared machine and was not repeated
-       (``make pnr UNIT=bconv_lane``). The runs that pass are listed in
-       the implementation document.
+       than bxm_mmul and bxm_ksw have no layout. bxm_regs, laid out whole
+       from the small build, was stopped in global routing after about
+       65 minutes, in its 16th of 30 extra iterations to remove overflow,
+       with 2.65% of its routing tiles overflowed after placement
+       (``make pnr UNIT=regs BUILD=small``, c8138e4), so it needs a lower
+       utilization or a floorplan for its 32 RAM macros. bxm_bconv_lane
+       now passes on the block grid. The runs that pass are listed in the
+       implementation document.
    * - Full-size synthesis figures one change behind
      - ``make synth`` ran for every unit on both builds at commit c8138e4
        (Brixham-FHE Implementation, section 1.1). Since then the
