@@ -77,7 +77,28 @@ bxm_bconv             1,050,350 156,744   +1,000   2,088,239 305,878   +1,000   
 bxm_sksc              1,073,642 164,849   +751     2,088,072 330,568   +751     c8138e4  changed
 bxm_ksw               433,432   63,410    +1,324   1,714,095 240,947   +1,312   c8138e4  changed
 bxm_auto              87,738    16,128    +1,343   185,878   32,199    +1,097   c8138e4  changed
-===================== ========= ========= ======== ========= ========= ======== ======== ==
+===================== ========= ========= ======== ========= ========= ======== ======== =========
+
+Every unit meets the clock at the slow corner. The large bxm_mmul took
+4.3 minutes at a peak of 4.1 GB, above the 3 GiB limit of the first
+run, and was rerun alone (``make synth BUILD=large SYN_UNITS=mmul``).
+Its worst path runs from a group's ``lane_mu`` register into a lane.
+Since c8138e4 the request of ``bxm_ntt_port`` leaves registers and the
+micro-op ready of bxm_mmul, bxm_bconv, bxm_sksc, bxm_ksw and bxm_auto is
+held low in reset, one gate each, so those rows are marked changed.
+Four leaves have their worst path from the
+modulus or accumulate input (``p``, ``acc_first``), which inside a unit
+comes from a register. bxm_ksw_lane registers every input at its pin,
+and its worst path now starts at ``q_reg``.
+
+The large bxm_ntt took 6.6 minutes at a peak of 1.6 GB against the leaf
+models, and its worst path runs from ``rd_data`` to ``load_data_reg``
+in ``bxm_ntt_port``. Its 3,658,579 cells include the 64 bxm_ntt_bfly
+and 68 bxm_mulred leaves at their leaf counts, which leaves about
+254,000 of its own. The reduced bxm_ntt has 1,054,028 cells and
+139,219 um2 and meets by +651 ps (``make synth BUILD=reduced
+SYN_UNITS=ntt``, commit 3be0119).
+
 1.2 Memories and arrays kept in flops
 -------------------------------------
 
