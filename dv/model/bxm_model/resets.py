@@ -53,6 +53,19 @@ def run_again(case, ps, sk, ring, tag):
     case.finish(add)
 
 
+def expect_killed(case, killed):
+    """Every killed job left its result untouched."""
+    for k, job in enumerate(killed):
+        corners.expect_untouched(case, job, "killed_%d" % k)
+
+
+def restart(case, ps, sk, tag):
+    """Slot reloaded and engine enabled, then ring 2 runs exact again."""
+    case.load_slot(0, ps)
+    case.enable()
+    run_again(case, ps, sk, 2, tag)
+
+
 def setup(case):
     ps = base.new_params(case, RESET_N, limbs=min(2, case.cfg["lmax"]))
     sk = base.start(case, ps, rings=(0, 1), latency=RESET_LATENCY)
@@ -72,13 +85,10 @@ def case_reset_one_cycle(case):
     case.line("expect_reset_reads", 1)
     corners.expect_cleared_reset_state(case)
     case.line("expect_soft_clears", 0)
-    for k, job in enumerate(killed):
-        corners.expect_untouched(case, job, "killed_%d" % k)
+    expect_killed(case, killed)
 
     corners.ring_after_access(case, 2, cq_set=1)
-    case.load_slot(0, ps)
-    case.enable()
-    run_again(case, ps, sk, 2, 0xB8)
+    restart(case, ps, sk, 0xB8)
 
 
 def case_soft_reset_twice(case):
@@ -99,17 +109,14 @@ def case_soft_reset_twice(case):
     access = corners.first_access(case, 2, base.REG_CTRL, 0, 0xFFFFFFFF)
     case.line("clear_then_write", CLEAR_TIMEOUT, *access)
     corners.expect_cleared_reset_state(case)
-    for k, job in enumerate(killed):
-        corners.expect_untouched(case, job, "killed_%d" % k)
+    expect_killed(case, killed)
 
     corners.ring_after_access(case, 2, cq_set=1)
     case.cycles(5000)
     case.read(base.ring_reg(2, "BASE_LO"),
               (base.RING_MEM + base.RING_STRIDE * 2) & 0xFFFFFFFF)
     case.line("expect_soft_clears", 1)
-    case.load_slot(0, ps)
-    case.enable()
-    run_again(case, ps, sk, 2, 0xC8)
+    restart(case, ps, sk, 0xC8)
 
 
 def case_soft_reset_after_reset(case):
@@ -127,13 +134,10 @@ def case_soft_reset_after_reset(case):
     case.line("clear_then_write", CLEAR_TIMEOUT, *access)
     corners.expect_cleared_reset_state(case)
     case.line("expect_soft_clears", 1)
-    for k, job in enumerate(killed):
-        corners.expect_untouched(case, job, "killed_%d" % k)
+    expect_killed(case, killed)
 
     corners.ring_after_access(case, 2, cq_set=1)
-    case.load_slot(0, ps)
-    case.enable()
-    run_again(case, ps, sk, 2, 0xD8)
+    restart(case, ps, sk, 0xD8)
 
 
 def case_soft_reset_stalled(case):
@@ -153,15 +157,12 @@ def case_soft_reset_stalled(case):
     case.poll(base.REG_CTRL, 0, base.CTRL_SOFT_RESET, 1000)
     corners.expect_cleared_reset_state(case)
     case.line("expect_soft_clears", 1)
-    for k, job in enumerate(killed):
-        corners.expect_untouched(case, job, "killed_%d" % k)
+    expect_killed(case, killed)
 
     for channel in ("ar", "aw", "w"):
         case.line("stall", channel, 0)
     corners.ring_after_access(case, 2, cq_set=1)
-    case.load_slot(0, ps)
-    case.enable()
-    run_again(case, ps, sk, 2, 0xE8)
+    restart(case, ps, sk, 0xE8)
 
 
 def names(build):
