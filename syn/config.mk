@@ -167,6 +167,7 @@ export PRE_CTS_TCL          = $(SYN_DIR)/cts_budget.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(SYN_DIR)/reset_timed.tcl
 export PRE_FINAL_REPORT_TCL = $(SYN_DIR)/reset_timed.tcl
 export POST_FINAL_REPORT_TCL = $(SYN_DIR)/layout_summary.tcl
+export MACRO_PLACEMENT_TCL  = $(SYN_DIR)/macro_single.tcl
 endif
 
 # The lanes of bxm_ksw grew with their input stage, and the macro placer
