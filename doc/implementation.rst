@@ -476,7 +476,12 @@ other than a leaf and lowers the utilization until the edges of a
 square die hold 1.25 pin slots per port plus the 64 slots lost at the
 corners. ``syn/config.mk`` passes the pin layers to it again in
 ``BLOCK_PIN_LAYERS``, because the floorplan step does not keep
-``IO_PLACER_H`` and ``IO_PLACER_V``.
+``IO_PLACER_H`` and ``IO_PLACER_V``. The macro placer stops with
+MPL-0045 on a block that holds a single macro (the slices of bxm_bconv
+and bxm_sksc, and bxm_sksc_const), because one cluster has no balanced
+partition, so ``syn/macro_single.tcl`` places such a macro at the
+centre of the core and fixes it before the placer runs, and the placer
+then skips the step.
 
 A parent's die is about 630 um on a side, so three more rules apply to
 it. ``syn/clock_pin.tcl`` fixes ``clk`` at the middle of the bottom edge
