@@ -198,6 +198,11 @@ else ifneq ($(filter $(UNIT),$(LAYOUT_ALL_BLOCKS)),)
 export PDN_TCL            = $(SYN_DIR)/pdn.tcl
 export PDN_TOP_LAYER      = $(if $(LEAVES),M6,M5)
 export MAX_ROUTING_LAYER  = $(PDN_TOP_LAYER)
+# The M5/M6 ring of a block that places blocks sits outside its core, as a
+# parent's does.
+ifneq ($(LEAVES),)
+export CORE_MARGIN        = 2
+endif
 export CORE_UTILIZATION   = $(or $(BLOCK_UTILIZATION_$(UNIT)),35)
 export PRE_FLOORPLAN_TCL  = $(SYN_DIR)/block_floorplan.tcl
 export BLOCK_PIN_LAYERS   = $(IO_PLACER_H) $(IO_PLACER_V)
