@@ -174,3 +174,68 @@ def test_cpl_rule_busy_folder():
             assert body == 16 * lmax * stream.STREAM_N
         assert "write_latency %d %d" % stream.BUSY_WRITE_LATENCY in case.script
         assert case.script[-1] == "cpl_reached %d %d" % stream.BUSY_REACH
+
+
+def pair_windows(case, pairs, name):
+    """Watches of each pair and the latency windows of the script."""
+    watches = {line.split()[1]: line.split() for line in case.script
+               if line.startswith("wb_watch")}
+    windows = [line.split() for line in case.script
+               if line.startswith("latency_window")]
+    lows = {int(words[1], 16): words for words in windows}
+    found = []
+    for number in range(pairs):
+        older = watches["%s%d_0" % (name, number)]
+        younger = watches["%s%d_1" % (name, number)]
+        header = int(older[2], 16)
+        found.append((header, younger, lows[header]))
+    return found
+
+
+def check_rules(case, valid):
+    rules = [line.split() for line in case.script
+             if line.startswith("cpl_after_header")]
+    assert len(rules) == len(valid)
+    assert all(words[2:] == ["8", "128", "8", "32"] for words in rules)
+    assert len({words[1] for words in rules}) == len(valid)
+
+
+def test_cpl_rule_crowd_folder():
+    for build in ("small", "large"):
+        case = stream.generate("cpl_rule_crowd", build, 1)
+        valid = [job for job in case.jobs if job.status == "ok"]
+        assert {job.ring for job in valid} == {0}
+        assert len(valid) == 2 * len(stream.CROWD_PAIRS)
+        check_rules(case, valid)
+
+        # The older header alone waits, and the younger job's objects lie
+        # past the older result at the slot's full size
+        conservative = 64 + 16 * stream.STREAM_L * stream.STREAM_N
+        found = pair_windows(case, len(stream.CROWD_PAIRS), "crowd")
+        for (header, younger, window), pair in zip(found, stream.CROWD_PAIRS):
+            assert int(window[2], 16) == header + 64
+            assert window[3:] == [str(pair[0])] * 2
+            assert int(younger[2], 16) >= header + conservative
+        ptmul = [job for job in valid if job.tag & 1]
+        assert len(ptmul) == len(stream.CROWD_PAIRS)
+
+        # Every rejected completion answers after the same latency
+        cq = [line for line in case.script if line.startswith("latency_window")
+              and line.endswith(" %d %d" % (stream.CROWD_CQ, stream.CROWD_CQ))]
+        assert len(cq) == 3
+        assert case.script[-1] == "cpl_reached %d %d" % stream.CROWD_REACH
+
+
+def test_cpl_rule_bodies_folder():
+    for build in ("small", "large"):
+        case = stream.generate("cpl_rule_bodies", build, 1)
+        valid = [job for job in case.jobs if job.status == "ok"]
+        assert {job.ring for job in valid} == {0}
+        assert len(valid) == 2 * len(stream.BODIES_PAIRS)
+        check_rules(case, valid)
+        found = pair_windows(case, len(stream.BODIES_PAIRS), "bodies")
+        for header, _, window in found:
+            assert window[3:] == [str(stream.BODIES_HEADER)] * 2
+        assert "write_latency 1 8" in case.script
+        assert case.script[-2] == "cpl_measured %d" % len(stream.BODIES_PAIRS)
+        assert case.script[-1] == "cpl_reached %d %d %d" % stream.BODIES_REACH

@@ -92,6 +92,14 @@ module bxm_axi_mem #(
   typedef struct {
     longint unsigned lo;
     longint unsigned hi;
+    int              min_cycles;
+    int              max_cycles;
+  } latency_window_t;
+  latency_window_t latency_windows[$];
+
+  typedef struct {
+    longint unsigned lo;
+    longint unsigned hi;
     logic [31:0]     magic;
   } guard_t;
   guard_t                     body_guards                         [longint unsigned];
@@ -234,6 +242,23 @@ module bxm_axi_mem #(
 
   task automatic clear_error_windows();
     error_windows.delete();
+  endtask
+
+  // Write responses of bursts that start in [lo, hi), ahead of set_write_latency
+  task automatic add_latency_window(input longint unsigned lo, input longint unsigned hi,
+                                    input int min_cycles, input int max_cycles);
+    latency_window_t window;
+    if (min_cycles < 1 || max_cycles < min_cycles || hi <= lo)
+      $fatal(1, "axi_mem: bad latency window %010h %010h %0d %0d", lo, hi, min_cycles, max_cycles);
+    window.lo = lo;
+    window.hi = hi;
+    window.min_cycles = min_cycles;
+    window.max_cycles = max_cycles;
+    latency_windows.push_back(window);
+  endtask
+
+  task automatic clear_latency_windows();
+    latency_windows.delete();
   endtask
 
   // A committed write into [lo, hi) while the header word holds the magic is an error
@@ -411,6 +436,14 @@ module bxm_axi_mem #(
         return error_windows[k].resp;
     end
     return RESP_OKAY;
+  endfunction
+
+  function automatic int write_delay(input longint unsigned addr);
+    foreach (latency_windows[k]) begin
+      if (addr >= latency_windows[k].lo && addr < latency_windows[k].hi)
+        return rand_range(latency_windows[k].min_cycles, latency_windows[k].max_cycles);
+    end
+    return rand_range(wr_lat_min, wr_lat_max);
   endfunction
 
   function automatic logic [DW-1:0] read_beat(input longint unsigned addr);
@@ -673,7 +706,7 @@ module bxm_axi_mem #(
                          ));
         if (wr_beats[slot] == wr_len[slot]) begin
           wr_full[slot] = 1'b1;
-          wr_due[slot]  = cycle + longint'(rand_range(wr_lat_min, wr_lat_max));
+          wr_due[slot]  = cycle + longint'(write_delay(wr_addr[slot]));
           void'(wr_filling.pop_front());
         end else begin
           wr_beats[slot]++;

@@ -381,6 +381,7 @@ module bxm_tb #(
   int              cpl_rules_measured = 0;
   int              cpl_rules_writes                [    $];
   int              cpl_rules_bodies                [    $];
+  int              cpl_rules_counted               [    $];
   longint          worst_job_cycles = 0;
 
   // Ring registers as last written by the host, for the latency report
@@ -1228,6 +1229,17 @@ module bxm_tb #(
         u_mem.clear_error_windows();
       end
 
+      "latency_window": begin
+        need(words, 4);
+        u_mem.add_latency_window(hex(words[1]), hex(words[2]), int'(dec(words[3])),
+                                 int'(dec(words[4])));
+      end
+
+      "latency_clear": begin
+        need(words, 0);
+        u_mem.clear_latency_windows();
+      end
+
       "ecc_flip": begin
         need(words, 3);
         flip_bank = int'(dec(words[1]));
@@ -1992,6 +2004,7 @@ module bxm_tb #(
         if (wb_watches[w].idle_cycles != 0) cpl_rules_measured++;
         cpl_rules_writes.push_back(wb_watches[w].control_between);
         cpl_rules_bodies.push_back(wb_watches[w].bodies_after_header);
+        cpl_rules_counted.push_back(wb_watches[w].idle_cycles);
       end
 
       // A rule on cycles checked over no counted cycle proves nothing
@@ -2007,29 +2020,38 @@ module bxm_tb #(
                ));
       end
 
-      // A rule checked only at small counts leaves its allowances untested
+      // A rule checked only at small counts leaves its allowances untested.
+      // An optional third count asks for counted cycles on the same completion.
       "cpl_reached": begin
         int writes;
         int bodies;
+        int counted = 0;
         int most_writes = 0;
         int most_bodies = 0;
+        int most_counted = 0;
         bit reached = 1'b0;
-        need(words, 2);
+        if (words.size() != 3 && words.size() != 4) fail("cpl_reached takes 2 or 3 arguments");
         writes = int'(dec(words[1]));
         bodies = int'(dec(words[2]));
+        if (words.size() == 4) counted = int'(dec(words[3]));
         foreach (cpl_rules_writes[k]) begin
           if (cpl_rules_writes[k] > most_writes) most_writes = cpl_rules_writes[k];
           if (cpl_rules_bodies[k] > most_bodies) most_bodies = cpl_rules_bodies[k];
-          if (cpl_rules_writes[k] >= writes && cpl_rules_bodies[k] >= bodies) reached = 1'b1;
+          if (cpl_rules_bodies[k] != 0 && cpl_rules_counted[k] > most_counted)
+            most_counted = cpl_rules_counted[k];
+          if (cpl_rules_writes[k] >= writes && cpl_rules_bodies[k] >= bodies &&
+              cpl_rules_counted[k] >= counted)
+            reached = 1'b1;
         end
         $display(
-            "%0d completions checked at the ports, at most %0d other control writes and %0d body bursts",
-            cpl_rules_checked, most_writes, most_bodies);
+            "%0d completions checked at the ports, at most %0d other control writes and %0d body bursts, at most %0d counted cycles with body bursts",
+            cpl_rules_checked, most_writes, most_bodies, most_counted);
         if (!reached)
           fail($sformatf(
-               "no completion checked with at least %s other control writes and %s body bursts",
+               "no completion checked with at least %s other control writes, %s body bursts and %0d counted cycles",
                words[1],
-               words[2]
+               words[2],
+               counted
                ));
       end
 

@@ -8,8 +8,8 @@ import numpy as np
 from . import defs, fhe, images, params
 from .cases import (Case, D, Job, LOAD, OPCODE, REG_STATUS, SLOT_BUSY,
                     SLOT_RESULT_LOW, ST, bound_events, fresh_ct,
-                    malformed_job, message, ring_reg, run_linear,
-                    watch_events, wb_watch)
+                    malformed_job, message, result_end, ring_reg,
+                    run_linear, watch_events, wb_watch)
 from .images import Memory
 
 # ----------------------------------------------------------------------------
@@ -1220,6 +1220,121 @@ def case_cpl_rule_busy(case):
     case.line("cpl_reached", *BUSY_REACH)
 
 
+# Pairs of a one-limb linear job and a PTMUL behind it, among rejects. The
+# older result header answers late, so for one header latency of the sweep
+# the PTMUL ends its compute while that header awaits its response, and its
+# invalidating header queues beside four rejected completions. That is the
+# most the reject queue and the other job can have waiting at t_H.
+#
+# Rejected completions answer after CROWD_CQ cycles to pace the flood, which
+# would otherwise run dry during the longest pairs.
+CROWD_HEADERS = (2000, 4000, 8000, 16000)
+CROWD_STALLS = (0, 50)
+CROWD_PAIRS = tuple((header, stall) for stall in CROWD_STALLS
+                    for header in CROWD_HEADERS)
+CROWD_OPS = ("add", "sub", "ptadd")
+CROWD_SPACING = RULE_FINISH_AFTER + 1
+CROWD_WAVES = CROWD_SPACING * len(CROWD_PAIRS)
+CROWD_CQ = 200
+CROWD_REACH = (6, 0)
+
+# Pairs whose younger job writes its body while the older header awaits its
+# response. Body writes answer within 8 cycles, so the bursts behind the
+# header are answered by t_H and the cycles up to the completion's AW count.
+# At most 31 bursts can follow the header, because bxm_dma retires writes in
+# order and holds 32.
+BODIES_PAIRS = (("add", 2, "add", 1),
+                ("sub", 1, "ptadd", 1),
+                ("ptadd", 2, "sub", 1))
+BODIES_HEADER = 3000
+BODIES_SPACING = RULE_FINISH_AFTER + 1
+BODIES_REACH = (4, 16, 1)
+
+
+def latency_window(case, lo, hi, cycles):
+    case.line("latency_window", "%x" % lo, "%x" % hi, cycles, cycles)
+
+
+# The engine may take the result range of a job whose header it has not yet
+# read at the slot's full size, and a younger job whose objects fall in it
+# waits for the older header's response. Objects placed after the padding
+# start their job at once.
+def pad_result(case, ps, job):
+    case.alloc(max(0, result_end(job.result, ps.L, ps.n) - case.next_obj))
+
+
+def rule_ptmul(case, ps, sk, limbs, name, tag):
+    a_ct = fresh_ct(case, ps, sk, limbs)
+    a_addr, _ = case.put_ct(ps, a_ct)
+    pt = fhe.Plaintext(message(case, ps))
+    b_addr, _ = case.put_pt(ps, pt)
+    res = fhe.op_ptmul(ps, a_ct, pt)
+    res.est, ok = fhe.estimate(ps, "ptmul", limbs, a_ct.est)
+    assert ok, "plaintext multiply out of budget"
+    r_addr = case.put_result(limbs, ps.n)
+    job = case.job(0, "ptmul", 0, tag, a=a_addr, b=b_addr, result=r_addr,
+                   est=res.est, timeout=FLOOD_TIMEOUT)
+    case.expect_result(job, ps, res)
+    job.watch = name
+    wb_watch(case, name, r_addr, limbs, ps.n, job.cpl)
+    return job
+
+
+def case_cpl_rule_crowd(case):
+    """Pairs whose younger job starts its write-back beside the older header."""
+    ps = rule_params(case, STREAM_L)
+    sk, reject = rule_start(case, ps, (1, 8))
+    for ring in (1, 2, 3):
+        cq = case.rings[ring]["cq"]
+        latency_window(case, cq, cq + 16 * case.rings[ring]["size"], CROWD_CQ)
+
+    def pair(number, header, stall):
+        def post():
+            tag = 0x0C00 | (number << 4)
+            older = rule_job(case, ps, sk, CROWD_OPS[number % len(CROWD_OPS)],
+                             1, "crowd%d_0" % number, tag)
+            pad_result(case, ps, older)
+
+            # One limb leaves a PTMUL no budget at t = 257
+            younger = rule_ptmul(case, ps, sk, STREAM_L, "crowd%d_1" % number,
+                                 tag | 1)
+            latency_window(case, older.result, older.result + 64, header)
+            case.line("stall", "aw", stall)
+            return [older, younger]
+        return post
+
+    groups = {CROWD_SPACING * number: pair(number, header, stall)
+              for number, (header, stall) in enumerate(CROWD_PAIRS)}
+    rule_flood(case, reject, groups, CROWD_WAVES)
+    case.line("cpl_measured", 0)
+    case.line("cpl_reached", *CROWD_REACH)
+
+
+def case_cpl_rule_bodies(case):
+    """Pairs whose younger body is written while the older header waits."""
+    ps = rule_params(case, STREAM_L)
+    sk, reject = rule_start(case, ps, (1, 8))
+
+    def pair(number, op, limbs, other_op, other_limbs):
+        def post():
+            tag = 0x0D00 | (number << 4)
+            older = rule_job(case, ps, sk, op, limbs, "bodies%d_0" % number,
+                             tag)
+            pad_result(case, ps, older)
+            younger = rule_job(case, ps, sk, other_op, other_limbs,
+                               "bodies%d_1" % number, tag | 1)
+            latency_window(case, older.result, older.result + 64,
+                           BODIES_HEADER)
+            return [older, younger]
+        return post
+
+    groups = {BODIES_SPACING * number: pair(number, *members)
+              for number, members in enumerate(BODIES_PAIRS)}
+    rule_flood(case, reject, groups, BODIES_SPACING * len(BODIES_PAIRS))
+    case.line("cpl_measured", len(BODIES_PAIRS))
+    case.line("cpl_reached", *BODIES_REACH)
+
+
 # ----------------------------------------------------------------------------
 # Registry
 # ----------------------------------------------------------------------------
@@ -1241,6 +1356,8 @@ CASES = {
     "cpl_rule_overlap": lambda case: case_cpl_rule(case, False, 0),
     "cpl_rule_pause": lambda case: case_cpl_rule(case, True, 1),
     "cpl_rule_busy": case_cpl_rule_busy,
+    "cpl_rule_crowd": case_cpl_rule_crowd,
+    "cpl_rule_bodies": case_cpl_rule_bodies,
 }
 
 
