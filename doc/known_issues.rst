@@ -185,30 +185,25 @@ weaknesses of the design are listed below.
    * - Completion rules at the ports not reached at eight other control
        writes
      - The figures below are from ``make case C=<case> BUILD=<build>``,
-       seed 1, at commit a69db60. ``cpl_rule_idle`` runs each job alone on
-       the write channel and measures all nine completions with 8 counted
-       cycles each on both builds. ``cpl_rule_busy`` brings the counts
-       furthest. At most 4 other control writes and 30 body bursts (small
-       build) or 41 (large build) fell between a header and its
-       completion, and every completion met both rules. Every other
-       control write in these intervals was a rejected completion. The
-       reject queue holds a rejected command until its completion has its
-       write response, so at most four rejected completions are unanswered
-       at once, and those issued behind the header are answered only after
-       it (Brixham-FHE Interface Specification, section 3.5). The other job
-       offers one control write at a time, and its header and completion
-       fell outside the interval in every completion of the case. Reaching
-       8 would need them and further rejected completions within the same
-       interval, and no case places them there, so the limit of 8 and the
-       allowance of 8 cycles per write are checked at n = 4 at most. The
-       intervals that held body bursts had no counted cycle, so the
-       allowance of 32 cycles per body burst is checked only trivially.
-       Counted cycles were seen at n = 4 with m = 0 (up to 4,
-       ``cpl_rule_busy`` on the large build), at n = 1 (up to 8,
-       ``cpl_rule_overlap`` and ``cpl_rule_pause``) and at m = 2 (5
-       cycles, ``cpl_rule_overlap`` on the large build). No case checks the
-       rules beside an aborted job or a software reset, under which they do
-       not hold.
+       seed 1, at commit f14d37b. The most other control writes between a
+       result header and its completion is 6, reached by ``cpl_rule_crowd``
+       on both builds with four rejected completions, the other job's
+       invalidating header and one rejected completion taken after t_H.
+       Reaching 8 would need more writes than the sources can have open at
+       once. The reject queue holds four commands with one verdict waiting
+       behind them, and the other job has one write open at a time. Its
+       result header cannot fall in the interval, because its body cannot
+       all be issued while bxm_dma holds 32 writes that retire in order.
+       Intervals with body bursts now have counted cycles. The most is 31
+       bursts with 3 counted cycles and 4 other control writes
+       (``cpl_rule_bodies`` and ``cpl_rule_crowd`` on the large build, 30
+       bursts on the small build), against 1,120 to 1,152 cycles allowed.
+       ``cpl_rule_busy`` still holds the most bursts in one interval (41 on
+       the large build at commit a69db60), with no counted cycle. No
+       completion of these cases had more than 8 counted cycles, so
+       neither the allowance of 8 cycles per write nor that of 32 per body
+       burst is approached. No case checks the rules beside an aborted job
+       or a software reset, under which they do not hold.
    * - Block grids and paths between blocks of the split units not checked
        in layout
      - ``make synth-blocks BUILD=reduced`` puts every block and parent

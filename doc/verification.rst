@@ -67,7 +67,10 @@ Read latency runs from the AR handshake to the cycle in which the first
 R beat is valid. Write-response latency runs from the later of the AW
 handshake and the last W beat to the cycle in which B is valid. Each
 burst draws its latency uniformly from the set range, and the
-write-response range can be set apart from the read range.
+write-response range can be set apart from the read range. A latency
+window gives every write burst that starts inside its address range its
+own write-response range, so that one result header or one completion
+queue can be answered late while the rest of memory answers at once.
 
 With reordering off, read bursts are answered in AR order and write
 responses in AW order, each burst without a break. With reordering on,
@@ -249,7 +252,9 @@ before the write-back began. ``cpl_reached`` prints the largest n and m of
 the completions checked so far and stops the run unless one of them had at
 least WRITES other control writes and BODIES body bursts, so a case that
 means to exercise the allowances at larger counts cannot pass at small
-ones.
+ones. With a third count it also needs that many counted cycles on the
+same completion, and it prints the most counted cycles of any completion
+that had body bursts.
 
 ``wb_expect`` then checks the counts. A job that aborts before
 write-back issues no header or body write, and n write-backs of one
@@ -323,6 +328,9 @@ Command                                        Action
 ``write_latency MIN MAX``                      write-response latency range alone, decimal cycles
 ``error_window LO HI KIND DIR``                KIND slverr or decerr, DIR read, write or both
 ``error_clear``                                removes every error window
+``latency_window LO HI MIN MAX``               write-response latency range of bursts starting in [LO, HI),
+                                               MIN and MAX decimal cycles
+``latency_clear``                              removes every latency window
 ``ecc_flip BANK WORD BIT``                     flips one stored bit of a scratchpad bank, decimal
 ``ecc_flip_span BANK FIRST COUNT BIT``         flips one bit in COUNT words of a bank from FIRST, decimal
 ``watch NAME ADDR``                            records the R beat that carries byte ADDR
@@ -349,8 +357,8 @@ Command                                        Action
 ``cpl_after_header NAME WRITES BASE PW PB``    completion of ``wb_watch`` NAME against the rules at the ports
                                                (section 1.5), all decimal
 ``cpl_measured MIN``                           at least MIN completions checked with counted cycles, decimal
-``cpl_reached WRITES BODIES``                  one completion checked with at least WRITES other control writes
-                                               and BODIES body bursts, decimal
+``cpl_reached WRITES BODIES [COUNTED]``        one completion checked with at least WRITES other control writes,
+                                               BODIES body bursts and COUNTED counted cycles, decimal
 ``order NAME1 NAME2``                          watched read NAME2 seen after watched read NAME1
 ``wait_watch NAME TIMEOUT``                    waits until the event of watch NAME is seen, decimal cycles
 ``abort_watch NAME``                           records the bursts outstanding at the event of watch NAME
@@ -662,6 +670,24 @@ a row says otherwise, every result is exact and every bound is the
        bursts are issued while the older job's header awaits its response.
        Every completion meets both rules, and one has at least 4 other
        control writes and 8 body bursts (``cpl_reached 4 8``).
+   * - top_cpl_rule_crowd
+     - cpl_rule_crowd
+     - eight pairs of a one-limb ADD, SUB or PTADD and a two-limb PTMUL
+       among rejected commands whose completions answer after 200 cycles.
+       The older result header answers after 2,000 to 16,000 cycles, without
+       and with 50% AW stalls, so that the PTMUL's invalidating header joins
+       the rejected completions queued behind the older header. Every
+       completion meets both rules, and one has at least 6 other control
+       writes (``cpl_reached 6 0``).
+   * - top_cpl_rule_bodies
+     - cpl_rule_bodies
+     - three pairs among rejected commands, whose older result header
+       answers after 3,000 cycles while every other write answers within 8,
+       so that the younger job's body bursts follow that header and are
+       answered before t_H. Every completion meets both rules, the three
+       older ones are measured with counted cycles, and one has at least 4
+       other control writes, 16 body bursts and 1 counted cycle
+       (``cpl_reached 4 16 1``).
    * - top_ctmul_back_to_back
      - ctmul_back_to_back
      - two maximum-size multiplies in flight, scratchpad peaks
@@ -986,6 +1012,36 @@ its completion. The body's responses precede the header write, and the
 completion is issued only after the header's response (Brixham-FHE
 Interface Specification, section 3.4), so in the cycle of that response
 no write is offered or unanswered, and at least that cycle is counted.
+
+cpl_rule_crowd and cpl_rule_bodies depend on two rules of the
+specifications. A younger job whose objects lie within the slot-size
+range of an older result waits for that result's header response
+(interface specification, section 3.3), so both cases place the younger
+job's objects past the older result at the slot's full size. Write
+responses retire in issue order (Brixham-FHE Unit Interfaces and
+Micro-ops, section 5.4), so control writes and body bursts issued behind
+a late header are held until it retires, while the ports already show
+them answered. In cpl_rule_crowd the PTMUL must end its compute while
+the older header awaits its response, and its compute time differs
+between the builds, so the header latency is swept. The pairs with the
+16,000-cycle header reach n = 6 on the small build, and those with the
+4,000-cycle header on the large one. Brixham-FHE Known Issues explains
+why 8 is not reached.
+
+The counts of the two cases at seed 1 are listed below, as printed by
+``make case C=<case> BUILD=<build>`` at commit f14d37b. The counted
+cycles are given for the completion with the largest n and for the
+completion with the most body bursts.
+
+=============== ====== ======== ======== ================= =================
+Case            Build  Largest  Largest  Counted cycles at Counted cycles at
+                       n        m        the largest n     the largest m
+=============== ====== ======== ======== ================= =================
+cpl_rule_crowd  small  6        0        4                 none
+cpl_rule_crowd  large  6        31       4                 3
+cpl_rule_bodies small  4        30       3                 3
+cpl_rule_bodies large  4        31       3                 3
+=============== ====== ======== ======== ================= =================
 
 4.2 Malformed input
 -------------------
@@ -1539,7 +1595,9 @@ stream_mix, reset_ids_full,    both builds                                   non
 cpl_behind_rejects,
 cpl_rule_idle, cpl_rule_pause,
 cpl_rule_overlap,
-cpl_rule_busy
+cpl_rule_busy,
+cpl_rule_crowd,
+cpl_rule_bodies
 meet cases of section 4.7      small build, except meet_start_sweep          large build, and meet_start_sweep on
                                                                              the small build
 stream2000                     none                                          neither, ``make stream2000``
