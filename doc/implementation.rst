@@ -108,9 +108,11 @@ in many places in the same cycle. Each scratchpad bank of 24,576 words
 of 43 bits is built from 24 fakeram7_2048x39 macros, 12 deep and 2
 wide, because the one-port macros have no write mask. That makes 1,536
 macros (5.15 mm2) in the large build and 384 (1.29 mm2) in the small
-one. The composition and the macro shapes that the wrappers support
-are given in Brixham-FHE Unit Interfaces and Micro-ops, sections 3.1
-and 9.
+one. The slot RAM of bxm_regs is split into one bank per word of a load
+beat, which takes 32 fakeram7_2048x39 macros (107,328 um2) in either
+build. The composition and the macro shapes that the wrappers support
+are given in Brixham-FHE Unit Interfaces and Micro-ops, sections 3.1,
+4.1 and 9.
 
 The arrays that stay in flops are listed below, with sizes at the large
 build's parameters.

@@ -746,6 +746,39 @@ c_rsp_valid     in  1      data for this client, in request order
 c_rsp_data      in  64     slot word
 =============== === ====== ================================================
 
+4.1 Slot RAM
+------------
+
+The slot RAM holds the eight slots of ``BXM_SLOT_WORDS`` (4,096) words
+of 64 bits. It is split into WPB banks, one for each word position of a
+load beat (WPB is AXI_DW / 64), and each bank is one ``bxm_ram_sp`` of
+64 bits by 8 x 4,096 / WPB words. Constant word a is held in bank
+a mod WPB at row a / WPB, where a is the 15-bit ``c_req_addr``. A load
+beat writes all WPB banks at one row in one cycle. A client read and a
+read of the slot load enable only the bank that holds the word, and a
+register of the bank index selects its read data one cycle later, so
+the port keeps the latency given above.
+
+Banking keeps the read path narrow. A single RAM of AXI_DW bits would be
+tiled from 32 ``fakeram7_256x256`` macros, and every read would bring
+all their outputs to one row select before the word select. With one
+bank per word, only the rows of one 64-bit bank meet at its row select.
+
+In synthesis the wrapper builds each bank from ``fakeram7_2048x39``
+macros, two wide. A word's low 39 bits are in the first macro of its
+row and the top 25 bits in the second. The slot RAM of each build is
+listed below.
+
+===== ===== ============ ================ ============== ===============
+Build Banks Words x bits Macros per bank  Slot macros    Macro area
+===== ===== ============ ================ ============== ===============
+large 8     4,096 x 64   4 (2 x 2)        32             107,328 um2
+small 4     8,192 x 64   8 (4 x 2)        32             107,328 um2
+===== ===== ============ ================ ============== ===============
+
+The banks take 22% more macro area than the 88,064 um2 of the single
+RAM, because 14 bits of every two-macro row are unused.
+
 5 bxm_dma
 =========
 

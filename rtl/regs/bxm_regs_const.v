@@ -124,20 +124,33 @@ module bxm_regs_const #(
     acc_wdata_reg  <= ld_wdata;
   end
 
+  // Slot RAM banks
+  // The RAM is split into one bank per word of a load beat, so a read
+  // enables one bank and the word select sees WPB words instead of whole
+  // beats from every macro row. A load write fills all banks at once.
   wire [RAM_AW-1:0] ram_addr = acc_addr_reg[`BXM_CP_ADDR_W-1:SEL_W];
-  wire [AXI_DW-1:0] ram_rdata;
+  wire [ SEL_W-1:0] acc_word = acc_addr_reg[SEL_W-1:0];
+  wire [AXI_DW-1:0] bank_rdata;
 
-  bxm_ram_sp #(
-      .WIDTH(AXI_DW),
-      .DEPTH(DEPTH)
-  ) u_ram (
-      .clk  (clk),
-      .en   (acc_ld_reg || acc_c_reg),
-      .we   (acc_we_reg),
-      .addr (ram_addr),
-      .wdata(acc_wdata_reg),
-      .rdata(ram_rdata)
-  );
+  genvar bank;
+  generate
+    for (bank = 0; bank < WPB; bank = bank + 1) begin : g_bank
+      localparam [SEL_W-1:0] BANK_INDEX = bank;
+      wire bank_en = acc_we_reg || ((acc_ld_reg || acc_c_reg) && (acc_word == BANK_INDEX));
+
+      bxm_ram_sp #(
+          .WIDTH(`BXM_WORD_W),
+          .DEPTH(DEPTH)
+      ) u_ram (
+          .clk  (clk),
+          .en   (bank_en),
+          .we   (acc_we_reg),
+          .addr (ram_addr),
+          .wdata(acc_wdata_reg[bank*`BXM_WORD_W+:`BXM_WORD_W]),
+          .rdata(bank_rdata[bank*`BXM_WORD_W+:`BXM_WORD_W])
+      );
+    end
+  endgenerate
 
   // Word select
   reg                   sel_ld_reg;
@@ -164,9 +177,9 @@ module bxm_regs_const #(
   end
 
   always @(posedge clk) begin
-    sel_word_reg   <= acc_addr_reg[SEL_W-1:0];
+    sel_word_reg   <= acc_word;
     sel_client_reg <= acc_client_reg;
-    rsp_data_reg   <= ram_rdata[sel_word_reg*`BXM_WORD_W+:`BXM_WORD_W];
+    rsp_data_reg   <= bank_rdata[sel_word_reg*`BXM_WORD_W+:`BXM_WORD_W];
   end
 
   assign ld_rsp_data = rsp_data_reg;
