@@ -66,7 +66,7 @@ bxm_mmul_lane (leaf)  25,377    3,187     +489     same      same      same     
 bxm_bconv_lane (leaf) 25,433    3,195     +670     same      same      same     c8138e4  unchanged
 bxm_ksw_lane (leaf)   26,247    3,356     +773     same      same      same     c8138e4  unchanged
 bxm_mulred (leaf)     24,292    2,980     +353     same      same      same     c8138e4  unchanged
-bxm_regs              34,576    93,376    +1,339   37,261    93,953    +1,401   c8138e4  unchanged
+bxm_regs              34,576    93,376    +1,339   37,261    93,953    +1,401   c8138e4  changed  
 bxm_cmd               150,612   18,492    +439     149,894   18,454    +338     c8138e4  unchanged
 bxm_dma               86,439    24,015    +972     129,569   50,524    +1,069   c8138e4  unchanged
 bxm_check             14,923    2,199     +1,452   19,136    2,841     +1,475   c8138e4  unchanged
@@ -98,6 +98,13 @@ and 68 bxm_mulred leaves at their leaf counts, which leaves about
 254,000 of its own. The reduced bxm_ntt has 1,054,028 cells and
 139,219 um2 and meets by +651 ps (``make synth BUILD=reduced
 SYN_UNITS=ntt``, commit 3be0119).
+
+The bxm_regs row was measured with the slot RAM as one RAM of AXI_DW
+bits. With the slot RAM in banks (section 1.2), the small bxm_regs has
+18,637 cells, 32 of them fakeram7_2048x39 macros, and 111,077 um2, and
+it meets by +1,334 ps with its worst path from ``err_count_valid`` to
+``err_reg`` (``make synth BUILD=small SYN_UNITS=regs``, commit 53b7630).
+The large build has not been synthesized since the change.
 
 1.2 Memories and arrays kept in flops
 -------------------------------------
@@ -246,7 +253,8 @@ Unit        Size    Run              Instances Own cells RAM    Commit   Measure
                                                          macros
 =========== ======= ================ ========= ========= ====== ======== ==============================
 bxm_check   small   whole            1         15,099    0      ad3e0d3  ``make synth BUILD=small``
-bxm_regs    small   whole            1         34,576    32     1bb78f5  ``make synth BUILD=small``
+bxm_regs    small   whole            1         18,605    32     53b7630  ``make synth BUILD=small
+                                                                         SYN_UNITS=regs``
 lane leaves full    whole, one run             24,292 to 0      740be54, ``make synth``
                     each                       27,383           316dc82
 bxm_mmul    reduced parent           1         15,539    18     035b1ab  ``make synth BUILD=reduced
