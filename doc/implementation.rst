@@ -66,7 +66,7 @@ bxm_mmul_lane (leaf)  25,377    3,187     +489     same      same      same     
 bxm_bconv_lane (leaf) 25,433    3,195     +670     same      same      same     c8138e4  unchanged
 bxm_ksw_lane (leaf)   26,247    3,356     +773     same      same      same     c8138e4  unchanged
 bxm_mulred (leaf)     24,292    2,980     +353     same      same      same     c8138e4  unchanged
-bxm_regs              34,576    93,376    +1,339   37,261    93,953    +1,401   c8138e4  unchanged
+bxm_regs              34,576    93,376    +1,339   37,261    93,953    +1,401   c8138e4  changed  
 bxm_cmd               150,612   18,492    +439     149,894   18,454    +338     c8138e4  unchanged
 bxm_dma               86,439    24,015    +972     129,569   50,524    +1,069   c8138e4  unchanged
 bxm_check             14,923    2,199     +1,452   19,136    2,841     +1,475   c8138e4  unchanged
@@ -99,6 +99,13 @@ and 68 bxm_mulred leaves at their leaf counts, which leaves about
 139,219 um2 and meets by +651 ps (``make synth BUILD=reduced
 SYN_UNITS=ntt``, commit 3be0119).
 
+The bxm_regs row was measured with the slot RAM as one RAM of AXI_DW
+bits. With the slot RAM in banks (section 1.2), the small bxm_regs has
+18,637 cells, 32 of them fakeram7_2048x39 macros, and 111,077 um2, and
+it meets by +1,334 ps with its worst path from ``err_count_valid`` to
+``err_reg`` (``make synth BUILD=small SYN_UNITS=regs``, commit 53b7630).
+The large build has not been synthesized since the change.
+
 1.2 Memories and arrays kept in flops
 -------------------------------------
 
@@ -108,9 +115,11 @@ in many places in the same cycle. Each scratchpad bank of 24,576 words
 of 43 bits is built from 24 fakeram7_2048x39 macros, 12 deep and 2
 wide, because the one-port macros have no write mask. That makes 1,536
 macros (5.15 mm2) in the large build and 384 (1.29 mm2) in the small
-one. The composition and the macro shapes that the wrappers support
-are given in Brixham-FHE Unit Interfaces and Micro-ops, sections 3.1
-and 9.
+one. The slot RAM of bxm_regs is split into one bank per word of a load
+beat, which takes 32 fakeram7_2048x39 macros (107,328 um2) in either
+build. The composition and the macro shapes that the wrappers support
+are given in Brixham-FHE Unit Interfaces and Micro-ops, sections 3.1,
+4.1 and 9.
 
 The arrays that stay in flops are listed below, with sizes at the large
 build's parameters.
@@ -244,7 +253,8 @@ Unit        Size    Run              Instances Own cells RAM    Commit   Measure
                                                          macros
 =========== ======= ================ ========= ========= ====== ======== ==============================
 bxm_check   small   whole            1         15,099    0      ad3e0d3  ``make synth BUILD=small``
-bxm_regs    small   whole            1         34,576    32     1bb78f5  ``make synth BUILD=small``
+bxm_regs    small   whole            1         18,605    32     53b7630  ``make synth BUILD=small
+                                                                         SYN_UNITS=regs``
 lane leaves full    whole, one run             24,292 to 0      740be54, ``make synth``
                     each                       27,383           316dc82
 bxm_mmul    reduced parent           1         15,539    18     035b1ab  ``make synth BUILD=reduced
