@@ -943,13 +943,13 @@ seconds, or the largest process where marked).
      - ``make gl GL_UNIT=bconv GL_LANES=1 BUILD=reduced``
    * - bxm_bconv, blocks, every slice and lane as netlist
      - reduced
-     - 18,386 (28), 8 x 6,215, 8 x 25,433
-     - pass (f15aa08)
-     - ctmul_n4096_l2_t257: pass, 141,374 cycles
-     - 1,349 CPU-s
-     - 3.43 GiB, largest process
-     - 109 CPU-s
-     - f15aa08
+     - 18,901 (28), 8 x 6,248, 8 x 25,433
+     - pass (3c78bfc)
+     - ctmul_n4096_l2_t257: pass, 142,472 cycles
+     - 785 CPU-s, 13.1 min wall
+     - 3.44 GiB, largest process
+     - 44 CPU-s
+     - 3c78bfc
      - ``make gl GL_UNIT=bconv GL_BLOCKS=1 BUILD=reduced``
    * - bxm_sksc, whole, one bxm_bconv_lane and the bxm_mulred as
        netlists
@@ -975,13 +975,13 @@ seconds, or the largest process where marked).
      - ``make gl-case GL_UNIT=sksc BUILD=reduced GL_JOBS=2``
    * - bxm_sksc, blocks, every block and leaf as netlist
      - reduced
-     - 11,379 (33), 30,913, 8 x 5,604, 8 x 25,433, 24,292
-     - pass (0d9757f)
-     - ctmul_n4096_l2_t257: pass, 141,374 cycles
-     - 1,584 CPU-s
+     - 5,055 (33), 38,803, 8 x 5,904, 8 x 25,433, 24,292
+     - pass (3c78bfc)
+     - ctmul_n4096_l2_t257: pass, 142,472 cycles
+     - 973 CPU-s, 13.4 min wall
      - 4.16 GiB, largest process
-     - 104 CPU-s
-     - 0d9757f
+     - 58 CPU-s
+     - 3c78bfc
      - ``make gl GL_UNIT=sksc GL_BLOCKS=1 BUILD=reduced``
    * - bxm_ntt, whole, one bxm_ntt_bfly and one bxm_mulred as netlists
      - reduced
@@ -1053,6 +1053,15 @@ which the kernel reclaimed without ending a process, so the largest
 process is given for all three. The resident memory of the whole
 cgroup, sampled every two seconds, peaked at 5.35 GiB, 5.45 GiB and
 4.27 GiB.
+
+The block forms of bxm_bconv and bxm_sksc on commit 3c78bfc also ran in
+a 6 GiB memory cgroup with ``GL_JOBS=2``. Their block and parent
+netlists come from ``make synth-blocks UNIT=<unit> BUILD=reduced`` and
+their leaf netlists from ``make synth SYN_UNITS="bconv_lane mulred"
+BUILD=reduced``, both on the same commit. With page cache counted, the
+cgroup peaked at 3.62 GiB and 4.39 GiB. Both cases took 142,472 cycles
+from doorbell to completion, as the RTL does in ``make case
+C=ctmul_n4096_l2_t257 BUILD=reduced`` on that commit.
 
 The bxm_spad netlist runs the multiply rather than the stream, because
 the stream's scratchpad bit flips reach into the RTL bank wrappers that
@@ -1140,19 +1149,20 @@ Netlist          Parameters       Standard Flip-flops Black boxes          Resul
 bxm_ntt_bfly     none             27,383   1,355      none                 pass                 32.3 s         0d9757f ``make gl-equiv EQUIV_LEAVES="bconv_lane
                                                                                                                        mulred ntt_bfly"``
 bxm_mmul_lane    none             25,377   979        none                 pass                 15.0 s         8092eec ``make gl-equiv EQUIV_LEAVES=mmul_lane``
-bxm_bconv_lane   none             25,433   960        none                 pass                 31.6 s         0d9757f as bxm_ntt_bfly
+bxm_bconv_lane   none             25,433   960        none                 pass                 15.6 s         3c78bfc ``make gl-equiv EQUIV_LEAVES="bconv_lane
+                                                                                                                       mulred" BUILD=reduced``
 bxm_ksw_lane     none             26,247   1,211      none                 pass                 19.5 s         8092eec ``make gl-equiv EQUIV_LEAVES=ksw_lane``
-bxm_mulred       none             24,292   731        none                 pass                 32.9 s         0d9757f as bxm_ntt_bfly
-bxm_bconv_slice  MW=36            6,215    1,152      1 bxm_bconv_lane     pass                 1.4 s          fddd852 ``make gl-equiv EQUIV_UNIT="bconv sksc
-                                                                                                                       ntt" BUILD=reduced``
-bxm_bconv        LANES=16,        18,386   3,474      8 bxm_bconv_slice,   pass                 8.0 s          fddd852 as bxm_bconv_slice
+bxm_mulred       none             24,292   731        none                 pass                 17.0 s         3c78bfc as bxm_bconv_lane
+bxm_bconv_slice  MW=36            6,248    1,188      1 bxm_bconv_lane     pass                 0.83 s         3c78bfc ``make gl-equiv EQUIV_UNIT=bconv
+                                                                                                                       BUILD=reduced``
+bxm_bconv        LANES=16,        18,901   3,898      8 bxm_bconv_slice,   pass                 2.95 s         3c78bfc as bxm_bconv_slice
                  MAC_LANES=8,                         28 RAM macros
                  LMAX=2
-bxm_sksc_slice   MW=36            5,604    872        1 bxm_bconv_lane     pass                 1.5 s          0d9757f ``make gl-equiv EQUIV_UNIT="sksc ntt"
+bxm_sksc_slice   MW=36            5,904    984        1 bxm_bconv_lane     pass                 0.85 s         3c78bfc ``make gl-equiv EQUIV_UNIT=sksc
                                                                                                                        BUILD=reduced``
-bxm_sksc_const   LMAX=2, MW=36    30,913   5,805      1 bxm_mulred         pass with ``dsec``,  2.6 s          0d9757f as bxm_sksc_slice
+bxm_sksc_const   LMAX=2, MW=36    38,803   5,940      1 bxm_mulred         pass with ``dsec``,  4.2 s          3c78bfc as bxm_sksc_slice
                                                                            4 flip-flops kept
-bxm_sksc         LANES=16,        11,379   945        1 bxm_sksc_const, 8  pass                 4.3 s          0d9757f as bxm_sksc_slice
+bxm_sksc         LANES=16,        5,055    1,530      1 bxm_sksc_const, 8  pass                 0.41 s         3c78bfc as bxm_sksc_slice
                  MAC_LANES=8,                         bxm_sksc_slice, 33
                  LMAX=2                               RAM macros
 bxm_ntt_table    LANES=16         35,300   5,007      2 bxm_mulred         pass                 11.0 s         1ca3d66 ``make gl-equiv EQUIV_UNIT=ntt
@@ -1211,12 +1221,15 @@ bxm_spad         LANES=16,        31,314   4,286      16 bxm_ram_sp,       pass 
 ================ ================ ======== ========== ==================== ==================== ============== ======= ========================================
 
 The bxm_ksw_lane and bxm_mmul_lane netlists of the 8092eec proofs come
-from the run of section 1.1 on that commit, and those of the 0d9757f proofs
-from ``make synth SYN_UNITS="bconv_lane mulred ntt_bfly" BUILD=reduced``
-on commit d2a99a6, with the same cell and flip-flop counts. Each block and
-parent netlist comes from ``make synth-blocks UNIT=<unit> BUILD=reduced``
-on a commit whose RTL of that unit is unchanged at the commit of the
-proof, which for the 1ca3d66 proofs is b57423f. Every flip-flop kept
+from the run of section 1.1 on that commit, and the bxm_ntt_bfly netlist
+of the 0d9757f proof from ``make synth SYN_UNITS="bconv_lane mulred
+ntt_bfly" BUILD=reduced`` on commit d2a99a6, with the same cell and
+flip-flop counts. The bxm_bconv_lane and bxm_mulred netlists of the
+3c78bfc proofs come from ``make synth SYN_UNITS="bconv_lane mulred"
+BUILD=reduced`` on that commit. Each block and parent netlist comes from
+``make synth-blocks UNIT=<unit> BUILD=reduced`` on a commit whose RTL of
+that unit is unchanged at the commit of the proof, which for the 1ca3d66
+proofs is b57423f and for the 3c78bfc proofs is 3c78bfc itself. Every flip-flop kept
 in those proofs drives no named wire, except in bxm_cmd_prog, where
 synthesis merged bit 4 of ``count_reg`` and of ``d_st_reg``, named
 after ``d_st_reg`` on the RTL side and after ``count_reg`` in the
