@@ -272,10 +272,11 @@ In every cycle in which the units' reset is high while the pin reset is
 low, the run stops when the block offers an address or write data on the
 memory port or when a burst is still open, because a transfer in that
 cycle would meet logic in reset. In the first cycle after a pin reset no
-valid of either port may be high. A rise of the units' reset more than
-two cycles after a pin reset counts as the clear of a software reset. A
-second SOFT_RESET write while the drain check is armed keeps the check
-of the first request.
+valid of either port may be high. A fall of the units' reset more than
+two cycles after a pin reset counts as the end of a software reset
+clear. ``clear_then_write`` and ``expect_soft_clears`` both count these
+falls. A second SOFT_RESET write while the drain check is armed keeps
+the check of the first request.
 
 ``expect_reads`` counts read bursts from AR to the RLAST beat on the
 port. The units' reset is seen through a probe bound to ``bxm_cmd``,

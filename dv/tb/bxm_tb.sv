@@ -935,13 +935,9 @@ module bxm_tb #(
     if (rst) pin_reset_last = now();
   end
 
-  // A units' reset that rises with the pin low and away from a pin reset is
-  // the clear step of a software reset
-  always @(posedge unit_rst) if (!rst && now() - pin_reset_last > 2) soft_clears++;
-
-  int soft_clear_falls = 0;
-
-  always @(negedge unit_rst) if (!rst && now() - pin_reset_last > 2) soft_clear_falls++;
+  // A units' reset that falls with the pin low and away from a pin reset
+  // ends the clear step of a software reset
+  always @(negedge unit_rst) if (!rst && now() - pin_reset_last > 2) soft_clears++;
 
   // No transfer may meet logic in reset, and the clear finds no burst open.
   // Sampled between edges, after the bookkeeping of the last edge.
@@ -983,7 +979,7 @@ module bxm_tb #(
   longint          ar_shown = -1;
   longint          aw_shown = -1;
   longint          last_response = -1;
-  int              srst_falls = 0;
+  int              srst_clears = 0;
 
   // The completion queues are kept before clear_rings drops them
   function automatic void arm_soft_reset();
@@ -993,7 +989,7 @@ module bxm_tb #(
     end
     srst_bursts.delete();
     srst_request = -1;
-    srst_falls   = soft_clear_falls;
+    srst_clears  = soft_clears;
     srst_armed   = 1'b1;
   endfunction
 
@@ -1329,12 +1325,11 @@ module bxm_tb #(
           fail("clear_then_write takes TIMEOUT ADDR DATA [R D M]");
         if (!srst_armed) fail("clear_then_write with no software reset requested");
         limit = dec(words[1]);
-        falls = srst_falls;
-        if (soft_clear_falls != falls) fail("software reset ended before clear_then_write");
+        falls = srst_clears;
+        if (soft_clears != falls) fail("software reset ended before clear_then_write");
         start = now();
-        while (soft_clear_falls == falls && now() - start <= limit)
-          @(soft_clear_falls or posedge clk);
-        if (soft_clear_falls == falls)
+        while (soft_clears == falls && now() - start <= limit) @(soft_clears or posedge clk);
+        if (soft_clears == falls)
           fail($sformatf("software reset did not clear the units within %0d cycles", limit));
         $display("software reset cleared the units %0d cycles after the request",
                  now() - srst_request);
