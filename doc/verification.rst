@@ -1276,19 +1276,25 @@ machine. Generation is the reference model writing the case folder, and
 simulation is the Verilator run. stream2000 writes about 600 MB of image
 files.
 
-============ ====== ========== =========== ========== ================================ ====================================
+============ ====== ========== =========== ========== ================================ ======================================
 Case         Build  Generation Simulation  Cycles     Result                           Measured by
-============ ====== ========== =========== ========== ================================ ====================================
+============ ====== ========== =========== ========== ================================ ======================================
 stream_mix   small  3.2 s      309 s       2,637,262  pass                             ``make case C=stream_mix BUILD=small``
 stream_mix   large  3.2 s      252 s       1,188,694  pass                             ``make case C=stream_mix BUILD=large``
-stream2000   small  46 s       3,038 s     24,743,237 pass, all 808 bounds met, the    ``make stream2000``
-                                                      longest at 3,107 cycles
-stream2000   large  24 s       2,046 s                pass                             ``.ci/run``, with the case then in
-                                                                                       the large build's list
-============ ====== ========== =========== ========== ================================ ====================================
+stream2000   small  36 s       1,890 s     24,378,236 pass, all 808 bounds met, the    ``make case C=stream2000 BUILD=small``
+                                                      longest at 3,046 cycles          on commit 3c78bfc
+stream2000   large  34 s       1,872 s     10,597,162 pass, all 808 bounds met, the    ``make case C=stream2000 BUILD=large``
+                                                      longest at 3,129 cycles          on commit 3c78bfc
+============ ====== ========== =========== ========== ================================ ======================================
 
 In each passing run all 1,400 valid results of stream2000 (140 of
 stream_mix) were exact and every malformed job reported its own class.
+The two stream2000 runs of commit 3c78bfc ran at the same time beside
+other jobs and took 2,972 s (small) and 2,833 s (large) of wall time in
+simulation. Verilator reported 390 MB and 417 MB allocated, and the
+testbench build before each run peaked at 1.07 GB and 1.65 GB. Their
+generation times come from a separate run of the model on the same
+commit, which wrote identical script and memory files.
 
 4.7 Requests that meet
 ----------------------
