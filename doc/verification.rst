@@ -277,10 +277,11 @@ In every cycle in which the units' reset is high while the pin reset is
 low, the run stops when the block offers an address or write data on the
 memory port or when a burst is still open, because a transfer in that
 cycle would meet logic in reset. In the first cycle after a pin reset no
-valid of either port may be high. A rise of the units' reset more than
-two cycles after a pin reset counts as the clear of a software reset. A
-second SOFT_RESET write while the drain check is armed keeps the check
-of the first request.
+valid of either port may be high. A fall of the units' reset more than
+two cycles after a pin reset counts as the end of a software reset
+clear. ``clear_then_write`` and ``expect_soft_clears`` both count these
+falls. A second SOFT_RESET write while the drain check is armed keeps
+the check of the first request.
 
 ``expect_reads`` counts read bursts from AR to the RLAST beat on the
 port. The units' reset is seen through a probe bound to ``bxm_cmd``,
@@ -1331,19 +1332,25 @@ machine. Generation is the reference model writing the case folder, and
 simulation is the Verilator run. stream2000 writes about 600 MB of image
 files.
 
-============ ====== ========== =========== ========== ================================ ====================================
+============ ====== ========== =========== ========== ================================ ======================================
 Case         Build  Generation Simulation  Cycles     Result                           Measured by
-============ ====== ========== =========== ========== ================================ ====================================
+============ ====== ========== =========== ========== ================================ ======================================
 stream_mix   small  3.2 s      309 s       2,637,262  pass                             ``make case C=stream_mix BUILD=small``
 stream_mix   large  3.2 s      252 s       1,188,694  pass                             ``make case C=stream_mix BUILD=large``
-stream2000   small  46 s       3,038 s     24,743,237 pass, all 808 bounds met, the    ``make stream2000``
-                                                      longest at 3,107 cycles
-stream2000   large  24 s       2,046 s                pass                             ``.ci/run``, with the case then in
-                                                                                       the large build's list
-============ ====== ========== =========== ========== ================================ ====================================
+stream2000   small  36 s       1,890 s     24,378,236 pass, all 808 bounds met, the    ``make case C=stream2000 BUILD=small``
+                                                      longest at 3,046 cycles          on commit 3c78bfc
+stream2000   large  34 s       1,872 s     10,597,162 pass, all 808 bounds met, the    ``make case C=stream2000 BUILD=large``
+                                                      longest at 3,129 cycles          on commit 3c78bfc
+============ ====== ========== =========== ========== ================================ ======================================
 
 In each passing run all 1,400 valid results of stream2000 (140 of
 stream_mix) were exact and every malformed job reported its own class.
+The two stream2000 runs of commit 3c78bfc ran at the same time beside
+other jobs and took 2,972 s (small) and 2,833 s (large) of wall time in
+simulation. Verilator reported 390 MB and 417 MB allocated, and the
+testbench build before each run peaked at 1.07 GB and 1.65 GB. Their
+generation times come from a separate run of the model on the same
+commit, which wrote identical script and memory files.
 
 4.7 Requests that meet
 ----------------------
