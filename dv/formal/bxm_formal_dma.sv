@@ -11,10 +11,10 @@ module bxm_formal_dma #(
     input wire          rst_in,
     input wire [   1:0] discard_job,
     input wire [   1:0] pending,
-    input wire [   1:0] alloc_valid,
-    input wire [   3:0] alloc_len,
-    input wire          alloc_job,
-    input wire          alloc_user,
+    input wire [   1:0] grant,
+    input wire [   3:0] grant_len,
+    input wire          grant_job,
+    input wire          grant_user,
     input wire          wr_valid,
     input wire [   4:0] wr_id,
     input wire [DW-1:0] wr_data,
@@ -41,6 +41,30 @@ module bxm_formal_dma #(
   // ==========================================================================
   wire [   1:0] alloc_ready;
   wire [   4:0] alloc_id;
+
+  // Grant registers, as bxm_dma holds them toward the pool
+  reg  [   1:0] alloc_valid;
+  reg  [   4:0] alloc_granted_id;
+  reg  [   3:0] alloc_len;
+  reg           alloc_job;
+  reg           alloc_user;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      alloc_valid <= 2'b00;
+    end else begin
+      alloc_valid <= grant;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (grant != 2'b00) begin
+      alloc_granted_id <= alloc_id;
+      alloc_len        <= grant_len;
+      alloc_job        <= grant_job;
+      alloc_user       <= grant_user;
+    end
+  end
   wire          ing_valid;
   wire [DW-1:0] ing_data;
   wire          ing_err;
@@ -62,36 +86,37 @@ module bxm_formal_dma #(
       .SHARE(SHARE),
       .FLOOR(FLOOR)
   ) u_pool (
-      .clk        (clk),
-      .rst        (rst),
-      .discard_job(discard_job),
-      .pending    (pending),
-      .alloc_ready(alloc_ready),
-      .alloc_valid(alloc_valid),
-      .alloc_len  (alloc_len),
-      .alloc_job  (alloc_job),
-      .alloc_user (alloc_user),
-      .alloc_id   (alloc_id),
-      .wr_valid   (wr_valid),
-      .wr_id      (wr_id),
-      .wr_data    (wr_data),
-      .wr_err     (wr_err),
-      .ing_valid  (ing_valid),
-      .ing_ready  (ing_ready),
-      .ing_data   (ing_data),
-      .ing_err    (ing_err),
-      .ing_last   (ing_last),
-      .ing_job    (ing_job),
-      .ing_user   (ing_user),
-      .key_valid  (key_valid),
-      .key_ready  (key_ready),
-      .key_data   (key_data),
-      .key_err    (key_err),
-      .key_last   (key_last),
-      .key_job    (key_job),
-      .key_user   (key_user),
-      .job_busy   (job_busy),
-      .idle       (idle)
+      .clk             (clk),
+      .rst             (rst),
+      .discard_job     (discard_job),
+      .pending         (pending),
+      .alloc_ready     (alloc_ready),
+      .alloc_id        (alloc_id),
+      .alloc_valid     (alloc_valid),
+      .alloc_granted_id(alloc_granted_id),
+      .alloc_len       (alloc_len),
+      .alloc_job       (alloc_job),
+      .alloc_user      (alloc_user),
+      .wr_valid        (wr_valid),
+      .wr_id           (wr_id),
+      .wr_data         (wr_data),
+      .wr_err          (wr_err),
+      .ing_valid       (ing_valid),
+      .ing_ready       (ing_ready),
+      .ing_data        (ing_data),
+      .ing_err         (ing_err),
+      .ing_last        (ing_last),
+      .ing_job         (ing_job),
+      .ing_user        (ing_user),
+      .key_valid       (key_valid),
+      .key_ready       (key_ready),
+      .key_data        (key_data),
+      .key_err         (key_err),
+      .key_last        (key_last),
+      .key_job         (key_job),
+      .key_user        (key_user),
+      .job_busy        (job_busy),
+      .idle            (idle)
   );
 
   wire    [    1:0] pool_read = u_pool.read;
@@ -105,7 +130,7 @@ module bxm_formal_dma #(
   // ==========================================================================
   wire              alloc_fire = (alloc_valid != 2'b00);
   wire              alloc_client = alloc_valid[1];
-  wire    [ IX-1:0] alloc_index = alloc_id[IX-1:0];
+  wire    [ IX-1:0] alloc_index = alloc_granted_id[IX-1:0];
   wire    [ IX-1:0] wr_index = wr_id[IX-1:0];
 
   reg     [IDS-1:0] open_reg;
@@ -205,12 +230,13 @@ module bxm_formal_dma #(
   // ==========================================================================
   // Address side and bus, as bxm_dma and AXI4 drive them
   // ==========================================================================
-  // One grant at a time, to a client with room, and read data only for an
-  // open burst, in order within its ID.
+  // One grant at a time, to a client with room and never in the cycle after
+  // another, and read data only for an open burst, in order within its ID.
   always @(*) begin
     if (!rst) begin
-      assume (alloc_valid != 2'b11);
-      assume ((alloc_valid & ~alloc_ready) == 2'b00);
+      assume (grant != 2'b11);
+      assume ((grant & ~alloc_ready) == 2'b00);
+      assume ((grant == 2'b00) || (alloc_valid == 2'b00));
       assume (!wr_valid || ((wr_id < IDS) && open_reg[wr_index]));
     end
   end
@@ -221,7 +247,7 @@ module bxm_formal_dma #(
   // An ID is granted only when no burst on it is open or unread
   a_id_free :
   assert property (@(posedge clk) rst || !alloc_fire ||
-      ((alloc_id < IDS) && !open_reg[alloc_index] && !held_reg[alloc_index]));
+      ((alloc_granted_id < IDS) && !open_reg[alloc_index] && !held_reg[alloc_index]));
 
   // Each beat is stored at its ID and beat number
   a_beat_stored :
@@ -264,7 +290,7 @@ module bxm_formal_dma #(
   wire    [    3:0] pool_beat_ing = u_pool.beat_reg[0];
   wire    [    3:0] pool_beat_key = u_pool.beat_reg[1];
   wire    [    4:0] pool_free_id = u_pool.free_id_reg;
-  wire              pool_free_any = u_pool.free_any_reg;
+  wire              pool_full = (pool_busy == {IDS{1'b1}});
   wire    [    3:0] beat_key = beat_reg[1];
 
   reg     [    2:0] busy_ing;
@@ -350,7 +376,7 @@ module bxm_formal_dma #(
        (count_ing <= IDS) && (count_key <= IDS) && order_unique &&
        ({1'b0, count_ing} + {1'b0, count_key} == {1'b0, held_count}) &&
        (pool_beat_ing == beat_ing) && (pool_beat_key == beat_key) &&
-       (pool_free_any == (pool_busy != {IDS{1'b1}})) && (!pool_free_any || (pool_free_id == lowest_free))));
+       (pool_full || (pool_free_id == lowest_free)) && (!pool_full || (alloc_ready == 2'b00))));
 
   // ==========================================================================
   // Cover points

@@ -71,7 +71,6 @@ module bxm_formal_spad #(
       .scrub_lp      (scrub_lp),
       .scrub_row     (scrub_row),
       .scrub_logn    (scrub_logn),
-      .scrub_grant   (scrub_grant),
       .sel_valid_reg (sel_valid),
       .sel_client_reg(sel_client),
       .sel_write_reg (sel_write),
@@ -82,6 +81,9 @@ module bxm_formal_spad #(
       .sel_logn_reg  (sel_logn),
       .sel_wdata_reg (sel_wdata)
   );
+
+  // Scrub grant as bxm_spad decodes it next to the arbiter
+  assign scrub_grant = !rst && scrub_valid && (req_valid == {NREQ{1'b0}});
 
   // ==========================================================================
   // Granted request, two cycles on

@@ -133,10 +133,11 @@ module bxm_dma_sva #(
   assert property (held[1] <= 6'd22);
   a_pool_floor_ks :
   assert property (held[0] <= 6'd22);
+  // The pool decides its ready a cycle ahead from the registered pending bits
   a_pool_share_ing :
-  assert property (grant[0] && pool_pending[1] |-> held[0] < 6'd14);
+  assert property (grant[0] && $past(pool_pending[1]) |-> held[0] < 6'd14);
   a_pool_share_ks :
-  assert property (grant[1] && pool_pending[0] |-> held[1] < 6'd14);
+  assert property (grant[1] && $past(pool_pending[0]) |-> held[1] < 6'd14);
   a_pool_count :
   assert property (held[0] == pool_count[0] && held[1] == pool_count[1]);
 
@@ -165,9 +166,13 @@ module bxm_dma_sva #(
   assert property ((crc_push & ~crc_ready) == 2'b00);
 
   // A body done lets the result header go, so the CRC reports of its job
-  // must all be in the check unit by then
+  // must all be in the check unit by then. The done leaves a register of the
+  // write block, so the count is taken in the cycle of the retire.
+  logic [1:0] crc_busy_retire;
+  always_ff @(posedge clk) crc_busy_retire <= crc_busy;
+
   a_done_after_crc :
-  assert property (body_done |-> !crc_busy[body_done_job]);
+  assert property (body_done |-> !crc_busy_retire[body_done_job]);
 
   // Handshakes held until taken; a key beat may only be dropped by a kill
   // or a software reset
@@ -289,9 +294,9 @@ bind bxm_dma bxm_dma_sva #(
     .wr_id_free      (u_wr.id_free_reg),
     .crc_push        ({write_crc_push, ingest_crc_push}),
     .crc_ready       ({u_crc_write.in_ready, u_crc_ingest.in_ready}),
-    .crc_busy        (crc_busy),
+    .crc_busy        (crc_busy_reg),
     .body_done       (dout_done),
-    .body_done_job   (u_wr.retire_job),
+    .body_done_job   (u_wr.done_job),
     .ks_valid        (ks_valid),
     .ks_ready        (ks_ready),
     .ks_last         (ks_last),
@@ -317,7 +322,7 @@ bind bxm_dma bxm_dma_sva #(
     .ing_mi          (ing_mi),
     .pool_busy       (u_pool.busy_reg),
     .pool_client     (u_pool.client_reg),
-    .pool_pending    (pool_pending),
+    .pool_pending    (pool_pending_reg),
     .pool_count      (u_pool.count_reg)
 );
 
@@ -424,7 +429,7 @@ bind bxm_dma_pool bxm_dma_pool_sva #(
     .alloc_valid(alloc_valid),
     .alloc_len  (alloc_len),
     .alloc_job  (alloc_job),
-    .alloc_id   (alloc_id),
+    .alloc_id   (alloc_granted_id),
     .wr_valid   (wr_valid),
     .wr_id      (wr_id),
     .read       (read),

@@ -40,7 +40,7 @@ module bxm_spad_sva #(
     input logic [                        LANES-1:0] bank_we_reg,
     input logic [     LANES*$clog2(SPAD_DEPTH)-1:0] bank_addr_reg,
     input logic [       LANES*`BXM_SPAD_CODE_W-1:0] bank_wdata_reg,
-    input logic                                     ram_read_reg,
+    input logic                                     rdata_read,
     input logic [       LANES*`BXM_SPAD_CODE_W-1:0] ram_rdata
 );
 
@@ -53,11 +53,12 @@ module bxm_spad_sva #(
   localparam int NW = `BXM_LOGN_CODE_W;
   localparam int LAT = `BXM_SPAD_RD_LAT;
   localparam int BANK_STAGE = 4;
+  localparam int RDATA_STAGE = 5;
   localparam int EW = `BXM_ECC_W;
   localparam int LOG_LAT = `BXM_SPAD_LOG_LAT;
 
-  // RAM output to the error log event
-  localparam int LOG_STAGES = LAT - BANK_STAGE - 1 + LOG_LAT;
+  // Bank read data, out of the bank's own register, to the error log event
+  localparam int LOG_STAGES = LAT - RDATA_STAGE - 1 + LOG_LAT;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -276,6 +277,7 @@ module bxm_spad_sva #(
   end
 
   logic [   AW-1:0] read_addr_reg[     BANKS];
+  logic [   AW-1:0] rdata_addr_reg[    BANKS];
   logic             log_valid    [LOG_STAGES];
   logic [BANKS-1:0] log_corr     [LOG_STAGES];
   logic [BANKS-1:0] log_uncorr   [LOG_STAGES];
@@ -283,16 +285,17 @@ module bxm_spad_sva #(
 
   always_ff @(posedge clk) begin
     for (int k = 0; k < BANKS; k++) read_addr_reg[k] <= bank_addr_reg[k*AW+:AW];
+    rdata_addr_reg <= read_addr_reg;
     for (int s = LOG_STAGES - 1; s > 0; s--) begin
       log_valid[s]  <= log_valid[s-1];
       log_corr[s]   <= log_corr[s-1];
       log_uncorr[s] <= log_uncorr[s-1];
       log_addr[s]   <= log_addr[s-1];
     end
-    log_valid[0]  <= !rst && ram_read_reg;
+    log_valid[0]  <= !rst && rdata_read;
     log_corr[0]   <= ram_corrected;
     log_uncorr[0] <= ram_uncorrectable;
-    log_addr[0]   <= read_addr_reg;
+    log_addr[0]   <= rdata_addr_reg;
     if (rst) begin
       for (int s = 0; s < LOG_STAGES; s++) log_valid[s] <= 1'b0;
     end
@@ -412,6 +415,6 @@ bind bxm_spad bxm_spad_sva #(
     .bank_we_reg    (bank_we_reg),
     .bank_addr_reg  (bank_addr_reg),
     .bank_wdata_reg (bank_wdata_reg),
-    .ram_read_reg   (ram_read_reg),
+    .rdata_read     (return_read_reg),
     .ram_rdata      (ram_rdata)
 );

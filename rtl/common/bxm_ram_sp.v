@@ -2,9 +2,10 @@
 // bxm_ram_sp.v : single-port RAM wrapper
 // ============================================================================
 module bxm_ram_sp #(
-    parameter WIDTH = 43,
-    parameter DEPTH = 1024,
-    parameter AW    = (DEPTH <= 2) ? 1 : $clog2(DEPTH)
+    parameter WIDTH   = 43,
+    parameter DEPTH   = 1024,
+    parameter OUT_REG = 0,
+    parameter AW      = (DEPTH <= 2) ? 1 : $clog2(DEPTH)
 ) (
     input  wire             clk,
     input  wire             en,
@@ -16,6 +17,7 @@ module bxm_ram_sp #(
 
   // Clients must not rely on rdata after a write. The behavioural array
   // keeps it, but the macros give no read-during-write guarantee.
+  reg [WIDTH-1:0] read_data;
 
 `ifdef SYNTHESIS
   `define BXM_RAM_SP_MACROS
@@ -163,7 +165,7 @@ module bxm_ram_sp #(
       end
 
       always @(*) begin
-        rdata = row_rdata[row_reg*LW+:WIDTH];
+        read_data = row_rdata[row_reg*LW+:WIDTH];
       end
 
       genvar r;
@@ -287,7 +289,7 @@ module bxm_ram_sp #(
           if (we) begin
             mem_reg[addr] <= wdata;
           end else begin
-            rdata <= mem_reg[addr];
+            read_data <= mem_reg[addr];
           end
         end
       end
@@ -320,7 +322,7 @@ module bxm_ram_sp #(
       if (we) begin
         mem_reg[addr] <= wdata;
       end else begin
-        rdata <= mem_reg[addr];
+        read_data <= mem_reg[addr];
       end
     end
   end
@@ -345,5 +347,22 @@ module bxm_ram_sp #(
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 `endif
+
+  // --------------------------------------------------------------------------
+  // Output register
+  // --------------------------------------------------------------------------
+  // With OUT_REG the read data leaves a flop after the row select, one cycle
+  // later. The flop loads in every cycle and so holds while the port is idle.
+  generate
+    if (OUT_REG != 0) begin : g_out_reg
+      always @(posedge clk) begin
+        rdata <= read_data;
+      end
+    end else begin : g_out_wire
+      always @(*) begin
+        rdata = read_data;
+      end
+    end
+  endgenerate
 
 endmodule

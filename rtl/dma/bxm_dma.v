@@ -171,11 +171,10 @@ module bxm_dma #(
   wire [1:0] kill_mask = kill_pending_reg | kill_now;
 
   // A software reset holds back the new bursts of both jobs at once, because
-  // their kills are sent one at a time. The ingest queue also drops both
+  // their kills are sent one at a time. The ingest block also drops both
   // jobs, since an entry of the job killed second can head it and wait for
   // beats that are no longer read, which would hold up the first kill.
   wire [1:0] stop_mask = kill_mask | {2{srst_req}};
-  wire [1:0] ingest_drop = kill_pending_reg | {2{srst_req}};
   wire [1:0] job_busy;
   wire [1:0] ack_ready = kill_pending_reg & ~job_busy;
   wire [1:0] ack_now = ack_ready[0] ? 2'b01 : ack_ready;
@@ -223,6 +222,37 @@ module bxm_dma #(
     end
     if (ks_take) begin
       ks_job_reg <= ks_req_job;
+    end
+  end
+
+  // Micro-op and key request registers toward the ingest block
+  reg                  din_push_reg;
+  reg [`BXM_DIN_W-1:0] din_push_uop_reg;
+  reg                  ks_push_reg;
+  reg                  ks_push_job_reg;
+  reg [          31:0] ks_push_after_reg;
+  reg                  ks_push_first_reg;
+  reg [ `BXM_MI_W-1:0] ks_push_mi_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      din_push_reg <= 1'b0;
+      ks_push_reg  <= 1'b0;
+    end else begin
+      din_push_reg <= din_take;
+      ks_push_reg  <= ks_take;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (din_take) begin
+      din_push_uop_reg <= din_uop;
+    end
+    if (ks_take) begin
+      ks_push_job_reg   <= ks_req_job;
+      ks_push_after_reg <= ks_req_after;
+      ks_push_first_reg <= ks_req_first;
+      ks_push_mi_reg    <= ks_req_mi;
     end
   end
 
@@ -282,7 +312,13 @@ module bxm_dma #(
   reg  [CLIENTS-1:0] grant;
   reg  [        1:0] turn_reg;
 
-  assign request = split_valid & rob_alloc_ready & ~{srst_req, 1'b0, stop_mask[ks_job_reg], stop_mask[din_job_reg]};
+  // The pool takes a grant a cycle after it is made, so no pool grant
+  // follows another directly
+  reg  [        1:0] pool_alloc_reg;
+  wire               pool_hold = (pool_alloc_reg != 2'b00);
+
+  assign request = split_valid & rob_alloc_ready & ~{srst_req, 1'b0, stop_mask[ks_job_reg] || pool_hold,
+                                                     stop_mask[din_job_reg] || pool_hold};
 
   wire ar_free = !m_arvalid || m_arready;
 
@@ -353,15 +389,18 @@ module bxm_dma #(
   reg              r_valid_reg;
   reg [       4:0] r_id_reg;
   reg [AXI_DW-1:0] r_data_reg;
+  reg              r_pool_reg;
   reg              r_err_reg;
 
   always @(posedge clk) begin
     if (rst) begin
       m_rready    <= 1'b0;
       r_valid_reg <= 1'b0;
+      r_pool_reg  <= 1'b0;
     end else begin
       m_rready    <= 1'b1;
       r_valid_reg <= m_rvalid && m_rready;
+      r_pool_reg  <= m_rvalid && m_rready && (m_rid < FETCH_BASE);
     end
   end
 
@@ -378,7 +417,6 @@ module bxm_dma #(
   wire              unused_ok = ^{m_rlast, m_rresp[0]};
   /* verilator lint_on UNUSEDSIGNAL */
 
-  wire              r_pool = r_valid_reg && (r_id_reg < FETCH_BASE);
   wire              r_fetch = r_valid_reg && (r_id_reg[4:1] == FETCH_BASE[4:1]);
   wire              r_slot_load = r_valid_reg && (r_id_reg[4:1] == SLOT_BASE[4:1]);
 
@@ -422,9 +460,35 @@ module bxm_dma #(
   assign rob_alloc_id[FETCH]     = FETCH_BASE + {4'd0, fetch_slot};
   assign rob_alloc_id[SLOT_LOAD] = SLOT_BASE + {4'd0, slot_load_slot};
 
-  // A client counts as pending while its splitter holds a live burst
-  assign pool_pending[0]         = split_valid[INGEST] && !stop_mask[din_job_reg];
-  assign pool_pending[1]         = split_valid[KEYS] && !stop_mask[ks_job_reg];
+  // A client counts as pending while its splitter holds a live burst. The
+  // pool reads it from a register and its grant from the registers below.
+  reg [1:0] pool_pending_reg;
+  reg [4:0] pool_alloc_id_reg;
+  reg [3:0] pool_alloc_len_reg;
+  reg       pool_alloc_job_reg;
+  reg       pool_alloc_user_reg;
+
+  assign pool_pending[0] = split_valid[INGEST] && !stop_mask[din_job_reg];
+  assign pool_pending[1] = split_valid[KEYS] && !stop_mask[ks_job_reg];
+
+  always @(posedge clk) begin
+    if (rst) begin
+      pool_pending_reg <= 2'b00;
+      pool_alloc_reg   <= 2'b00;
+    end else begin
+      pool_pending_reg <= pool_pending;
+      pool_alloc_reg   <= grant[KEYS:INGEST];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (grant[KEYS:INGEST] != 2'b00) begin
+      pool_alloc_id_reg   <= pool_id;
+      pool_alloc_len_reg  <= grant_len;
+      pool_alloc_job_reg  <= grant[INGEST] ? din_job_reg : ks_job_reg;
+      pool_alloc_user_reg <= grant[INGEST] ? split_last[INGEST] : split_last[KEYS];
+    end
+  end
 
   bxm_dma_pool #(
       .DW   (AXI_DW),
@@ -432,36 +496,37 @@ module bxm_dma #(
       .SHARE(POOL_SHARE),
       .FLOOR(POOL_FLOOR)
   ) u_pool (
-      .clk        (clk),
-      .rst        (rst),
-      .discard_job(kill_pending_reg),
-      .pending    (pool_pending),
-      .alloc_ready(pool_ready),
-      .alloc_valid(grant[KEYS:INGEST]),
-      .alloc_len  (grant_len),
-      .alloc_job  (grant[INGEST] ? din_job_reg : ks_job_reg),
-      .alloc_user (grant[INGEST] ? split_last[INGEST] : split_last[KEYS]),
-      .alloc_id   (pool_id),
-      .wr_valid   (r_pool),
-      .wr_id      (r_id_reg),
-      .wr_data    (r_data_reg),
-      .wr_err     (r_err_reg),
-      .ing_valid  (din_beat_valid),
-      .ing_ready  (din_beat_ready),
-      .ing_data   (din_beat_data),
-      .ing_err    (din_beat_err),
-      .ing_last   (din_beat_last),
-      .ing_job    (din_beat_job),
-      .ing_user   (din_beat_end),
-      .key_valid  (ks_beat_valid),
-      .key_ready  (ks_beat_ready),
-      .key_data   (ks_beat_data),
-      .key_err    (ks_beat_err),
-      .key_last   (ks_beat_last),
-      .key_job    (ks_beat_job),
-      .key_user   (ks_beat_end),
-      .job_busy   (pool_busy),
-      .idle       (pool_idle)
+      .clk             (clk),
+      .rst             (rst),
+      .discard_job     (kill_pending_reg),
+      .pending         (pool_pending_reg),
+      .alloc_ready     (pool_ready),
+      .alloc_id        (pool_id),
+      .alloc_valid     (pool_alloc_reg),
+      .alloc_granted_id(pool_alloc_id_reg),
+      .alloc_len       (pool_alloc_len_reg),
+      .alloc_job       (pool_alloc_job_reg),
+      .alloc_user      (pool_alloc_user_reg),
+      .wr_valid        (r_pool_reg),
+      .wr_id           (r_id_reg),
+      .wr_data         (r_data_reg),
+      .wr_err          (r_err_reg),
+      .ing_valid       (din_beat_valid),
+      .ing_ready       (din_beat_ready),
+      .ing_data        (din_beat_data),
+      .ing_err         (din_beat_err),
+      .ing_last        (din_beat_last),
+      .ing_job         (din_beat_job),
+      .ing_user        (din_beat_end),
+      .key_valid       (ks_beat_valid),
+      .key_ready       (ks_beat_ready),
+      .key_data        (ks_beat_data),
+      .key_err         (ks_beat_err),
+      .key_last        (ks_beat_last),
+      .key_job         (ks_beat_job),
+      .key_user        (ks_beat_end),
+      .job_busy        (pool_busy),
+      .idle            (pool_idle)
   );
 
   /* verilator lint_off PINCONNECTEMPTY */
@@ -548,16 +613,17 @@ module bxm_dma #(
   ) u_ingest (
       .clk             (clk),
       .rst             (rst),
-      .kill_pending    (ingest_drop),
-      .din_uop_push    (din_take),
-      .din_uop_in      (din_uop),
+      .kill_pending    (kill_pending_reg),
+      .srst_req        (srst_req),
+      .din_uop_push    (din_push_reg),
+      .din_uop_in      (din_push_uop_reg),
       .din_uop_ready   (din_uop_ready),
       .din_done        (din_done),
-      .ks_request_push (ks_take),
-      .ks_request_job  (ks_req_job),
-      .ks_request_after(ks_req_after),
-      .ks_request_first(ks_req_first),
-      .ks_request_mi   (ks_req_mi),
+      .ks_request_push (ks_push_reg),
+      .ks_request_job  (ks_push_job_reg),
+      .ks_request_after(ks_push_after_reg),
+      .ks_request_first(ks_push_first_reg),
+      .ks_request_mi   (ks_push_mi_reg),
       .ks_request_ready(ks_request_ready),
       .din_beat_valid  (din_beat_valid),
       .din_beat_ready  (din_beat_ready),
@@ -613,11 +679,18 @@ module bxm_dma #(
   wire [31:0] write_crc_value;
   wire [31:0] write_crc_after;
   wire [ 2:0] write_crc_count;
-  wire [ 1:0] crc_busy;
   wire        write_err_valid;
   wire        write_err_job;
   wire [ 1:0] write_busy;
   wire        write_idle;
+  wire        write_dout_ready;
+  wire        write_dout_done;
+  wire        write_dctl_ready;
+  wire        write_dctl_done;
+  wire        write_dctl_err;
+  wire        write_done_job;
+  wire        write_done_free;
+  reg  [ 1:0] crc_busy_reg;
 
   bxm_dma_wr #(
       .LANES (LANES),
@@ -625,19 +698,23 @@ module bxm_dma #(
   ) u_wr (
       .clk           (clk),
       .rst           (rst),
-      .kill_mask     (stop_mask),
+      .kill_valid    (kill_valid),
+      .kill_job      (kill_job),
+      .srst_req      (srst_req),
       .kill_pending  (kill_pending_reg),
       .dout_valid    (dout_valid),
-      .dout_ready    (dout_ready),
+      .dout_ready    (write_dout_ready),
       .dout_uop      (dout_uop),
       .dout_data     (dout_data),
-      .dout_done     (dout_done),
+      .dout_done     (write_dout_done),
       .dctl_valid    (dctl_valid),
-      .dctl_ready    (dctl_ready),
+      .dctl_ready    (write_dctl_ready),
       .dctl_uop      (dctl_uop),
       .dctl_data     (dctl_data),
-      .dctl_done     (dctl_done),
-      .dctl_err      (dctl_err),
+      .dctl_done     (write_dctl_done),
+      .dctl_err      (write_dctl_err),
+      .done_job      (write_done_job),
+      .done_free     (write_done_free),
       .spr_req_valid (spr_req_valid),
       .spr_req_ready (spr_req_ready),
       .spr_req_write (spr_req_write),
@@ -667,7 +744,7 @@ module bxm_dma #(
       .m_bresp       (m_bresp),
       .crc_push      (write_crc_push),
       .crc_count     (write_crc_count),
-      .crc_busy      (crc_busy),
+      .crc_busy      (crc_busy_reg),
       .crc_push_job  (write_crc_job),
       .crc_push_value(write_crc_value),
       .crc_push_after(write_crc_after),
@@ -676,6 +753,14 @@ module bxm_dma #(
       .job_busy      (write_busy),
       .idle          (write_idle)
   );
+
+  // Readies are held low in every reset cycle and dones are dropped from the
+  // cycle of a kill on, next to the ports, so the block pins stay registered
+  assign dout_ready = write_dout_ready && !rst;
+  assign dctl_ready = write_dctl_ready && !rst;
+  assign dout_done  = write_dout_done && !stop_mask[write_done_job];
+  assign dctl_done  = write_dctl_done && (write_done_free || !stop_mask[write_done_job]);
+  assign dctl_err   = write_dctl_err && (write_done_free || !stop_mask[write_done_job]);
 
   // ==========================================================================
   // Transfer CRC, scaled by the bytes that follow
@@ -765,17 +850,24 @@ module bxm_dma #(
 
   // CRC items per job, from push to report
   reg [5:0] crc_jobs_reg[0:1];
-  assign crc_busy = {crc_jobs_reg[1] != 6'd0, crc_jobs_reg[0] != 6'd0};
+  reg [5:0] crc_jobs_next[0:1];
   integer job;
+  always @(*) begin
+    for (job = 0; job < 2; job = job + 1) begin
+      crc_jobs_next[job] = crc_jobs_reg[job] + {5'd0, ingest_crc_push && (ingest_crc_job == job[0])}
+          + {5'd0, write_crc_push && (write_crc_job == job[0])} - {5'd0, shift_out_valid && (shift_out_tag[2] == job[0])};
+    end
+  end
+
   always @(posedge clk) begin
     if (rst) begin
       crc_jobs_reg[0] <= 6'd0;
       crc_jobs_reg[1] <= 6'd0;
+      crc_busy_reg    <= 2'b00;
     end else begin
-      for (job = 0; job < 2; job = job + 1) begin
-        crc_jobs_reg[job] <= crc_jobs_reg[job] + {5'd0, ingest_crc_push && (ingest_crc_job == job[0])}
-            + {5'd0, write_crc_push && (write_crc_job == job[0])} - {5'd0, shift_out_valid && (shift_out_tag[2] == job[0])};
-      end
+      crc_jobs_reg[0] <= crc_jobs_next[0];
+      crc_jobs_reg[1] <= crc_jobs_next[1];
+      crc_busy_reg    <= {crc_jobs_next[1] != 6'd0, crc_jobs_next[0] != 6'd0};
     end
   end
 
@@ -803,9 +895,15 @@ module bxm_dma #(
   // ==========================================================================
   // Job occupancy and idle
   // ==========================================================================
-  assign job_busy[0] = pool_busy[0] || ingest_busy[0] || write_busy[0] || (crc_jobs_reg[0] != 6'd0)
+  // The block status pins are a cycle late, so work held in the registers
+  // toward the blocks counts here
+  wire [1:0] push_busy = {din_push_reg && din_push_uop_reg[`BXM_DIN_JOB], din_push_reg && !din_push_uop_reg[`BXM_DIN_JOB]}
+      | {ks_push_reg && ks_push_job_reg, ks_push_reg && !ks_push_job_reg}
+      | {pool_hold && pool_alloc_job_reg, pool_hold && !pool_alloc_job_reg};
+
+  assign job_busy[0] = pool_busy[0] || ingest_busy[0] || write_busy[0] || (crc_jobs_reg[0] != 6'd0) || push_busy[0]
       || (!split_req_ready[INGEST] && !din_job_reg) || (!split_req_ready[KEYS] && !ks_job_reg);
-  assign job_busy[1] = pool_busy[1] || ingest_busy[1] || write_busy[1] || (crc_jobs_reg[1] != 6'd0)
+  assign job_busy[1] = pool_busy[1] || ingest_busy[1] || write_busy[1] || (crc_jobs_reg[1] != 6'd0) || push_busy[1]
       || (!split_req_ready[INGEST] && din_job_reg) || (!split_req_ready[KEYS] && ks_job_reg);
 
   assign dma_idle = pool_idle && (rob_idle == 2'b11) && write_idle && !m_arvalid;

@@ -10,18 +10,19 @@ module bxm_dma_ingest #(
     input  wire                  clk,
     input  wire                  rst,
     input  wire [           1:0] kill_pending,
+    input  wire                  srst_req,
     // DMA-in micro-ops
     input  wire                  din_uop_push,
     input  wire [`BXM_DIN_W-1:0] din_uop_in,
-    output wire                  din_uop_ready,
-    output wire                  din_done,
+    output reg                   din_uop_ready,
+    output reg                   din_done,
     // Key-stream requests
     input  wire                  ks_request_push,
     input  wire                  ks_request_job,
     input  wire [          31:0] ks_request_after,
     input  wire                  ks_request_first,
     input  wire [ `BXM_MI_W-1:0] ks_request_mi,
-    output wire                  ks_request_ready,
+    output reg                   ks_request_ready,
     // Ingest reorder buffer
     input  wire                  din_beat_valid,
     output wire                  din_beat_ready,
@@ -39,10 +40,10 @@ module bxm_dma_ingest #(
     input  wire                  ks_beat_job,
     input  wire                  ks_beat_end,
     // Key-stream consumer
-    output wire                  ks_valid,
+    output reg                   ks_valid,
     input  wire                  ks_ready,
-    output wire [    AXI_DW-1:0] ks_data,
-    output wire                  ks_last,
+    output reg  [    AXI_DW-1:0] ks_data,
+    output reg                   ks_last,
     // Ingest bus
     output reg                   ing_valid,
     output reg  [    AXI_DW-1:0] ing_data,
@@ -63,15 +64,15 @@ module bxm_dma_ingest #(
     output wire [           1:0] spw_req_logn,
     output wire [  LANES*36-1:0] spw_req_wdata,
     // Transfer CRC and bus errors
-    output wire                  crc_push,
+    output reg                   crc_push,
     input  wire [           2:0] crc_count,
-    output wire                  crc_push_job,
-    output wire [           1:0] crc_push_body,
-    output wire [          31:0] crc_push_value,
-    output wire [          31:0] crc_push_after,
-    output wire                  err_valid,
-    output wire                  err_job,
-    output wire [           1:0] job_busy
+    output reg                   crc_push_job,
+    output reg  [           1:0] crc_push_body,
+    output reg  [          31:0] crc_push_value,
+    output reg  [          31:0] crc_push_after,
+    output reg                   err_valid,
+    output reg                   err_job,
+    output reg  [           1:0] job_busy
 );
 
   localparam integer WORDS = AXI_DW / 64;
@@ -87,6 +88,87 @@ module bxm_dma_ingest #(
   localparam integer KS_FIRST = 33;
   localparam integer ROW_ITEM_W = ROW_W + `BXM_LP_W + 14;
   localparam integer ROW_QUEUE = 3;
+  localparam integer BEAT_W = AXI_DW + 4;
+  localparam integer QUEUE_OPEN_I = QUEUE_DEPTH - 1;
+  localparam integer KS_QUEUE_OPEN_I = KS_QUEUE_DEPTH - 1;
+  localparam [4:0] QUEUE_OPEN = QUEUE_OPEN_I[4:0];
+  localparam [5:0] KS_QUEUE_OPEN = KS_QUEUE_OPEN_I[5:0];
+
+  // A software reset drops both jobs
+  wire [       1:0] drop = kill_pending | {2{srst_req}};
+
+  // ==========================================================================
+  // Beat buffers at the pins
+  // ==========================================================================
+  // Each stream has two entries behind a registered ready, so the pool's
+  // output register can send a beat in every cycle.
+  wire [       1:0] beat_in_valid = {ks_beat_valid, din_beat_valid};
+  wire [BEAT_W-1:0] beat_in         [0:1];
+  wire [       1:0] beat_pop;
+  wire [       1:0] beat_have;
+  wire [       1:0] beat_jobs       [0:1];
+  wire [BEAT_W-1:0] beat_head       [0:1];
+  reg  [       1:0] beat_ready_reg;
+
+  assign beat_in[0]     = {din_beat_end, din_beat_job, din_beat_last, din_beat_err, din_beat_data};
+  assign beat_in[1]     = {ks_beat_end, ks_beat_job, ks_beat_last, ks_beat_err, ks_beat_data};
+  assign din_beat_ready = beat_ready_reg[0];
+  assign ks_beat_ready  = beat_ready_reg[1];
+
+  genvar stream;
+  generate
+    for (stream = 0; stream < 2; stream = stream + 1) begin : g_beat
+      reg  [BEAT_W-1:0] entry_reg[0:1];
+      reg               rd_ptr_reg;
+      reg               wr_ptr_reg;
+      reg  [       1:0] count_reg;
+      wire              push = beat_in_valid[stream] && beat_ready_reg[stream];
+      wire [       1:0] count_next = count_reg + {1'b0, push} - {1'b0, beat_pop[stream]};
+
+      always @(posedge clk) begin
+        if (rst) begin
+          rd_ptr_reg             <= 1'b0;
+          wr_ptr_reg             <= 1'b0;
+          count_reg              <= 2'd0;
+          beat_ready_reg[stream] <= 1'b1;
+        end else begin
+          rd_ptr_reg             <= rd_ptr_reg ^ beat_pop[stream];
+          wr_ptr_reg             <= wr_ptr_reg ^ push;
+          count_reg              <= count_next;
+          beat_ready_reg[stream] <= (count_next != 2'd2);
+        end
+      end
+
+      always @(posedge clk) begin
+        if (push) begin
+          entry_reg[wr_ptr_reg] <= beat_in[stream];
+        end
+      end
+
+      // Jobs of the entries held, for the kill acknowledge
+      wire [1:0] entry_job = {entry_reg[1][AXI_DW+2], entry_reg[0][AXI_DW+2]};
+      wire [1:0] entry_live = (count_reg == 2'd2) ? 2'b11 : ((count_reg == 2'd1) ? (rd_ptr_reg ? 2'b10 : 2'b01) : 2'b00);
+
+      assign beat_jobs[stream] = {|(entry_live & entry_job), |(entry_live & ~entry_job)};
+      assign beat_have[stream] = (count_reg != 2'd0);
+      assign beat_head[stream] = entry_reg[rd_ptr_reg];
+    end
+  endgenerate
+
+  // Buffer heads
+  wire              din_buffer_valid = beat_have[0];
+  wire [AXI_DW-1:0] din_buffer_data = beat_head[0][AXI_DW-1:0];
+  wire              din_buffer_err = beat_head[0][AXI_DW];
+  wire              din_buffer_last = beat_head[0][AXI_DW+1];
+  wire              din_buffer_job = beat_head[0][AXI_DW+2];
+  wire              din_buffer_end = beat_head[0][AXI_DW+3];
+
+  wire              ks_buffer_valid = beat_have[1];
+  wire [AXI_DW-1:0] ks_buffer_data = beat_head[1][AXI_DW-1:0];
+  wire              ks_buffer_err = beat_head[1][AXI_DW];
+  wire              ks_buffer_last = beat_head[1][AXI_DW+1];
+  wire              ks_buffer_job = beat_head[1][AXI_DW+2];
+  wire              ks_buffer_end = beat_head[1][AXI_DW+3];
 
   // ==========================================================================
   // Micro-op and request queues
@@ -94,9 +176,26 @@ module bxm_dma_ingest #(
   wire                    din_uop_valid;
   wire                    din_uop_pop;
   wire [  `BXM_DIN_W-1:0] din_head;
+  wire [             4:0] din_queued;
   wire                    ks_request_valid;
   wire                    ks_request_pop;
   wire [KS_REQUEST_W-1:0] ks_head;
+  wire [             5:0] ks_queued;
+
+  // The parent registers each push, so a ready leaves room for the push in
+  // flight as well as the one it allows
+  wire [             4:0] din_queued_next = din_queued + {4'd0, din_uop_push} - {4'd0, din_uop_pop};
+  wire [             5:0] ks_queued_next = ks_queued + {5'd0, ks_request_push} - {5'd0, ks_request_pop};
+
+  always @(posedge clk) begin
+    if (rst) begin
+      din_uop_ready    <= 1'b0;
+      ks_request_ready <= 1'b0;
+    end else begin
+      din_uop_ready    <= (din_queued_next < QUEUE_OPEN);
+      ks_request_ready <= (ks_queued_next < KS_QUEUE_OPEN);
+    end
+  end
 
   /* verilator lint_off PINCONNECTEMPTY */
   bxm_fifo #(
@@ -106,12 +205,12 @@ module bxm_dma_ingest #(
       .clk      (clk),
       .rst      (rst),
       .in_valid (din_uop_push),
-      .in_ready (din_uop_ready),
+      .in_ready (),
       .in_data  (din_uop_in),
       .out_valid(din_uop_valid),
       .out_ready(din_uop_pop),
       .out_data (din_head),
-      .count    ()
+      .count    (din_queued)
   );
 
   bxm_fifo #(
@@ -121,12 +220,12 @@ module bxm_dma_ingest #(
       .clk      (clk),
       .rst      (rst),
       .in_valid (ks_request_push),
-      .in_ready (ks_request_ready),
+      .in_ready (),
       .in_data  ({ks_request_mi, ks_request_first, ks_request_after, ks_request_job}),
       .out_valid(ks_request_valid),
       .out_ready(ks_request_pop),
       .out_data (ks_head),
-      .count    ()
+      .count    (ks_queued)
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
@@ -149,7 +248,6 @@ module bxm_dma_ingest #(
   reg din_mid_reg;
   reg ks_mid_reg;
   reg [FILL_W-1:0] fill_reg;
-  reg ks_hold_reg;
   reg prefer_din_reg;
 
   // Bus stage
@@ -169,13 +267,13 @@ module bxm_dma_ingest #(
   reg [1:0] row_logn_reg;
   reg [ROW_W-PART_W-1:0] fill_row_reg;
 
-  wire din_uop_dead = din_uop_valid && kill_pending[din_job];
-  wire ks_request_dead = ks_request_valid && kill_pending[ks_job];
-  wire din_beat_dead = din_beat_valid && kill_pending[din_beat_job];
-  wire ks_beat_dead = ks_beat_valid && kill_pending[ks_beat_job];
+  wire din_uop_dead = din_uop_valid && drop[din_job];
+  wire ks_request_dead = ks_request_valid && drop[ks_job];
+  wire din_beat_dead = din_buffer_valid && drop[din_buffer_job];
+  wire ks_beat_dead = ks_buffer_valid && drop[ks_buffer_job];
 
-  wire din_end = din_beat_last && din_beat_end;
-  wire ks_end = ks_beat_last && ks_beat_end;
+  wire din_end = din_buffer_last && din_buffer_end;
+  wire ks_end = ks_buffer_last && ks_buffer_end;
 
   // Room for the row, the done order and the CRC result
   // A header waits for the last row of the body ahead of it, so that din_done
@@ -187,27 +285,63 @@ module bxm_dma_ingest #(
   wire row_full = (rows_queued + {2'd0, row_in_bus}) >= ROW_QUEUE[2:0];
   wire done_wait = !din_body_lp && ((bus_valid_reg && !bus_key_reg && bus_last_reg && bus_body_reg)
       || (last_rows_reg != 2'd0));
-  // A din end beat waits while a key end beat is on offer. The key beat then keeps
-  // its CRC slot and is never withdrawn for lack of room.
-  wire crc_room = ({1'b0, crc_count} + {3'd0, crc_push}) < 4'd3;
-  wire ks_avail = ks_beat_valid && !ks_beat_dead && ks_request_valid && !ks_request_dead && (!ks_end || crc_room);
-  wire din_crc_ok = !din_body_lp || !din_end || (crc_room && !(ks_avail && ks_end));
 
-  wire din_avail = din_beat_valid && !din_beat_dead && din_uop_valid && !din_uop_dead && !done_wait
-      && !(row_end && row_full) && din_crc_ok;
+  // Key register fields beside ks_valid, ks_data and ks_last
+  reg                             ks_out_job_reg;
+  reg                             ks_out_err_reg;
+  reg                             ks_out_first_reg;
+  reg                             ks_out_seed_reg;
+  reg [KS_REQUEST_W-1:KS_FIRST+1] ks_out_mi_reg;
+  reg [                     31:0] ks_out_after_reg;
 
-  // A key beat already offered keeps the bus until it is taken
-  assign ks_valid = ks_avail && (ks_hold_reg || !(din_avail && prefer_din_reg));
-  assign ks_data  = ks_beat_data;
-  assign ks_last  = ks_end;
+  // A key end beat takes its CRC slot when it enters the key register, since
+  // the consumer can take it in any later cycle. Its slot stays counted until
+  // the report is pushed, and a din end beat may not take the same slot.
+  wire bus_crc_end = bus_valid_reg && bus_body_reg && bus_last_reg;
+  wire [3:0] crc_held = {1'b0, crc_count} + {3'd0, bus_crc_end} + {3'd0, crc_push} + {3'd0, ks_valid && ks_last};
+  wire crc_room = crc_held < 4'd3;
 
-  wire ks_take = ks_valid && ks_ready;
+  wire ks_out_free = !ks_valid || ks_ready || drop[ks_out_job_reg];
+  wire ks_avail = ks_buffer_valid && !ks_beat_dead && ks_request_valid && !ks_request_dead && (!ks_end || crc_room);
+  wire din_avail_beat = din_buffer_valid && !din_beat_dead && din_uop_valid && !din_uop_dead && !done_wait
+      && !(row_end && row_full);
+
+  // Key beats move into the key register and alternate with din beats while
+  // both wait, and the bus carries a key beat when the consumer takes it
+  wire ks_move = ks_avail && ks_out_free && !(din_avail_beat && prefer_din_reg);
+  wire ks_take = ks_valid && ks_ready && !drop[ks_out_job_reg];
+  wire din_crc_ok = !din_body_lp || !din_end || (crc_room && !(ks_move && ks_end));
+  wire din_avail = din_avail_beat && din_crc_ok;
   wire din_take = din_avail && !ks_take;
 
-  assign din_beat_ready = din_take || din_beat_dead;
-  assign ks_beat_ready  = ks_take || ks_beat_dead;
+  assign beat_pop[0]    = din_take || din_beat_dead;
+  assign beat_pop[1]    = ks_move || ks_beat_dead;
   assign din_uop_pop    = din_uop_dead || (din_take && din_end);
-  assign ks_request_pop = ks_request_dead || (ks_take && ks_end);
+  assign ks_request_pop = ks_request_dead || (ks_move && ks_end);
+
+  // Key register toward the consumer
+  always @(posedge clk) begin
+    if (rst) begin
+      ks_valid <= 1'b0;
+    end else if (ks_move) begin
+      ks_valid <= 1'b1;
+    end else if (ks_out_free) begin
+      ks_valid <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (ks_move) begin
+      ks_data          <= ks_buffer_data;
+      ks_last          <= ks_end;
+      ks_out_job_reg   <= ks_job;
+      ks_out_err_reg   <= ks_buffer_err;
+      ks_out_first_reg <= !ks_mid_reg;
+      ks_out_seed_reg  <= ks_head[KS_FIRST];
+      ks_out_mi_reg    <= ks_head[KS_REQUEST_W-1:KS_FIRST+1];
+      ks_out_after_reg <= ks_head[KS_FIRST-1:1];
+    end
+  end
 
   // Selection state
   always @(posedge clk) begin
@@ -215,10 +349,8 @@ module bxm_dma_ingest #(
       din_mid_reg    <= 1'b0;
       ks_mid_reg     <= 1'b0;
       fill_reg       <= {FILL_W{1'b0}};
-      ks_hold_reg    <= 1'b0;
       prefer_din_reg <= 1'b0;
     end else begin
-      ks_hold_reg <= ks_valid && !ks_ready;
       if (ks_take) begin
         prefer_din_reg <= 1'b1;
       end else if (din_take) begin
@@ -235,7 +367,7 @@ module bxm_dma_ingest #(
         fill_reg    <= {FILL_W{1'b0}};
       end
 
-      if (ks_take) begin
+      if (ks_move) begin
         ks_mid_reg <= !ks_end;
       end else if (ks_request_dead) begin
         ks_mid_reg <= 1'b0;
@@ -258,23 +390,23 @@ module bxm_dma_ingest #(
 
   always @(posedge clk) begin
     if (ks_take) begin
-      ing_data        <= ks_beat_data;
+      ing_data        <= ks_data;
       ing_hdr         <= 1'b0;
-      ing_job         <= ks_job;
+      ing_job         <= ks_out_job_reg;
       ing_body        <= `BXM_BODY_KEY;
-      ing_mi          <= ks_head[KS_REQUEST_W-1:KS_FIRST+1];
-      ing_first       <= !ks_mid_reg;
-      ing_last        <= ks_end;
+      ing_mi          <= ks_out_mi_reg;
+      ing_first       <= ks_out_first_reg;
+      ing_last        <= ks_last;
       bus_key_reg     <= 1'b1;
       bus_body_reg    <= 1'b1;
-      bus_first_reg   <= !ks_mid_reg;
-      bus_last_reg    <= ks_end;
-      bus_err_reg     <= ks_beat_err;
-      bus_seed_reg    <= ks_head[KS_FIRST];
+      bus_first_reg   <= ks_out_first_reg;
+      bus_last_reg    <= ks_last;
+      bus_err_reg     <= ks_out_err_reg;
+      bus_seed_reg    <= ks_out_seed_reg;
       bus_row_end_reg <= 1'b0;
-      bus_after_reg   <= ks_head[KS_FIRST-1:1];
+      bus_after_reg   <= ks_out_after_reg;
     end else begin
-      ing_data        <= din_beat_data;
+      ing_data        <= din_buffer_data;
       ing_hdr         <= !din_body_lp;
       ing_job         <= din_job;
       ing_body        <= din_head[`BXM_DIN_BODY];
@@ -285,7 +417,7 @@ module bxm_dma_ingest #(
       bus_body_reg    <= din_body_lp;
       bus_first_reg   <= !din_mid_reg;
       bus_last_reg    <= din_end;
-      bus_err_reg     <= din_beat_err;
+      bus_err_reg     <= din_buffer_err;
       bus_seed_reg    <= din_head[`BXM_DIN_FIRST];
       bus_row_end_reg <= row_end;
       bus_after_reg   <= din_head[`BXM_DIN_AFTER];
@@ -321,19 +453,32 @@ module bxm_dma_ingest #(
     end
   end
 
-  assign crc_push       = bus_valid_reg && bus_body_reg && bus_last_reg;
-  assign crc_push_job   = ing_job;
-  assign crc_push_body  = ing_body;
-  assign crc_push_value = crc_next;
-  assign crc_push_after = bus_after_reg;
-
-  // One error report per transfer
+  // Transfer CRC and bus errors out of registers
   reg  din_err_seen_reg;
   reg  ks_err_seen_reg;
   wire err_seen = bus_first_reg ? 1'b0 : (bus_key_reg ? ks_err_seen_reg : din_err_seen_reg);
 
-  assign err_valid = bus_valid_reg && bus_err_reg && !err_seen;
-  assign err_job   = ing_job;
+  always @(posedge clk) begin
+    if (rst) begin
+      crc_push  <= 1'b0;
+      err_valid <= 1'b0;
+    end else begin
+      crc_push  <= bus_crc_end;
+      err_valid <= bus_valid_reg && bus_err_reg && !err_seen;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (bus_crc_end) begin
+      crc_push_job   <= ing_job;
+      crc_push_body  <= ing_body;
+      crc_push_value <= crc_next;
+      crc_push_after <= bus_after_reg;
+    end
+    if (bus_valid_reg) begin
+      err_job <= ing_job;
+    end
+  end
 
   always @(posedge clk) begin
     if (rst) begin
@@ -436,7 +581,14 @@ module bxm_dma_ingest #(
 
   wire header_done = bus_valid_reg && !bus_key_reg && !bus_body_reg && bus_last_reg;
   wire body_done = row_pop && row_last;
-  assign din_done = (header_done && !kill_pending[ing_job]) || (body_done && !kill_pending[spw_req_job]);
+
+  always @(posedge clk) begin
+    if (rst) begin
+      din_done <= 1'b0;
+    end else begin
+      din_done <= (header_done && !kill_pending[ing_job]) || (body_done && !kill_pending[spw_req_job]);
+    end
+  end
 
   // ==========================================================================
   // Per-job occupancy
@@ -459,9 +611,30 @@ module bxm_dma_ingest #(
     end
   end
 
-  assign job_busy[0] = (din_count_reg[0] != 5'd0) || (ks_count_reg[0] != 6'd0) || (bus_valid_reg && !ing_job)
-      || (rows_job_reg[0] != 2'd0);
-  assign job_busy[1] = (din_count_reg[1] != 5'd0) || (ks_count_reg[1] != 6'd0) || (bus_valid_reg && ing_job)
-      || (rows_job_reg[1] != 2'd0);
+  // Status is sent a cycle late, with the pushes and beats taken this cycle
+  // added, so a job never reads as idle while it still holds anything here
+  reg [1:0] busy_now;
+  reg [1:0] busy_new;
+  integer busy_job;
+  always @(*) begin
+    for (busy_job = 0; busy_job < 2; busy_job = busy_job + 1) begin
+      busy_now[busy_job] = (din_count_reg[busy_job] != 5'd0) || (ks_count_reg[busy_job] != 6'd0)
+          || (bus_valid_reg && (ing_job == busy_job[0])) || (rows_job_reg[busy_job] != 2'd0)
+          || (ks_valid && (ks_out_job_reg == busy_job[0])) || (crc_push && (crc_push_job == busy_job[0]))
+          || beat_jobs[0][busy_job] || beat_jobs[1][busy_job];
+      busy_new[busy_job] = (din_uop_push && (din_uop_in[`BXM_DIN_JOB] == busy_job[0]))
+          || (ks_request_push && (ks_request_job == busy_job[0]))
+          || (din_beat_valid && beat_ready_reg[0] && (din_beat_job == busy_job[0]))
+          || (ks_beat_valid && beat_ready_reg[1] && (ks_beat_job == busy_job[0]));
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      job_busy <= 2'b00;
+    end else begin
+      job_busy <= busy_now | busy_new;
+    end
+  end
 
 endmodule

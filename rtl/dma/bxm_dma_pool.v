@@ -12,12 +12,13 @@ module bxm_dma_pool #(
     input  wire [   1:0] discard_job,
     // Allocation, client 0 is ingest and client 1 the key stream
     input  wire [   1:0] pending,
-    output wire [   1:0] alloc_ready,
+    output reg  [   1:0] alloc_ready,
+    output wire [   4:0] alloc_id,
     input  wire [   1:0] alloc_valid,
+    input  wire [   4:0] alloc_granted_id,
     input  wire [   3:0] alloc_len,
     input  wire          alloc_job,
     input  wire          alloc_user,
-    output wire [   4:0] alloc_id,
     // Read data, one beat per cycle
     input  wire          wr_valid,
     input  wire [   4:0] wr_id,
@@ -40,8 +41,8 @@ module bxm_dma_pool #(
     output wire          key_job,
     output wire          key_user,
     // Status
-    output wire [   1:0] job_busy,
-    output wire          idle
+    output reg  [   1:0] job_busy,
+    output reg           idle
 );
 
   localparam integer CLIENTS = 2;
@@ -68,7 +69,6 @@ module bxm_dma_pool #(
   reg  [        4:0] arrived_reg                                      [    0:IDS-1];
 
   reg  [        4:0] free_id_reg;
-  reg                free_any_reg;
   reg  [COUNT_W-1:0] count_reg                                        [0:CLIENTS-1];
 
   // Heads of the two orders
@@ -85,9 +85,7 @@ module bxm_dma_pool #(
   wire [COUNT_W-1:0] cap_ingest = pending[1] ? CAP_SHARED : CAP_ALONE;
   wire [COUNT_W-1:0] cap_key = pending[0] ? CAP_SHARED : CAP_ALONE;
 
-  assign alloc_ready[0] = free_any_reg && (count_reg[0] < cap_ingest);
-  assign alloc_ready[1] = free_any_reg && (count_reg[1] < cap_key);
-  assign alloc_id       = free_id_reg;
+  assign alloc_id = free_id_reg;
 
   wire alloc_fire = alloc_valid != 2'b00;
   wire alloc_client = alloc_valid[1];
@@ -108,7 +106,9 @@ module bxm_dma_pool #(
   wire [1:0] freed_key = {1'b0, head_free[1]} + {1'b0, late_free && late_key};
 
   // Lowest free ID for the next grant
-  wire [IDS-1:0] alloc_onehot = alloc_fire ? ({{(IDS - 1) {1'b0}}, 1'b1} << free_id_reg) : {IDS{1'b0}};
+  // The parent registers its grant, so the granted ID comes back with it and
+  // the parent takes no pool grant in the cycle that follows
+  wire [IDS-1:0] alloc_onehot = alloc_fire ? ({{(IDS - 1) {1'b0}}, 1'b1} << alloc_granted_id) : {IDS{1'b0}};
   wire [IDS-1:0] free_next = ~((busy_reg & ~freeing) | alloc_onehot);
   reg [4:0] free_id_next;
   integer candidate;
@@ -121,22 +121,29 @@ module bxm_dma_pool #(
     end
   end
 
+  wire [COUNT_W-1:0] count_ingest_next = count_reg[0] + {{(COUNT_W - 1) {1'b0}}, alloc_valid[0]}
+      - {{(COUNT_W - 2) {1'b0}}, freed_ingest};
+  wire [COUNT_W-1:0] count_key_next = count_reg[1] + {{(COUNT_W - 1) {1'b0}}, alloc_valid[1]}
+      - {{(COUNT_W - 2) {1'b0}}, freed_key};
+  wire free_any_next = (free_next != {IDS{1'b0}});
+
   always @(posedge clk) begin
     if (rst) begin
       busy_reg     <= {IDS{1'b0}};
       drained_reg  <= {IDS{1'b0}};
       free_id_reg  <= 5'd0;
-      free_any_reg <= 1'b1;
       count_reg[0] <= {COUNT_W{1'b0}};
       count_reg[1] <= {COUNT_W{1'b0}};
+      alloc_ready  <= 2'b00;
     end else begin
-      busy_reg     <= (busy_reg & ~freeing) | alloc_onehot;
-      free_id_reg  <= free_id_next;
-      free_any_reg <= (free_next != {IDS{1'b0}});
-      count_reg[0] <= count_reg[0] + {{(COUNT_W - 1) {1'b0}}, alloc_valid[0]} - {{(COUNT_W - 2) {1'b0}}, freed_ingest};
-      count_reg[1] <= count_reg[1] + {{(COUNT_W - 1) {1'b0}}, alloc_valid[1]} - {{(COUNT_W - 2) {1'b0}}, freed_key};
+      busy_reg       <= (busy_reg & ~freeing) | alloc_onehot;
+      free_id_reg    <= free_id_next;
+      count_reg[0]   <= count_ingest_next;
+      count_reg[1]   <= count_key_next;
+      alloc_ready[0] <= free_any_next && (count_ingest_next < cap_ingest);
+      alloc_ready[1] <= free_any_next && (count_key_next < cap_key);
       if (alloc_fire) begin
-        drained_reg[free_id_reg] <= 1'b0;
+        drained_reg[alloc_granted_id] <= 1'b0;
       end
       if (head_done[0]) begin
         drained_reg[head_id[0]] <= 1'b1;
@@ -152,11 +159,11 @@ module bxm_dma_pool #(
   // ==========================================================================
   always @(posedge clk) begin
     if (alloc_fire) begin
-      client_reg[free_id_reg]  <= alloc_client;
-      job_reg[free_id_reg]     <= alloc_job;
-      user_reg[free_id_reg]    <= alloc_user;
-      len_reg[free_id_reg]     <= alloc_len;
-      arrived_reg[free_id_reg] <= 5'd0;
+      client_reg[alloc_granted_id]  <= alloc_client;
+      job_reg[alloc_granted_id]     <= alloc_job;
+      user_reg[alloc_granted_id]    <= alloc_user;
+      len_reg[alloc_granted_id]     <= alloc_len;
+      arrived_reg[alloc_granted_id] <= 5'd0;
     end
     if (wr_take) begin
       arrived_reg[wr_id] <= wr_beat + 5'd1;
@@ -236,7 +243,7 @@ module bxm_dma_pool #(
   always @(posedge clk) begin
     for (order_index = 0; order_index < CLIENTS; order_index = order_index + 1) begin
       if (alloc_valid[order_index]) begin
-        order_reg[{order_index[0], order_wr_reg[order_index]}] <= free_id_reg;
+        order_reg[{order_index[0], order_wr_reg[order_index]}] <= alloc_granted_id;
       end
     end
   end
@@ -302,8 +309,15 @@ module bxm_dma_pool #(
 
   assign queue_push[0] = fetch_valid_reg && !fetch_client_reg;
   assign queue_push[1] = fetch_valid_reg && fetch_client_reg;
-  assign queue_pop[0]  = ing_valid && ing_ready;
-  assign queue_pop[1]  = key_valid && key_ready;
+
+  // A beat leaves the queue for the output register when that is empty or
+  // taken in this cycle
+  reg  [        1:0] out_valid_reg;
+  reg  [ENTRY_W-1:0] out_entry_reg                                                         [0:CLIENTS-1];
+  wire [        1:0] out_taken = out_valid_reg & {key_ready, ing_ready};
+  wire [        1:0] queue_have = {queue_count_reg[1] != 3'd0, queue_count_reg[0] != 3'd0};
+
+  assign queue_pop = queue_have & (~out_valid_reg | out_taken);
 
   // Each client's queue is its own array, written by its own push
   generate
@@ -342,19 +356,37 @@ module bxm_dma_pool #(
     end
   end
 
-  assign ing_valid = (queue_count_reg[0] != 3'd0);
-  assign ing_data  = queue_head[0][DW-1:0];
-  assign ing_err   = queue_head[0][DW];
-  assign ing_last  = queue_head[0][DW+1];
-  assign ing_job   = queue_head[0][DW+2];
-  assign ing_user  = queue_head[0][DW+3];
+  // Output registers
+  integer out_index;
+  always @(posedge clk) begin
+    if (rst) begin
+      out_valid_reg <= 2'b00;
+    end else begin
+      out_valid_reg <= queue_pop | (out_valid_reg & ~out_taken);
+    end
+  end
 
-  assign key_valid = (queue_count_reg[1] != 3'd0);
-  assign key_data  = queue_head[1][DW-1:0];
-  assign key_err   = queue_head[1][DW];
-  assign key_last  = queue_head[1][DW+1];
-  assign key_job   = queue_head[1][DW+2];
-  assign key_user  = queue_head[1][DW+3];
+  always @(posedge clk) begin
+    for (out_index = 0; out_index < CLIENTS; out_index = out_index + 1) begin
+      if (queue_pop[out_index]) begin
+        out_entry_reg[out_index] <= queue_head[out_index];
+      end
+    end
+  end
+
+  assign ing_valid = out_valid_reg[0];
+  assign ing_data  = out_entry_reg[0][DW-1:0];
+  assign ing_err   = out_entry_reg[0][DW];
+  assign ing_last  = out_entry_reg[0][DW+1];
+  assign ing_job   = out_entry_reg[0][DW+2];
+  assign ing_user  = out_entry_reg[0][DW+3];
+
+  assign key_valid = out_valid_reg[1];
+  assign key_data  = out_entry_reg[1][DW-1:0];
+  assign key_err   = out_entry_reg[1][DW];
+  assign key_last  = out_entry_reg[1][DW+1];
+  assign key_job   = out_entry_reg[1][DW+2];
+  assign key_user  = out_entry_reg[1][DW+3];
 
   // ==========================================================================
   // Job and idle status
@@ -382,9 +414,24 @@ module bxm_dma_pool #(
     if (fetch_valid_reg) begin
       queue_job_busy[fetch_job_reg] = 1'b1;
     end
+    for (queue = 0; queue < CLIENTS; queue = queue + 1) begin
+      if (out_valid_reg[queue]) begin
+        queue_job_busy[out_entry_reg[queue][DW+2]] = 1'b1;
+      end
+    end
   end
 
-  assign job_busy = id_job_busy | queue_job_busy;
-  assign idle     = (busy_reg == {IDS{1'b0}});
+  // Status out of registers, with the IDs taken this cycle added to the jobs
+  wire [1:0] busy_new = {alloc_fire && alloc_job, alloc_fire && !alloc_job};
+
+  always @(posedge clk) begin
+    if (rst) begin
+      job_busy <= 2'b00;
+      idle     <= 1'b1;
+    end else begin
+      job_busy <= id_job_busy | queue_job_busy | busy_new;
+      idle     <= (((busy_reg & ~freeing) | alloc_onehot) == {IDS{1'b0}});
+    end
+  end
 
 endmodule

@@ -9,21 +9,25 @@ module bxm_dma_wr #(
 ) (
     input  wire                   clk,
     input  wire                   rst,
-    input  wire [            1:0] kill_mask,
+    input  wire                   kill_valid,
+    input  wire                   kill_job,
+    input  wire                   srst_req,
     input  wire [            1:0] kill_pending,
     // DMA-out micro-ops
     input  wire                   dout_valid,
-    output wire                   dout_ready,
+    output reg                    dout_ready,
     input  wire [`BXM_DOUT_W-1:0] dout_uop,
     input  wire [          511:0] dout_data,
-    output wire                   dout_done,
+    output reg                    dout_done,
     // Control writes
     input  wire                   dctl_valid,
-    output wire                   dctl_ready,
+    output reg                    dctl_ready,
     input  wire [`BXM_DOUT_W-1:0] dctl_uop,
     input  wire [          511:0] dctl_data,
-    output wire                   dctl_done,
-    output wire                   dctl_err,
+    output reg                    dctl_done,
+    output reg                    dctl_err,
+    output reg                    done_job,
+    output reg                    done_free,
     // Scratchpad row reads
     output reg                    spr_req_valid,
     input  wire                   spr_req_ready,
@@ -54,16 +58,16 @@ module bxm_dma_wr #(
     input  wire [            4:0] m_bid,
     input  wire [            1:0] m_bresp,
     // Result CRC and write errors
-    output wire                   crc_push,
+    output reg                    crc_push,
     input  wire [            2:0] crc_count,
     input  wire [            1:0] crc_busy,
-    output wire                   crc_push_job,
-    output wire [           31:0] crc_push_value,
-    output wire [           31:0] crc_push_after,
-    output wire                   err_valid,
-    output wire                   err_job,
-    output wire [            1:0] job_busy,
-    output wire                   idle
+    output reg                    crc_push_job,
+    output reg  [           31:0] crc_push_value,
+    output reg  [           31:0] crc_push_after,
+    output reg                    err_valid,
+    output reg                    err_job,
+    output reg  [            1:0] job_busy,
+    output reg                    idle
 );
 
   localparam integer BEAT_BYTES = AXI_DW / 8;
@@ -92,6 +96,11 @@ module bxm_dma_wr #(
   assign spr_req_mode  = `BXM_SPAD_ROW;
   assign spr_req_wdata = {ROW_W{1'b0}};
 
+  // The kill of this cycle is decoded here rather than in the parent, so no
+  // logic sits on both sides of the kill pins.
+  wire [  1:0] kill_now = {kill_valid && kill_job, kill_valid && !kill_job};
+  wire [  1:0] kill_mask = kill_pending | kill_now | {2{srst_req}};
+
   // ==========================================================================
   // Front: the micro-op being issued
   // ==========================================================================
@@ -116,7 +125,6 @@ module bxm_dma_wr #(
   wire         in_body = (in_kind == `BXM_DOUT_BODYLP);
   wire         in_cpl = (in_kind == `BXM_DOUT_CPL);
 
-  assign dout_ready = !front_valid_reg && !flush_reg && !inline_valid_reg && !rst;
   wire         accept = dout_valid && dout_ready && !kill_mask[in_job];
 
   wire         front_body = (front_kind_reg == `BXM_DOUT_BODYLP);
@@ -138,7 +146,6 @@ module bxm_dma_wr #(
   wire         ctl_in_free = dctl_uop[`BXM_DOUT_FREE];
   wire         ctl_cpl = (ctl_kind_reg == `BXM_DOUT_CPL);
 
-  assign dctl_ready = !ctl_valid_reg && !rst;
   wire        ctl_accept = dctl_valid && dctl_ready && (ctl_in_free || !kill_mask[ctl_in_job]);
   wire        ctl_kill = ctl_valid_reg && !ctl_issued_reg && !ctl_free_reg && kill_mask[ctl_job_reg];
 
@@ -301,26 +308,54 @@ module bxm_dma_wr #(
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Front and row request state
+  wire flush_end = flush_reg && !spr_req_valid && (rows_flight_reg == 4'd0) && !burst_valid && !fetch_busy_reg;
+  wire inline_sent = burst_pop && burst_inline && !burst_ctl;
+
+  reg front_valid_next;
+  reg flush_next;
+  reg inline_valid_next;
+  always @(*) begin
+    front_valid_next  = front_valid_reg;
+    flush_next        = flush_reg;
+    inline_valid_next = inline_valid_reg;
+    if (accept) begin
+      front_valid_next  = 1'b1;
+      inline_valid_next = !in_body;
+    end else if (front_kill) begin
+      front_valid_next = 1'b0;
+      flush_next       = front_body;
+      if (!front_body) begin
+        inline_valid_next = 1'b0;
+      end
+    end else if (split_take && split_last) begin
+      front_valid_next = 1'b0;
+    end
+    if (flush_end) begin
+      flush_next = 1'b0;
+    end
+    if (inline_sent) begin
+      inline_valid_next = 1'b0;
+    end
+  end
+
+  // The parent holds the ready low in reset, because this register leaves
+  // reset high for the first free cycle
   always @(posedge clk) begin
     if (rst) begin
       front_valid_reg  <= 1'b0;
       flush_reg        <= 1'b0;
       inline_valid_reg <= 1'b0;
+      dout_ready       <= 1'b1;
       spr_req_valid    <= 1'b0;
       front_rows_reg   <= 10'd0;
     end else begin
+      front_valid_reg  <= front_valid_next;
+      flush_reg        <= flush_next;
+      inline_valid_reg <= inline_valid_next;
+      dout_ready       <= !front_valid_next && !flush_next && !inline_valid_next;
+
       if (accept) begin
-        front_valid_reg  <= 1'b1;
-        inline_valid_reg <= !in_body;
-        front_rows_reg   <= in_body ? in_bytes[ROW_LOG+9:ROW_LOG] : 10'd0;
-      end else if (front_kill) begin
-        front_valid_reg <= 1'b0;
-        flush_reg       <= front_body;
-        if (!front_body) begin
-          inline_valid_reg <= 1'b0;
-        end
-      end else if (split_take && split_last) begin
-        front_valid_reg <= 1'b0;
+        front_rows_reg <= in_body ? in_bytes[ROW_LOG+9:ROW_LOG] : 10'd0;
       end
 
       if (row_request) begin
@@ -328,14 +363,6 @@ module bxm_dma_wr #(
         front_rows_reg <= front_rows_reg - 10'd1;
       end else if (spr_req_ready) begin
         spr_req_valid <= 1'b0;
-      end
-
-      if (flush_reg && !spr_req_valid && (rows_flight_reg == 4'd0) && !burst_valid && !fetch_busy_reg) begin
-        flush_reg <= 1'b0;
-      end
-
-      if (burst_pop && burst_inline && !burst_ctl) begin
-        inline_valid_reg <= 1'b0;
       end
     end
   end
@@ -365,15 +392,20 @@ module bxm_dma_wr #(
   end
 
   // Control front state
+  wire ctl_end = ctl_kill || (burst_pop && burst_ctl);
+
   always @(posedge clk) begin
     if (rst) begin
       ctl_valid_reg  <= 1'b0;
       ctl_issued_reg <= 1'b0;
+      dctl_ready     <= 1'b1;
     end else if (ctl_accept) begin
       ctl_valid_reg  <= 1'b1;
       ctl_issued_reg <= 1'b0;
-    end else if (ctl_kill || (burst_pop && burst_ctl)) begin
+      dctl_ready     <= 1'b0;
+    end else if (ctl_end) begin
       ctl_valid_reg <= 1'b0;
+      dctl_ready    <= 1'b1;
     end else if (ctl_take) begin
       ctl_issued_reg <= 1'b1;
     end
@@ -427,7 +459,7 @@ module bxm_dma_wr #(
 
   wire w_end = (w_beat_reg == burst_len);
   wire w_crc_last = !burst_inline && burst_last && w_end;
-  wire crc_room = ({1'b0, crc_count} + {3'd0, crc_push}) < 4'd3;
+  wire crc_room = ({1'b0, crc_count} + {3'd0, crc_valid_reg && crc_last_reg} + {3'd0, crc_push}) < 4'd3;
   wire        w_load = burst_valid && (!m_wvalid || m_wready) && (burst_inline || current_valid_reg)
       && (!w_crc_last || crc_room);
   wire row_done = w_load && !burst_inline && (row_beat_reg == ROW_BEAT_LAST);
@@ -510,16 +542,28 @@ module bxm_dma_wr #(
     end
   end
 
-  assign crc_push       = crc_valid_reg && crc_last_reg;
-  assign crc_push_job   = crc_job_reg;
-  assign crc_push_value = crc_next;
-  assign crc_push_after = crc_after_reg;
+  // Transfer CRC out of a register
+  always @(posedge clk) begin
+    if (rst) begin
+      crc_push <= 1'b0;
+    end else begin
+      crc_push <= crc_valid_reg && crc_last_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (crc_valid_reg && crc_last_reg) begin
+      crc_push_job   <= crc_job_reg;
+      crc_push_value <= crc_next;
+      crc_push_after <= crc_after_reg;
+    end
+  end
 
   // ==========================================================================
   // Row buffer state
   // ==========================================================================
   always @(posedge clk) begin
-    if (rst || (flush_reg && !spr_req_valid && (rows_flight_reg == 4'd0) && !burst_valid && !fetch_busy_reg)) begin
+    if (rst || flush_end) begin
       row_wr_ptr_reg  <= 3'd0;
       row_rd_ptr_reg  <= 3'd0;
       rows_alloc_reg  <= 4'd0;
@@ -584,7 +628,9 @@ module bxm_dma_wr #(
   // its job is out of the shifter. Its done lets the header go, and the header
   // takes the result CRC as the check unit holds it at that point.
   wire retire_job = id_job_reg[id_retire_reg];
-  wire crc_wait = id_last_reg[id_retire_reg] && !id_ctl_reg[id_retire_reg] && crc_busy[retire_job];
+  wire [1:0] crc_local = {crc_valid_reg && crc_job_reg, crc_valid_reg && !crc_job_reg}
+      | {crc_push && crc_push_job, crc_push && !crc_push_job};
+  wire crc_wait = id_last_reg[id_retire_reg] && !id_ctl_reg[id_retire_reg] && (crc_busy[retire_job] || crc_local[retire_job]);
   wire retire = id_busy_reg[id_retire_reg] && id_done_reg[id_retire_reg] && !crc_wait;
   wire retire_err = id_err_reg[id_retire_reg];
   wire retire_ctl = id_ctl_reg[id_retire_reg];
@@ -639,14 +685,34 @@ module bxm_dma_wr #(
     end
   end
 
-  // No done is given for a job from the cycle of its kill on
-  assign dout_done = retire && !retire_ctl && id_last_reg[id_retire_reg] && !kill_mask[retire_job];
-  // A rejected command's completion belongs to no job, so its error goes back
-  // with its done pulse
-  assign dctl_done = retire && retire_ctl && (retire_free || !kill_mask[retire_job]);
-  assign dctl_err  = dctl_done && retire_err;
-  assign err_valid = retire && retire_err && !err_prior && !retire_free && !kill_pending[retire_job];
-  assign err_job   = retire_job;
+  // Dones and errors out of registers
+  // The parent drops a done whose job is killed in the cycle it leaves here.
+  // A rejected command's completion belongs to no job, so its error goes
+  // back with its done pulse.
+  wire retire_body_done = retire && !retire_ctl && id_last_reg[id_retire_reg] && !kill_mask[retire_job];
+  wire retire_ctl_done = retire && retire_ctl && (retire_free || !kill_mask[retire_job]);
+
+  always @(posedge clk) begin
+    if (rst) begin
+      dout_done <= 1'b0;
+      dctl_done <= 1'b0;
+      dctl_err  <= 1'b0;
+      err_valid <= 1'b0;
+    end else begin
+      dout_done <= retire_body_done;
+      dctl_done <= retire_ctl_done;
+      dctl_err  <= retire_ctl_done && retire_err;
+      err_valid <= retire && retire_err && !err_prior && !retire_free && !kill_pending[retire_job];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (retire) begin
+      done_job  <= retire_job;
+      done_free <= retire_free;
+      err_job   <= retire_job;
+    end
+  end
 
   // ==========================================================================
   // Status
@@ -662,10 +728,25 @@ module bxm_dma_wr #(
     end
   end
 
-  assign job_busy[0] = id_job_busy[0] || (front_valid_reg && !front_job_reg) || (ctl_valid_reg && !ctl_free_reg && !ctl_job_reg) || flush_reg
-      || (crc_valid_reg && !crc_job_reg);
-  assign job_busy[1] = id_job_busy[1] || (front_valid_reg && front_job_reg) || (ctl_valid_reg && !ctl_free_reg && ctl_job_reg) || flush_reg
-      || (crc_valid_reg && crc_job_reg);
-  assign idle = (id_busy_reg == {IDS{1'b0}}) && !m_awvalid && !m_wvalid && !burst_valid;
+  wire [1:0] busy_now;
+  assign busy_now[0] = id_job_busy[0] || (front_valid_reg && !front_job_reg) || (ctl_valid_reg && !ctl_free_reg && !ctl_job_reg)
+      || flush_reg || crc_local[0];
+  assign busy_now[1] = id_job_busy[1] || (front_valid_reg && front_job_reg) || (ctl_valid_reg && !ctl_free_reg && ctl_job_reg)
+      || flush_reg || crc_local[1];
+  wire [1:0] busy_new = {accept && in_job, accept && !in_job}
+      | {ctl_accept && !ctl_in_free && ctl_in_job, ctl_accept && !ctl_in_free && !ctl_in_job};
+  wire idle_now = (id_busy_reg == {IDS{1'b0}}) && !m_awvalid && !m_wvalid && !burst_valid;
+
+  // Status is sent a cycle late, with the work taken this cycle added, so a
+  // job never reads as idle while it still holds anything here
+  always @(posedge clk) begin
+    if (rst) begin
+      job_busy <= 2'b00;
+      idle     <= 1'b1;
+    end else begin
+      job_busy <= busy_now | busy_new;
+      idle     <= idle_now && !issue;
+    end
+  end
 
 endmodule

@@ -85,15 +85,17 @@ module bxm_spad #(
   endfunction
 
   // Pipeline, grant in cycle 0
-  // The banks span several square millimetres, so stages 1, 2, 5 and 6 are
-  // placed along the wires between the requesters and the banks.
+  // The banks span several square millimetres, so stages 1, 2 and 6 are
+  // placed along the wires between the requesters and the banks. The read
+  // data of stage 5 leaves a flop inside each bank block, so the bank pins
+  // carry no logic.
   //   stage  register                  logic in front of it
   //   0      bxm_spad_arb requests     arbitration on the valid bits only
   //   1      sel_*                     request select by the registered grant
   //   2      enc_*                     SECDED encode, address fields
   //   3      bank_*                    lane to bank rotation, bank address
   //   4      RAM output, ram_*         bank access
-  //   5      return_*                  none
+  //   5      bank rdata, return_*      macro row select inside bxm_ram_sp
   //   6      lane_*                    bank to lane rotation
   //   7      check_*                   SECDED decode and correct
   //   8      rd_valid, rd_data,        flag reduction, client select,
@@ -141,7 +143,6 @@ module bxm_spad #(
       .scrub_lp      (scrub_row_lp),
       .scrub_row     (scrub_row_index),
       .scrub_logn    (scrub_row_logn),
-      .scrub_grant   (scrub_grant),
       .sel_valid_reg (sel_valid),
       .sel_client_reg(sel_client),
       .sel_write_reg (sel_write),
@@ -172,6 +173,10 @@ module bxm_spad #(
   );
 
   assign req_ready = grant;
+
+  // The arbiter makes the same scrub decision for its own select, and the
+  // copy here keeps the grant pin of the block out of the scrub logic
+  assign scrub_grant = !rst && scrub_row_valid && (req_valid == {NREQ{1'b0}});
 
   // --------------------------------------------------------------------------
   // Stage 2, encode and address fields
@@ -328,8 +333,9 @@ module bxm_spad #(
   generate
     for (bank = 0; bank < BANKS; bank = bank + 1) begin : g_bank
       bxm_ram_sp #(
-          .WIDTH(CW),
-          .DEPTH(DEPTH)
+          .WIDTH  (CW),
+          .DEPTH  (DEPTH),
+          .OUT_REG(1)
       ) u_ram (
           .clk  (clk),
           .en   (bank_en_reg[bank]),
@@ -371,7 +377,6 @@ module bxm_spad #(
   reg [    CLW-1:0] return_client_reg;
   reg [     JW-1:0] return_job_reg;
   reg [     LB-1:0] return_unrotate_reg;
-  reg [    CDW-1:0] return_code_reg;
   reg [PLACE_W-1:0] return_place_reg;
 
   always @(posedge clk) begin
@@ -387,7 +392,6 @@ module bxm_spad #(
       return_client_reg   <= ram_client_reg;
       return_job_reg      <= ram_job_reg;
       return_unrotate_reg <= ram_unrotate_reg;
-      return_code_reg     <= ram_rdata;
       return_place_reg    <= ram_place_reg;
     end
   end
@@ -401,7 +405,7 @@ module bxm_spad #(
       .LANES(LANES),
       .WIDTH(CW)
   ) u_rotate_read (
-      .data_in (return_code_reg),
+      .data_in (ram_rdata),
       .amount  (return_unrotate_reg),
       .data_out(lane_code)
   );

@@ -27,7 +27,6 @@ module bxm_spad_arb #(
     input  wire [            `BXM_LP_W-1:0] scrub_lp,
     input  wire [      `BXM_SPAD_ROW_W-1:0] scrub_row,
     input  wire [     `BXM_LOGN_CODE_W-1:0] scrub_logn,
-    output wire                             scrub_grant,
     // Granted request, one cycle after the grant
     output reg                              sel_valid_reg,
     output reg  [                  CLW-1:0] sel_client_reg,
@@ -93,7 +92,7 @@ module bxm_spad_arb #(
     end
   end
 
-  assign scrub_grant = !rst && scrub_valid && (req_valid == {NREQ{1'b0}});
+  wire scrub_grant = !rst && scrub_valid && (req_valid == {NREQ{1'b0}});
 
   // Round-robin state
   always @(posedge clk) begin

@@ -17,10 +17,12 @@ module tb_ram #(
   // Shapes
   // --------------------------------------------------------------------------
   // Scratchpad bank, a wide shallow row buffer, a reorder bank, an array left
-  // as registers, and a regs slot RAM; then FIFO-like and deep register files.
-  localparam int SP = 5;
-  localparam int SP_WIDTH[SP] = '{43, 2304, 257, 100, 512};
-  localparam int SP_DEPTH[SP] = '{24576, 4, 56, 40, 1024};
+  // as registers, a regs slot RAM and a reduced-size bank with its output
+  // register; then FIFO-like and deep register files.
+  localparam int SP = 6;
+  localparam int SP_WIDTH[SP] = '{43, 2304, 257, 100, 512, 43};
+  localparam int SP_DEPTH[SP] = '{24576, 4, 56, 40, 1024, 12288};
+  localparam int SP_OUT_REG[SP] = '{0, 0, 0, 0, 0, 1};
   localparam int TP = 4;
   localparam int TP_WIDTH[TP] = '{2311, 64, 46, 30};
   localparam int TP_DEPTH[TP] = '{8, 200, 100, 64};
@@ -46,6 +48,7 @@ module tb_ram #(
   for (genvar s = 0; s < SP; s++) begin : g_sp
     localparam int W = SP_WIDTH[s];
     localparam int D = SP_DEPTH[s];
+    localparam int OUT_REG = SP_OUT_REG[s];
     localparam int AW = $clog2(D);
 
     logic          en = 1'b0;
@@ -57,10 +60,15 @@ module tb_ram #(
     bit            written      [D];
     logic          check = 1'b0;
     logic [ W-1:0] expected;
+    logic          check_late = 1'b0;
+    logic [ W-1:0] expected_late;
+    wire           check_now = (OUT_REG != 0) ? check_late : check;
+    wire  [ W-1:0] expected_now = (OUT_REG != 0) ? expected_late : expected;
 
     bxm_ram_sp #(
-        .WIDTH(W),
-        .DEPTH(D)
+        .WIDTH  (W),
+        .DEPTH  (D),
+        .OUT_REG(OUT_REG)
     ) u_ram (
         .clk  (clk),
         .en   (en),
@@ -75,16 +83,18 @@ module tb_ram #(
       int flip_index;
       int peek_index;
 
-      // Read issued on the last edge
-      if (check) begin
+      // Read issued on the last edge, or the one before with the output register
+      if (check_now) begin
         checks++;
-        if (rdata !== expected) begin
+        if (rdata !== expected_now) begin
           errors++;
-          if (errors < 10) $display("ERROR sp %0dx%0d: read %h expected %h", D, W, rdata, expected);
+          if (errors < 10) $display("ERROR sp %0dx%0d: read %h expected %h", D, W, rdata, expected_now);
         end
       end
       check <= en && !we && written[addr];
       expected <= model[addr];
+      check_late <= check;
+      expected_late <= expected;
       if (en && we) begin
         model[addr]   <= wdata;
         written[addr] <= 1'b1;
