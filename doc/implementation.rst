@@ -261,19 +261,19 @@ bxm_cmd     reduced bxm_cmd_dispatch 1         5,788     0      bdc86af  same ru
 bxm_cmd     reduced bxm_cmd_ctl      1         4,238     0      bdc86af  same run
 bxm_cmd     reduced bxm_cmd_fetch    1         3,893     0      bdc86af  same run
 bxm_cmd     reduced bxm_cmd_reject   1         2,857     0      bdc86af  same run
-bxm_dma     reduced parent           1         25,117    12     8b5ad9d  ``make synth-blocks UNIT=dma
+bxm_dma     reduced parent           1         25,692    12     1078c13  ``make synth-blocks UNIT=dma
                                                                          BUILD=reduced``
-bxm_dma     reduced bxm_dma_ingest   1         27,789    0      8b5ad9d  same run
-bxm_dma     reduced bxm_dma_pool     1         18,228    20     8b5ad9d  same run
-bxm_dma     reduced bxm_dma_wr       1         18,055    3      8b5ad9d  same run
+bxm_dma     reduced bxm_dma_ingest   1         33,170    0      1078c13  same run
+bxm_dma     reduced bxm_dma_pool     1         19,489    20     1078c13  same run
+bxm_dma     reduced bxm_dma_wr       1         18,310    3      1078c13  same run
 bxm_auto    reduced parent           1         17,681    51     8b5ad9d  ``make synth-blocks UNIT=auto
                                                                          BUILD=reduced``
 bxm_auto    reduced bxm_auto_sign    2         13,906    0      8b5ad9d  same run
 bxm_auto    reduced bxm_auto_net     4         10,728    0      8b5ad9d  same run
-bxm_spad    reduced parent           1         31,314    0      8b5ad9d  ``make synth-blocks UNIT=spad
+bxm_spad    reduced parent           1         29,128    0      1078c13  ``make synth-blocks UNIT=spad
                                                                          BUILD=reduced``
-bxm_spad    reduced bxm_spad_arb     1         9,076     0      8b5ad9d  same run
-bxm_spad    reduced bxm_ram_sp       16        369       12     8b5ad9d  same run
+bxm_spad    reduced bxm_spad_arb     1         9,076     0      1078c13  same run
+bxm_spad    reduced bxm_ram_sp       16        412       12     1078c13  same run
 bxm_bconv   reduced parent           1         18,386    28     d2a99a6  ``make synth-blocks UNIT=bconv
                                                                          BUILD=reduced``
 bxm_bconv   reduced bxm_bconv_slice  8         6,215     0      d2a99a6  same run
@@ -453,6 +453,17 @@ at the block flop that captures, which is the pin arrival plus the
 block's insertion delay (``syn/block_clock.tcl``). The rule holds where
 the register and the block flop are clocked within the tree's skew of
 each other.
+
+The two checks agree only where a block pin has logic on one side at
+most. The rule for a pin between a block and its parent is therefore
+that a block output leaves a register with no logic between the
+register and the pin, and so does an output of the parent's own logic
+toward a block input. The pins of bxm_dma and bxm_spad were checked
+against it one by one on the elaborated design, and their registers and
+the one group of pins left with logic (the grant of bxm_spad_arb) are
+given in Brixham-FHE Unit Interfaces and Micro-ops, sections 3.1 and
+5.7. Sections 2.1, 2.3 and 2.4 of that document give the pin registers
+of bxm_ntt, bxm_bconv and bxm_sksc.
 
 The platform's wire estimate for clock nets (51 ohm per um) is higher
 than that of every routing layer from M2 up, while clock nets are

@@ -697,6 +697,21 @@ Narrower macros fill the bits better but multiply the count. Pairs of
 ``fakeram7_256x32`` would need 192 macros per bank for 18% less macro
 area, which the floorplan cannot carry.
 
+bxm_spad is laid out as a parent with bxm_spad_arb and one bxm_ram_sp
+block per bank. Each bank is built with its output register
+(``OUT_REG``, section 9), which holds the read data of stage 5 in place
+of the parent's former return register, so ``BXM_SPAD_RD_LAT`` stays 9
+and every bank pin leaves a register. The parent decodes the scrub grant
+from the same terms as the arbiter, so no arbiter output reaches the
+scrub logic.
+
+The ``grant`` pins of bxm_spad_arb are left with logic. The grant must
+follow the ``req_valid`` bits of its own cycle and stay low in every
+reset cycle (section 3), so the path from ``req_valid`` and ``rst`` to
+``req_ready`` is placed whole in the arbiter, and the parent passes
+both ends to its ports with no logic. The parent's run times this path
+through the block's timing arcs.
+
 4 Constant port
 ===============
 
@@ -926,6 +941,164 @@ read or write. On ``kill_valid`` bxm_dma issues no more bursts for
 discards their data, lets started write bursts finish, and pulses
 ``kill_ack`` when none of the job's transactions is outstanding.
 ``dma_idle`` is high when no AXI transaction is outstanding.
+
+5.7 Block pins
+--------------
+
+bxm_dma is laid out as a parent with three blocks: bxm_dma_ingest,
+bxm_dma_pool and bxm_dma_wr. Every signal from one block to another, and
+every signal between a block and the parent's own logic, leaves a
+register with no logic between the register and the pin. A unit port
+that passes through the parent to a block has logic on the block side
+only, and the AXI4 channels of bxm_dma_wr are such ports. The kill and
+software reset requests go to bxm_dma_wr and bxm_dma_ingest as they
+arrive, and each block forms its own kill mask from them and the
+parent's ``kill_pending_reg``. The registers that carry signals across
+block pins are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 16 36 18
+
+   * - Signal
+     - Sent by
+     - Register
+     - Added latency
+   * - dout_ready, dctl_ready
+     - bxm_dma_wr
+     - dout_ready, dctl_ready, loaded from the next state of the body and
+       control fronts
+     - none
+   * - dout_done, dctl_done, dctl_err, done_job, done_free
+     - bxm_dma_wr
+     - same names
+     - 1 cycle per done
+   * - crc_push, crc_push_job, crc_push_value, crc_push_after
+     - bxm_dma_wr, bxm_dma_ingest
+     - same names (and crc_push_body of bxm_dma_ingest)
+     - 1 cycle per CRC report
+   * - err_valid, err_job
+     - bxm_dma_wr, bxm_dma_ingest
+     - same names
+     - 1 cycle per error report
+   * - job_busy, idle
+     - all three blocks
+     - same names
+     - 1 cycle per kill acknowledge
+   * - din_done
+     - bxm_dma_ingest
+     - din_done
+     - 1 cycle per micro-op
+   * - din_uop_ready, ks_request_ready
+     - bxm_dma_ingest
+     - same names, from the next queue counts
+     - none
+   * - din_beat_ready, ks_beat_ready
+     - bxm_dma_ingest
+     - one two-entry beat buffer per stream
+     - 1 cycle per beat
+   * - ks_valid, ks_data, ks_last
+     - bxm_dma_ingest
+     - key register
+     - 1 cycle per key beat
+   * - alloc_ready
+     - bxm_dma_pool
+     - alloc_ready, from the next ID state
+     - none
+   * - ing_*, key_*
+     - bxm_dma_pool
+     - one output register per client
+     - 1 cycle per beat
+   * - din_uop_push, din_uop_in
+     - parent
+     - din_push_reg, din_push_uop_reg
+     - 1 cycle per micro-op
+   * - ks_request_push, ks_request_job, ks_request_after, ks_request_first,
+       ks_request_mi
+     - parent
+     - ks_push_reg, ks_push_job_reg, ks_push_after_reg, ks_push_first_reg,
+       ks_push_mi_reg
+     - 1 cycle per key request
+   * - alloc_valid, alloc_granted_id, alloc_len, alloc_job, alloc_user
+     - parent
+     - pool_alloc_reg, pool_alloc_id_reg, pool_alloc_len_reg,
+       pool_alloc_job_reg, pool_alloc_user_reg
+     - 1 cycle per pool ID
+   * - pending
+     - parent
+     - pool_pending_reg
+     - 1 cycle per share change
+   * - wr_valid
+     - parent
+     - r_pool_reg
+     - none
+   * - crc_busy
+     - parent
+     - crc_busy_reg, from the next CRC item counts
+     - none
+
+``dout_ready`` and ``dctl_ready`` are unit ports, and the parent ANDs
+each with ``!rst`` next to the port, so both are low in every reset
+cycle, the first included. bxm_dma_wr sends a done one cycle after the
+write response retires, and the parent drops it when its job is killed
+or under a software reset in that cycle, so no done is given from the
+cycle of a kill on (section 5.4).
+
+The parent sends a pool grant to bxm_dma_pool one cycle after it is
+made, together with the ID it used, and the pool marks that ID busy
+only then. The parent therefore takes no pool grant in the cycle after
+one, so ingest and the key stream together get at most one read burst
+every two cycles. A burst carries up to 16 beats, so this leaves the
+read data bus the rate it needs. The pool forms ``alloc_ready`` from its
+next ID state and the registered pending bits, so a share change takes
+effect two cycles after the splitter state that caused it, while the
+floor of 6 IDs holds in every cycle.
+
+The ingest queue and the key-request queue receive a push one cycle
+after the parent takes it. Their readies fall while fewer than two
+entries are free, which covers the push in flight, and both queues keep
+their full depth. Beats from the pool enter a two-entry buffer per
+stream. A key beat moves from its buffer into the key register when
+that is empty or taken in the same cycle, and reserves its CRC slot
+then. It goes onto the ingest bus when bxm_ksw takes it. Ingest and key
+beats alternate while both wait. A key register whose job is
+killed or under a software reset is emptied, and a take of it in that
+cycle is ignored.
+
+A status pin (``job_busy``, ``idle``) gives the block's state of the
+previous cycle, with the work the block took in that cycle added, so a
+job never reads as idle while a block holds part of it. The parent adds
+the work held in its own registers toward the blocks, so ``kill_ack``
+never comes while any part of the job is held.
+
+The pin registers cost the cycles listed below, measured on seed 1 at
+commit 3c78bfc (before) and commit 1078c13 (after). Every run passed
+its checks, and the results of both cases were bit-exact with the
+reference model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 27 27
+
+   * - Run
+     - Logic at the pins
+     - Registers at the pins
+   * - ``make case C=ctmul_n8192_l4 BUILD=small``
+     - 437,508 cycles, 97.5% lane use
+     - 437,542 cycles, 97.5% lane use
+   * - ``make case C=ctmul_n16384_l8 BUILD=large``
+     - 673,774 cycles, 96.6% lane use
+     - 673,855 cycles, 96.6% lane use
+   * - ``make case C=stream_mix BUILD=small``, longest job
+     - 934,501 cycles
+     - 932,613 cycles
+   * - ``make unit T=dma BUILD=small``, read rate of 4-LP streams and of
+       one LP with interleaved returns
+     - 1.000 and 0.88 to 0.89 beats per cycle
+     - 1.000 and 0.86 to 0.87 beats per cycle
+   * - ``make unit T=dma BUILD=large``, the same rates
+     - 1.000 and 0.86 to 0.88 beats per cycle
+     - 1.000 and 0.88 to 0.89 beats per cycle
 
 6 bxm_check
 ===========
@@ -1183,6 +1356,11 @@ bxm_ram_tp     fakeregfile_128x64, fakeregfile_64x64, fakeregfile_32x46
 
 Any width and depth is supported. The write mask of the register files
 is held at all ones.
+
+``bxm_ram_sp`` takes ``OUT_REG`` (default 0). With ``OUT_REG`` set, the
+read data leaves a register after the macro row select and arrives two
+cycles after the read is enabled. The register loads in every cycle, so
+it holds the data while the port is idle. bxm_spad sets it for its banks.
 
 Simulation uses the behavioural array unless ``BXM_RAM_MACROS`` is
 defined (``make case C=<case> RAM=macro``). The macro models in
