@@ -12,7 +12,6 @@ module bxm_auto_sva #(
     input logic [        95:0] uop,
     input logic                uop_done,
     input logic                kill_valid,
-    input logic                kill_ack,
     input logic                req_valid,
     input logic                req_ready,
     input logic                req_write,
@@ -61,12 +60,6 @@ module bxm_auto_sva #(
   a_done_after_run: assert property (uop_done |-> $past(state_reg) == ST_RUN);
   a_no_accept_on_kill: assert property (kill_valid |-> !uop_ready);
 
-  // Checked in the first reset cycle as well, because the ready decodes rst
-  a_no_accept_in_reset: assert property (disable iff (1'b0) rst |-> !uop_ready);
-
-  // Kill answered in time
-  a_kill_ack: assert property (kill_valid |-> ##[1:100] kill_ack);
-
   c_kill_while_running: cover property (kill_valid && state_reg == ST_RUN);
   c_back_to_back_writes: cover property (req_valid && req_ready && req_write ##1 req_valid && req_write);
 
@@ -83,7 +76,6 @@ bind bxm_auto bxm_auto_sva #(
     .uop            (uop),
     .uop_done       (uop_done),
     .kill_valid     (kill_valid),
-    .kill_ack       (kill_ack),
     .req_valid      (req_valid),
     .req_ready      (req_ready),
     .req_write      (req_write),
@@ -101,4 +93,20 @@ bind bxm_auto bxm_auto_sva #(
     .resv_reg       (resv_reg),
     .s3_valid_reg   (s3_valid_reg),
     .fifo_in_ready  (fifo_in_ready)
+);
+
+bind bxm_auto bxm_uop_port_sva #(
+    .UOP_W   (`BXM_UOP_W),
+    .OPEN_MAX(1)
+) u_bxm_uop_port_sva (
+    .clk       (clk),
+    .rst       (rst),
+    .uop_valid (uop_valid),
+    .uop_ready (uop_ready),
+    .uop       (uop),
+    .uop_job   (uop[`BXM_UOP_JOB]),
+    .uop_done  (uop_done),
+    .kill_valid(kill_valid),
+    .kill_job  (kill_job),
+    .kill_ack  (kill_ack)
 );

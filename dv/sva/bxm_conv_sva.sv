@@ -11,7 +11,6 @@ module bxm_conv_sva #(
     input logic                uop_done,
     input logic                kill_valid,
     input logic                kill_job,
-    input logic                kill_ack,
     input logic                req_valid,
     input logic                req_ready,
     input logic                req_write,
@@ -63,19 +62,15 @@ module bxm_conv_sva #(
   a_y_port: assert property (!(y_write && y_read));
   a_w_port: assert property (!(w_write && w_read));
 
-  // One done per accepted micro-op, none for a killed one
-  logic [1:0] open_count;
-  logic       killed;
-  logic       held;
+  // No done for a killed micro-op
+  logic killed;
+  logic held;
 
   always_ff @(posedge clk) begin
     if (rst) begin
-      open_count <= 2'd0;
-      killed     <= 1'b0;
-      held       <= 1'b0;
+      killed <= 1'b0;
+      held   <= 1'b0;
     end else begin
-      open_count <= open_count + 2'(uop_valid && uop_ready) - 2'(uop_done) -
-                    2'(kill_valid && state_reg != ST_IDLE && kill_job == job_reg && !uop_done);
       if (uop_valid && uop_ready) begin
         killed <= 1'b0;
       end else if (kill_valid && state_reg != ST_IDLE && kill_job == job_reg) begin
@@ -85,21 +80,13 @@ module bxm_conv_sva #(
     end
   end
 
-  a_open_bound: assert property (open_count <= 2'd1);
-  a_done_open: assert property (uop_done |-> open_count == 2'd1);
   a_accept_idle: assert property (uop_valid && uop_ready |-> state_reg == ST_IDLE);
   a_no_accept_on_kill: assert property (kill_valid |-> !uop_ready);
   a_no_done_killed: assert property (killed |-> !uop_done);
 
-  // Checked in the first reset cycle as well, because the ready decodes rst
-  a_no_accept_in_reset: assert property (disable iff (1'b0) rst |-> !uop_ready);
-
   // After a kill only a request already offered may stay up
   a_no_request_after_kill: assert property (killed && req_valid |-> held);
   a_no_const_after_kill: assert property (killed && c_req_valid |-> $past(c_req_valid && !c_req_ready));
-
-  // Kill answered in time
-  a_kill_ack: assert property (kill_valid |-> ##[1:100] kill_ack);
 
   c_kill_while_running: cover property (kill_valid && state_reg != ST_IDLE);
 

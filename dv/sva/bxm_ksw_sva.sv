@@ -13,7 +13,6 @@ module bxm_ksw_sva #(
     input logic                uop_done,
     input logic                kill_valid,
     input logic                kill_job,
-    input logic                kill_ack,
     input logic                req_valid,
     input logic                req_ready,
     input logic                req_write,
@@ -102,10 +101,6 @@ module bxm_ksw_sva #(
   a_accept_idle: assert property (uop_valid && uop_ready |-> state_reg == ST_IDLE);
   a_done_after_run: assert property (uop_done |-> $past(state_reg) == ST_RUN);
   a_no_accept_on_kill: assert property (kill_valid |-> !uop_ready);
-  a_kill_ack: assert property (kill_valid |-> ##[1:100] kill_ack);
-
-  // Checked in the first reset cycle as well, because the ready decodes rst
-  a_no_accept_in_reset: assert property (disable iff (1'b0) rst |-> !uop_ready);
 
   // Every key request ends with ks_last after exactly its beats
   int beats_left[$];
@@ -153,7 +148,6 @@ bind bxm_ksw bxm_ksw_sva #(
     .uop_done       (uop_done),
     .kill_valid     (kill_valid),
     .kill_job       (kill_job),
-    .kill_ack       (kill_ack),
     .req_valid      (req_valid),
     .req_ready      (req_ready),
     .req_write      (req_write),
@@ -189,4 +183,20 @@ bind bxm_ksw bxm_ksw_sva #(
     .fill_buf       (u_stream.fill_buf_reg),
     .drain          (u_stream.drain),
     .drain_buf      (u_stream.drain_buf_reg)
+);
+
+bind bxm_ksw bxm_uop_port_sva #(
+    .UOP_W   (`BXM_UOP_W),
+    .OPEN_MAX(1)
+) u_bxm_uop_port_sva (
+    .clk       (clk),
+    .rst       (rst),
+    .uop_valid (uop_valid),
+    .uop_ready (uop_ready),
+    .uop       (uop),
+    .uop_job   (uop[`BXM_UOP_JOB]),
+    .uop_done  (uop_done),
+    .kill_valid(kill_valid),
+    .kill_job  (kill_job),
+    .kill_ack  (kill_ack)
 );

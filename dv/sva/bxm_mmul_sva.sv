@@ -10,7 +10,6 @@ module bxm_mmul_sva #(
     input logic                uop_ready,
     input logic                uop_done,
     input logic                kill_valid,
-    input logic                kill_ack,
     input logic                req_valid,
     input logic                req_ready,
     input logic                req_write,
@@ -53,12 +52,6 @@ module bxm_mmul_sva #(
   a_no_accept_on_kill: assert property (kill_valid |-> !uop_ready);
   a_keys_only_running: assert property (ks_ready |-> state_reg == ST_RUN);
 
-  // Checked in the first reset cycle as well, because the ready decodes rst
-  a_no_accept_in_reset: assert property (disable iff (1'b0) rst |-> !uop_ready);
-
-  // Kill answered in time
-  a_kill_ack: assert property (kill_valid |-> ##[1:100] kill_ack);
-
   c_kill_while_running: cover property (kill_valid && state_reg == ST_RUN);
 
 endmodule
@@ -72,7 +65,6 @@ bind bxm_mmul bxm_mmul_sva #(
     .uop_ready           (uop_ready),
     .uop_done            (uop_done),
     .kill_valid          (kill_valid),
-    .kill_ack            (kill_ack),
     .req_valid           (req_valid),
     .req_ready           (req_ready),
     .req_write           (req_write),
@@ -89,4 +81,20 @@ bind bxm_mmul bxm_mmul_sva #(
     .rq_count            (rq_count),
     .wq_count            (wq_count),
     .results_inflight_reg(results_inflight_reg)
+);
+
+bind bxm_mmul bxm_uop_port_sva #(
+    .UOP_W   (`BXM_UOP_W),
+    .OPEN_MAX(1)
+) u_bxm_uop_port_sva (
+    .clk       (clk),
+    .rst       (rst),
+    .uop_valid (uop_valid),
+    .uop_ready (uop_ready),
+    .uop       (uop),
+    .uop_job   (uop[`BXM_UOP_JOB]),
+    .uop_done  (uop_done),
+    .kill_valid(kill_valid),
+    .kill_job  (kill_job),
+    .kill_ack  (kill_ack)
 );

@@ -12,7 +12,6 @@ module bxm_ntt_sva #(
     input logic [1:0] uop_logn,
     input logic       uop_done,
     input logic       kill_valid,
-    input logic       kill_ack,
     input logic       req_valid,
     input logic       req_ready,
     input logic       req_write,
@@ -25,6 +24,9 @@ module bxm_ntt_sva #(
     input logic       ntt_active,
     input logic       ntt_fire,
     input logic [1:0] ctx_valid_reg,
+    input logic [1:0] ctx_job_reg,
+    input logic       in_empty_reg,
+    input logic       kill_hit,
     input logic       head_reg,
     input logic       retire,
     input logic       port_ctx_reg,
@@ -58,16 +60,13 @@ module bxm_ntt_sva #(
   a_fire_active: assert property (ntt_fire |-> ntt_active);
   a_active_held: assert property (ntt_active == ((ctx_valid_reg != 2'b00) || flush_reg));
   a_retire_oldest: assert property (retire |-> ctx_valid_reg[head_reg] && (port_ctx_reg == head_reg));
-  a_done_after_retire: assert property (retire |=> uop_done);
-  a_no_accept_full: assert property (ctx_valid_reg == 2'b11 |-> !uop_ready);
-  a_no_accept_on_kill: assert property (kill_valid |-> !uop_ready);
-  a_kill_ack: assert property (kill_valid |-> ##[1:100] kill_ack);
-
-  // Checked in the first reset cycle as well, because the ready decodes rst
-  a_no_accept_in_reset: assert property (disable iff (1'b0) rst |-> !uop_ready);
+  a_done_after_retire: assert property (retire && !kill_hit && !flush_reg |=> uop_done);
+  a_no_done_killed: assert property (kill_hit || flush_reg |=> !uop_done);
+  a_one_job_held: assert property (ctx_valid_reg == 2'b11 |-> ctx_job_reg[0] == ctx_job_reg[1]);
 
   c_kill_while_active: cover property (kill_valid && ntt_active);
   c_two_held: cover property (ctx_valid_reg == 2'b11);
+  c_third_waits: cover property (!in_empty_reg && ctx_valid_reg == 2'b11);
 
 endmodule
 
@@ -82,7 +81,6 @@ bind bxm_ntt bxm_ntt_sva #(
     .uop_logn        (uop[`BXM_UOP_LOGN]),
     .uop_done        (uop_done),
     .kill_valid      (kill_valid),
-    .kill_ack        (kill_ack),
     .req_valid       (req_valid),
     .req_ready       (req_ready),
     .req_write       (req_write),
@@ -95,6 +93,9 @@ bind bxm_ntt bxm_ntt_sva #(
     .ntt_active      (ntt_active),
     .ntt_fire        (ntt_fire),
     .ctx_valid_reg   (ctx_valid_reg),
+    .ctx_job_reg     (ctx_job_reg),
+    .in_empty_reg    (in_empty_reg),
+    .kill_hit        (kill_hit),
     .head_reg        (head_reg),
     .retire          (retire),
     .port_ctx_reg    (port_ctx),
@@ -104,6 +105,22 @@ bind bxm_ntt bxm_ntt_sva #(
     .compute_seq_reg (compute_seq),
     .compute_done_reg(compute_done),
     .store_done_reg  (store_done)
+);
+
+bind bxm_ntt bxm_uop_port_sva #(
+    .UOP_W   (`BXM_UOP_W),
+    .OPEN_MAX(3)
+) u_bxm_uop_port_sva (
+    .clk       (clk),
+    .rst       (rst),
+    .uop_valid (uop_valid),
+    .uop_ready (uop_ready),
+    .uop       (uop),
+    .uop_job   (uop[`BXM_UOP_JOB]),
+    .uop_done  (uop_done),
+    .kill_valid(kill_valid),
+    .kill_job  (kill_job),
+    .kill_ack  (kill_ack)
 );
 
 // ----------------------------------------------------------------------------

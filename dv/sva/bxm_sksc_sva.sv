@@ -11,7 +11,6 @@ bind bxm_sksc bxm_conv_sva #(
     .uop_done   (uop_done),
     .kill_valid (kill_valid),
     .kill_job   (kill_job),
-    .kill_ack   (kill_ack),
     .req_valid  (req_valid),
     .req_ready  (req_ready),
     .req_write  (req_write),
@@ -35,6 +34,22 @@ bind bxm_sksc bxm_conv_sva #(
     .y_read     (y_read),
     .w_write    (w_write),
     .w_read     (w_read)
+);
+
+bind bxm_sksc bxm_uop_port_sva #(
+    .UOP_W   (`BXM_UOP_W),
+    .OPEN_MAX(1)
+) u_bxm_uop_port_sva (
+    .clk       (clk),
+    .rst       (rst),
+    .uop_valid (uop_valid),
+    .uop_ready (uop_ready),
+    .uop       (uop),
+    .uop_job   (uop[`BXM_UOP_JOB]),
+    .uop_done  (uop_done),
+    .kill_valid(kill_valid),
+    .kill_job  (kill_job),
+    .kill_ack  (kill_ack)
 );
 
 bind bxm_sksc bxm_sksc_const_sva u_bxm_sksc_const_sva (

@@ -68,3 +68,102 @@ bind bxm_top bxm_axil_checker #(
     .rdata  (s_rdata),
     .rresp  (s_rresp)
 );
+
+// ----------------------------------------------------------------------------
+// Micro-op ports of the datapath units
+// ----------------------------------------------------------------------------
+bind bxm_ntt bxm_uop_port_sva #(
+    .UOP_W   (`BXM_UOP_W),
+    .OPEN_MAX(3)
+) u_bxm_uop_port_sva (
+    .clk       (clk),
+    .rst       (rst),
+    .uop_valid (uop_valid),
+    .uop_ready (uop_ready),
+    .uop       (uop),
+    .uop_job   (uop[`BXM_UOP_JOB]),
+    .uop_done  (uop_done),
+    .kill_valid(kill_valid),
+    .kill_job  (kill_job),
+    .kill_ack  (kill_ack)
+);
+
+bind bxm_mmul bxm_uop_port_sva #(
+    .UOP_W   (`BXM_UOP_W),
+    .OPEN_MAX(1)
+) u_bxm_uop_port_sva (
+    .clk       (clk),
+    .rst       (rst),
+    .uop_valid (uop_valid),
+    .uop_ready (uop_ready),
+    .uop       (uop),
+    .uop_job   (uop[`BXM_UOP_JOB]),
+    .uop_done  (uop_done),
+    .kill_valid(kill_valid),
+    .kill_job  (kill_job),
+    .kill_ack  (kill_ack)
+);
+
+bind bxm_bconv bxm_uop_port_sva #(
+    .UOP_W   (`BXM_UOP_W),
+    .OPEN_MAX(1)
+) u_bxm_uop_port_sva (
+    .clk       (clk),
+    .rst       (rst),
+    .uop_valid (uop_valid),
+    .uop_ready (uop_ready),
+    .uop       (uop),
+    .uop_job   (uop[`BXM_UOP_JOB]),
+    .uop_done  (uop_done),
+    .kill_valid(kill_valid),
+    .kill_job  (kill_job),
+    .kill_ack  (kill_ack)
+);
+
+bind bxm_sksc bxm_uop_port_sva #(
+    .UOP_W   (`BXM_UOP_W),
+    .OPEN_MAX(1)
+) u_bxm_uop_port_sva (
+    .clk       (clk),
+    .rst       (rst),
+    .uop_valid (uop_valid),
+    .uop_ready (uop_ready),
+    .uop       (uop),
+    .uop_job   (uop[`BXM_UOP_JOB]),
+    .uop_done  (uop_done),
+    .kill_valid(kill_valid),
+    .kill_job  (kill_job),
+    .kill_ack  (kill_ack)
+);
+
+bind bxm_ksw bxm_uop_port_sva #(
+    .UOP_W   (`BXM_UOP_W),
+    .OPEN_MAX(1)
+) u_bxm_uop_port_sva (
+    .clk       (clk),
+    .rst       (rst),
+    .uop_valid (uop_valid),
+    .uop_ready (uop_ready),
+    .uop       (uop),
+    .uop_job   (uop[`BXM_UOP_JOB]),
+    .uop_done  (uop_done),
+    .kill_valid(kill_valid),
+    .kill_job  (kill_job),
+    .kill_ack  (kill_ack)
+);
+
+bind bxm_auto bxm_uop_port_sva #(
+    .UOP_W   (`BXM_UOP_W),
+    .OPEN_MAX(1)
+) u_bxm_uop_port_sva (
+    .clk       (clk),
+    .rst       (rst),
+    .uop_valid (uop_valid),
+    .uop_ready (uop_ready),
+    .uop       (uop),
+    .uop_job   (uop[`BXM_UOP_JOB]),
+    .uop_done  (uop_done),
+    .kill_valid(kill_valid),
+    .kill_job  (kill_job),
+    .kill_ack  (kill_ack)
+);

@@ -71,6 +71,48 @@ module bxm_ntt #(
   localparam [1:0] XFORM_LIFT = 2'd2;
 
   // --------------------------------------------------------------------------
+  // Input register
+  // --------------------------------------------------------------------------
+  // Every micro-op is taken into this register first, so uop_ready comes
+  // from a register and the job check runs on the held copy. A micro-op of
+  // the killed job is dropped here, even if it arrives with the kill.
+  reg            in_empty_reg;
+  reg            in_job_reg;
+  reg            in_inverse_reg;
+  reg  [    1:0] in_xform_reg;
+  reg  [LPW-1:0] in_src_reg;
+  reg  [LPW-1:0] in_dst_reg;
+  reg  [    1:0] in_logn_code_reg;
+  reg  [    2:0] in_slot_reg;
+  reg  [    4:0] in_mi_reg;
+  reg  [ BW-1:0] in_batches_reg;
+
+  wire [    3:0] uop_op = uop[`BXM_UOP_OP];
+  wire [    3:0] uop_logn = 4'd12 + {2'b00, uop[`BXM_UOP_LOGN]};
+  wire           accept = uop_valid && uop_ready;
+  wire           accept_killed = kill_valid && (kill_job == uop[`BXM_UOP_JOB]);
+  wire           in_killed = kill_valid && (kill_job == in_job_reg);
+
+  assign uop_ready = !rst && in_empty_reg;
+
+  wire [1:0] uop_xform = (uop_op == `BXM_NTT_FWD_RED) ? XFORM_RED :
+                         (uop_op == `BXM_NTT_FWD_LIFT) ? XFORM_LIFT : XFORM_NONE;
+
+  always @(posedge clk) begin
+    if (accept) begin
+      in_job_reg       <= uop[`BXM_UOP_JOB];
+      in_inverse_reg   <= (uop_op == `BXM_NTT_INV);
+      in_xform_reg     <= uop_xform;
+      in_src_reg       <= uop[`BXM_UOP_SRC0];
+      in_dst_reg       <= uop[`BXM_UOP_DST];
+      in_logn_code_reg <= uop[`BXM_UOP_LOGN];
+      in_slot_reg      <= uop[`BXM_UOP_SLOT];
+      in_mi_reg        <= uop[`BXM_UOP_MI];
+      in_batches_reg   <= ONE_BATCH << (uop_logn - LOG_BUF[3:0]);
+    end
+  end
+
+  // --------------------------------------------------------------------------
   // Held micro-ops
   // --------------------------------------------------------------------------
   // Two micro-ops are held, each with its own constants and twiddle tables.
@@ -92,11 +134,8 @@ module bxm_ntt #(
   reg            tail_reg;
   reg            flush_reg;
 
-  wire [    3:0] uop_op = uop[`BXM_UOP_OP];
-  wire [    3:0] uop_logn = 4'd12 + {2'b00, uop[`BXM_UOP_LOGN]};
   wire           held_any = |ctx_valid_reg;
   wire           held_job = ctx_job_reg[head_reg];
-  wire           accept = uop_valid && uop_ready;
   wire           kill_hit = kill_valid && held_any && (kill_job == held_job);
 
   // log2 N is 12 plus its code, so its upper bits are constant
@@ -106,21 +145,20 @@ module bxm_ntt #(
   assign ctx_logn[1] = {2'b11, ctx_logn_code_reg[1]};
 
   // Both held micro-ops belong to one job, so a kill drops everything held
-  assign uop_ready = !rst && !ctx_valid_reg[tail_reg] && !flush_reg && !kill_valid &&
-                     (!held_any || (uop[`BXM_UOP_JOB] == held_job));
+  wire move = !in_empty_reg && !in_killed && !ctx_valid_reg[tail_reg] && !flush_reg &&
+              (!held_any || (in_job_reg == held_job));
 
   always @(posedge clk) begin
-    if (accept) begin
-      ctx_job_reg[tail_reg] <= uop[`BXM_UOP_JOB];
-      ctx_inverse_reg[tail_reg] <= (uop_op == `BXM_NTT_INV);
-      ctx_xform_reg[tail_reg]     <= (uop_op == `BXM_NTT_FWD_RED) ? XFORM_RED :
-                                     (uop_op == `BXM_NTT_FWD_LIFT) ? XFORM_LIFT : XFORM_NONE;
-      ctx_src_reg[tail_reg] <= uop[`BXM_UOP_SRC0];
-      ctx_dst_reg[tail_reg] <= uop[`BXM_UOP_DST];
-      ctx_logn_code_reg[tail_reg] <= uop[`BXM_UOP_LOGN];
-      ctx_slot_reg[tail_reg] <= uop[`BXM_UOP_SLOT];
-      ctx_mi_reg[tail_reg] <= uop[`BXM_UOP_MI];
-      ctx_batches_reg[tail_reg] <= ONE_BATCH << (uop_logn - LOG_BUF[3:0]);
+    if (move) begin
+      ctx_job_reg[tail_reg]       <= in_job_reg;
+      ctx_inverse_reg[tail_reg]   <= in_inverse_reg;
+      ctx_xform_reg[tail_reg]     <= in_xform_reg;
+      ctx_src_reg[tail_reg]       <= in_src_reg;
+      ctx_dst_reg[tail_reg]       <= in_dst_reg;
+      ctx_logn_code_reg[tail_reg] <= in_logn_code_reg;
+      ctx_slot_reg[tail_reg]      <= in_slot_reg;
+      ctx_mi_reg[tail_reg]        <= in_mi_reg;
+      ctx_batches_reg[tail_reg]   <= in_batches_reg;
     end
   end
 
@@ -457,8 +495,6 @@ module bxm_ntt #(
       .write_data_b     (write_data_b)
   );
 
-  assign ntt_active = held_any || flush_reg;
-
   // --------------------------------------------------------------------------
   // Batch buffers
   // --------------------------------------------------------------------------
@@ -511,13 +547,24 @@ module bxm_ntt #(
   // --------------------------------------------------------------------------
   // Control state
   // --------------------------------------------------------------------------
-  wire quiet = port_idle && lanes_empty && (table_busy == 2'b00) && const_idle;
-  reg  done_reg;
-  reg  ack_reg;
-  reg  other_ack_reg;
+  wire       quiet = port_idle && lanes_empty && (table_busy == 2'b00) && const_idle;
+  wire       flush_next = (flush_reg || kill_hit) && !clear_reg;
+  reg  [1:0] ctx_valid_next;
+  reg        done_reg;
+  reg        ack_reg;
+  reg        other_ack_reg;
+  reg        active_reg;
+
+  always @(*) begin
+    ctx_valid_next = ctx_valid_reg;
+    if (move) ctx_valid_next[tail_reg] = 1'b1;
+    if (retire) ctx_valid_next[port_ctx] = 1'b0;
+    if (clear_reg) ctx_valid_next = 2'b00;
+  end
 
   always @(posedge clk) begin
     if (rst) begin
+      in_empty_reg         <= 1'b1;
       ctx_valid_reg        <= 2'b00;
       ctx_const_reg        <= 2'b00;
       ctx_first_stored_reg <= 2'b00;
@@ -532,29 +579,42 @@ module bxm_ntt #(
       ack_reg              <= 1'b0;
       other_ack_reg        <= 1'b0;
       clear_reg            <= 1'b0;
+      active_reg           <= 1'b0;
     end else begin
-      done_reg  <= retire;
-      clear_reg <= flush_reg && quiet && !clear_reg;
+      ctx_valid_reg <= ctx_valid_next;
+      flush_reg     <= flush_next;
+      active_reg    <= (ctx_valid_next != 2'b00) || flush_next;
+      clear_reg     <= flush_reg && quiet && !clear_reg;
+
+      // A pass can still end while a kill drains, because a granted last
+      // row finishes it. Its uop_done is held back, since bxm_cmd has
+      // already counted the micro-op as killed.
+      done_reg      <= retire && !kill_hit && !flush_reg;
 
       // Kill answers, one pulse each
-      ack_reg   <= clear_reg || other_ack_reg;
+      ack_reg       <= clear_reg || other_ack_reg;
       if (kill_valid && !kill_hit) begin
         other_ack_reg <= 1'b1;
       end else if (!clear_reg) begin
         other_ack_reg <= 1'b0;
       end
 
-      // Held micro-ops
+      // Input register
       if (accept) begin
-        ctx_valid_reg[tail_reg]        <= 1'b1;
+        in_empty_reg <= accept_killed;
+      end else if (move || in_killed) begin
+        in_empty_reg <= 1'b1;
+      end
+
+      // Held micro-ops
+      if (move) begin
         ctx_const_reg[tail_reg]        <= 1'b0;
         ctx_first_stored_reg[tail_reg] <= 1'b0;
         ctx_pass_reg[tail_reg]         <= PASS_NONE;
         tail_reg                       <= !tail_reg;
       end
       if (retire) begin
-        ctx_valid_reg[port_ctx] <= 1'b0;
-        head_reg                <= !head_reg;
+        head_reg <= !head_reg;
       end
       if (first_stored) begin
         ctx_first_stored_reg[port_ctx] <= 1'b1;
@@ -574,10 +634,7 @@ module bxm_ntt #(
       end
 
       // Kill: stop at the row boundary, drain, then drop everything held
-      if (kill_hit) flush_reg <= 1'b1;
       if (clear_reg) begin
-        flush_reg            <= 1'b0;
-        ctx_valid_reg        <= 2'b00;
         ctx_const_reg        <= 2'b00;
         ctx_first_stored_reg <= 2'b00;
         ctx_pass_reg[0]      <= PASS_NONE;
@@ -589,8 +646,9 @@ module bxm_ntt #(
     end
   end
 
-  assign uop_done = done_reg;
-  assign kill_ack = ack_reg;
+  assign uop_done   = done_reg;
+  assign kill_ack   = ack_reg;
+  assign ntt_active = active_reg;
 
   // Fields this unit leaves unread, and counters only the bound checker reads
   /* verilator lint_off UNUSEDSIGNAL */

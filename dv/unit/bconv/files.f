@@ -11,6 +11,7 @@ rtl/bconv/bxm_uop_control.v
 rtl/bconv/bxm_bconv_io.v
 rtl/bconv/bxm_bconv_const.v
 rtl/bconv/bxm_bconv.v
+dv/sva/bxm_uop_port_sva.sv
 dv/sva/bxm_conv_sva.sv
 dv/sva/bxm_block_reset_sva.sv
 dv/sva/bxm_bconv_sva.sv

@@ -11,6 +11,7 @@ rtl/common/bxm_modsub.v
 rtl/ksw/bxm_ksw_lane.v
 rtl/ksw/bxm_ksw_stream.v
 rtl/ksw/bxm_ksw.v
+dv/sva/bxm_uop_port_sva.sv
 dv/sva/bxm_ksw_sva.sv
 dv/sva/bxm_fifo_ram_sva.sv
 dv/unit/common/bxm_unit_resp.sv

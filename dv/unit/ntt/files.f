@@ -15,6 +15,7 @@ rtl/ntt/bxm_ntt_lanes.v
 rtl/ntt/bxm_ntt_port.v
 rtl/ntt/bxm_ntt_compute.v
 rtl/ntt/bxm_ntt.v
+dv/sva/bxm_uop_port_sva.sv
 dv/sva/bxm_ntt_sva.sv
 dv/unit/common/bxm_unit_resp.sv
 dv/unit/ntt/tb_ntt.sv

@@ -13,6 +13,7 @@ rtl/sksc/bxm_sksc_const.v
 rtl/sksc/bxm_sksc_slice.v
 rtl/sksc/bxm_sksc_group.v
 rtl/sksc/bxm_sksc.v
+dv/sva/bxm_uop_port_sva.sv
 dv/sva/bxm_conv_sva.sv
 dv/sva/bxm_block_reset_sva.sv
 dv/sva/bxm_sksc_const_sva.sv
