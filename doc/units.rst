@@ -61,8 +61,10 @@ kill_ack        out 1            pulse once ``kill_job`` has no state left
 reset cycle included, because it is decoded from ``rst`` as well as from
 the unit's state. A micro-op offered in the first cycle after reset can
 be taken in that cycle. The path from ``rst`` to ``uop_ready`` stays in
-the unit's parent and crosses no block pin. The bound checker of each
-of these units asserts the rule (``a_no_accept_in_reset``).
+the unit's parent and crosses no block pin. The micro-op port checker
+``bxm_uop_port_sva`` is bound to each of these units and asserts this
+rule, the stable payload of section 1 and the rules on ``uop_done`` and
+``kill_ack`` below (Brixham-FHE Verification, section 1.4).
 
 A unit may accept a new micro-op while earlier ones are still in its
 pipeline, and ``uop_done`` pulses once per accepted micro-op, in
@@ -101,6 +103,23 @@ Code Name     Operation
 
 FWD_RED takes key-switch digits, which are below 2^36 but not yet
 reduced modulo the target prime. FWD_LIFT reads t from the slot.
+
+bxm_ntt takes every micro-op into an input register, and ``uop_ready``
+is high in each cycle in which that register is empty and ``rst`` is
+low. It therefore depends on no other unit input, neither ``uop_valid``,
+nor the offered micro-op, nor ``kill_valid``. The unit holds up to two
+micro-ops, both of one job, each in its own context. The input register hands
+its micro-op to a free context when no kill is draining and the
+micro-op's job is that of the held micro-ops, or nothing is held. A
+micro-op of the other job waits there until every held micro-op has
+retired. ``uop_ready`` is low in the cycle after each acceptance, so
+the unit takes at most one micro-op every two cycles and has at most
+three open, two held and one waiting. A micro-op reaches its context
+one cycle after its acceptance.
+
+``ntt_active`` leaves a register that is loaded from the next state of
+the contexts and of the kill flush. It is high in exactly the cycles in
+which a micro-op is held or a kill drains.
 
 Each pass moves batches of 32 rows from the scratchpad into a local
 buffer, runs its stages there and writes the batch back. There are two
@@ -299,6 +318,48 @@ every run.
 A micro-op counts as loaded only from the cycle its table has taken the
 start. Loaded rows are registered after the load transform. The buffer
 enables are held off in reset.
+
+A kill empties the input register when it holds a micro-op of the
+killed job, and a micro-op taken in the cycle of a kill of its own job
+is dropped there as well. Unlike the other units, bxm_ntt can take a
+micro-op in a kill cycle. bxm_cmd withdraws the offer of a killed job's
+micro-op in that cycle, so only a micro-op of the other job is taken. A
+pass whose last row is granted in the kill cycle or while the kill
+drains ends without ``uop_done``. bxm_cmd has already dropped that
+micro-op from its count, and a late ``uop_done`` would be credited to a
+micro-op of the other job waiting in the input register.
+
+The input register and the registered ``ntt_active`` change the cycle
+counts as listed below, on seed 1, before (commit 3c78bfc) and after
+(commit 4cca50c) the change. Every run was bit-exact with the reference
+model. The multiply and the rotation finish a little earlier. The cause
+was not traced, but bxm_cmd can now hand bxm_ntt a third micro-op while
+two are held, which frees a place in its micro-op queue sooner.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 27 27
+
+   * - Run
+     - Before
+     - After
+   * - ``make unit T=ntt BUILD=small``, back-to-back N = 8,192 at full
+       grant
+     - 58,403 cycles, 98.1% lane use
+     - 58,404 cycles, 98.1% lane use
+   * - ``make unit T=ntt BUILD=large``, back-to-back N = 16,384 at full
+       grant
+     - 31,463 cycles, 97.6% lane use
+     - 31,464 cycles, 97.6% lane use
+   * - ``make case C=ctmul_n8192_l4 BUILD=small``
+     - 437,508 cycles, 97.5% lane use
+     - 436,693 cycles, 97.5% lane use
+   * - ``make case C=rotate_n8192_l4 BUILD=small``
+     - 164,013 cycles, 98.3% lane use
+     - 163,991 cycles, 98.3% lane use
+   * - ``make case C=ctmul_n16384_l8 BUILD=large``
+     - 673,774 cycles, 96.6% lane use
+     - 673,368 cycles, 96.6% lane use
 
 2.2 bxm_mmul
 ------------

@@ -32,7 +32,9 @@ dv/sva/bxm_axi4_checker.sv bxm_axi4_checker   AXI4 protocol checker
 dv/sva/bxm_axil_checker.sv bxm_axil_checker   AXI4-Lite protocol checker
 dv/sva/bxm_cmd_cpl_sva.sv  bxm_cmd_cpl_sva    bxm_cmd completion and queue checkers
 dv/sva/bxm_dma_sva.sv      bxm_dma_sva        bxm_dma checker, bound in the same file
-dv/sva/bxm_top_sva.sv      (bind statements)  both protocol checkers bound to ``bxm_top``
+dv/sva/bxm_uop_port_sva.sv bxm_uop_port_sva   micro-op port checker of the datapath units
+dv/sva/bxm_top_sva.sv      (bind statements)  protocol checkers bound to ``bxm_top`` and the
+                                              micro-op port checker bound to each datapath unit
 dv/tb/bxm_tb.sv            bxm_tb             top level and case script runner
 ========================== ================== ==========================================
 
@@ -165,6 +167,26 @@ A reset property cannot cover the first reset cycle, because
 synchronous flops hold arbitrary values until the first edge with
 ``rst`` high. A request in the first cycle after reset is legal and is
 exercised on purpose.
+
+``bxm_uop_port_sva`` is bound to the micro-op port of bxm_ntt, bxm_mmul,
+bxm_bconv, bxm_sksc, bxm_ksw and bxm_auto as ``u_bxm_uop_port_sva``, by
+``dv/sva/bxm_top_sva.sv`` in the top-level testbench and by the unit's
+own checker file in each unit bench. It keeps the jobs of the accepted
+micro-ops that are not yet done, oldest first. A ``uop_done`` removes
+the oldest, and a kill removes every micro-op of its job, one taken in
+the kill cycle included. The parameter OPEN_MAX is 3 for bxm_ntt (two
+held and one in its input register) and 1 for the other units. The
+checker asserts the properties below.
+
+====================== ===================================================================
+Assertion              Property
+====================== ===================================================================
+a_no_accept_in_reset   ``uop_ready`` is low in every reset cycle, the first included
+a_uop_stable           a micro-op not taken stays unchanged unless it is withdrawn
+a_done_open            a ``uop_done`` only while an accepted micro-op is open
+a_open_bound           at most OPEN_MAX micro-ops open
+a_kill_ack             ``kill_ack`` within 100 cycles of ``kill_valid``
+====================== ===================================================================
 
 1.5 Measurements and guards
 ---------------------------
@@ -957,8 +979,9 @@ a row says otherwise, every result is exact and every bound is the
      -
      - fast conversion with the m~ step at residues q_i - 1, scale-and-round
        and Shenoy-Kumaresan over the exact range and a pair sweep at 10
-       bits, with ``bxm_conv_sva`` and ``bxm_block_reset_sva`` bound, and
-       ``bxm_sksc_const_sva`` on bxm_sksc. The sksc bench kills a micro-op
+       bits, with ``bxm_conv_sva``, ``bxm_uop_port_sva`` and
+       ``bxm_block_reset_sva`` bound, and ``bxm_sksc_const_sva`` on
+       bxm_sksc. The sksc bench kills a micro-op
        in its constant load, in its run and while the Bsk factors are
        folded, and the bconv bench in its constant load and in its run.
        Both benches reset the unit for one cycle while slot words stream
