@@ -15,9 +15,11 @@ module bxm_ram_sp #(
     output reg  [WIDTH-1:0] rdata
 );
 
+  // Read data before the output register
+  reg [WIDTH-1:0] read_data;
+
   // Clients must not rely on rdata after a write. The behavioural array
   // keeps it, but the macros give no read-during-write guarantee.
-  reg [WIDTH-1:0] read_data;
 
 `ifdef SYNTHESIS
   `define BXM_RAM_SP_MACROS

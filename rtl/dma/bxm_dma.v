@@ -225,7 +225,7 @@ module bxm_dma #(
     end
   end
 
-  // Micro-op and key request registers toward the ingest block
+  // Push registers toward ingest
   reg                  din_push_reg;
   reg [`BXM_DIN_W-1:0] din_push_uop_reg;
   reg                  ks_push_reg;
@@ -307,7 +307,7 @@ module bxm_dma #(
   // Read address arbitration
   // ==========================================================================
   wire [CLIENTS-1:0] rob_alloc_ready;
-  wire [        4:0] rob_alloc_id    [0:CLIENTS-1];
+  wire [        4:0] rob_alloc_id                          [0:CLIENTS-1];
   wire [CLIENTS-1:0] request;
   reg  [CLIENTS-1:0] grant;
   reg  [        1:0] turn_reg;

@@ -103,11 +103,11 @@ module bxm_dma_ingest #(
   // Each stream has two entries behind a registered ready, so the pool's
   // output register can send a beat in every cycle.
   wire [       1:0] beat_in_valid = {ks_beat_valid, din_beat_valid};
-  wire [BEAT_W-1:0] beat_in         [0:1];
+  wire [BEAT_W-1:0] beat_in                                         [0:1];
   wire [       1:0] beat_pop;
   wire [       1:0] beat_have;
-  wire [       1:0] beat_jobs       [0:1];
-  wire [BEAT_W-1:0] beat_head       [0:1];
+  wire [       1:0] beat_jobs                                       [0:1];
+  wire [BEAT_W-1:0] beat_head                                       [0:1];
   reg  [       1:0] beat_ready_reg;
 
   assign beat_in[0]     = {din_beat_end, din_beat_job, din_beat_last, din_beat_err, din_beat_data};
@@ -118,7 +118,7 @@ module bxm_dma_ingest #(
   genvar stream;
   generate
     for (stream = 0; stream < 2; stream = stream + 1) begin : g_beat
-      reg  [BEAT_W-1:0] entry_reg[0:1];
+      reg  [BEAT_W-1:0] entry_reg                                                        [0:1];
       reg               rd_ptr_reg;
       reg               wr_ptr_reg;
       reg  [       1:0] count_reg;
@@ -156,36 +156,36 @@ module bxm_dma_ingest #(
   endgenerate
 
   // Buffer heads
-  wire              din_buffer_valid = beat_have[0];
+  wire din_buffer_valid = beat_have[0];
   wire [AXI_DW-1:0] din_buffer_data = beat_head[0][AXI_DW-1:0];
-  wire              din_buffer_err = beat_head[0][AXI_DW];
-  wire              din_buffer_last = beat_head[0][AXI_DW+1];
-  wire              din_buffer_job = beat_head[0][AXI_DW+2];
-  wire              din_buffer_end = beat_head[0][AXI_DW+3];
+  wire din_buffer_err = beat_head[0][AXI_DW];
+  wire din_buffer_last = beat_head[0][AXI_DW+1];
+  wire din_buffer_job = beat_head[0][AXI_DW+2];
+  wire din_buffer_end = beat_head[0][AXI_DW+3];
 
-  wire              ks_buffer_valid = beat_have[1];
+  wire ks_buffer_valid = beat_have[1];
   wire [AXI_DW-1:0] ks_buffer_data = beat_head[1][AXI_DW-1:0];
-  wire              ks_buffer_err = beat_head[1][AXI_DW];
-  wire              ks_buffer_last = beat_head[1][AXI_DW+1];
-  wire              ks_buffer_job = beat_head[1][AXI_DW+2];
-  wire              ks_buffer_end = beat_head[1][AXI_DW+3];
+  wire ks_buffer_err = beat_head[1][AXI_DW];
+  wire ks_buffer_last = beat_head[1][AXI_DW+1];
+  wire ks_buffer_job = beat_head[1][AXI_DW+2];
+  wire ks_buffer_end = beat_head[1][AXI_DW+3];
 
   // ==========================================================================
   // Micro-op and request queues
   // ==========================================================================
-  wire                    din_uop_valid;
-  wire                    din_uop_pop;
-  wire [  `BXM_DIN_W-1:0] din_head;
-  wire [             4:0] din_queued;
-  wire                    ks_request_valid;
-  wire                    ks_request_pop;
+  wire din_uop_valid;
+  wire din_uop_pop;
+  wire [`BXM_DIN_W-1:0] din_head;
+  wire [4:0] din_queued;
+  wire ks_request_valid;
+  wire ks_request_pop;
   wire [KS_REQUEST_W-1:0] ks_head;
-  wire [             5:0] ks_queued;
+  wire [5:0] ks_queued;
 
   // The parent registers each push, so a ready leaves room for the push in
   // flight as well as the one it allows
-  wire [             4:0] din_queued_next = din_queued + {4'd0, din_uop_push} - {4'd0, din_uop_pop};
-  wire [             5:0] ks_queued_next = ks_queued + {5'd0, ks_request_push} - {5'd0, ks_request_pop};
+  wire [4:0] din_queued_next = din_queued + {4'd0, din_uop_push} - {4'd0, din_uop_pop};
+  wire [5:0] ks_queued_next = ks_queued + {5'd0, ks_request_push} - {5'd0, ks_request_pop};
 
   always @(posedge clk) begin
     if (rst) begin
@@ -286,13 +286,13 @@ module bxm_dma_ingest #(
   wire done_wait = !din_body_lp && ((bus_valid_reg && !bus_key_reg && bus_last_reg && bus_body_reg)
       || (last_rows_reg != 2'd0));
 
-  // Key register fields beside ks_valid, ks_data and ks_last
-  reg                             ks_out_job_reg;
-  reg                             ks_out_err_reg;
-  reg                             ks_out_first_reg;
-  reg                             ks_out_seed_reg;
+  // Key register sideband
+  reg ks_out_job_reg;
+  reg ks_out_err_reg;
+  reg ks_out_first_reg;
+  reg ks_out_seed_reg;
   reg [KS_REQUEST_W-1:KS_FIRST+1] ks_out_mi_reg;
-  reg [                     31:0] ks_out_after_reg;
+  reg [31:0] ks_out_after_reg;
 
   // A key end beat takes its CRC slot when it enters the key register, since
   // the consumer can take it in any later cycle. Its slot stays counted until

@@ -105,10 +105,12 @@ module bxm_dma_pool #(
   wire [1:0] freed_ingest = {1'b0, head_free[0]} + {1'b0, late_free && !late_key};
   wire [1:0] freed_key = {1'b0, head_free[1]} + {1'b0, late_free && late_key};
 
-  // Lowest free ID for the next grant
-  // The parent registers its grant, so the granted ID comes back with it and
-  // the parent takes no pool grant in the cycle that follows
+  // The parent registers its grant, so the granted ID comes back with it.
+  // No pool grant is made in the cycle after one, so free_id_reg never
+  // names an ID whose grant is still in flight.
   wire [IDS-1:0] alloc_onehot = alloc_fire ? ({{(IDS - 1) {1'b0}}, 1'b1} << alloc_granted_id) : {IDS{1'b0}};
+
+  // Lowest free ID for the next grant
   wire [IDS-1:0] free_next = ~((busy_reg & ~freeing) | alloc_onehot);
   reg [4:0] free_id_next;
   integer candidate;
@@ -299,23 +301,23 @@ module bxm_dma_pool #(
   // ==========================================================================
   // Output queues, one per client
   // ==========================================================================
-  reg  [  QUEUE-1:0] queue_job_reg                                                              [0:CLIENTS-1];
-  reg  [        1:0] queue_rd_reg                                                               [0:CLIENTS-1];
-  reg  [        1:0] queue_wr_reg                                                               [0:CLIENTS-1];
-  reg  [        2:0] queue_count_reg                                                            [0:CLIENTS-1];
-  wire [        1:0] queue_push;
-  wire [        1:0] queue_pop;
-  wire [ENTRY_W-1:0] queue_head                                                                 [0:CLIENTS-1];
+  reg [QUEUE-1:0] queue_job_reg[0:CLIENTS-1];
+  reg [1:0] queue_rd_reg[0:CLIENTS-1];
+  reg [1:0] queue_wr_reg[0:CLIENTS-1];
+  reg [2:0] queue_count_reg[0:CLIENTS-1];
+  wire [1:0] queue_push;
+  wire [1:0] queue_pop;
+  wire [ENTRY_W-1:0] queue_head[0:CLIENTS-1];
 
   assign queue_push[0] = fetch_valid_reg && !fetch_client_reg;
   assign queue_push[1] = fetch_valid_reg && fetch_client_reg;
 
   // A beat leaves the queue for the output register when that is empty or
   // taken in this cycle
-  reg  [        1:0] out_valid_reg;
-  reg  [ENTRY_W-1:0] out_entry_reg                                                         [0:CLIENTS-1];
-  wire [        1:0] out_taken = out_valid_reg & {key_ready, ing_ready};
-  wire [        1:0] queue_have = {queue_count_reg[1] != 3'd0, queue_count_reg[0] != 3'd0};
+  reg [1:0] out_valid_reg;
+  reg [ENTRY_W-1:0] out_entry_reg[0:CLIENTS-1];
+  wire [1:0] out_taken = out_valid_reg & {key_ready, ing_ready};
+  wire [1:0] queue_have = {queue_count_reg[1] != 3'd0, queue_count_reg[0] != 3'd0};
 
   assign queue_pop = queue_have & (~out_valid_reg | out_taken);
 

@@ -98,64 +98,64 @@ module bxm_dma_wr #(
 
   // The kill of this cycle is decoded here rather than in the parent, so no
   // logic sits on both sides of the kill pins.
-  wire [  1:0] kill_now = {kill_valid && kill_job, kill_valid && !kill_job};
-  wire [  1:0] kill_mask = kill_pending | kill_now | {2{srst_req}};
+  wire [1:0] kill_now = {kill_valid && kill_job, kill_valid && !kill_job};
+  wire [1:0] kill_mask = kill_pending | kill_now | {2{srst_req}};
 
   // ==========================================================================
   // Front: the micro-op being issued
   // ==========================================================================
-  reg          front_valid_reg;
-  reg  [  1:0] front_kind_reg;
-  reg          front_job_reg;
-  reg  [  8:0] front_lp_reg;
-  reg  [  1:0] front_logn_reg;
-  reg  [ 31:0] front_after_reg;
-  reg          front_seed_reg;
-  reg  [  9:0] front_rows_reg;
-  reg  [  9:0] front_row_reg;
-  reg  [  1:0] front_lane_reg;
-  reg          flush_reg;
-  reg          inline_valid_reg;
-  reg  [511:0] inline_reg;
+  reg front_valid_reg;
+  reg [1:0] front_kind_reg;
+  reg front_job_reg;
+  reg [8:0] front_lp_reg;
+  reg [1:0] front_logn_reg;
+  reg [31:0] front_after_reg;
+  reg front_seed_reg;
+  reg [9:0] front_rows_reg;
+  reg [9:0] front_row_reg;
+  reg [1:0] front_lane_reg;
+  reg flush_reg;
+  reg inline_valid_reg;
+  reg [511:0] inline_reg;
 
-  wire [  1:0] in_kind = dout_uop[`BXM_DOUT_KIND];
-  wire         in_job = dout_uop[`BXM_DOUT_JOB];
-  wire [ 39:0] in_addr = dout_uop[`BXM_DOUT_ADDR];
-  wire [ 23:0] in_bytes = dout_uop[`BXM_DOUT_BYTES];
-  wire         in_body = (in_kind == `BXM_DOUT_BODYLP);
-  wire         in_cpl = (in_kind == `BXM_DOUT_CPL);
+  wire [1:0] in_kind = dout_uop[`BXM_DOUT_KIND];
+  wire in_job = dout_uop[`BXM_DOUT_JOB];
+  wire [39:0] in_addr = dout_uop[`BXM_DOUT_ADDR];
+  wire [23:0] in_bytes = dout_uop[`BXM_DOUT_BYTES];
+  wire in_body = (in_kind == `BXM_DOUT_BODYLP);
+  wire in_cpl = (in_kind == `BXM_DOUT_CPL);
 
-  wire         accept = dout_valid && dout_ready && !kill_mask[in_job];
+  wire accept = dout_valid && dout_ready && !kill_mask[in_job];
 
-  wire         front_body = (front_kind_reg == `BXM_DOUT_BODYLP);
-  wire         front_kill = front_valid_reg && kill_mask[front_job_reg];
+  wire front_body = (front_kind_reg == `BXM_DOUT_BODYLP);
+  wire front_kill = front_valid_reg && kill_mask[front_job_reg];
 
   // ==========================================================================
   // Control front: one header or completion, ahead of body bursts
   // ==========================================================================
-  reg          ctl_valid_reg;
-  reg          ctl_issued_reg;
-  reg          ctl_job_reg;
-  reg          ctl_free_reg;
-  reg  [  1:0] ctl_kind_reg;
-  reg  [ 39:0] ctl_addr_reg;
-  reg  [511:0] ctl_data_reg;
+  reg ctl_valid_reg;
+  reg ctl_issued_reg;
+  reg ctl_job_reg;
+  reg ctl_free_reg;
+  reg [1:0] ctl_kind_reg;
+  reg [39:0] ctl_addr_reg;
+  reg [511:0] ctl_data_reg;
 
-  wire [  1:0] ctl_in_kind = dctl_uop[`BXM_DOUT_KIND];
-  wire         ctl_in_job = dctl_uop[`BXM_DOUT_JOB];
-  wire         ctl_in_free = dctl_uop[`BXM_DOUT_FREE];
-  wire         ctl_cpl = (ctl_kind_reg == `BXM_DOUT_CPL);
+  wire [1:0] ctl_in_kind = dctl_uop[`BXM_DOUT_KIND];
+  wire ctl_in_job = dctl_uop[`BXM_DOUT_JOB];
+  wire ctl_in_free = dctl_uop[`BXM_DOUT_FREE];
+  wire ctl_cpl = (ctl_kind_reg == `BXM_DOUT_CPL);
 
-  wire        ctl_accept = dctl_valid && dctl_ready && (ctl_in_free || !kill_mask[ctl_in_job]);
-  wire        ctl_kill = ctl_valid_reg && !ctl_issued_reg && !ctl_free_reg && kill_mask[ctl_job_reg];
+  wire ctl_accept = dctl_valid && dctl_ready && (ctl_in_free || !kill_mask[ctl_in_job]);
+  wire ctl_kill = ctl_valid_reg && !ctl_issued_reg && !ctl_free_reg && kill_mask[ctl_job_reg];
 
   // Burst splitting
-  wire        split_valid;
-  wire        split_take;
+  wire split_valid;
+  wire split_take;
   wire [39:0] split_addr;
-  wire [ 3:0] split_len;
-  wire        split_first;
-  wire        split_last;
+  wire [3:0] split_len;
+  wire split_first;
+  wire split_last;
   wire [39:0] split_req_addr = in_cpl ? {in_addr[39:BEAT_LOG], {BEAT_LOG{1'b0}}} : in_addr;
   wire [23:0] split_req_bytes = in_body ? in_bytes : (in_cpl ? CPL_BYTES : HDR_BYTES);
 
@@ -635,7 +635,7 @@ module bxm_dma_wr #(
   wire retire_err = id_err_reg[id_retire_reg];
   wire retire_ctl = id_ctl_reg[id_retire_reg];
   wire retire_free = id_free_reg[id_retire_reg];
-  reg  err_seen_reg;
+  reg err_seen_reg;
   wire err_prior = id_first_reg[id_retire_reg] ? 1'b0 : err_seen_reg;
 
   always @(posedge clk) begin

@@ -125,9 +125,8 @@ module bxm_regs_const #(
   end
 
   // Slot RAM banks
-  // The RAM is split into one bank per word of a load beat, so a read
-  // enables one bank and the word select sees WPB words instead of whole
-  // beats from every macro row. A load write fills all banks at once.
+  // Each bank holds one word position of a load beat. A read enables only
+  // the bank of its word, and a load write enables all of them.
   wire [RAM_AW-1:0] ram_addr = acc_addr_reg[`BXM_CP_ADDR_W-1:SEL_W];
   wire [ SEL_W-1:0] acc_word = acc_addr_reg[SEL_W-1:0];
   wire [AXI_DW-1:0] bank_rdata;

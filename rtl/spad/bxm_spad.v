@@ -172,7 +172,7 @@ module bxm_spad #(
       .row_logn   (scrub_row_logn)
   );
 
-  assign req_ready = grant;
+  assign req_ready   = grant;
 
   // The arbiter makes the same scrub decision for its own select, and the
   // copy here keeps the grant pin of the block out of the scrub logic
