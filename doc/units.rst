@@ -1045,10 +1045,16 @@ every signal between a block and the parent's own logic, leaves a
 register with no logic between the register and the pin. A unit port
 that passes through the parent to a block has logic on the block side
 only, and the AXI4 channels of bxm_dma_wr are such ports. The kill and
-software reset requests go to bxm_dma_wr and bxm_dma_ingest as they
-arrive, and each block forms its own kill mask from them and the
-parent's ``kill_pending_reg``. The registers that carry signals across
-block pins are listed below.
+software reset requests go to bxm_dma_wr as they arrive, and it forms
+its own kill mask from them and the parent's ``kill_pending_reg``.
+bxm_dma_ingest receives ``kill_pending_reg`` and the software reset
+request, so a done that it registers in the cycle of its job's kill
+leaves the block. The parent drops such a ``din_done`` by the job that
+comes with it (``din_done_job``), as it does for the dones of
+bxm_dma_wr. The AXI4 valid and ready outputs leave their registers
+through an AND with ``rst`` in the parent, so they are low in every
+reset cycle (Brixham-FHE Interface Specification, section 9.1). The
+registers that carry signals across block pins are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -1079,9 +1085,9 @@ block pins are listed below.
      - all three blocks
      - same names
      - 1 cycle per kill acknowledge
-   * - din_done
+   * - din_done, din_done_job
      - bxm_dma_ingest
-     - din_done
+     - same names
      - 1 cycle per micro-op
    * - din_uop_ready, ks_request_ready
      - bxm_dma_ingest

@@ -55,12 +55,17 @@ module bxm_axil_checker #(
   // ==========================================================================
   // Reset
   // ==========================================================================
-  // Checked from the second reset cycle on, because synchronous flops are
-  // still unknown in the first one. A request in the first cycle after reset is legal.
+  // The slave gates its readies and valids with rst, so they are low from
+  // the first reset cycle. The host side is checked from the second, because
+  // its synchronous flops may still be high in the first. A request in the
+  // first cycle after reset is legal.
+  a_reset_quiet_slave :
+  assert property (@(posedge clk) rst |-> !awready && !wready && !arready && !bvalid && !rvalid)
+  else $error("axil_checker: a slave ready or valid is high during reset");
+
   a_reset_quiet :
-  assert property (@(posedge clk) rst |=> !rst || (!awvalid && !wvalid && !arvalid && !bready && !rready
-                                                   && !awready && !wready && !arready && !bvalid && !rvalid))
-  else $error("axil_checker: a ready or valid is high during reset");
+  assert property (@(posedge clk) rst |=> !rst || (!awvalid && !wvalid && !arvalid && !bready && !rready))
+  else $error("axil_checker: a master ready or valid is high during reset");
 
   a_reset_no_transfer :
   assert property (@(posedge clk) rst |-> !aw_fire && !w_fire && !ar_fire && !b_fire && !r_fire)

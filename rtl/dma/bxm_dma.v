@@ -119,7 +119,7 @@ module bxm_dma #(
     output wire                   m_bready,
     input  wire [            4:0] m_bid,
     input  wire [            1:0] m_bresp,
-    output reg                    m_arvalid,
+    output wire                   m_arvalid,
     input  wire                   m_arready,
     output reg  [            4:0] m_arid,
     output reg  [           39:0] m_araddr,
@@ -127,7 +127,7 @@ module bxm_dma #(
     output wire [            2:0] m_arsize,
     output wire [            1:0] m_arburst,
     input  wire                   m_rvalid,
-    output reg                    m_rready,
+    output wire                   m_rready,
     input  wire [            4:0] m_rid,
     input  wire [     AXI_DW-1:0] m_rdata,
     input  wire [            1:0] m_rresp,
@@ -320,7 +320,14 @@ module bxm_dma #(
   assign request = split_valid & rob_alloc_ready & ~{srst_req, 1'b0, stop_mask[ks_job_reg] || pool_hold,
                                                      stop_mask[din_job_reg] || pool_hold};
 
+  // The AXI4 valid and ready outputs are low in every reset cycle, the first
+  // one included, so they leave their flops through a gate on rst
+  reg  ar_valid_reg;
+  reg  r_ready_reg;
   wire ar_free = !m_arvalid || m_arready;
+
+  assign m_arvalid = ar_valid_reg && !rst;
+  assign m_rready  = r_ready_reg && !rst;
 
   // Round-robin from the client after the last grant
   integer offset;
@@ -363,14 +370,14 @@ module bxm_dma #(
 
   always @(posedge clk) begin
     if (rst) begin
-      m_arvalid <= 1'b0;
-      turn_reg  <= 2'd0;
+      ar_valid_reg <= 1'b0;
+      turn_reg     <= 2'd0;
     end else begin
       if (grant != {CLIENTS{1'b0}}) begin
-        m_arvalid <= 1'b1;
-        turn_reg  <= grant_index;
+        ar_valid_reg <= 1'b1;
+        turn_reg     <= grant_index;
       end else if (m_arready) begin
-        m_arvalid <= 1'b0;
+        ar_valid_reg <= 1'b0;
       end
     end
   end
@@ -394,11 +401,11 @@ module bxm_dma #(
 
   always @(posedge clk) begin
     if (rst) begin
-      m_rready    <= 1'b0;
+      r_ready_reg <= 1'b0;
       r_valid_reg <= 1'b0;
       r_pool_reg  <= 1'b0;
     end else begin
-      m_rready    <= 1'b1;
+      r_ready_reg <= 1'b1;
       r_valid_reg <= m_rvalid && m_rready;
       r_pool_reg  <= m_rvalid && m_rready && (m_rid < FETCH_BASE);
     end
@@ -606,6 +613,8 @@ module bxm_dma #(
   wire        ingest_err_valid;
   wire        ingest_err_job;
   wire [ 1:0] ingest_busy;
+  wire        ingest_din_done;
+  wire        ingest_din_done_job;
 
   bxm_dma_ingest #(
       .LANES (LANES),
@@ -618,7 +627,8 @@ module bxm_dma #(
       .din_uop_push    (din_push_reg),
       .din_uop_in      (din_push_uop_reg),
       .din_uop_ready   (din_uop_ready),
-      .din_done        (din_done),
+      .din_done        (ingest_din_done),
+      .din_done_job    (ingest_din_done_job),
       .ks_request_push (ks_push_reg),
       .ks_request_job  (ks_push_job_reg),
       .ks_request_after(ks_push_after_reg),
@@ -671,6 +681,9 @@ module bxm_dma #(
       .job_busy        (ingest_busy)
   );
 
+  // A done that left the block in the cycle of its job's kill is dropped here
+  assign din_done = ingest_din_done && !stop_mask[ingest_din_done_job];
+
   // ==========================================================================
   // Write queue
   // ==========================================================================
@@ -685,6 +698,9 @@ module bxm_dma #(
   wire        write_idle;
   wire        write_dout_ready;
   wire        write_dout_done;
+  wire        write_awvalid;
+  wire        write_wvalid;
+  wire        write_bready;
   wire        write_dctl_ready;
   wire        write_dctl_done;
   wire        write_dctl_err;
@@ -726,20 +742,20 @@ module bxm_dma #(
       .spr_req_wdata (spr_req_wdata),
       .spr_rd_valid  (spr_rd_valid),
       .spr_rd_data   (spr_rd_data),
-      .m_awvalid     (m_awvalid),
+      .m_awvalid     (write_awvalid),
       .m_awready     (m_awready),
       .m_awid        (m_awid),
       .m_awaddr      (m_awaddr),
       .m_awlen       (m_awlen),
       .m_awsize      (m_awsize),
       .m_awburst     (m_awburst),
-      .m_wvalid      (m_wvalid),
+      .m_wvalid      (write_wvalid),
       .m_wready      (m_wready),
       .m_wdata       (m_wdata),
       .m_wstrb       (m_wstrb),
       .m_wlast       (m_wlast),
       .m_bvalid      (m_bvalid),
-      .m_bready      (m_bready),
+      .m_bready      (write_bready),
       .m_bid         (m_bid),
       .m_bresp       (m_bresp),
       .crc_push      (write_crc_push),
@@ -759,6 +775,9 @@ module bxm_dma #(
   assign dout_ready = write_dout_ready && !rst;
   assign dctl_ready = write_dctl_ready && !rst;
   assign dout_done  = write_dout_done && !stop_mask[write_done_job];
+  assign m_awvalid  = write_awvalid && !rst;
+  assign m_wvalid   = write_wvalid && !rst;
+  assign m_bready   = write_bready && !rst;
   assign dctl_done  = write_dctl_done && (write_done_free || !stop_mask[write_done_job]);
   assign dctl_err   = write_dctl_err && (write_done_free || !stop_mask[write_done_job]);
 

@@ -16,6 +16,7 @@ module bxm_dma_ingest #(
     input  wire [`BXM_DIN_W-1:0] din_uop_in,
     output reg                   din_uop_ready,
     output reg                   din_done,
+    output reg                   din_done_job,
     // Key-stream requests
     input  wire                  ks_request_push,
     input  wire                  ks_request_job,
@@ -582,12 +583,17 @@ module bxm_dma_ingest #(
   wire header_done = bus_valid_reg && !bus_key_reg && !bus_body_reg && bus_last_reg;
   wire body_done = row_pop && row_last;
 
+  // The parent drops a done whose job is killed in the cycle it leaves here
   always @(posedge clk) begin
     if (rst) begin
       din_done <= 1'b0;
     end else begin
       din_done <= (header_done && !kill_pending[ing_job]) || (body_done && !kill_pending[spw_req_job]);
     end
+  end
+
+  always @(posedge clk) begin
+    din_done_job <= header_done ? ing_job : spw_req_job;
   end
 
   // ==========================================================================

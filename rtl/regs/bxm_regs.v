@@ -26,7 +26,7 @@ module bxm_regs #(
     output wire                                   s_wready,
     input  wire [           `BXM_LITE_DATA_W-1:0] s_wdata,
     input  wire [                            3:0] s_wstrb,
-    output reg                                    s_bvalid,
+    output wire                                   s_bvalid,
     input  wire                                   s_bready,
     output wire [                            1:0] s_bresp,
     input  wire                                   s_arvalid,
@@ -34,7 +34,7 @@ module bxm_regs #(
     /* verilator lint_off UNUSEDSIGNAL */
     input  wire [           `BXM_LITE_ADDR_W-1:0] s_araddr,
     /* verilator lint_on UNUSEDSIGNAL */
-    output reg                                    s_rvalid,
+    output wire                                   s_rvalid,
     input  wire                                   s_rready,
     output reg  [           `BXM_LITE_DATA_W-1:0] s_rdata,
     output wire [                            1:0] s_rresp,
@@ -148,24 +148,29 @@ module bxm_regs #(
   reg     [`BXM_LITE_ADDR_W-1:2] ar_addr_reg;
   reg     [`BXM_LITE_DATA_W-1:0] w_data_reg;
   reg     [                 3:0] w_strb_reg;
+  reg                            b_valid_reg;
+  reg                            r_valid_reg;
 
+  // Every ready and valid of the slave is low in every reset cycle
   assign s_awready = !rst && !aw_held_reg;
   assign s_wready  = !rst && !w_held_reg;
   assign s_arready = !rst && !ar_held_reg;
+  assign s_bvalid  = !rst && b_valid_reg;
+  assign s_rvalid  = !rst && r_valid_reg;
   assign s_bresp   = RESP_OKAY;
   assign s_rresp   = RESP_OKAY;
 
   // A read waits one cycle when a write executes, so it returns the new value
-  wire write_fire = aw_held_reg && w_held_reg && !s_bvalid;
-  wire read_fire = ar_held_reg && !s_rvalid && !write_fire;
+  wire write_fire = aw_held_reg && w_held_reg && !b_valid_reg;
+  wire read_fire = ar_held_reg && !r_valid_reg && !write_fire;
 
   always @(posedge clk) begin
     if (rst) begin
       aw_held_reg <= 1'b0;
       w_held_reg  <= 1'b0;
       ar_held_reg <= 1'b0;
-      s_bvalid    <= 1'b0;
-      s_rvalid    <= 1'b0;
+      b_valid_reg <= 1'b0;
+      r_valid_reg <= 1'b0;
     end else begin
       if (s_awvalid && s_awready) begin
         aw_held_reg <= 1'b1;
@@ -186,15 +191,15 @@ module bxm_regs #(
       end
 
       if (write_fire) begin
-        s_bvalid <= 1'b1;
+        b_valid_reg <= 1'b1;
       end else if (s_bready) begin
-        s_bvalid <= 1'b0;
+        b_valid_reg <= 1'b0;
       end
 
       if (read_fire) begin
-        s_rvalid <= 1'b1;
+        r_valid_reg <= 1'b1;
       end else if (s_rready) begin
-        s_rvalid <= 1'b0;
+        r_valid_reg <= 1'b0;
       end
     end
   end
