@@ -150,6 +150,8 @@ kind outstanding.
 Assertion              Property
 ====================== ===================================================================
 a_reset_quiet          no ready or valid is high from the second cycle of reset on
+a_reset_quiet_master   the engine's valids and readies are low in every reset cycle,
+                       the first included (a_reset_quiet_slave in the AXI4-Lite checker)
 a_reset_no_transfer    no handshake in any reset cycle
 a_known                no valid or ready is unknown outside reset
 a_<ch>_hold            a valid stays high until its ready (AW, W, B, AR, R)

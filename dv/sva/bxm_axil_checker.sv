@@ -4,7 +4,8 @@
 module bxm_axil_checker #(
     parameter int AW              = 16,
     parameter int DW              = 32,
-    parameter int MAX_OUTSTANDING = 4
+    parameter int MAX_OUTSTANDING = 4,
+    parameter bit DUT_GATED       = 1
 ) (
     input logic            clk,
     input logic            rst,
@@ -55,17 +56,18 @@ module bxm_axil_checker #(
   // ==========================================================================
   // Reset
   // ==========================================================================
-  // The slave gates its readies and valids with rst, so they are low from
-  // the first reset cycle. The host side is checked from the second, because
-  // its synchronous flops may still be high in the first. A request in the
-  // first cycle after reset is legal.
-  a_reset_quiet_slave :
-  assert property (@(posedge clk) rst |-> !awready && !wready && !arready && !bvalid && !rvalid)
-  else $error("axil_checker: a slave ready or valid is high during reset");
-
+  // Checked from the second reset cycle on, because synchronous flops are
+  // still unknown in the first one. A request in the first cycle after reset is legal.
   a_reset_quiet :
-  assert property (@(posedge clk) rst |=> !rst || (!awvalid && !wvalid && !arvalid && !bready && !rready))
-  else $error("axil_checker: a master ready or valid is high during reset");
+  assert property (@(posedge clk) rst |=> !rst || (!awvalid && !wvalid && !arvalid && !bready && !rready
+                                                   && !awready && !wready && !arready && !bvalid && !rvalid))
+  else $error("axil_checker: a ready or valid is high during reset");
+
+  // The engine gates its own valids and readies with rst, so they are low
+  // from the first reset cycle as well. Bench models clear DUT_GATED.
+  a_reset_quiet_slave :
+  assert property (@(posedge clk) rst |-> !DUT_GATED || (!awready && !wready && !arready && !bvalid && !rvalid))
+  else $error("axil_checker: an engine ready or valid is high in the first reset cycle");
 
   a_reset_no_transfer :
   assert property (@(posedge clk) rst |-> !aw_fire && !w_fire && !ar_fire && !b_fire && !r_fire)

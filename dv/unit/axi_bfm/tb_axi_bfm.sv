@@ -638,9 +638,10 @@ module tb_axi_bfm #(
   // Checker binding
   // ==========================================================================
   bind bxm_axi_mem bxm_axi4_checker #(
-      .DW(DW),
-      .IW(IW),
-      .AW(AW)
+      .DW       (DW),
+      .IW       (IW),
+      .AW       (AW),
+      .DUT_GATED(1'b0)
   ) u_axi4_checker (
       .clk    (clk),
       .rst    (rst),
@@ -675,7 +676,9 @@ module tb_axi_bfm #(
       .rlast  (s_rlast)
   );
 
-  bind tb_axi_bfm_regs bxm_axil_checker u_axil_checker (
+  bind tb_axi_bfm_regs bxm_axil_checker #(
+      .DUT_GATED(1'b0)
+  ) u_axil_checker (
       .clk    (clk),
       .rst    (rst),
       .awvalid(s_awvalid),
