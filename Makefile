@@ -589,6 +589,8 @@ GL_BLOCK_CHECK = awk -v module=$(1) ' \
 
 # The units' bound checkers are left out, and so are the top level's cover
 # points, which read bxm_cmd's internal state and are not counted here.
+# bxm_uop_port_sva stays bound to each unit, netlist or not, because it
+# reads only the unit's ports.
 # The scratchpad hooks of the testbench reach into the RTL bank wrappers,
 # which the bxm_spad netlist has flattened, so its build leaves them out.
 GL_DEFINES   = $(if $(filter spad,$(GL_UNIT)),+define+BXM_GL_SPAD)

@@ -1022,14 +1022,14 @@ seconds, or the largest process where marked).
    * - bxm_ntt, blocks, one bxm_ntt_bfly and one bxm_mulred per block
        netlist
      - reduced
-     - 25,001 (36), 2 x 35,300, 21,378, 15,257, plus 27,383 and
+     - 27,577 (36), 2 x 36,452, 25,063, 20,619, plus 27,383 and
        3 x 24,292
-     - pass (6e52002)
-     - ctmul_n4096_l2_t257: pass, 141,374 cycles
-     - 1,226 CPU-s
-     - 3.62 GiB, largest process
-     - 52 CPU-s
-     - 6e52002
+     - pass (b103c0c)
+     - ctmul_n4096_l2_t257: pass, 142,439 cycles
+     - 735 CPU-s, 9.4 min wall
+     - 3.85 GiB, largest process
+     - 29 CPU-s
+     - b103c0c
      - ``make gl GL_UNIT=ntt GL_BLOCKS=1 GL_LANES=1 BUILD=reduced``
    * - bxm_cmd, blocks
      - reduced
@@ -1088,6 +1088,18 @@ BUILD=reduced``, both on the same commit. With page cache counted, the
 cgroup peaked at 3.62 GiB and 4.39 GiB. Both cases took 142,472 cycles
 from doorbell to completion, as the RTL does in ``make case
 C=ctmul_n4096_l2_t257 BUILD=reduced`` on that commit.
+
+The block form of bxm_ntt on commit b103c0c ran in a 6 GiB memory
+cgroup with ``GL_JOBS=2`` and peaked at 4.01 GiB with page cache
+counted. Its block and parent netlists come from ``make synth-blocks
+UNIT=ntt BUILD=reduced`` and its leaf netlists from ``make synth
+SYN_UNITS="ntt_bfly mulred" BUILD=reduced``, both on that commit. The
+reset check compiled in 37 CPU-s at 2.45 GiB and ran in 17 CPU-s, and
+the whole ``make gl`` took 10.8 minutes of wall time. The case took
+142,439 cycles from doorbell to completion, as the RTL does in ``make
+case C=ctmul_n4096_l2_t257 BUILD=reduced`` on that commit. The micro-op port checker is bound to the ports of bxm_ntt, so
+it ran on the parent netlist's ports with no assertion failing. The case
+aborts no job, so the kill checks of that checker were not exercised.
 
 The bxm_spad netlist runs the multiply rather than the stream, because
 the stream's scratchpad bit flips reach into the RTL bank wrappers that
@@ -1191,12 +1203,12 @@ bxm_sksc_const   LMAX=2, MW=36    38,803   5,940      1 bxm_mulred         pass 
 bxm_sksc         LANES=16,        5,055    1,530      1 bxm_sksc_const, 8  pass                 0.41 s         3c78bfc as bxm_sksc_slice
                  MAC_LANES=8,                         bxm_sksc_slice, 33
                  LMAX=2                               RAM macros
-bxm_ntt_table    LANES=16         35,300   5,007      2 bxm_mulred         pass                 11.0 s         1ca3d66 ``make gl-equiv EQUIV_UNIT=ntt
+bxm_ntt_table    LANES=16         36,452   5,079      2 bxm_mulred         pass                 9.7 s          b103c0c ``make gl-equiv EQUIV_UNIT=ntt
                                                                                                                        BUILD=reduced``
-bxm_ntt_compute  LANES=16, BW=4   22,884   1,533      16 bxm_ntt_bfly, 16  pass                 3.7 s          1ca3d66 as bxm_ntt_table
-                                                      bxm_mulred
-bxm_ntt_port     LANES=16, BW=4   18,519   1,334      none                 pass                 10.1 s         1ca3d66 as bxm_ntt_table
-bxm_ntt          LANES=16,        25,030   1,420      2 bxm_ntt_table,     pass with ``dsec``,  0.7 s          1ca3d66 as bxm_ntt_table
+bxm_ntt_compute  LANES=16, BW=4   25,063   1,572      16 bxm_ntt_bfly, 16  pass with ``dsec``,  5.6 s          b103c0c as bxm_ntt_table
+                                                      bxm_mulred           1 flip-flop kept
+bxm_ntt_port     LANES=16, BW=4   20,619   1,947      none                 pass                 9.3 s          b103c0c as bxm_ntt_table
+bxm_ntt          LANES=16,        27,577   3,186      2 bxm_ntt_table,     pass with ``dsec``,  0.57 s         b103c0c as bxm_ntt_table
                  LOGN_MAX=12                          bxm_ntt_compute,     1 flip-flop kept
                                                       bxm_ntt_port, 36 RAM
                                                       macros
@@ -1255,12 +1267,16 @@ flip-flop counts. The bxm_bconv_lane and bxm_mulred netlists of the
 BUILD=reduced`` on that commit. Each block and parent netlist comes from
 ``make synth-blocks UNIT=<unit> BUILD=reduced`` on a commit whose RTL of
 that unit is unchanged at the commit of the proof, which for the 1ca3d66
-proofs is b57423f and for the 3c78bfc proofs is 3c78bfc itself. Every flip-flop kept
-in those proofs drives no named wire, except in bxm_cmd_prog, where
-synthesis merged bit 4 of ``count_reg`` and of ``d_st_reg``, named
-after ``d_st_reg`` on the RTL side and after ``count_reg`` in the
-netlist. With every flip-flop paired by name, as before commit 1ca3d66,
-ABC could not build the miter of that netlist.
+proofs is b57423f and for the 3c78bfc and b103c0c proofs is the commit
+itself. Every flip-flop kept in those proofs drives no named wire, except
+in two netlists. In bxm_cmd_prog synthesis merged bit 4 of
+``count_reg`` and of ``d_st_reg``, named after ``d_st_reg`` on the RTL
+side and after ``count_reg`` in the netlist. With every flip-flop paired
+by name, as before commit 1ca3d66, ABC could not build the miter of that
+netlist. In the b103c0c netlist of bxm_ntt_compute, synthesis merged bit 0 of
+``op_index_pipe_reg[0]`` and of ``twiddle_index_reg``, which both load
+``compute_op_reg``, named after ``op_index_pipe_reg`` on the RTL side and
+after ``twiddle_index_reg`` in the netlist.
 
 The netlists of bxm_ntt and bxm_ntt_compute synthesized from commit
 6e52002 hold merged flip-flops (two bits of ``ctx_logn_reg`` and
@@ -1270,7 +1286,7 @@ register than on the RTL side. With every flip-flop paired by name,
 ABC could not build their miters. With the flip-flops kept as registers, bxm_ntt passes with
 3 kept in 0.75 s and bxm_ntt_compute with 1 kept in 5.1 s
 (``make gl-equiv EQUIV_UNIT=ntt BUILD=reduced`` on a copy of 6e52002
-with the ``syn/equiv.sh`` of 1ca3d66). The present RTL no longer
+with the ``syn/equiv.sh`` of 1ca3d66). The RTL of b103c0c no longer
 holds those register pairs.
 
 Copies of netlists with one cell changed fail as not equivalent. The
