@@ -49,6 +49,7 @@ module bxm_uop_port_sva #(
   always_comb begin
     job_next   = job_reg;
     count_next = count_reg;
+    kept       = 0;
 
     if (uop_done && count_next > 0) begin
       for (int i = 0; i < SLOTS - 1; i++) job_next[i] = job_next[i+1];
@@ -61,7 +62,6 @@ module bxm_uop_port_sva #(
     end
 
     if (kill_valid) begin
-      kept = 0;
       for (int i = 0; i < SLOTS; i++) begin
         if (i < count_next && job_next[i] != kill_job) begin
           job_next[kept] = job_next[i];
