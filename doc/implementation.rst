@@ -579,20 +579,36 @@ cell counts.
      - ``make pnr UNIT=check BUILD=small``
    * - bxm_mulred (leaf)
      - full
-     - pass, on the platform's core grid
-     - 24,155
-     - 7,800
-     - 40.4%
-     - +392.4
-     - +57.4
-     - +1,281.1
-     - +40.5
+     - pass
+     - 23,742
+     - 8,888
+     - 35.0%
+     - +258.4
+     - +70.2
+     - +1,195.2
+     - +49.9
      - 0
-     - 414
-     - 91.0 min
-     - 7.5 GB
-     - 48c3ca7
+     - 0
+     - 62.6 min
+     - 7.4 GB
+     - 3c78bfc
      - ``make pnr UNIT=mulred``
+   * - bxm_ntt_bfly (leaf)
+     - full
+     - pass
+     - 26,896
+     - 10,396
+     - 35.2%
+     - +299.3
+     - +29.0
+     - +1,200.2
+     - +21.7
+     - 0
+     - 0
+     - 64.9 min
+     - 8.4 GB
+     - 7dd1fec
+     - ``make pnr UNIT=ntt_bfly``
    * - bxm_mmul_lane (leaf)
      - full
      - pass
@@ -788,6 +804,22 @@ cell counts.
      - 5.5 GB
      - e8b1c90
      - ``make pnr UNIT=auto_sign BUILD=reduced``
+   * - bxm_sksc_slice (one bxm_bconv_lane)
+     - reduced
+     - pass
+     - 6,017
+     - 30,866
+     - 35.2%
+     - +546.4
+     - +48.2
+     - +1,327.3
+     - +11.9
+     - 0
+     - 28
+     - 18.4 min
+     - 6.1 GB
+     - 2826dbf
+     - ``make pnr UNIT=sksc_slice BUILD=reduced``
    * - bxm_mmul (parent, 16 bxm_mmul_lane)
      - reduced
      - not routed: restarted from global routing under a 21.2 GiB limit,
@@ -828,10 +860,11 @@ cell counts.
      - c8138e4 with 70% macro packing (00bc1b1)
      - ``make pnr UNIT=ksw BUILD=reduced``
 
-The lane leaves are laid out on the platform's block grid. The
-bxm_mulred run above was made on the platform's
-core grid, whose supply pins are on M6 and whose signals reach M7, so
-its view cannot be placed in a parent. The bxm_mmul_lane row comes from
+The lane leaves are laid out on the platform's block grid, all five of
+them now. The bxm_mulred and bxm_ntt_bfly rows are from runs with the
+leaf RTL of commit 3c78bfc, on a machine whose eight cores were shared
+with four to six other jobs, so their wall times are about twice those
+of earlier leaf runs. The bxm_mmul_lane row comes from
 a run on commit b57423f, whose leaf settings and lane RTL are those of
 c43650a, and it repeats the figures of the earlier runs of that leaf.
 The bxm_ksw_lane and bxm_bconv_lane rows are from runs on c8138e4 with
