@@ -37,7 +37,7 @@ module bxm_formal_cmd #(
     // Jobs
     input wire [                1:0] cpl_go,
     input wire [             1023:0] hdr_image,
-    input wire [              127:0] job_free_bits,
+    input wire [               95:0] job_free_bits,
     input wire [               63:0] job_t_now,
     input wire [2*`BXM_STATUS_W-1:0] job_status,
     input wire                       kill_in,
@@ -104,14 +104,18 @@ module bxm_formal_cmd #(
   wire                          fetch_err;
   wire                          fetch_idle;
   wire                          front_idle;
+  wire                          dec_valid;
+  wire                          check_idle;
 
   bxm_cmd_fetch #(
       .AXI_DW(AXI_DW)
   ) u_fetch (
       .clk           (clk),
       .rst           (rst),
-      .enable        (enable && front_idle),
+      .enable        (enable),
       .stop          (1'b0),
+      .decode_valid  (dec_valid),
+      .check_idle    (check_idle),
       .ring_base     (base_reg),
       .ring_size_log2(size_reg),
       .ring_tail     (ring_tail),
@@ -135,7 +139,6 @@ module bxm_formal_cmd #(
       .idle          (fetch_idle)
   );
 
-  wire                       dec_valid;
   wire                       dec_ready;
   wire [      `BXM_OP_W-1:0] dec_op;
   wire [    `BXM_SLOT_W-1:0] dec_slot;
@@ -184,7 +187,6 @@ module bxm_formal_cmd #(
 
   wire                      check_hold_valid;
   wire [   `BXM_SLOT_W-1:0] check_hold_slot;
-  wire                      check_idle;
   wire                      c_req_valid;
   wire [`BXM_CP_ADDR_W-1:0] c_req_addr;
   wire                      c_rsp_valid;
@@ -244,11 +246,10 @@ module bxm_formal_cmd #(
   wire                       rej_issued;
   wire                       rej_done;
   wire [               31:0] rej_t_now;
-  wire [              127:0] rej_cpl_image;
+  wire [               95:0] rej_cpl_image;
   wire [`BXM_CMD_RING_W-1:0] rej_done_ring;
   wire [  `BXM_STATUS_W-1:0] rej_done_status;
   wire                       rej_idle;
-  wire [               31:0] cpl_t_done;
 
   bxm_cmd_reject #(
       .DEPTH(DEPTH)
@@ -267,7 +268,6 @@ module bxm_formal_cmd #(
       .ctl_push_uop  (rej_push_uop),
       .ctl_issued    (rej_issued),
       .ctl_done      (rej_done),
-      .t_done        (cpl_t_done),
       .t_now         (rej_t_now),
       .cpl_image     (rej_cpl_image),
       .done_ring     (rej_done_ring),
@@ -294,7 +294,7 @@ module bxm_formal_cmd #(
   wire [                1:0] job_push_ready;
   wire [  2*`BXM_DOUT_W-1:0] job_push_uop;
   wire [                3:0] job_push_cls;
-  wire [              255:0] job_cpl_image;
+  wire [              191:0] job_cpl_image;
   reg  [`BXM_CMD_RING_W-1:0] job_ring_reg           [0:1];
   wire                       done_valid;
   wire                       done_job;
@@ -330,7 +330,6 @@ module bxm_formal_cmd #(
       .done_valid       (done_valid),
       .done_job         (done_job),
       .done_cls         (done_cls),
-      .t_done           (cpl_t_done),
       .reject_push_valid(rej_push_valid),
       .reject_push_ready(rej_push_ready),
       .reject_push_uop  (rej_push_uop),
@@ -522,8 +521,8 @@ module bxm_formal_cmd #(
       assign job_push_valid[j] = (state == J_PUSH);
       assign job_push_uop[j*`BXM_DOUT_W+:`BXM_DOUT_W] = cpl_uop;
       assign job_push_cls[j*2+:2] = `BXM_WCLS_CPL;
-      assign job_cpl_image[j*128+:128] = {
-        job_free_bits[127:48],
+      assign job_cpl_image[j*96+:96] = {
+        job_free_bits[95:48],
         job_free_bits[47:32],
         7'd0,
         job_phase_reg[j],

@@ -66,11 +66,10 @@ module bxm_formal_cpl #(
   wire                          rej_issued;
   wire                          rej_done;
   wire    [               31:0] rej_t_now;
-  wire    [              127:0] rej_cpl_image;
+  wire    [               95:0] rej_cpl_image;
   wire    [`BXM_CMD_RING_W-1:0] rej_done_ring;
   wire    [  `BXM_STATUS_W-1:0] rej_done_status;
   wire                          rej_idle;
-  wire    [               31:0] cpl_t_done;
 
   bxm_cmd_reject #(
       .DEPTH(DEPTH)
@@ -89,7 +88,6 @@ module bxm_formal_cpl #(
       .ctl_push_uop  (rej_ctl_uop),
       .ctl_issued    (rej_issued),
       .ctl_done      (rej_done),
-      .t_done        (cpl_t_done),
       .t_now         (rej_t_now),
       .cpl_image     (rej_cpl_image),
       .done_ring     (rej_done_ring),
@@ -149,7 +147,7 @@ module bxm_formal_cpl #(
   wire [  2*`BXM_DOUT_W-1:0] job_push_uop;
   wire [                3:0] job_push_cls;
   wire [             1023:0] job_hdr_image;
-  wire [              255:0] job_cpl_image;
+  wire [              191:0] job_cpl_image;
   wire                       done_valid;
   wire                       done_job;
   wire [                1:0] done_cls;
@@ -184,7 +182,6 @@ module bxm_formal_cpl #(
       .done_valid       (done_valid),
       .done_job         (done_job),
       .done_cls         (done_cls),
-      .t_done           (cpl_t_done),
       .reject_push_valid(rej_ctl_valid),
       .reject_push_ready(rej_ctl_ready),
       .reject_push_uop  (rej_ctl_uop),
@@ -335,7 +332,6 @@ module bxm_formal_cpl #(
           .noise          (16'd0),
           .crc            (32'd0),
           .t_detect       (32'd0),
-          .t_done         (cpl_t_done),
           .lp_base        ({`BXM_LP_W{1'b0}}),
           .res_c0         (7'd0),
           .res_c1         (7'd0),
@@ -351,7 +347,7 @@ module bxm_formal_cpl #(
           .ctl_done_valid (done_valid && (done_job == g)),
           .ctl_done_cls   (done_cls),
           .hdr_image      (job_hdr_image[g*512+:512]),
-          .cpl_image      (job_cpl_image[g*128+:128]),
+          .cpl_image      (job_cpl_image[g*96+:96]),
           .released       (wb_released[g]),
           .finished       (wb_finished[g])
       );

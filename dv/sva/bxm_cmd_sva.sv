@@ -296,7 +296,7 @@ module bxm_cmd_prog_sva #(
     input logic [`BXM_CMD_SETS_W-1:0] d_st_reg,
     input logic [ `BXM_CMD_CNT_W-1:0] ew_reg    [LLPS],
     input logic [ `BXM_CMD_CNT_W-1:0] er_reg    [LLPS],
-    input logic [     `BXM_SBT_W-1:0] push_sbt
+    input logic [     `BXM_SBT_W-1:0] step_sbt
 );
 
   default clocking cb @(posedge clk);
@@ -333,9 +333,9 @@ module bxm_cmd_prog_sva #(
   // bxm_cmd_ingest tags every body read with zero counts, which is right only
   // while the read is the first access to its one LP
   a_din_first :
-  assert property (emit && target_reg == `BXM_TGT_DIN |-> push_sbt[`BXM_SBT_DR] == '0 &&
-                   push_sbt[`BXM_SBT_DW] == '0 && d_n_reg == 4'd1 && !push_sbt[`BXM_SBT_S0V] &&
-                   !push_sbt[`BXM_SBT_S1V] && !push_sbt[`BXM_SBT_S2V]);
+  assert property (emit && target_reg == `BXM_TGT_DIN |-> step_sbt[`BXM_SBT_DR] == '0 &&
+                   step_sbt[`BXM_SBT_DW] == '0 && d_n_reg == 4'd1 && !step_sbt[`BXM_SBT_S0V] &&
+                   !step_sbt[`BXM_SBT_S1V] && !step_sbt[`BXM_SBT_S2V]);
 
   c_tensor :
   cover property (emit && target_reg == `BXM_TGT_MMUL && d_n_reg == 4'd3);

@@ -129,15 +129,19 @@ module bxm_auto #(
 
   // Group pipeline
   reg  [     ASM_W-1:0] asm_reg;
+  reg  [   GROUP_W-1:0] group_reg;
+  reg  [     A_MAX-1:0] wraps_reg;
   reg                   s1_valid_reg;
   reg  [    DEST_W-1:0] s1_dest_reg;
-  reg  [  A_MAX*VW-1:0] s1_v_reg;
+  reg  [UPPER_V*VW-1:0] s1_v_reg;
   reg                   s2_valid_reg;
   reg  [    DEST_W-1:0] s2_dest_reg;
   reg  [UPPER_V*VW-1:0] s2_v_reg;
   reg                   s3_valid_reg;
   reg  [    DEST_W-1:0] s3_dest_reg;
   reg  [LOWER_V*VW-1:0] s3_v_reg;
+  reg                   s4_valid_reg;
+  reg  [    DEST_W-1:0] s4_dest_reg;
 
   reg                   done_reg;
   reg                   ack_reg;
@@ -252,25 +256,31 @@ module bxm_auto #(
   end
 
   // Image group and offset of the group in flight
-  wire [    BGW-1:0] bg_masked = bg_reg & mask_reg;
-  wire [    BGW-1:0] offset_wide = is_4k_reg ? (bg_masked >> 6) : (bg_masked >> 7);
-  wire [     VW-1:0] offset = offset_wide[VW-1:0];
-  wire [ DEST_W-1:0] dest = is_4k_reg ? {1'b0, bg_masked[5:0]} : bg_masked[6:0];
+  wire [       BGW-1:0] bg_masked = bg_reg & mask_reg;
+  wire [       BGW-1:0] offset_wide = is_4k_reg ? (bg_masked >> 6) : (bg_masked >> 7);
+  wire [        VW-1:0] offset = offset_wide[VW-1:0];
+  wire [    DEST_W-1:0] dest = is_4k_reg ? {1'b0, bg_masked[5:0]} : bg_masked[6:0];
 
   // ==========================================================================
   // Sign and butterfly network
   // ==========================================================================
-  // The data of stages 1 to 3 sits in the slices, and the image indices and
-  // destinations of each stage stay here.
-  wire [GROUP_W-1:0] negated;
-  wire [GROUP_W-1:0] permuted;
-  wire [  A_MAX-1:0] wraps;
+  // The group and its wrap flags are registered here before the sign slices,
+  // and each slice registers its own result, so no block pin has logic on
+  // both sides. The data of stages 2 to 4 sits in the slices, and the image
+  // indices and destinations of each stage stay here.
+  wire [   GROUP_W-1:0] negated;
+  wire [   GROUP_W-1:0] permuted;
+  wire [UPPER_V*VW-1:0] image_v;
+  wire [     A_MAX-1:0] wraps;
 
   genvar position;
   generate
     for (position = 0; position < A_MAX; position = position + 1) begin : g_wrap
-      wire [VW-1:0] v = s1_v_reg[position*VW+:VW];
+      wire [VW-1:0] v = gl_reg[position*VW+:VW] + offset;
       assign wraps[position] = full_reg ? v[LOG_A] : v[LOG_A-1];
+      if (position < UPPER_V) begin : g_upper
+        assign image_v[position*VW+:VW] = v;
+      end
     end
   endgenerate
 
@@ -284,9 +294,9 @@ module bxm_auto #(
           .MW       (MW)
       ) u_sign (
           .clk     (clk),
-          .load    (group_in),
-          .in_data (merged[BASE*MW+:SIGN_POSITIONS*MW]),
-          .wraps   (wraps[BASE+:SIGN_POSITIONS]),
+          .load    (s1_valid_reg),
+          .in_data (group_reg[BASE*MW+:SIGN_POSITIONS*MW]),
+          .wraps   (wraps_reg[BASE+:SIGN_POSITIONS]),
           .p       (p_reg),
           .out_data(negated[BASE*MW+:SIGN_POSITIONS*MW])
       );
@@ -311,32 +321,34 @@ module bxm_auto #(
       ) u_net (
           .clk       (clk),
           .full      (full_reg),
-          .upper_load(s1_valid_reg),
           .upper_data(slice_in),
           .upper_v   (s2_v_reg),
           .lower_load(s2_valid_reg),
           .lower_v   (s3_v_reg),
+          .out_load  (s3_valid_reg),
           .out_data  (slice_out)
       );
     end
   endgenerate
 
   // Pipeline registers
-  integer lane;
   always @(posedge clk) begin
     if (group_in) begin
+      group_reg   <= merged;
+      wraps_reg   <= wraps;
       s1_dest_reg <= dest;
-      for (lane = 0; lane < A_MAX; lane = lane + 1) begin
-        s1_v_reg[lane*VW+:VW] <= gl_reg[lane*VW+:VW] + offset;
-      end
+      s1_v_reg    <= image_v;
     end
     if (s1_valid_reg) begin
       s2_dest_reg <= s1_dest_reg;
-      s2_v_reg <= s1_v_reg[UPPER_V*VW-1:0];
+      s2_v_reg    <= s1_v_reg;
     end
     if (s2_valid_reg) begin
       s3_dest_reg <= s2_dest_reg;
-      s3_v_reg <= s2_v_reg[LOWER_V*VW-1:0];
+      s3_v_reg    <= s2_v_reg[LOWER_V*VW-1:0];
+    end
+    if (s3_valid_reg) begin
+      s4_dest_reg <= s3_dest_reg;
     end
   end
 
@@ -352,9 +364,9 @@ module bxm_auto #(
   ) u_out_queue (
       .clk      (clk),
       .rst      (rst || flushing),
-      .in_valid (s3_valid_reg && running),
+      .in_valid (s4_valid_reg && running),
       .in_ready (fifo_in_ready),
-      .in_data  ({s3_dest_reg, permuted}),
+      .in_data  ({s4_dest_reg, permuted}),
       .out_valid(fifo_valid),
       .out_ready(head_done),
       .out_data (fifo_data),
@@ -388,6 +400,7 @@ module bxm_auto #(
       s1_valid_reg    <= 1'b0;
       s2_valid_reg    <= 1'b0;
       s3_valid_reg    <= 1'b0;
+      s4_valid_reg    <= 1'b0;
       done_reg        <= 1'b0;
       ack_reg         <= 1'b0;
       other_ack_reg   <= 1'b0;
@@ -443,6 +456,7 @@ module bxm_auto #(
       s1_valid_reg <= group_in;
       s2_valid_reg <= s1_valid_reg && running;
       s3_valid_reg <= s2_valid_reg && running;
+      s4_valid_reg <= s3_valid_reg && running;
 
       // Micro-op state
       case (state_reg)

@@ -7,11 +7,11 @@ module bxm_auto_net #(
 ) (
     input  wire                                        clk,
     input  wire                                        full,
-    input  wire                                        upper_load,
     input  wire [                (1<<LOG_A)*WIDTH-1:0] upper_data,
     input  wire [        (1<<(LOG_A-1))*(LOG_A+1)-1:0] upper_v,
     input  wire                                        lower_load,
     input  wire [(1<<(LOG_A-1-LOG_A/2))*(LOG_A+1)-1:0] lower_v,
+    input  wire                                        out_load,
     output wire [                (1<<LOG_A)*WIDTH-1:0] out_data
 );
 
@@ -20,16 +20,16 @@ module bxm_auto_net #(
   localparam integer SLICE_W = A_MAX * WIDTH;
   localparam integer SPLIT = LOG_A / 2;
 
-  reg  [          SLICE_W-1:0] upper_reg;
   reg  [          SLICE_W-1:0] lower_reg;
+  reg  [          SLICE_W-1:0] out_reg;
   wire [(LOG_A+1)*SLICE_W-1:0] level_data;
 
   always @(posedge clk) begin
-    if (upper_load) begin
-      upper_reg <= upper_data;
-    end
     if (lower_load) begin
       lower_reg <= level_data[SPLIT*SLICE_W+:SLICE_W];
+    end
+    if (out_load) begin
+      out_reg <= level_data[LOG_A*SLICE_W+:SLICE_W];
     end
   end
 
@@ -64,7 +64,7 @@ module bxm_auto_net #(
     end
   endgenerate
 
-  assign level_data[SLICE_W-1:0] = upper_reg;
-  assign out_data = level_data[LOG_A*SLICE_W+:SLICE_W];
+  assign level_data[SLICE_W-1:0] = upper_data;
+  assign out_data = out_reg;
 
 endmodule

@@ -15,20 +15,21 @@ module bxm_auto_sign #(
 
   reg [POSITIONS*MW-1:0] data_reg;
 
-  always @(posedge clk) begin
-    if (load) begin
-      data_reg <= in_data;
-    end
-  end
-
   // A source index that wraps past N takes the sign, and zero stays zero
   genvar position;
   generate
     for (position = 0; position < POSITIONS; position = position + 1) begin : g_sign
-      wire [MW-1:0] x = data_reg[position*MW+:MW];
+      wire [MW-1:0] x = in_data[position*MW+:MW];
       wire flip = wraps[position] && (x != {MW{1'b0}});
-      assign out_data[position*MW+:MW] = flip ? p - x : x;
+
+      always @(posedge clk) begin
+        if (load) begin
+          data_reg[position*MW+:MW] <= flip ? p - x : x;
+        end
+      end
     end
   endgenerate
+
+  assign out_data = data_reg;
 
 endmodule

@@ -163,14 +163,18 @@ module bxm_cmd #(
   wire                       fetch_err;
   wire                       fetch_idle;
   wire                       front_idle;
+  wire                       dec_valid;
+  wire                       check_idle;
 
   bxm_cmd_fetch #(
       .AXI_DW(AXI_DW)
   ) u_fetch (
       .clk           (clk),
       .rst           (rst),
-      .enable        (enable && front_idle),
+      .enable        (enable),
       .stop          (srst_req),
+      .decode_valid  (dec_valid),
+      .check_idle    (check_idle),
       .ring_base     (ring_base),
       .ring_size_log2(ring_size_log2),
       .ring_tail     (ring_tail),
@@ -194,7 +198,6 @@ module bxm_cmd #(
       .idle          (fetch_idle)
   );
 
-  wire                       dec_valid;
   wire                       dec_ready;
   wire [      `BXM_OP_W-1:0] dec_op;
   wire [    `BXM_SLOT_W-1:0] dec_slot;
@@ -246,7 +249,6 @@ module bxm_cmd #(
   // ==========================================================================
   wire                     check_hold_valid;
   wire [  `BXM_SLOT_W-1:0] check_hold_slot;
-  wire                     check_idle;
   wire                     reject_valid;
   wire                     reject_ready;
   wire [`BXM_STATUS_W-1:0] reject_status;
@@ -303,11 +305,10 @@ module bxm_cmd #(
   wire                       rej_issued;
   wire                       rej_done;
   wire [               31:0] rej_t_now;
-  wire [              127:0] rej_cpl_image;
+  wire [               95:0] rej_cpl_image;
   wire [`BXM_CMD_RING_W-1:0] rej_done_ring;
   wire [  `BXM_STATUS_W-1:0] rej_done_status;
   wire                       rej_idle;
-  wire [               31:0] cpl_t_done;
 
   bxm_cmd_reject u_reject (
       .clk           (clk),
@@ -324,7 +325,6 @@ module bxm_cmd #(
       .ctl_push_uop  (rej_push_uop),
       .ctl_issued    (rej_issued),
       .ctl_done      (rej_done),
-      .t_done        (cpl_t_done),
       .t_now         (rej_t_now),
       .cpl_image     (rej_cpl_image),
       .done_ring     (rej_done_ring),
@@ -429,7 +429,7 @@ module bxm_cmd #(
   // Queues, scoreboard and kill
   // ==========================================================================
   wire                    prog_push_valid;
-  wire                    prog_push_ready;
+  wire [             5:0] prog_push_ready;
   wire [  `BXM_TGT_W-1:0] prog_push_target;
   wire                    prog_push_job;
   wire [  `BXM_UOP_W-1:0] prog_push_data;
@@ -562,7 +562,7 @@ module bxm_cmd #(
   wire [ `BXM_CMD_RING_W-1:0] job_ring        [0:1];
   wire [   `BXM_STATUS_W-1:0] job_status      [0:1];
   wire [               511:0] hdr_image       [0:1];
-  wire [               127:0] cpl_image       [0:1];
+  wire [                95:0] cpl_image       [0:1];
   wire [                31:0] job_t_now       [0:1];
   wire [                 1:0] claim_over;
   wire [                 1:0] ctl_push_valid;
@@ -640,7 +640,6 @@ module bxm_cmd #(
           .dctl_push_cls  (ctl_push_cls[j]),
           .dctl_done_valid(ctl_done_valid && (ctl_done_job == j)),
           .dctl_done_cls  (ctl_done_cls),
-          .t_done         (cpl_t_done),
           .t_now          (job_t_now[j]),
           .hdr_image      (hdr_image[j]),
           .cpl_image      (cpl_image[j]),
@@ -844,7 +843,6 @@ module bxm_cmd #(
       .done_valid       (ctl_done_valid),
       .done_job         (ctl_done_job),
       .done_cls         (ctl_done_cls),
-      .t_done           (cpl_t_done),
       .reject_push_valid(rej_push_valid),
       .reject_push_ready(rej_push_ready),
       .reject_push_uop  (rej_push_uop),

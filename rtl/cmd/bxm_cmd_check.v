@@ -107,39 +107,63 @@ module bxm_cmd_check (
   // A software reset drops a command that has no verdict yet or was
   // accepted, but a rejected one still gets its completion
   wire drop = stop && ((state_reg == ST_IDLE) || (state_reg == ST_SLOT) || (state_reg == ST_PASS));
+  wire rule_reject = key_over || drop_short || galois_bad;
+  reg [2:0] state_next;
+
+  always @(*) begin
+    state_next = state_reg;
+    if (drop) begin
+      state_next = ST_IDLE;
+    end else begin
+      case (state_reg)
+        ST_IDLE:   if (in_valid) state_next = in_err ? ST_REJECT : ST_SLOT;
+        ST_SLOT:   if (!blocked) state_next = (!loaded || in_malformed) ? ST_REJECT : ST_CREQ;
+        ST_CREQ:   if (c_req_ready) state_next = ST_CRSP;
+        ST_CRSP:   if (c_rsp_valid) state_next = ST_EVAL;
+        ST_EVAL:   state_next = rule_reject ? ST_REJECT : ST_PASS;
+        ST_REJECT: if (reject_ready) state_next = ST_IDLE;
+        default:   if (pass_ready) state_next = ST_IDLE;
+      endcase
+    end
+  end
+
+  // The verdict flags are registered copies of the next state. The pass
+  // flag leaves stop out, because stop drops the command in ST_PASS and
+  // bxm_cmd_dispatch ignores an offer while stop is high.
+  reg reject_valid_reg;
+  reg pass_valid_reg;
+  reg idle_reg;
 
   always @(posedge clk) begin
     if (rst) begin
-      state_reg <= ST_IDLE;
-    end else if (drop) begin
-      state_reg <= ST_IDLE;
+      state_reg        <= ST_IDLE;
+      reject_valid_reg <= 1'b0;
+      pass_valid_reg   <= 1'b0;
+      idle_reg         <= 1'b1;
     end else begin
+      state_reg        <= state_next;
+      reject_valid_reg <= (state_next == ST_REJECT);
+      pass_valid_reg   <= (state_next == ST_PASS);
+      idle_reg         <= (state_next == ST_IDLE);
+    end
+  end
+
+  // SLOT outranks every rule, MALFORMED needs no slot word. The rules take
+  // the lowest code first: MALFORMED, LIMBS, GALOIS.
+  always @(posedge clk) begin
+    if (!drop) begin
       case (state_reg)
         ST_IDLE: begin
           if (in_valid) begin
             reject_status <= `BXM_ST_BUS;
-            state_reg     <= in_err ? ST_REJECT : ST_SLOT;
           end
         end
 
-        // SLOT outranks every rule, MALFORMED needs no slot word
         ST_SLOT: begin
-          if (!blocked) begin
-            if (!loaded) begin
-              reject_status <= `BXM_ST_SLOT;
-              state_reg     <= ST_REJECT;
-            end else if (in_malformed) begin
-              reject_status <= `BXM_ST_MALFORMED;
-              state_reg     <= ST_REJECT;
-            end else begin
-              state_reg <= ST_CREQ;
-            end
-          end
-        end
-
-        ST_CREQ: begin
-          if (c_req_ready) begin
-            state_reg <= ST_CRSP;
+          if (!blocked && !loaded) begin
+            reject_status <= `BXM_ST_SLOT;
+          end else if (!blocked && in_malformed) begin
+            reject_status <= `BXM_ST_MALFORMED;
           end
         end
 
@@ -149,43 +173,26 @@ module bxm_cmd_check (
             pass_logn  <= c_rsp_data[12:8];
             pass_limbs <= c_rsp_data[`BXM_SLOT_L];
             pass_nb    <= c_rsp_data[27:24];
-            state_reg  <= ST_EVAL;
           end
         end
 
-        // Lowest code first: MALFORMED, LIMBS, GALOIS
         ST_EVAL: begin
           if (key_over) begin
             reject_status <= `BXM_ST_MALFORMED;
-            state_reg     <= ST_REJECT;
           end else if (drop_short) begin
             reject_status <= `BXM_ST_LIMBS;
-            state_reg     <= ST_REJECT;
           end else if (galois_bad) begin
             reject_status <= `BXM_ST_GALOIS;
-            state_reg     <= ST_REJECT;
-          end else begin
-            state_reg <= ST_PASS;
           end
         end
 
-        ST_REJECT: begin
-          if (reject_ready) begin
-            state_reg <= ST_IDLE;
-          end
-        end
-
-        default: begin
-          if (pass_ready) begin
-            state_reg <= ST_IDLE;
-          end
-        end
+        default: ;
       endcase
     end
   end
 
-  assign reject_valid = (state_reg == ST_REJECT);
-  assign pass_valid = (state_reg == ST_PASS) && !stop;
+  assign reject_valid = reject_valid_reg;
+  assign pass_valid = pass_valid_reg;
   assign in_release   = (reject_valid && reject_ready) || (pass_valid && pass_ready) ||
       (drop && in_valid);
   assign c_req_valid = (state_reg == ST_CREQ);
@@ -194,6 +201,8 @@ module bxm_cmd_check (
   assign hold_valid   = (state_reg == ST_CREQ) || (state_reg == ST_CRSP) ||
       (state_reg == ST_EVAL) || (state_reg == ST_PASS);
   assign hold_slot = in_slot;
-  assign idle = (state_reg == ST_IDLE) && !in_valid;
+  // Idle leaves out a command waiting at the input, which the decode
+  // register's own valid shows
+  assign idle = idle_reg;
 
 endmodule

@@ -16,14 +16,13 @@ module bxm_cmd_ctl (
     input  wire [    2*`BXM_DOUT_W-1:0] job_push_uop,
     input  wire [                  3:0] job_push_cls,
     input  wire [               1023:0] job_hdr_image,
-    input  wire [                255:0] job_cpl_image,
+    input  wire [                191:0] job_cpl_image,
     input  wire [                 63:0] job_t_now,
     input  wire [2*`BXM_CMD_RING_W-1:0] job_ring,
     input  wire [  2*`BXM_STATUS_W-1:0] job_status,
     output wire                         done_valid,
     output wire                         done_job,
     output wire [                  1:0] done_cls,
-    output wire [                 31:0] t_done,
     // Rejected commands
     input  wire                         reject_push_valid,
     output wire                         reject_push_ready,
@@ -31,7 +30,7 @@ module bxm_cmd_ctl (
     output wire                         reject_issued,
     output wire                         reject_done,
     input  wire [                 31:0] reject_t_now,
-    input  wire [                127:0] reject_cpl_image,
+    input  wire [                 95:0] reject_cpl_image,
     input  wire [  `BXM_CMD_RING_W-1:0] reject_ring,
     input  wire [    `BXM_STATUS_W-1:0] reject_status,
     // bxm_dma control queue
@@ -162,7 +161,9 @@ module bxm_cmd_ctl (
   // Inline write data and completion time
   // ==========================================================================
   // T_DONE is taken in the first cycle a completion is offered to bxm_dma and
-  // then held, so the payload stays stable until it is accepted.
+  // then held, so the payload stays stable until it is accepted. It is put
+  // into the image here rather than by the writer of the image, so no path
+  // leaves this block and returns to it.
   reg         offer_held_reg;
   reg  [31:0] offer_time_reg;
   wire [31:0] head_t_now = head_free ? reject_t_now : job_t_now[head_job*32+:32];
@@ -181,11 +182,11 @@ module bxm_cmd_ctl (
     end
   end
 
-  assign t_done = offer_held_reg ? offer_time_reg : head_t_now;
+  wire [31:0] t_done = offer_held_reg ? offer_time_reg : head_t_now;
 
-  assign dctl_data = head_free ? {384'd0, reject_cpl_image} :
+  assign dctl_data = head_free ? {384'd0, t_done, reject_cpl_image} :
       (head_cls == `BXM_WCLS_HDR) ? job_hdr_image[head_job*512+:512] :
-      (head_cls == `BXM_WCLS_CPL) ? {384'd0, job_cpl_image[head_job*128+:128]} : 512'd0;
+      (head_cls == `BXM_WCLS_CPL) ? {384'd0, t_done, job_cpl_image[head_job*96+:96]} : 512'd0;
 
   // ==========================================================================
   // Completion events and error counts

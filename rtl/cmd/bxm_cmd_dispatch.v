@@ -131,44 +131,56 @@ module bxm_cmd_dispatch (
   // ==========================================================================
   // Sequence
   // ==========================================================================
-  always @(posedge clk) begin
-    if (rst) begin
-      state_reg <= ST_IDLE;
-      index_reg <= 1'b0;
-    end else if (stop && (state_reg != ST_ASSIGN)) begin
-      state_reg <= ST_IDLE;
+  reg [2:0] state_next;
+
+  always @(*) begin
+    state_next = state_reg;
+    if (stop && (state_reg != ST_ASSIGN)) begin
+      state_next = ST_IDLE;
     end else begin
       case (state_reg)
-        ST_IDLE: begin
-          if (in_valid) begin
-            state_reg <= ST_WAIT;
-          end
-        end
-
-        ST_WAIT: begin
-          if (free_any) begin
-            index_reg <= free_index;
-            state_reg <= ST_RANGE;
-          end
-        end
-
-        ST_RANGE: begin
-          assign_end[0*AW+:AW] <= uses_reg[0] ? addr_reg[0] + ct_len : addr_reg[0];
-          assign_end[1*AW+:AW] <= uses_reg[1] ? addr_reg[1] + b_len : addr_reg[1];
-          assign_end[2*AW+:AW] <= uses_reg[2] ? addr_reg[2] + key_len : addr_reg[2];
-          assign_end[3*AW+:AW] <= uses_reg[3] ? addr_reg[3] + ct_len : addr_reg[3];
-          state_reg            <= ST_DEP;
-        end
-
-        ST_DEP: begin
-          assign_dep <= other_active && (barrier_reg || hazard);
-          state_reg  <= ST_ASSIGN;
-        end
-
-        default: begin
-          state_reg <= ST_IDLE;
-        end
+        ST_IDLE:  if (in_valid) state_next = ST_WAIT;
+        ST_WAIT:  if (free_any) state_next = ST_RANGE;
+        ST_RANGE: state_next = ST_DEP;
+        ST_DEP:   state_next = ST_ASSIGN;
+        default:  state_next = ST_IDLE;
       endcase
+    end
+  end
+
+  // Output flags of the next state. The index is set in ST_WAIT and holds
+  // until the assign.
+  reg       idle_reg;
+  reg       hold_reg;
+  reg [1:0] assign_valid_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      state_reg        <= ST_IDLE;
+      index_reg        <= 1'b0;
+      idle_reg         <= 1'b1;
+      hold_reg         <= 1'b0;
+      assign_valid_reg <= 2'b00;
+    end else begin
+      state_reg        <= state_next;
+      idle_reg         <= (state_next == ST_IDLE);
+      hold_reg         <= (state_next != ST_IDLE);
+      assign_valid_reg <= (state_next == ST_ASSIGN) ? {index_reg, !index_reg} : 2'b00;
+      if ((state_reg == ST_WAIT) && (state_next == ST_RANGE)) begin
+        index_reg <= free_index;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (state_next == ST_DEP) begin
+      assign_end[0*AW+:AW] <= uses_reg[0] ? addr_reg[0] + ct_len : addr_reg[0];
+      assign_end[1*AW+:AW] <= uses_reg[1] ? addr_reg[1] + b_len : addr_reg[1];
+      assign_end[2*AW+:AW] <= uses_reg[2] ? addr_reg[2] + key_len : addr_reg[2];
+      assign_end[3*AW+:AW] <= uses_reg[3] ? addr_reg[3] + ct_len : addr_reg[3];
+    end
+    if (state_next == ST_ASSIGN) begin
+      assign_dep <= other_active && (barrier_reg || hazard);
     end
   end
 
@@ -195,12 +207,14 @@ module bxm_cmd_dispatch (
     end
   end
 
-  assign in_ready        = (state_reg == ST_IDLE) && !stop;
-  assign assign_valid    = (state_reg == ST_ASSIGN) ? (index_reg ? 2'b10 : 2'b01) : 2'b00;
+  // bxm_cmd_check offers no command while stop is high, so the ready leaves
+  // stop out.
+  assign in_ready        = idle_reg;
+  assign assign_valid    = assign_valid_reg;
   assign assign_uses_b   = uses_reg[1];
   assign assign_uses_key = uses_reg[2];
-  assign hold_valid      = (state_reg != ST_IDLE);
+  assign hold_valid      = hold_reg;
   assign hold_slot       = assign_slot;
-  assign idle            = (state_reg == ST_IDLE);
+  assign idle            = idle_reg;
 
 endmodule

@@ -12,6 +12,9 @@ module bxm_cmd_fetch #(
     input  wire                                   rst,
     input  wire                                   enable,
     input  wire                                   stop,
+    // Decode register and command check, both empty before a fetch
+    input  wire                                   decode_valid,
+    input  wire                                   check_idle,
     // Ring registers
     input  wire [     `BXM_RINGS*`BXM_ADDR_W-1:0] ring_base,
     input  wire [`BXM_RINGS*`BXM_RING_LOG2_W-1:0] ring_size_log2,
@@ -97,10 +100,40 @@ module bxm_cmd_fetch #(
   wire [IW-1:0] ring_mask = mask[ring_reg];
   wire          wraps = ((ring_head_now & ring_mask) == ring_mask);
   wire          take_beat = (state_reg == ST_RSP) && f_rsp_valid;
+  wire          start = enable && !decode_valid && check_idle && !stop && pick_found;
+  reg  [   1:0] state_next;
+
+  always @(*) begin
+    state_next = state_reg;
+    case (state_reg)
+      ST_IDLE: if (start) state_next = ST_REQ;
+      ST_REQ:  if (f_req_ready) state_next = ST_RSP;
+      ST_RSP:  if (f_rsp_valid && f_rsp_last) state_next = ST_OUT;
+      default: if (out_ready) state_next = ST_IDLE;
+    endcase
+  end
+
+  // Output flags of the next state
+  reg req_valid_reg;
+  reg out_valid_reg;
+  reg idle_reg;
 
   always @(posedge clk) begin
     if (rst) begin
       state_reg     <= ST_IDLE;
+      req_valid_reg <= 1'b0;
+      out_valid_reg <= 1'b0;
+      idle_reg      <= 1'b1;
+    end else begin
+      state_reg     <= state_next;
+      req_valid_reg <= (state_next == ST_REQ);
+      out_valid_reg <= (state_next == ST_OUT);
+      idle_reg      <= (state_next == ST_IDLE) || (state_next == ST_OUT);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
       ring_reg      <= {`BXM_CMD_RING_W{1'b0}};
       last_ring_reg <= {`BXM_CMD_RING_W{1'b1}};
       phase_reg     <= {`BXM_RINGS{1'b1}};
@@ -112,8 +145,7 @@ module bxm_cmd_fetch #(
     end else begin
       case (state_reg)
         ST_IDLE: begin
-          if (enable && !stop && pick_found) begin
-            state_reg <= ST_REQ;
+          if (start) begin
             ring_reg <= pick;
             last_ring_reg <= pick;
             cmd_phase_reg <= phase_reg[pick];
@@ -126,12 +158,6 @@ module bxm_cmd_fetch #(
           end
         end
 
-        ST_REQ: begin
-          if (f_req_ready) begin
-            state_reg <= ST_RSP;
-          end
-        end
-
         ST_RSP: begin
           if (f_rsp_valid) begin
             beat_reg <= beat_reg + 1'b1;
@@ -139,7 +165,6 @@ module bxm_cmd_fetch #(
               err_reg <= 1'b1;
             end
             if (f_rsp_last) begin
-              state_reg          <= ST_OUT;
               head_reg[ring_reg] <= (ring_head_now + 1'b1) & ring_mask;
               if (wraps) begin
                 phase_reg[ring_reg] <= ~phase_reg[ring_reg];
@@ -148,11 +173,7 @@ module bxm_cmd_fetch #(
           end
         end
 
-        default: begin
-          if (out_ready) begin
-            state_reg <= ST_IDLE;
-          end
-        end
+        default: ;
       endcase
     end
   end
@@ -171,15 +192,15 @@ module bxm_cmd_fetch #(
     end
   endgenerate
 
-  assign f_req_valid = (state_reg == ST_REQ);
+  assign f_req_valid = req_valid_reg;
   assign f_req_addr  = addr_reg;
   assign f_req_bytes = `BXM_CMD_BYTES;
-  assign out_valid   = (state_reg == ST_OUT);
+  assign out_valid   = out_valid_reg;
   assign out_cmd     = cmd_reg;
   assign out_ring    = ring_reg;
   assign out_phase   = cmd_phase_reg;
   assign out_cq_addr = cq_addr_reg;
   assign out_err     = err_reg;
-  assign idle        = (state_reg == ST_IDLE) || (state_reg == ST_OUT);
+  assign idle        = idle_reg;
 
 endmodule

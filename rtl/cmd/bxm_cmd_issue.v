@@ -13,7 +13,7 @@ module bxm_cmd_issue #(
     input  wire                     rst,
     // Program generator
     input  wire                     prog_push_valid,
-    output wire                     prog_push_ready,
+    output wire [              5:0] prog_push_ready,
     input  wire [   `BXM_TGT_W-1:0] prog_push_target,
     input  wire                     prog_push_job,
     input  wire [   `BXM_UOP_W-1:0] prog_push_data,
@@ -245,21 +245,54 @@ module bxm_cmd_issue #(
     end
   endgenerate
 
-  reg prog_ready_w;
+  // bxm_cmd_prog selects the ready of its own target
+  assign prog_push_ready = cq_push_ready;
+
+  // ==========================================================================
+  // Completion pick, one micro-op per cycle
+  // ==========================================================================
+  // A queue keeps a completed micro-op in its tracker until it is taken here,
+  // so completions that meet in one cycle wait instead of being summed. The
+  // pick is registered on this side of the scoreboard's pins.
+  reg [NQ-1:0] pick_grant;
+  reg [SW-1:0] pick_grant_sbt;
+  reg pick_grant_job;
+  reg pick_valid_reg;
+  reg pick_job_reg;
+  reg [SW-1:0] pick_sbt_reg;
+  reg clear_valid_reg;
+  reg clear_job_reg;
+  integer q;
 
   always @(*) begin
-    case (prog_push_target)
-      `BXM_TGT_MMUL:  prog_ready_w = cq_push_ready[0];
-      `BXM_TGT_NTT:   prog_ready_w = cq_push_ready[1];
-      `BXM_TGT_BCONV: prog_ready_w = cq_push_ready[2];
-      `BXM_TGT_SKSC:  prog_ready_w = cq_push_ready[3];
-      `BXM_TGT_KSW:   prog_ready_w = cq_push_ready[4];
-      `BXM_TGT_AUTO:  prog_ready_w = cq_push_ready[5];
-      default:        prog_ready_w = 1'b0;
-    endcase
+    pick_grant     = {NQ{1'b0}};
+    pick_grant_sbt = {SW{1'b0}};
+    pick_grant_job = 1'b0;
+    for (q = NQ - 1; q >= 0; q = q - 1) begin
+      if (q_bump_valid[q]) begin
+        pick_grant     = {{(NQ - 1) {1'b0}}, 1'b1} << q;
+        pick_grant_sbt = q_bump_sbt[q*SW+:SW];
+        pick_grant_job = q_bump_job[q];
+      end
+    end
   end
 
-  assign prog_push_ready = prog_ready_w;
+  assign q_bump_ack = pick_grant;
+
+  // A claimed region is cleared a cycle after its grant. The job's first
+  // micro-op reaches a queue head no earlier than three cycles after it.
+  always @(posedge clk) begin
+    if (rst) begin
+      pick_valid_reg  <= 1'b0;
+      clear_valid_reg <= 1'b0;
+    end else begin
+      pick_valid_reg  <= (q_bump_valid != {NQ{1'b0}});
+      clear_valid_reg <= (claim_gnt != 2'b00);
+    end
+    pick_job_reg  <= pick_grant_job;
+    pick_sbt_reg  <= pick_grant_sbt;
+    clear_job_reg <= claim_gnt[1];
+  end
 
   bxm_cmd_sb #(
       .NQ  (NQ),
@@ -267,12 +300,11 @@ module bxm_cmd_issue #(
   ) u_sb (
       .clk        (clk),
       .rst        (rst),
-      .clear_valid(claim_gnt != 2'b00),
-      .clear_job  (claim_gnt[1]),
-      .bump_valid (q_bump_valid),
-      .bump_job   (q_bump_job),
-      .bump_sbt   (q_bump_sbt),
-      .bump_ack   (q_bump_ack),
+      .clear_valid(clear_valid_reg),
+      .clear_job  (clear_job_reg),
+      .pick_valid (pick_valid_reg),
+      .pick_job   (pick_job_reg),
+      .pick_sbt   (pick_sbt_reg),
       .chk_hold   (q_sb_hold),
       .chk_job    (q_sb_job),
       .chk_sbt    (q_sb_tag),

@@ -27,10 +27,10 @@ module bxm_cmd_prog #(
     // Queue pushes
     output wire                          push_valid,
     output wire [        `BXM_TGT_W-1:0] push_target,
-    input  wire                          push_ready,
+    input  wire [                   5:0] push_ready,
     output wire                          push_job,
-    output reg  [        `BXM_UOP_W-1:0] push_data,
-    output reg  [        `BXM_SBT_W-1:0] push_sbt,
+    output wire [        `BXM_UOP_W-1:0] push_data,
+    output wire [        `BXM_SBT_W-1:0] push_sbt,
     output wire                          comp_push
 );
 
@@ -151,13 +151,15 @@ module bxm_cmd_prog #(
   // ==========================================================================
   // Payload and scoreboard tag
   // ==========================================================================
-  wire [`BXM_LP_W-1:0] phys_s0 = lp_base + {{(`BXM_LP_W - LW) {1'b0}}, s0_lp_reg};
-  wire [`BXM_LP_W-1:0] phys_s1 = lp_base + {{(`BXM_LP_W - LW) {1'b0}}, s1_lp_reg};
-  wire [`BXM_LP_W-1:0] phys_s2 = lp_base + {{(`BXM_LP_W - LW) {1'b0}}, s2_lp_reg};
-  wire [`BXM_LP_W-1:0] phys_dst = lp_base + {{(`BXM_LP_W - LW) {1'b0}}, d_lp_reg};
+  wire [ `BXM_LP_W-1:0] phys_s0 = lp_base + {{(`BXM_LP_W - LW) {1'b0}}, s0_lp_reg};
+  wire [ `BXM_LP_W-1:0] phys_s1 = lp_base + {{(`BXM_LP_W - LW) {1'b0}}, s1_lp_reg};
+  wire [ `BXM_LP_W-1:0] phys_s2 = lp_base + {{(`BXM_LP_W - LW) {1'b0}}, s2_lp_reg};
+  wire [ `BXM_LP_W-1:0] phys_dst = lp_base + {{(`BXM_LP_W - LW) {1'b0}}, d_lp_reg};
 
-  reg  [         31:0] aux;
-  reg  [          4:0] flags;
+  reg  [          31:0] aux;
+  reg  [           4:0] flags;
+  reg  [`BXM_UOP_W-1:0] step_data;
+  reg  [`BXM_SBT_W-1:0] step_sbt;
 
   always @(*) begin
     aux   = 32'd0;
@@ -174,42 +176,42 @@ module bxm_cmd_prog #(
   end
 
   always @(*) begin
-    push_data                 = {`BXM_UOP_W{1'b0}};
-    push_data[`BXM_UOP_JOB]   = job_reg;
-    push_data[`BXM_UOP_OP]    = unit_op_reg;
-    push_data[`BXM_UOP_SRC0]  = phys_s0;
-    push_data[`BXM_UOP_SRC1]  = s1_v_reg ? phys_s1 : {`BXM_LP_W{1'b0}};
-    push_data[`BXM_UOP_DST]   = phys_dst;
-    push_data[`BXM_UOP_MI]    = mi_reg;
-    push_data[`BXM_UOP_LOGN]  = logn;
-    push_data[`BXM_UOP_SLOT]  = slot;
-    push_data[`BXM_UOP_LIMBS] = limbs;
-    push_data[`BXM_UOP_IDX]   = idx_reg;
-    push_data[`BXM_UOP_COUNT] = count_reg;
-    push_data[`BXM_UOP_AUX]   = aux;
-    push_data[`BXM_UOP_FLAGS] = flags;
+    step_data                 = {`BXM_UOP_W{1'b0}};
+    step_data[`BXM_UOP_JOB]   = job_reg;
+    step_data[`BXM_UOP_OP]    = unit_op_reg;
+    step_data[`BXM_UOP_SRC0]  = phys_s0;
+    step_data[`BXM_UOP_SRC1]  = s1_v_reg ? phys_s1 : {`BXM_LP_W{1'b0}};
+    step_data[`BXM_UOP_DST]   = phys_dst;
+    step_data[`BXM_UOP_MI]    = mi_reg;
+    step_data[`BXM_UOP_LOGN]  = logn;
+    step_data[`BXM_UOP_SLOT]  = slot;
+    step_data[`BXM_UOP_LIMBS] = limbs;
+    step_data[`BXM_UOP_IDX]   = idx_reg;
+    step_data[`BXM_UOP_COUNT] = count_reg;
+    step_data[`BXM_UOP_AUX]   = aux;
+    step_data[`BXM_UOP_FLAGS] = flags;
 
     // Every member of a set shares the version of its first LP
-    push_sbt                  = {`BXM_SBT_W{1'b0}};
-    push_sbt[`BXM_SBT_S0V]    = s0_v_reg;
-    push_sbt[`BXM_SBT_S0LP]   = s0_lp_reg;
-    push_sbt[`BXM_SBT_S0N]    = s0_n_reg;
-    push_sbt[`BXM_SBT_S0ST]   = s0_st_reg;
-    push_sbt[`BXM_SBT_S0W]    = ew_reg[s0_lp_reg[LB-1:0]];
-    push_sbt[`BXM_SBT_S1V]    = s1_v_reg;
-    push_sbt[`BXM_SBT_S1LP]   = s1_lp_reg;
-    push_sbt[`BXM_SBT_S1N]    = s1_n_reg;
-    push_sbt[`BXM_SBT_S1ST]   = s1_st_reg;
-    push_sbt[`BXM_SBT_S1W]    = ew_reg[s1_lp_reg[LB-1:0]];
-    push_sbt[`BXM_SBT_S2V]    = s2_v_reg;
-    push_sbt[`BXM_SBT_S2LP]   = s2_lp_reg;
-    push_sbt[`BXM_SBT_S2W]    = ew_reg[s2_lp_reg[LB-1:0]];
-    push_sbt[`BXM_SBT_DV]     = d_v_reg;
-    push_sbt[`BXM_SBT_DLP]    = d_lp_reg;
-    push_sbt[`BXM_SBT_DN]     = d_n_reg;
-    push_sbt[`BXM_SBT_DST]    = d_st_reg;
-    push_sbt[`BXM_SBT_DR]     = er_reg[d_lp_reg[LB-1:0]];
-    push_sbt[`BXM_SBT_DW]     = ew_reg[d_lp_reg[LB-1:0]];
+    step_sbt                  = {`BXM_SBT_W{1'b0}};
+    step_sbt[`BXM_SBT_S0V]    = s0_v_reg;
+    step_sbt[`BXM_SBT_S0LP]   = s0_lp_reg;
+    step_sbt[`BXM_SBT_S0N]    = s0_n_reg;
+    step_sbt[`BXM_SBT_S0ST]   = s0_st_reg;
+    step_sbt[`BXM_SBT_S0W]    = ew_reg[s0_lp_reg[LB-1:0]];
+    step_sbt[`BXM_SBT_S1V]    = s1_v_reg;
+    step_sbt[`BXM_SBT_S1LP]   = s1_lp_reg;
+    step_sbt[`BXM_SBT_S1N]    = s1_n_reg;
+    step_sbt[`BXM_SBT_S1ST]   = s1_st_reg;
+    step_sbt[`BXM_SBT_S1W]    = ew_reg[s1_lp_reg[LB-1:0]];
+    step_sbt[`BXM_SBT_S2V]    = s2_v_reg;
+    step_sbt[`BXM_SBT_S2LP]   = s2_lp_reg;
+    step_sbt[`BXM_SBT_S2W]    = ew_reg[s2_lp_reg[LB-1:0]];
+    step_sbt[`BXM_SBT_DV]     = d_v_reg;
+    step_sbt[`BXM_SBT_DLP]    = d_lp_reg;
+    step_sbt[`BXM_SBT_DN]     = d_n_reg;
+    step_sbt[`BXM_SBT_DST]    = d_st_reg;
+    step_sbt[`BXM_SBT_DR]     = er_reg[d_lp_reg[LB-1:0]];
+    step_sbt[`BXM_SBT_DW]     = ew_reg[d_lp_reg[LB-1:0]];
   end
 
   // ==========================================================================
@@ -218,14 +220,40 @@ module bxm_cmd_prog #(
   // The plan of the next step is registered, and a step with nothing to push
   // is dropped there. Body reads are pushed by bxm_cmd_ingest, so they are
   // only counted here.
+  //
+  // A step that is pushed moves into the output registers, and the LP counts
+  // take it in the same cycle. The program ends once the output registers
+  // are empty, so every compute push is counted by its job before the done
+  // pulse.
+  reg                  out_valid_reg;
+  reg [`BXM_TGT_W-1:0] out_target_reg;
+  reg [`BXM_UOP_W-1:0] out_data_reg;
+  reg [`BXM_SBT_W-1:0] out_sbt_reg;
+  reg                  comp_push_reg;
+  reg                  out_ready;
+
+  always @(*) begin
+    case (out_target_reg)
+      `BXM_TGT_MMUL:  out_ready = push_ready[0];
+      `BXM_TGT_NTT:   out_ready = push_ready[1];
+      `BXM_TGT_BCONV: out_ready = push_ready[2];
+      `BXM_TGT_SKSC:  out_ready = push_ready[3];
+      `BXM_TGT_KSW:   out_ready = push_ready[4];
+      `BXM_TGT_AUTO:  out_ready = push_ready[5];
+      default:        out_ready = 1'b0;
+    endcase
+  end
+
   wire killed = kill_valid && (kill_job == job_reg);
   wire running = (state_reg == ST_RUN) && !killed;
   wire skip = (target_reg == `BXM_TGT_DIN);
-  wire advance = running && step_valid_reg && (push_ready || skip);
+  wire out_taken = out_valid_reg && out_ready;
+  wire out_free = !out_valid_reg || out_taken;
+  wire advance = running && step_valid_reg && (out_free || skip);
   wire emit = advance;
   wire load = running && !end_reg && (!step_valid_reg || advance);
   wire last_step = phase_last && (i_reg == i_last) && (j_reg == j_last);
-  wire finish = running && end_reg && (!step_valid_reg || advance);
+  wire finish = running && end_reg && !step_valid_reg && !out_valid_reg;
   reg [1:0] done_reg;
 
   // A request stays up for a cycle after its done pulse
@@ -290,6 +318,30 @@ module bxm_cmd_prog #(
           end
         end
       endcase
+    end
+  end
+
+  // Output registers
+  always @(posedge clk) begin
+    if (rst || killed) begin
+      out_valid_reg <= 1'b0;
+    end else if (advance && !skip) begin
+      out_valid_reg <= 1'b1;
+    end else if (out_taken) begin
+      out_valid_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      comp_push_reg <= 1'b0;
+    end else begin
+      comp_push_reg <= out_taken && !killed;
+    end
+    if (advance && !skip) begin
+      out_target_reg <= target_reg;
+      out_data_reg   <= step_data;
+      out_sbt_reg    <= step_sbt;
     end
   end
 
@@ -381,8 +433,10 @@ module bxm_cmd_prog #(
 
   assign done        = done_reg;
   assign push_job    = job_reg;
-  assign push_valid  = running && step_valid_reg && !skip;
-  assign push_target = target_reg;
-  assign comp_push   = emit && (target_reg != `BXM_TGT_DIN);
+  assign push_valid  = out_valid_reg;
+  assign push_target = out_target_reg;
+  assign push_data   = out_data_reg;
+  assign push_sbt    = out_sbt_reg;
+  assign comp_push   = comp_push_reg;
 
 endmodule

@@ -75,6 +75,9 @@ module bxm_cmd_queue #(
   reg [AW:0] count_reg;
   reg seen_reg;
   reg offered_reg;
+  reg room_reg;
+  reg check_job_reg;
+  reg [`BXM_SBT_W-1:0] check_tag_reg;
 
   // ==========================================================================
   // Tracker of issued entries, oldest at index 0
@@ -115,14 +118,16 @@ module bxm_cmd_queue #(
   assign head_free = head_free_w;
   assign head_cls = cls_reg[rd_ptr_reg];
   assign sb_hold = seen_reg;
-  assign sb_job = head_job_w;
-  assign sb_tag = sbt_reg[rd_ptr_reg];
-  assign push_ready = (count_reg != DEPTH_V);
+  assign sb_job = check_job_reg;
+  assign sb_tag = check_tag_reg;
+  assign push_ready = room_reg;
 
   wire issue = uop_valid && uop_ready;
   wire drop = head_valid && head_killed;
   wire pop = issue || drop;
-  wire push = push_valid && push_ready;
+  wire push = push_valid && room_reg;
+  wire [AW:0] count_next = count_reg + {{AW{1'b0}}, push} - {{AW{1'b0}}, pop};
+  wire [AW-1:0] rd_next = pop ? ((rd_ptr_reg == LAST_V) ? {AW{1'b0}} : rd_ptr_reg + 1'b1) : rd_ptr_reg;
 
   assign issued     = issue;
   assign issued_job = head_job_w;
@@ -161,6 +166,7 @@ module bxm_cmd_queue #(
       wr_ptr_reg <= {AW{1'b0}};
       rd_ptr_reg <= {AW{1'b0}};
       count_reg <= {(AW + 1) {1'b0}};
+      room_reg <= 1'b1;
       killed_reg <= {DEPTH{1'b0}};
       seen_reg <= 1'b0;
       offered_reg <= 1'b0;
@@ -168,10 +174,9 @@ module bxm_cmd_queue #(
       if (push) begin
         wr_ptr_reg <= (wr_ptr_reg == LAST_V) ? {AW{1'b0}} : wr_ptr_reg + 1'b1;
       end
-      if (pop) begin
-        rd_ptr_reg <= (rd_ptr_reg == LAST_V) ? {AW{1'b0}} : rd_ptr_reg + 1'b1;
-      end
-      count_reg <= count_reg + {{AW{1'b0}}, push} - {{AW{1'b0}}, pop};
+      rd_ptr_reg <= rd_next;
+      count_reg <= count_next;
+      room_reg <= (count_next != DEPTH_V);
       seen_reg <= head_valid && !pop;
       offered_reg <= uop_valid && !uop_ready;
       for (pi = 0; pi < DEPTH; pi = pi + 1) begin
@@ -181,6 +186,19 @@ module bxm_cmd_queue #(
           killed_reg[pi] <= 1'b1;
         end
       end
+    end
+  end
+
+  // The scoreboard reads a copy of the head's job and tag. The copy is taken
+  // from the entry that heads the queue in the next cycle, or from the push
+  // when that entry is written in this one.
+  always @(posedge clk) begin
+    if (push && (wr_ptr_reg == rd_next)) begin
+      check_job_reg <= push_job;
+      check_tag_reg <= push_sbt;
+    end else begin
+      check_job_reg <= job_reg[rd_next];
+      check_tag_reg <= sbt_reg[rd_next];
     end
   end
 

@@ -23,9 +23,8 @@ module bxm_cmd_reject #(
     output reg  [    `BXM_DOUT_W-1:0] ctl_push_uop,
     input  wire                       ctl_issued,
     input  wire                       ctl_done,
-    input  wire [               31:0] t_done,
     output wire [               31:0] t_now,
-    output wire [              127:0] cpl_image,
+    output wire [               95:0] cpl_image,
     // Entry whose write response is in
     output wire [`BXM_CMD_RING_W-1:0] done_ring,
     output wire [  `BXM_STATUS_W-1:0] done_status,
@@ -53,16 +52,18 @@ module bxm_cmd_reject #(
   reg [31:0] now_reg;
   reg [31:0] age_reg;
 
-  wire [PW-1:0] wr_index = wr_ptr_reg[PW-1:0];
-  wire [PW-1:0] sent_index = sent_ptr_reg[PW-1:0];
-  wire [PW-1:0] issue_index = issue_ptr_reg[PW-1:0];
-  wire [PW-1:0] issue_next = issue_index + {{(PW - 1) {1'b0}}, ctl_issued};
-  wire [PW-1:0] rd_index = rd_ptr_reg[PW-1:0];
-  wire full = (wr_ptr_reg == {~rd_ptr_reg[PW], rd_ptr_reg[PW-1:0]});
-  wire push = push_valid && push_ready;
-  wire sent = ctl_push_valid && ctl_push_ready;
+  // Flags of the next pointers, so that every output leaves a register
+  reg ready_reg;
+  reg offer_reg;
+  reg idle_reg;
 
-  assign push_ready = !full;
+  wire push = push_valid && ready_reg;
+  wire sent = offer_reg && ctl_push_ready;
+  wire [PW:0] wr_next = wr_ptr_reg + {{PW{1'b0}}, push};
+  wire [PW:0] sent_next = sent_ptr_reg + {{PW{1'b0}}, sent};
+  wire [PW:0] issue_next = issue_ptr_reg + {{PW{1'b0}}, ctl_issued};
+  wire [PW:0] rd_next = rd_ptr_reg + {{PW{1'b0}}, ctl_done};
+  wire [PW-1:0] wr_index = wr_ptr_reg[PW-1:0];
 
   always @(posedge clk) begin
     if (rst) begin
@@ -71,22 +72,22 @@ module bxm_cmd_reject #(
       issue_ptr_reg <= {(PW + 1) {1'b0}};
       rd_ptr_reg    <= {(PW + 1) {1'b0}};
       now_reg       <= 32'd0;
+      ready_reg     <= 1'b1;
+      offer_reg     <= 1'b0;
+      idle_reg      <= 1'b1;
     end else begin
-      now_reg <= now_reg + 32'd1;
-      if (push) begin
-        wr_ptr_reg <= wr_ptr_reg + 1'b1;
-      end
-      if (sent) begin
-        sent_ptr_reg <= sent_ptr_reg + 1'b1;
-      end
-      if (ctl_issued) begin
-        issue_ptr_reg <= issue_ptr_reg + 1'b1;
-      end
-      if (ctl_done) begin
-        rd_ptr_reg <= rd_ptr_reg + 1'b1;
-      end
+      now_reg       <= now_reg + 32'd1;
+      wr_ptr_reg    <= wr_next;
+      sent_ptr_reg  <= sent_next;
+      issue_ptr_reg <= issue_next;
+      rd_ptr_reg    <= rd_next;
+      ready_reg     <= (wr_next != {~rd_next[PW], rd_next[PW-1:0]});
+      offer_reg     <= (sent_next != wr_next);
+      idle_reg      <= (rd_next == wr_next);
     end
   end
+
+  assign push_ready = ready_reg;
 
   always @(posedge clk) begin
     if (push) begin
@@ -102,38 +103,54 @@ module bxm_cmd_reject #(
   // ==========================================================================
   // Completion write, no job and no result
   // ==========================================================================
+  // The address of the next entry to send bypasses the entry written in the
+  // same cycle, because an entry is offered in the cycle after its push.
+  reg [`BXM_ADDR_W-1:0] send_addr_reg;
+
+  always @(posedge clk) begin
+    if (push && (wr_index == sent_next[PW-1:0])) begin
+      send_addr_reg <= push_cq_addr;
+    end else begin
+      send_addr_reg <= cq_addr_reg[sent_next[PW-1:0]];
+    end
+  end
+
   always @(*) begin
     ctl_push_uop                  = {`BXM_DOUT_W{1'b0}};
     ctl_push_uop[`BXM_DOUT_KIND]  = `BXM_DOUT_CPL;
-    ctl_push_uop[`BXM_DOUT_ADDR]  = cq_addr_reg[sent_index];
+    ctl_push_uop[`BXM_DOUT_ADDR]  = send_addr_reg;
     ctl_push_uop[`BXM_DOUT_BYTES] = `BXM_CPL_BYTES;
     ctl_push_uop[`BXM_DOUT_FREE]  = 1'b1;
   end
 
-  assign ctl_push_valid = (sent_ptr_reg != wr_ptr_reg);
+  assign ctl_push_valid = offer_reg;
 
-  // Both cycle counts start at the verdict, so T_DETECT is zero. The age of
-  // the next entry to issue is registered to keep the subtract off the
-  // inline data path. An entry is pushed at least two cycles before it can
-  // be issued, so its stamp is in place when its age is taken.
+  // Both cycle counts start at the verdict, so T_DETECT is zero. The age and
+  // the fields of the next entry to issue and of the next entry to answer
+  // are read from the entry registers one cycle ahead, each cycle anew. An
+  // entry is pushed at least two cycles before it can be issued, so its
+  // fields are in place when they are taken. T_DONE is added by
+  // bxm_cmd_ctl.
+  reg image_phase_reg;
+  reg [`BXM_STATUS_W-1:0] image_status_reg;
+  reg [`BXM_TAG_W-1:0] image_tag_reg;
+  reg [`BXM_CMD_RING_W-1:0] done_ring_reg;
+  reg [`BXM_STATUS_W-1:0] done_status_reg;
+
   always @(posedge clk) begin
-    age_reg <= now_reg + 32'd1 - stamp_reg[issue_next];
+    age_reg          <= now_reg + 32'd1 - stamp_reg[issue_next[PW-1:0]];
+    image_phase_reg  <= phase_reg[issue_next[PW-1:0]];
+    image_status_reg <= status_reg[issue_next[PW-1:0]];
+    image_tag_reg    <= tag_reg[issue_next[PW-1:0]];
+    done_ring_reg    <= ring_reg[rd_next[PW-1:0]];
+    done_status_reg  <= status_reg[rd_next[PW-1:0]];
   end
 
   assign t_now = age_reg;
-  assign cpl_image = {
-    t_done,
-    32'd0,
-    16'd0,
-    16'd0,
-    7'd0,
-    phase_reg[issue_index],
-    status_reg[issue_index],
-    tag_reg[issue_index]
-  };
+  assign cpl_image = {32'd0, 16'd0, 16'd0, 7'd0, image_phase_reg, image_status_reg, image_tag_reg};
 
-  assign done_ring = ring_reg[rd_index];
-  assign done_status = status_reg[rd_index];
-  assign idle = (rd_ptr_reg == wr_ptr_reg);
+  assign done_ring = done_ring_reg;
+  assign done_status = done_status_reg;
+  assign idle = idle_reg;
 
 endmodule

@@ -13,11 +13,13 @@ module bxm_cmd_sb #(
     // Fresh region for a job
     input  wire                     clear_valid,
     input  wire                     clear_job,
-    // Completed micro-ops, oldest of each queue
-    input  wire [           NQ-1:0] bump_valid,
-    input  wire [           NQ-1:0] bump_job,
-    input  wire [NQ*`BXM_SBT_W-1:0] bump_sbt,
-    output wire [           NQ-1:0] bump_ack,
+    // Completed micro-op picked by bxm_cmd_issue, registered there
+    input  wire                     pick_valid,
+    input  wire                     pick_job,
+    // The count update reads the set fields of a tag and leaves the versions
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [   `BXM_SBT_W-1:0] pick_sbt,
+    /* verilator lint_on UNUSEDSIGNAL */
     // Head checks, one per queue
     input  wire [           NQ-1:0] chk_hold,
     input  wire [           NQ-1:0] chk_job,
@@ -39,48 +41,6 @@ module bxm_cmd_sb #(
   reg [ENTRIES*CW-1:0] rcnt_reg;
 
   // ==========================================================================
-  // Completion pick, one micro-op per cycle
-  // ==========================================================================
-  // A queue keeps a completed micro-op in its tracker until it is taken here,
-  // so completions that meet in one cycle wait instead of being summed.
-  reg [NQ-1:0] grant;
-  reg [SW-1:0] grant_sbt;
-  reg grant_job;
-  integer q;
-
-  always @(*) begin
-    grant     = {NQ{1'b0}};
-    grant_sbt = {SW{1'b0}};
-    grant_job = 1'b0;
-    for (q = NQ - 1; q >= 0; q = q - 1) begin
-      if (bump_valid[q]) begin
-        grant     = {{(NQ - 1) {1'b0}}, 1'b1} << q;
-        grant_sbt = bump_sbt[q*SW+:SW];
-        grant_job = bump_job[q];
-      end
-    end
-  end
-
-  assign bump_ack = grant;
-
-  // The count update reads the set fields of a tag and leaves the versions
-  reg          pick_valid_reg;
-  reg          pick_job_reg;
-  /* verilator lint_off UNUSEDSIGNAL */
-  reg [SW-1:0] pick_sbt_reg;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  always @(posedge clk) begin
-    if (rst) begin
-      pick_valid_reg <= 1'b0;
-    end else begin
-      pick_valid_reg <= (bump_valid != {NQ{1'b0}});
-    end
-    pick_job_reg <= grant_job;
-    pick_sbt_reg <= grant_sbt;
-  end
-
-  // ==========================================================================
   // Member masks of the picked micro-op
   // ==========================================================================
   wire [LLPS-1:0] s0_mask;
@@ -91,26 +51,26 @@ module bxm_cmd_sb #(
   bxm_cmd_set #(
       .LLPS(LLPS)
   ) u_s0 (
-      .valid (pick_sbt_reg[`BXM_SBT_S0V]),
-      .first (pick_sbt_reg[`BXM_SBT_S0LP]),
-      .count (pick_sbt_reg[`BXM_SBT_S0N]),
-      .stride(pick_sbt_reg[`BXM_SBT_S0ST]),
+      .valid (pick_sbt[`BXM_SBT_S0V]),
+      .first (pick_sbt[`BXM_SBT_S0LP]),
+      .count (pick_sbt[`BXM_SBT_S0N]),
+      .stride(pick_sbt[`BXM_SBT_S0ST]),
       .mask  (s0_mask)
   );
   bxm_cmd_set #(
       .LLPS(LLPS)
   ) u_s1 (
-      .valid (pick_sbt_reg[`BXM_SBT_S1V]),
-      .first (pick_sbt_reg[`BXM_SBT_S1LP]),
-      .count (pick_sbt_reg[`BXM_SBT_S1N]),
-      .stride(pick_sbt_reg[`BXM_SBT_S1ST]),
+      .valid (pick_sbt[`BXM_SBT_S1V]),
+      .first (pick_sbt[`BXM_SBT_S1LP]),
+      .count (pick_sbt[`BXM_SBT_S1N]),
+      .stride(pick_sbt[`BXM_SBT_S1ST]),
       .mask  (s1_mask)
   );
   bxm_cmd_set #(
       .LLPS(LLPS)
   ) u_s2 (
-      .valid (pick_sbt_reg[`BXM_SBT_S2V]),
-      .first (pick_sbt_reg[`BXM_SBT_S2LP]),
+      .valid (pick_sbt[`BXM_SBT_S2V]),
+      .first (pick_sbt[`BXM_SBT_S2LP]),
       .count (4'd1),
       .stride(5'd1),
       .mask  (s2_mask)
@@ -118,10 +78,10 @@ module bxm_cmd_sb #(
   bxm_cmd_set #(
       .LLPS(LLPS)
   ) u_d (
-      .valid (pick_sbt_reg[`BXM_SBT_DV]),
-      .first (pick_sbt_reg[`BXM_SBT_DLP]),
-      .count (pick_sbt_reg[`BXM_SBT_DN]),
-      .stride(pick_sbt_reg[`BXM_SBT_DST]),
+      .valid (pick_sbt[`BXM_SBT_DV]),
+      .first (pick_sbt[`BXM_SBT_DLP]),
+      .count (pick_sbt[`BXM_SBT_DN]),
+      .stride(pick_sbt[`BXM_SBT_DST]),
       .mask  (d_mask)
   );
 
@@ -137,9 +97,9 @@ module bxm_cmd_sb #(
     if (rst) begin
       inc_valid_reg <= 1'b0;
     end else begin
-      inc_valid_reg <= pick_valid_reg;
+      inc_valid_reg <= pick_valid;
     end
-    inc_job_reg <= pick_job_reg;
+    inc_job_reg <= pick_job;
     for (m = 0; m < LLPS; m = m + 1) begin
       {rd_hi_reg[m], rd_lo_reg[m]} <= {1'b0, s0_mask[m]} + {1'b0, s1_mask[m]} + {1'b0, s2_mask[m]};
       wr_reg[m] <= d_mask[m];

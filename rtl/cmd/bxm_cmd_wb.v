@@ -25,7 +25,6 @@ module bxm_cmd_wb #(
     input  wire [    `BXM_NOISE_W-1:0] noise,
     input  wire [                31:0] crc,
     input  wire [                31:0] t_detect,
-    input  wire [                31:0] t_done,
     input  wire [       `BXM_LP_W-1:0] lp_base,
     input  wire [  `BXM_CMD_LLP_W-1:0] res_c0,
     input  wire [  `BXM_CMD_LLP_W-1:0] res_c1,
@@ -44,7 +43,7 @@ module bxm_cmd_wb #(
     input  wire [                 1:0] ctl_done_cls,
     // Images for the inline data port
     output wire [               511:0] hdr_image,
-    output wire [               127:0] cpl_image,
+    output wire [                95:0] cpl_image,
     // Progress
     output wire                        released,
     output wire                        finished
@@ -234,9 +233,7 @@ module bxm_cmd_wb #(
     {8'd0, logn_value, psid, `BXM_OBJ_CT, `BXM_MAGIC}
   };
 
-  assign cpl_image = {
-    t_done, t_detect, 16'd0, with_noise ? noise : 16'd0, 7'd0, phase, status, tag
-  };
+  assign cpl_image = {t_detect, 16'd0, with_noise ? noise : 16'd0, 7'd0, phase, status, tag};
 
   assign released = released_reg;
   assign finished = finished_reg;

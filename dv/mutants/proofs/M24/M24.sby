@@ -77,24 +77,20 @@ connect -set gold_rig_last_reg u_gold.rig_last_reg
 connect -set gate_rig_last_reg u_gate.rig_last_reg
 connect -set gold_rows_last_reg u_gold.rows_last_reg
 connect -set gate_rows_last_reg u_gate.rows_last_reg
-connect -set gold_s1_data_reg[1151:0] u_gold.g_sign[0].u_sign.data_reg
-connect -set gold_s1_data_reg[2303:1152] u_gold.g_sign[1].u_sign.data_reg
-connect -set gate_s1_data_reg[1151:0] u_gate.g_sign[0].u_sign.data_reg
-connect -set gate_s1_data_reg[2303:1152] u_gate.g_sign[1].u_sign.data_reg
+connect -set gold_s1_data_reg u_gold.group_reg
+connect -set gate_s1_data_reg u_gate.group_reg
+connect -set gold_s1_wraps_reg u_gold.wraps_reg
+connect -set gate_s1_wraps_reg u_gate.wraps_reg
 connect -set gold_s1_dest_reg u_gold.s1_dest_reg
 connect -set gate_s1_dest_reg u_gate.s1_dest_reg
 connect -set gold_s1_v_reg u_gold.s1_v_reg
 connect -set gate_s1_v_reg u_gate.s1_v_reg
 connect -set gold_s1_valid_reg u_gold.s1_valid_reg
 connect -set gate_s1_valid_reg u_gate.s1_valid_reg
-connect -set gold_s2_data_reg[575:0] u_gold.g_net[0].u_net.upper_reg
-connect -set gold_s2_data_reg[1151:576] u_gold.g_net[1].u_net.upper_reg
-connect -set gold_s2_data_reg[1727:1152] u_gold.g_net[2].u_net.upper_reg
-connect -set gold_s2_data_reg[2303:1728] u_gold.g_net[3].u_net.upper_reg
-connect -set gate_s2_data_reg[575:0] u_gate.g_net[0].u_net.upper_reg
-connect -set gate_s2_data_reg[1151:576] u_gate.g_net[1].u_net.upper_reg
-connect -set gate_s2_data_reg[1727:1152] u_gate.g_net[2].u_net.upper_reg
-connect -set gate_s2_data_reg[2303:1728] u_gate.g_net[3].u_net.upper_reg
+connect -set gold_s2_data_reg[1151:0] u_gold.g_sign[0].u_sign.data_reg
+connect -set gold_s2_data_reg[2303:1152] u_gold.g_sign[1].u_sign.data_reg
+connect -set gate_s2_data_reg[1151:0] u_gate.g_sign[0].u_sign.data_reg
+connect -set gate_s2_data_reg[2303:1152] u_gate.g_sign[1].u_sign.data_reg
 connect -set gold_s2_dest_reg u_gold.s2_dest_reg
 connect -set gate_s2_dest_reg u_gate.s2_dest_reg
 connect -set gold_s2_v_reg u_gold.s2_v_reg
@@ -115,6 +111,18 @@ connect -set gold_s3_v_reg u_gold.s3_v_reg
 connect -set gate_s3_v_reg u_gate.s3_v_reg
 connect -set gold_s3_valid_reg u_gold.s3_valid_reg
 connect -set gate_s3_valid_reg u_gate.s3_valid_reg
+connect -set gold_s4_data_reg[575:0] u_gold.g_net[0].u_net.out_reg
+connect -set gold_s4_data_reg[1151:576] u_gold.g_net[1].u_net.out_reg
+connect -set gold_s4_data_reg[1727:1152] u_gold.g_net[2].u_net.out_reg
+connect -set gold_s4_data_reg[2303:1728] u_gold.g_net[3].u_net.out_reg
+connect -set gate_s4_data_reg[575:0] u_gate.g_net[0].u_net.out_reg
+connect -set gate_s4_data_reg[1151:576] u_gate.g_net[1].u_net.out_reg
+connect -set gate_s4_data_reg[1727:1152] u_gate.g_net[2].u_net.out_reg
+connect -set gate_s4_data_reg[2303:1728] u_gate.g_net[3].u_net.out_reg
+connect -set gold_s4_dest_reg u_gold.s4_dest_reg
+connect -set gate_s4_dest_reg u_gate.s4_dest_reg
+connect -set gold_s4_valid_reg u_gold.s4_valid_reg
+connect -set gate_s4_valid_reg u_gate.s4_valid_reg
 connect -set gold_slot_reg u_gold.slot_reg
 connect -set gate_slot_reg u_gate.slot_reg
 connect -set gold_slot_row_reg u_gold.slot_row_reg

@@ -77,8 +77,10 @@ module miter (
   wire [2303:0]   gate_s1_data_reg;
   wire [6:0]      gold_s1_dest_reg;
   wire [6:0]      gate_s1_dest_reg;
-  wire [447:0]    gold_s1_v_reg;
-  wire [447:0]    gate_s1_v_reg;
+  wire [63:0]     gold_s1_wraps_reg;
+  wire [63:0]     gate_s1_wraps_reg;
+  wire [223:0]    gold_s1_v_reg;
+  wire [223:0]    gate_s1_v_reg;
   wire            gold_s1_valid_reg;
   wire            gate_s1_valid_reg;
   wire [2303:0]   gold_s2_data_reg;
@@ -97,6 +99,12 @@ module miter (
   wire [27:0]     gate_s3_v_reg;
   wire            gold_s3_valid_reg;
   wire            gate_s3_valid_reg;
+  wire [2303:0]   gold_s4_data_reg;
+  wire [2303:0]   gate_s4_data_reg;
+  wire [6:0]      gold_s4_dest_reg;
+  wire [6:0]      gate_s4_dest_reg;
+  wire            gold_s4_valid_reg;
+  wire            gate_s4_valid_reg;
   wire [2:0]      gold_slot_reg;
   wire [2:0]      gate_slot_reg;
   wire [9:0]      gold_slot_row_reg;
@@ -263,6 +271,7 @@ module miter (
       assume (gold_rows_last_reg == gate_rows_last_reg);
       assume (gold_s1_data_reg == gate_s1_data_reg);
       assume (gold_s1_dest_reg == gate_s1_dest_reg);
+      assume (gold_s1_wraps_reg == gate_s1_wraps_reg);
       assume (gold_s1_v_reg == gate_s1_v_reg);
       assume (gold_s1_valid_reg == gate_s1_valid_reg);
       assume (gold_s2_data_reg == gate_s2_data_reg);
@@ -273,6 +282,9 @@ module miter (
       assume (gold_s3_dest_reg == gate_s3_dest_reg);
       assume (gold_s3_v_reg == gate_s3_v_reg);
       assume (gold_s3_valid_reg == gate_s3_valid_reg);
+      assume (gold_s4_data_reg == gate_s4_data_reg);
+      assume (gold_s4_dest_reg == gate_s4_dest_reg);
+      assume (gold_s4_valid_reg == gate_s4_valid_reg);
       assume (gold_slot_reg == gate_slot_reg);
       assume (gold_slot_row_reg == gate_slot_row_reg);
       assume (gold_slot_sel_reg == gate_slot_sel_reg);
@@ -339,6 +351,7 @@ module miter (
     assert (gold_rows_last_reg == gate_rows_last_reg);
     assert (gold_s1_data_reg == gate_s1_data_reg);
     assert (gold_s1_dest_reg == gate_s1_dest_reg);
+    assert (gold_s1_wraps_reg == gate_s1_wraps_reg);
     assert (gold_s1_v_reg == gate_s1_v_reg);
     assert (gold_s1_valid_reg == gate_s1_valid_reg);
     assert (gold_s2_data_reg == gate_s2_data_reg);
@@ -349,6 +362,9 @@ module miter (
     assert (gold_s3_dest_reg == gate_s3_dest_reg);
     assert (gold_s3_v_reg == gate_s3_v_reg);
     assert (gold_s3_valid_reg == gate_s3_valid_reg);
+    assert (gold_s4_data_reg == gate_s4_data_reg);
+    assert (gold_s4_dest_reg == gate_s4_dest_reg);
+    assert (gold_s4_valid_reg == gate_s4_valid_reg);
     assert (gold_slot_reg == gate_slot_reg);
     assert (gold_slot_row_reg == gate_slot_row_reg);
     assert (gold_slot_sel_reg == gate_slot_sel_reg);
