@@ -28,7 +28,7 @@ module bxm_auto_sva #(
     input logic [         8:0] src_reg,
     input logic [         4:0] rd_inflight_reg,
     input logic [         3:0] resv_reg,
-    input logic                s4_valid_reg,
+    input logic                s3_valid_reg,
     input logic                fifo_in_ready
 );
 
@@ -54,7 +54,7 @@ module bxm_auto_sva #(
   a_read_expected: assert property (rd_valid |-> rd_inflight_reg != 5'd0);
   a_read_bound: assert property (rd_inflight_reg <= 5'd9);
   a_group_bound: assert property (resv_reg <= 4'd8);
-  a_queue_room: assert property (s4_valid_reg && state_reg == ST_RUN |-> fifo_in_ready);
+  a_queue_room: assert property (s3_valid_reg && state_reg == ST_RUN |-> fifo_in_ready);
 
   // Micro-op bookkeeping
   a_accept_idle: assert property (uop_valid && uop_ready |-> state_reg == ST_IDLE);
@@ -99,6 +99,6 @@ bind bxm_auto bxm_auto_sva #(
     .src_reg        (src_reg),
     .rd_inflight_reg(rd_inflight_reg),
     .resv_reg       (resv_reg),
-    .s4_valid_reg   (s4_valid_reg),
+    .s3_valid_reg   (s3_valid_reg),
     .fifo_in_ready  (fifo_in_ready)
 );

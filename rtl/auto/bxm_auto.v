@@ -58,9 +58,7 @@ module bxm_auto #(
   localparam integer RIG_W = 3;
   localparam integer DEST_W = 7;
   localparam integer BGW = LOGN_MAX + 1;
-  localparam integer SPLIT = LOG_A / 2;
   localparam integer UPPER_V = A_MAX / 2;
-  localparam integer LOWER_V = 1 << (LOG_A - 1 - SPLIT);
 
   // The sign stage is cut by positions and the network by bits, so that one
   // layout block serves every slice of its kind
@@ -139,9 +137,6 @@ module bxm_auto #(
   reg  [UPPER_V*VW-1:0] s2_v_reg;
   reg                   s3_valid_reg;
   reg  [    DEST_W-1:0] s3_dest_reg;
-  reg  [LOWER_V*VW-1:0] s3_v_reg;
-  reg                   s4_valid_reg;
-  reg  [    DEST_W-1:0] s4_dest_reg;
 
   reg                   done_reg;
   reg                   ack_reg;
@@ -264,10 +259,10 @@ module bxm_auto #(
   // ==========================================================================
   // Sign and butterfly network
   // ==========================================================================
-  // The group and its wrap flags are registered here before the sign slices,
-  // and each slice registers its own result, so no block pin has logic on
-  // both sides. The data of stages 2 to 4 sits in the slices, and the image
-  // indices and destinations of each stage stay here.
+  // The group and its wrap flags are registered here, the signed group in
+  // the sign slices and the permuted group in the network slices, so no
+  // block pin has logic on both sides. The image indices and destinations of
+  // each stage stay here.
   wire [   GROUP_W-1:0] negated;
   wire [   GROUP_W-1:0] permuted;
   wire [UPPER_V*VW-1:0] image_v;
@@ -319,14 +314,12 @@ module bxm_auto #(
           .LOG_A(LOG_A),
           .WIDTH(NET_W)
       ) u_net (
-          .clk       (clk),
-          .full      (full_reg),
-          .upper_data(slice_in),
-          .upper_v   (s2_v_reg),
-          .lower_load(s2_valid_reg),
-          .lower_v   (s3_v_reg),
-          .out_load  (s3_valid_reg),
-          .out_data  (slice_out)
+          .clk     (clk),
+          .full    (full_reg),
+          .load    (s2_valid_reg),
+          .in_data (slice_in),
+          .in_v    (s2_v_reg),
+          .out_data(slice_out)
       );
     end
   endgenerate
@@ -345,10 +338,6 @@ module bxm_auto #(
     end
     if (s2_valid_reg) begin
       s3_dest_reg <= s2_dest_reg;
-      s3_v_reg    <= s2_v_reg[LOWER_V*VW-1:0];
-    end
-    if (s3_valid_reg) begin
-      s4_dest_reg <= s3_dest_reg;
     end
   end
 
@@ -364,9 +353,9 @@ module bxm_auto #(
   ) u_out_queue (
       .clk      (clk),
       .rst      (rst || flushing),
-      .in_valid (s4_valid_reg && running),
+      .in_valid (s3_valid_reg && running),
       .in_ready (fifo_in_ready),
-      .in_data  ({s4_dest_reg, permuted}),
+      .in_data  ({s3_dest_reg, permuted}),
       .out_valid(fifo_valid),
       .out_ready(head_done),
       .out_data (fifo_data),
@@ -400,7 +389,6 @@ module bxm_auto #(
       s1_valid_reg    <= 1'b0;
       s2_valid_reg    <= 1'b0;
       s3_valid_reg    <= 1'b0;
-      s4_valid_reg    <= 1'b0;
       done_reg        <= 1'b0;
       ack_reg         <= 1'b0;
       other_ack_reg   <= 1'b0;
@@ -456,7 +444,6 @@ module bxm_auto #(
       s1_valid_reg <= group_in;
       s2_valid_reg <= s1_valid_reg && running;
       s3_valid_reg <= s2_valid_reg && running;
-      s4_valid_reg <= s3_valid_reg && running;
 
       // Micro-op state
       case (state_reg)

@@ -5,30 +5,23 @@ module bxm_auto_net #(
     parameter LOG_A = 6,
     parameter WIDTH = 9
 ) (
-    input  wire                                        clk,
-    input  wire                                        full,
-    input  wire [                (1<<LOG_A)*WIDTH-1:0] upper_data,
-    input  wire [        (1<<(LOG_A-1))*(LOG_A+1)-1:0] upper_v,
-    input  wire                                        lower_load,
-    input  wire [(1<<(LOG_A-1-LOG_A/2))*(LOG_A+1)-1:0] lower_v,
-    input  wire                                        out_load,
-    output wire [                (1<<LOG_A)*WIDTH-1:0] out_data
+    input  wire                                clk,
+    input  wire                                full,
+    input  wire                                load,
+    input  wire [        (1<<LOG_A)*WIDTH-1:0] in_data,
+    input  wire [(1<<(LOG_A-1))*(LOG_A+1)-1:0] in_v,
+    output wire [        (1<<LOG_A)*WIDTH-1:0] out_data
 );
 
   localparam integer A_MAX = 1 << LOG_A;
   localparam integer VW = LOG_A + 1;
   localparam integer SLICE_W = A_MAX * WIDTH;
-  localparam integer SPLIT = LOG_A / 2;
 
-  reg  [          SLICE_W-1:0] lower_reg;
   reg  [          SLICE_W-1:0] out_reg;
   wire [(LOG_A+1)*SLICE_W-1:0] level_data;
 
   always @(posedge clk) begin
-    if (lower_load) begin
-      lower_reg <= level_data[SPLIT*SLICE_W+:SLICE_W];
-    end
-    if (out_load) begin
+    if (load) begin
       out_reg <= level_data[LOG_A*SLICE_W+:SLICE_W];
     end
   end
@@ -42,19 +35,14 @@ module bxm_auto_net #(
     for (level = 0; level < LOG_A; level = level + 1) begin : g_level
       localparam integer S = LOG_A - 1 - level;
       localparam integer DIST = 1 << S;
-      wire [SLICE_W-1:0] level_in = (level == SPLIT) ? lower_reg : level_data[level*SLICE_W+:SLICE_W];
+      wire [SLICE_W-1:0] level_in = level_data[level*SLICE_W+:SLICE_W];
       wire stage_on = (S < LOG_A - 1) || full;
 
       for (pair = 0; pair < A_MAX / 2; pair = pair + 1) begin : g_pair
         localparam integer LOW = pair % DIST;
         localparam integer LOWER = ((pair / DIST) * 2 * DIST) + LOW;
         localparam integer UPPER = LOWER + DIST;
-        wire [VW-1:0] v;
-        if (level < SPLIT) begin : g_upper
-          assign v = upper_v[LOW*VW+:VW];
-        end else begin : g_lower
-          assign v = lower_v[LOW*VW+:VW];
-        end
+        wire [VW-1:0] v = in_v[LOW*VW+:VW];
         wire swap = stage_on && v[S];
         assign level_data[(level+1)*SLICE_W+LOWER*WIDTH+:WIDTH] =
             swap ? level_in[UPPER*WIDTH+:WIDTH] : level_in[LOWER*WIDTH+:WIDTH];
@@ -64,7 +52,7 @@ module bxm_auto_net #(
     end
   endgenerate
 
-  assign level_data[SLICE_W-1:0] = upper_data;
+  assign level_data[SLICE_W-1:0] = in_data;
   assign out_data = out_reg;
 
 endmodule

@@ -97,32 +97,18 @@ connect -set gold_s2_v_reg u_gold.s2_v_reg
 connect -set gate_s2_v_reg u_gate.s2_v_reg
 connect -set gold_s2_valid_reg u_gold.s2_valid_reg
 connect -set gate_s2_valid_reg u_gate.s2_valid_reg
-connect -set gold_s3_data_reg[575:0] u_gold.g_net[0].u_net.lower_reg
-connect -set gold_s3_data_reg[1151:576] u_gold.g_net[1].u_net.lower_reg
-connect -set gold_s3_data_reg[1727:1152] u_gold.g_net[2].u_net.lower_reg
-connect -set gold_s3_data_reg[2303:1728] u_gold.g_net[3].u_net.lower_reg
-connect -set gate_s3_data_reg[575:0] u_gate.g_net[0].u_net.lower_reg
-connect -set gate_s3_data_reg[1151:576] u_gate.g_net[1].u_net.lower_reg
-connect -set gate_s3_data_reg[1727:1152] u_gate.g_net[2].u_net.lower_reg
-connect -set gate_s3_data_reg[2303:1728] u_gate.g_net[3].u_net.lower_reg
+connect -set gold_s3_data_reg[575:0] u_gold.g_net[0].u_net.out_reg
+connect -set gold_s3_data_reg[1151:576] u_gold.g_net[1].u_net.out_reg
+connect -set gold_s3_data_reg[1727:1152] u_gold.g_net[2].u_net.out_reg
+connect -set gold_s3_data_reg[2303:1728] u_gold.g_net[3].u_net.out_reg
+connect -set gate_s3_data_reg[575:0] u_gate.g_net[0].u_net.out_reg
+connect -set gate_s3_data_reg[1151:576] u_gate.g_net[1].u_net.out_reg
+connect -set gate_s3_data_reg[1727:1152] u_gate.g_net[2].u_net.out_reg
+connect -set gate_s3_data_reg[2303:1728] u_gate.g_net[3].u_net.out_reg
 connect -set gold_s3_dest_reg u_gold.s3_dest_reg
 connect -set gate_s3_dest_reg u_gate.s3_dest_reg
-connect -set gold_s3_v_reg u_gold.s3_v_reg
-connect -set gate_s3_v_reg u_gate.s3_v_reg
 connect -set gold_s3_valid_reg u_gold.s3_valid_reg
 connect -set gate_s3_valid_reg u_gate.s3_valid_reg
-connect -set gold_s4_data_reg[575:0] u_gold.g_net[0].u_net.out_reg
-connect -set gold_s4_data_reg[1151:576] u_gold.g_net[1].u_net.out_reg
-connect -set gold_s4_data_reg[1727:1152] u_gold.g_net[2].u_net.out_reg
-connect -set gold_s4_data_reg[2303:1728] u_gold.g_net[3].u_net.out_reg
-connect -set gate_s4_data_reg[575:0] u_gate.g_net[0].u_net.out_reg
-connect -set gate_s4_data_reg[1151:576] u_gate.g_net[1].u_net.out_reg
-connect -set gate_s4_data_reg[1727:1152] u_gate.g_net[2].u_net.out_reg
-connect -set gate_s4_data_reg[2303:1728] u_gate.g_net[3].u_net.out_reg
-connect -set gold_s4_dest_reg u_gold.s4_dest_reg
-connect -set gate_s4_dest_reg u_gate.s4_dest_reg
-connect -set gold_s4_valid_reg u_gold.s4_valid_reg
-connect -set gate_s4_valid_reg u_gate.s4_valid_reg
 connect -set gold_slot_reg u_gold.slot_reg
 connect -set gate_slot_reg u_gate.slot_reg
 connect -set gold_slot_row_reg u_gold.slot_row_reg
