@@ -574,6 +574,49 @@ writes LP DST, which must differ from SRC0, modulo the slot modulus
 with index MI.
 AUX bits 14:0 hold g, which is odd and below 2N.
 
+The unit is laid out as a parent with two bxm_auto_sign blocks, each
+holding half the positions of a stride group, and four bxm_auto_net
+blocks, each carrying nine bits of every position. Every signal between
+two blocks, or from the parent into a block, leaves a register with no
+logic between the register and the pin. The parent registers an
+assembled group and its wrap flags, each sign block registers its
+signed values, and each network block runs all its levels and registers
+the permuted group. The registers that carry a group across the block
+pins are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 16 36 18
+
+   * - Signal
+     - Sent by
+     - Register
+     - Added latency
+   * - group data, wrap flags
+     - parent
+     - group_reg, wraps_reg
+     - none
+   * - sign load, image indices, network load, ``full``
+     - parent
+     - s1_valid_reg, s2_v_reg, s2_valid_reg, full_reg
+     - none
+   * - signed group
+     - bxm_auto_sign
+     - data_reg
+     - none
+   * - permuted group
+     - bxm_auto_net
+     - out_reg
+     - none
+
+A group enters the image queue three cycles after its last row arrives,
+one cycle in each of the group, sign and network registers, so the
+registers at the block pins add no latency. ``make unit T=auto`` on seed 1
+gave the same
+cycle count for each of its micro-ops before the change (commit 3c78bfc)
+and after it (commit fc60a45), 12 on the small build and 18 on the large
+build, and every result was bit-exact.
+
 3 Scratchpad port
 =================
 
@@ -1087,6 +1130,189 @@ released after its last member. A member once reached is not checked
 again, because every later version of that LP depends on the waiting
 micro-op. A head with no sets is released in the cycle after it reaches
 the head, and each member adds one cycle to that.
+
+7.3 Block pins
+--------------
+
+bxm_cmd is laid out as a parent with six blocks, which are bxm_cmd_fetch,
+bxm_cmd_reject, bxm_cmd_dispatch, bxm_cmd_prog, bxm_cmd_sb and
+bxm_cmd_ctl. Decode, the command check, the two job controllers, ingest
+and the queues of bxm_cmd_issue stay in the parent. Every output of the
+first five blocks leaves a register with no logic between the register
+and the pin, and so does every output of the parent's own logic toward
+them, except the inputs listed at the end of this section. Each flag
+that decodes a state is a register of its own, loaded from the next
+state, and each field that a pointer selects from an entry is read one
+cycle ahead from the entry that the pointer will select. The registers
+that serve the block pins are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 16 36 18
+
+   * - Signal
+     - Sent by
+     - Register
+     - Added latency
+   * - f_req_valid, out_valid, idle
+     - bxm_cmd_fetch
+     - req_valid_reg, out_valid_reg, idle_reg
+     - none
+   * - push_ready, ctl_push_valid, idle
+     - bxm_cmd_reject
+     - ready_reg, offer_reg, idle_reg
+     - none
+   * - ctl_push_uop (completion address)
+     - bxm_cmd_reject
+     - send_addr_reg, which takes a push to the same entry directly
+     - none
+   * - cpl_image, done_ring, done_status
+     - bxm_cmd_reject
+     - image_phase_reg, image_status_reg, image_tag_reg, done_ring_reg,
+       done_status_reg
+     - none
+   * - in_ready, hold_valid, assign_valid, idle
+     - bxm_cmd_dispatch
+     - idle_reg, hold_reg, assign_valid_reg
+     - none
+   * - push_valid, push_target, push_data, push_sbt
+     - bxm_cmd_prog
+     - out_valid_reg, out_target_reg, out_data_reg, out_sbt_reg
+     - 1 cycle per micro-op, 2 cycles at the end of a program
+   * - comp_push
+     - bxm_cmd_prog
+     - comp_push_reg
+     - 1 cycle
+   * - reject_valid, pass_valid
+     - parent (bxm_cmd_check)
+     - reject_valid_reg, pass_valid_reg
+     - none
+   * - check_idle, decode_valid
+     - parent (bxm_cmd_check, bxm_cmd_decode)
+     - idle_reg, out_valid
+     - none
+   * - push_ready toward bxm_cmd_prog, one bit per compute queue
+     - parent (bxm_cmd_queue)
+     - room_reg
+     - none
+   * - chk_job, chk_sbt
+     - parent (bxm_cmd_queue)
+     - check_job_reg, check_tag_reg
+     - none
+   * - pick_valid, pick_job, pick_sbt
+     - parent (bxm_cmd_issue)
+     - pick_valid_reg, pick_job_reg, pick_sbt_reg
+     - none, moved out of bxm_cmd_sb
+   * - clear_valid, clear_job
+     - parent (bxm_cmd_issue)
+     - clear_valid_reg, clear_job_reg
+     - 1 cycle per region claim
+
+T_DONE is written into a completion by bxm_cmd_ctl, which takes it in the
+first cycle the completion is offered to bxm_dma. bxm_cmd_reject and
+bxm_cmd_wb send the other 96 bits of the completion, so no path leaves
+bxm_cmd_ctl and returns to it through another block.
+
+bxm_cmd_prog moves a pushed step into its output registers and counts it
+into the LP versions in the same cycle, so the versions that a micro-op
+carries are those of the steps ahead of it. The output registers take a
+step in a cycle in which they are empty or their micro-op is taken, and
+one micro-op per cycle still leaves at full rate. A kill clears them. A
+micro-op offered in the cycle of its job's kill may be taken, and its
+queue marks it killed and drops it, as it does with any push in that
+cycle. ``comp_push`` follows the take by one cycle and is not raised for
+a killed job. A program ends only once the output registers are empty,
+so its job has counted every push before the done pulse.
+
+The scoreboard clears a claimed region one cycle after the claim is
+granted. A job pushes its first body read three cycles after the grant
+at the earliest, so no head check of the new job reads a count that the
+clear has not reached. The completion pick of section 7.2 and its
+registers sit in bxm_cmd_issue, in front of the scoreboard's pins.
+
+The pass offer of bxm_cmd_check is not gated by the software reset
+request. While ``srst_req`` is high the check drops its command in
+ST_PASS and bxm_cmd_dispatch ignores the offer, so no command passes.
+
+The pins that have logic on both sides are listed below. Each is timed
+in full only in the parent's run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Pins
+     - Reason
+   * - bxm_cmd_ctl outputs job_push_ready and reject_push_ready
+     - The round-robin grant of section 7.1 answers the three offers in
+       the cycle they arrive. A registered ready needs an input stage,
+       which adds a cycle to every control-write bound of the interface
+       specification (section 3.5), and those bounds have no cycle to
+       spare.
+   * - bxm_cmd_ctl outputs dctl_valid and reject_issued
+     - An offered control write is withdrawn in the cycle that kills its
+       job, so the kill inputs reach both outputs in that cycle.
+   * - bxm_cmd_ctl outputs done_valid, done_job, done_cls and
+       reject_done
+     - The write response (``dctl_done``) is passed on in its own cycle.
+       A register would add a cycle to the header and completion bounds.
+   * - bxm_cmd_ctl outputs dctl_uop, dctl_data, head_job, head_cls and
+       head_free
+     - The inline data is selected from the images by the queue head and
+       carries T_DONE, which is taken in the first cycle of the offer.
+   * - bxm_cmd_ctl outputs err_count_valid and err_count_code
+     - A bus error on a completion write arrives up to two cycles after
+       its response and is counted in the cycle of ``cpl_valid``. A
+       register would move ``cpl_valid`` to three cycles after
+       ``dctl_done`` (section 7).
+   * - bxm_cmd_ctl inputs job_push_valid, job_push_uop, job_push_cls,
+       job_hdr_image, job_cpl_image and job_killing
+     - These are decodes and fields of bxm_cmd_job and bxm_cmd_wb in the
+       parent, and they meet the grant and data select of bxm_cmd_ctl
+       above.
+   * - bxm_cmd_dispatch inputs job_idle and job_active
+     - Both are decodes of the state register of bxm_cmd_job, whose state
+       has no next-state signal to register them from.
+   * - bxm_cmd_fetch input out_ready
+     - It is the ready of the decode register, which bxm_cmd_check
+       releases. It is high whenever fetch offers, because fetch starts
+       only while the decode register is empty.
+   * - bxm_cmd_prog input req
+     - The program request of a job drops in the cycle its job fails or
+       a software reset is requested. A registered request could start
+       the program of a job that has already failed.
+
+The cycles of the cases before the change (commit 3c78bfc) and after it
+(commit fc60a45) are listed below, on seed 1. The added latencies are
+hidden behind the compute of each job, and no count moved. Every run was
+bit-exact with the reference model and met the completion rules that
+its case checks.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 54
+
+   * - Run
+     - Cycles, before and after
+   * - ``make case C=ctmul_n8192_l4 BUILD=small``
+     - 437,508 from doorbell to completion, 97.5% lane use
+   * - ``make case C=ctmul_n16384_l8 BUILD=large``
+     - 673,774 from doorbell to completion, 96.6% lane use
+   * - ``make case C=rotate_n8192_l4 BUILD=small``
+     - 164,013 from doorbell to completion, 98.3% lane use
+   * - ``make case C=rotate_n16384_l8 BUILD=large``
+     - 401,772 from doorbell to completion, 97.9% lane use
+   * - ``make case C=stream_mix BUILD=small``
+     - 2,365,253 in all, longest job 934,501
+   * - ``make case C=cpl_rule_idle BUILD=small``
+     - 116,580 in all, 9 of 9 completions with counted cycles
+   * - ``make case C=cpl_rule_busy BUILD=small``
+     - 381,348 in all, 8 completions checked, at most 4 other control
+       writes and 30 body bursts
+   * - ``make case C=cpl_rule_overlap BUILD=small``
+     - 88,663 in all, 9 of 9 completions with counted cycles
+   * - ``make case C=cpl_rule_pause BUILD=small``
+     - 105,231 in all, 9 of 9 completions with counted cycles
 
 8 Top level
 ===========
