@@ -253,23 +253,23 @@ bxm_mmul    reduced bxm_mmul_lane    16        25,377    0      740be54  leaf
 bxm_ksw     reduced parent           1         13,426    21     035b1ab  ``make synth BUILD=reduced
                                                                          SYN_UNITS=ksw``
 bxm_ksw     reduced bxm_ksw_lane     16        26,035    0      740be54  leaf
-bxm_cmd     reduced parent           1         32,249    0      bdc86af  ``make synth-blocks UNIT=cmd
+bxm_cmd     reduced parent           1         34,123    0      fc60a45  ``make synth-blocks UNIT=cmd
                                                                          BUILD=reduced``
-bxm_cmd     reduced bxm_cmd_sb       1         19,186    0      bdc86af  same run
-bxm_cmd     reduced bxm_cmd_prog     1         9,198     0      bdc86af  same run
-bxm_cmd     reduced bxm_cmd_dispatch 1         5,788     0      bdc86af  same run
-bxm_cmd     reduced bxm_cmd_ctl      1         4,238     0      bdc86af  same run
-bxm_cmd     reduced bxm_cmd_fetch    1         3,893     0      bdc86af  same run
-bxm_cmd     reduced bxm_cmd_reject   1         2,857     0      bdc86af  same run
+bxm_cmd     reduced bxm_cmd_sb       1         18,677    0      fc60a45  same run
+bxm_cmd     reduced bxm_cmd_prog     1         8,983     0      fc60a45  same run
+bxm_cmd     reduced bxm_cmd_dispatch 1         5,841     0      fc60a45  same run
+bxm_cmd     reduced bxm_cmd_ctl      1         4,184     0      fc60a45  same run
+bxm_cmd     reduced bxm_cmd_fetch    1         3,893     0      fc60a45  same run
+bxm_cmd     reduced bxm_cmd_reject   1         2,907     0      fc60a45  same run
 bxm_dma     reduced parent           1         25,117    12     8b5ad9d  ``make synth-blocks UNIT=dma
                                                                          BUILD=reduced``
 bxm_dma     reduced bxm_dma_ingest   1         27,789    0      8b5ad9d  same run
 bxm_dma     reduced bxm_dma_pool     1         18,228    20     8b5ad9d  same run
 bxm_dma     reduced bxm_dma_wr       1         18,055    3      8b5ad9d  same run
-bxm_auto    reduced parent           1         17,681    51     8b5ad9d  ``make synth-blocks UNIT=auto
+bxm_auto    reduced parent           1         20,898    51     fc60a45  ``make synth-blocks UNIT=auto
                                                                          BUILD=reduced``
-bxm_auto    reduced bxm_auto_sign    2         13,906    0      8b5ad9d  same run
-bxm_auto    reduced bxm_auto_net     4         10,728    0      8b5ad9d  same run
+bxm_auto    reduced bxm_auto_sign    2         14,966    0      fc60a45  same run
+bxm_auto    reduced bxm_auto_net     4         6,408     0      fc60a45  same run
 bxm_spad    reduced parent           1         31,314    0      8b5ad9d  ``make synth-blocks UNIT=spad
                                                                          BUILD=reduced``
 bxm_spad    reduced bxm_spad_arb     1         9,076     0      8b5ad9d  same run
@@ -299,6 +299,12 @@ the same unit synthesized whole (bxm_cmd 77,409 against 66,296).
 bxm_sksc_const also selects the operands of each issue from its tables,
 which took its ports from 4,522 to 330 bits at the reduced size and its
 own cells to 38,803 (commit 1b475e4).
+In bxm_cmd and bxm_auto every block output, and every output of the
+parent's own logic toward a block, leaves a register with no logic
+between the register and the pin, except the pins of bxm_cmd_ctl and
+the inputs ``job_idle``, ``job_active``, ``out_ready`` and ``req`` of
+three other blocks of bxm_cmd (Brixham-FHE Unit Interfaces and
+Micro-ops, sections 2.6 and 7.3, commit fc60a45).
 
 3.2 Power grid
 --------------
@@ -835,6 +841,12 @@ pin. The lane's clock pin was reached 450 ps before the copy register
 at WC, which is the lane's insertion delay of about 190 ps and 260 ps of
 skew between the two trees. The worst hold path, -1.8 ps at BC, runs
 from the ``rd_data`` input to a RAM macro of the join delay.
+
+The BC setup slack of bxm_cmd_reject, +1,500.0 ps, is that of its path
+from the ``t_done`` input to the ``cpl_image`` output, which the block
+run times against both port budgets. Commit a181a03 removed the input,
+and bxm_cmd_ctl places T_DONE itself. The block has not been laid out
+again.
 
 bxm_regs (small build, whole), bxm_ntt_bfly, bxm_bconv_lane and
 bxm_mulred on the block grid, the blocks of bxm_dma, bxm_bconv,
