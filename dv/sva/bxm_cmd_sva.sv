@@ -359,7 +359,10 @@ module bxm_cmd_job_sva (
     input logic                        claim_req,
     input logic                        claim_gnt,
     input logic                        kill_req,
-    input logic [   `BXM_STATUS_W-1:0] status_reg
+    input logic [   `BXM_STATUS_W-1:0] status_reg,
+    input logic [                 3:0] state_reg,
+    input logic                        idle_reg,
+    input logic                        active_reg
 );
 
   default clocking cb @(posedge clk);
@@ -386,6 +389,9 @@ module bxm_cmd_job_sva (
 
   // No job with its result over its key gets past the header stage
   assert property (claim_req && claim_gnt |-> !key_hit);
+
+  // The idle flags follow the state register
+  assert property ((idle_reg == (state_reg == 4'd0)) && (active_reg == !idle_reg));
 
   cover property (kill_req && key_hit && status_reg == `BXM_ST_MALFORMED);
 

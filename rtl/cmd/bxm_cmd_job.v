@@ -570,6 +570,25 @@ module bxm_cmd_job #(
   wire gone = (state_reg == ST_IDLE) || killed_reg || (state_reg == ST_HALT);
   wire reading = (state_reg == ST_PROG) || (state_reg == ST_RUN);
 
+  // Idle flags for the pins of bxm_cmd_dispatch, from the next state. A job
+  // leaves ST_IDLE only on its assign and returns only from ST_CPL or
+  // ST_SCRUB, where it cannot fail.
+  reg idle_reg;
+  reg active_reg;
+  wire idle_next = (state_reg == ST_IDLE) ? !assign_valid :
+      !stopping && (((state_reg == ST_CPL) && wb_finished && !claimed_reg) ||
+                    ((state_reg == ST_SCRUB) && scrub_done));
+
+  always @(posedge clk) begin
+    if (rst) begin
+      idle_reg   <= 1'b1;
+      active_reg <= 1'b0;
+    end else begin
+      idle_reg   <= idle_next;
+      active_reg <= !idle_next;
+    end
+  end
+
   assign chk_start_req = (state_reg == ST_START) && !stopping;
   assign claim_req     = (state_reg == ST_CLAIM) && !fail && !stopping;
   assign claim_lps     = peak;
@@ -577,11 +596,11 @@ module bxm_cmd_job #(
   assign prog_req      = (state_reg == ST_PROG) && !fail && !stopping;
   assign kill_req      = (state_reg == ST_KILL);
   assign scrub_req     = (state_reg == ST_SCRUB) && !stopping;
-  assign idle          = (state_reg == ST_IDLE);
-  assign active        = !idle;
-  assign quiet         = idle || (state_reg == ST_HALT);
+  assign idle          = idle_reg;
+  assign active        = active_reg;
+  assign quiet         = (state_reg == ST_IDLE) || (state_reg == ST_HALT);
   assign killing       = (state_reg == ST_KILL) || (state_reg == ST_HALT);
-  assign slot_user     = !idle;
+  assign slot_user     = (state_reg != ST_IDLE);
   assign slot          = slot_reg;
   assign op            = op_reg;
   assign galois        = galois_reg;
