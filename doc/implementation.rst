@@ -253,14 +253,14 @@ bxm_mmul    reduced bxm_mmul_lane    16        25,377    0      740be54  leaf
 bxm_ksw     reduced parent           1         13,426    21     035b1ab  ``make synth BUILD=reduced
                                                                          SYN_UNITS=ksw``
 bxm_ksw     reduced bxm_ksw_lane     16        26,035    0      740be54  leaf
-bxm_cmd     reduced parent           1         34,123    0      fc60a45  ``make synth-blocks UNIT=cmd
+bxm_cmd     reduced parent           1         34,201    0      724b976  ``make synth-blocks UNIT=cmd
                                                                          BUILD=reduced``
-bxm_cmd     reduced bxm_cmd_sb       1         18,677    0      fc60a45  same run
-bxm_cmd     reduced bxm_cmd_prog     1         8,983     0      fc60a45  same run
-bxm_cmd     reduced bxm_cmd_dispatch 1         5,841     0      fc60a45  same run
-bxm_cmd     reduced bxm_cmd_ctl      1         4,184     0      fc60a45  same run
-bxm_cmd     reduced bxm_cmd_fetch    1         3,893     0      fc60a45  same run
-bxm_cmd     reduced bxm_cmd_reject   1         2,907     0      fc60a45  same run
+bxm_cmd     reduced bxm_cmd_sb       1         18,677    0      724b976  same run
+bxm_cmd     reduced bxm_cmd_prog     1         8,983     0      724b976  same run
+bxm_cmd     reduced bxm_cmd_dispatch 1         5,841     0      724b976  same run
+bxm_cmd     reduced bxm_cmd_ctl      1         4,184     0      724b976  same run
+bxm_cmd     reduced bxm_cmd_fetch    1         3,893     0      724b976  same run
+bxm_cmd     reduced bxm_cmd_reject   1         2,907     0      724b976  same run
 bxm_dma     reduced parent           1         25,117    12     8b5ad9d  ``make synth-blocks UNIT=dma
                                                                          BUILD=reduced``
 bxm_dma     reduced bxm_dma_ingest   1         27,789    0      8b5ad9d  same run
@@ -302,9 +302,9 @@ own cells to 38,803 (commit 1b475e4).
 In bxm_cmd and bxm_auto every block output, and every output of the
 parent's own logic toward a block, leaves a register with no logic
 between the register and the pin, except the pins of bxm_cmd_ctl and
-the inputs ``job_idle``, ``job_active``, ``out_ready`` and ``req`` of
-three other blocks of bxm_cmd (Brixham-FHE Unit Interfaces and
-Micro-ops, sections 2.6 and 7.3, commit fc60a45).
+the inputs ``out_ready`` of bxm_cmd_fetch and ``req`` of bxm_cmd_prog
+(Brixham-FHE Unit Interfaces and Micro-ops, sections 2.6 and 7.3, commit
+724b976).
 
 3.2 Power grid
 --------------
@@ -845,8 +845,10 @@ from the ``rd_data`` input to a RAM macro of the join delay.
 The BC setup slack of bxm_cmd_reject, +1,500.0 ps, is that of its path
 from the ``t_done`` input to the ``cpl_image`` output, which the block
 run times against both port budgets. Commit a181a03 removed the input,
-and bxm_cmd_ctl places T_DONE itself. The block has not been laid out
-again.
+and bxm_cmd_ctl places T_DONE itself. The pins of every block of bxm_cmd
+and bxm_auto changed in commits a181a03 to 724b976, and none of these
+blocks has been laid out again, so the rows above describe the earlier
+RTL.
 
 bxm_regs (small build, whole), bxm_ntt_bfly, bxm_bconv_lane and
 bxm_mulred on the block grid, the blocks of bxm_dma, bxm_bconv,

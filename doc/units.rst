@@ -1191,6 +1191,10 @@ that serve the block pins are listed below.
      - parent (bxm_cmd_check, bxm_cmd_decode)
      - idle_reg, out_valid
      - none
+   * - job_idle, job_active
+     - parent (bxm_cmd_job)
+     - idle_reg, active_reg
+     - none
    * - push_ready toward bxm_cmd_prog, one bit per compute queue
      - parent (bxm_cmd_queue)
      - room_reg
@@ -1216,8 +1220,8 @@ bxm_cmd_ctl and returns to it through another block.
 bxm_cmd_prog moves a pushed step into its output registers and counts it
 into the LP versions in the same cycle, so the versions that a micro-op
 carries are those of the steps ahead of it. The output registers take a
-step in a cycle in which they are empty or their micro-op is taken, and
-one micro-op per cycle still leaves at full rate. A kill clears them. A
+step in a cycle in which they are empty or their micro-op is taken, so
+one micro-op can leave in every cycle. A kill clears them. A
 micro-op offered in the cycle of its job's kill may be taken, and its
 queue marks it killed and drops it, as it does with any push in that
 cycle. ``comp_push`` follows the take by one cycle and is not raised for
@@ -1270,20 +1274,19 @@ in full only in the parent's run.
      - These are decodes and fields of bxm_cmd_job and bxm_cmd_wb in the
        parent, and they meet the grant and data select of bxm_cmd_ctl
        above.
-   * - bxm_cmd_dispatch inputs job_idle and job_active
-     - Both are decodes of the state register of bxm_cmd_job, whose state
-       has no next-state signal to register them from.
    * - bxm_cmd_fetch input out_ready
      - It is the ready of the decode register, which bxm_cmd_check
        releases. It is high whenever fetch offers, because fetch starts
        only while the decode register is empty.
    * - bxm_cmd_prog input req
      - The program request of a job drops in the cycle its job fails or
-       a software reset is requested. A registered request could start
-       the program of a job that has already failed.
+       a software reset is requested, and bxm_cmd_prog ignores it for
+       one cycle after its done pulse. A registered request needs a
+       second ignored cycle and starts every program one cycle later. It
+       has not been registered.
 
 The cycles of the cases before the change (commit 3c78bfc) and after it
-(commit fc60a45) are listed below, on seed 1. The added latencies are
+(commit 724b976) are listed below, on seed 1. The added latencies are
 hidden behind the compute of each job, and no count moved. Every run was
 bit-exact with the reference model and met the completion rules that
 its case checks.
