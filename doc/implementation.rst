@@ -263,39 +263,39 @@ bxm_mmul    reduced bxm_mmul_lane    16        25,377    0      740be54  leaf
 bxm_ksw     reduced parent           1         13,426    21     035b1ab  ``make synth BUILD=reduced
                                                                          SYN_UNITS=ksw``
 bxm_ksw     reduced bxm_ksw_lane     16        26,035    0      740be54  leaf
-bxm_cmd     reduced parent           1         32,249    0      bdc86af  ``make synth-blocks UNIT=cmd
+bxm_cmd     reduced parent           1         34,201    0      724b976  ``make synth-blocks UNIT=cmd
                                                                          BUILD=reduced``
-bxm_cmd     reduced bxm_cmd_sb       1         19,186    0      bdc86af  same run
-bxm_cmd     reduced bxm_cmd_prog     1         9,198     0      bdc86af  same run
-bxm_cmd     reduced bxm_cmd_dispatch 1         5,788     0      bdc86af  same run
-bxm_cmd     reduced bxm_cmd_ctl      1         4,238     0      bdc86af  same run
-bxm_cmd     reduced bxm_cmd_fetch    1         3,893     0      bdc86af  same run
-bxm_cmd     reduced bxm_cmd_reject   1         2,857     0      bdc86af  same run
+bxm_cmd     reduced bxm_cmd_sb       1         18,677    0      724b976  same run
+bxm_cmd     reduced bxm_cmd_prog     1         8,983     0      724b976  same run
+bxm_cmd     reduced bxm_cmd_dispatch 1         5,841     0      724b976  same run
+bxm_cmd     reduced bxm_cmd_ctl      1         4,184     0      724b976  same run
+bxm_cmd     reduced bxm_cmd_fetch    1         3,893     0      724b976  same run
+bxm_cmd     reduced bxm_cmd_reject   1         2,907     0      724b976  same run
 bxm_dma     reduced parent           1         25,692    12     1078c13  ``make synth-blocks UNIT=dma
                                                                          BUILD=reduced``
 bxm_dma     reduced bxm_dma_ingest   1         33,170    0      1078c13  same run
 bxm_dma     reduced bxm_dma_pool     1         19,489    20     1078c13  same run
 bxm_dma     reduced bxm_dma_wr       1         18,310    3      1078c13  same run
-bxm_auto    reduced parent           1         17,681    51     8b5ad9d  ``make synth-blocks UNIT=auto
+bxm_auto    reduced parent           1         20,898    51     fc60a45  ``make synth-blocks UNIT=auto
                                                                          BUILD=reduced``
-bxm_auto    reduced bxm_auto_sign    2         13,906    0      8b5ad9d  same run
-bxm_auto    reduced bxm_auto_net     4         10,728    0      8b5ad9d  same run
+bxm_auto    reduced bxm_auto_sign    2         14,966    0      fc60a45  same run
+bxm_auto    reduced bxm_auto_net     4         6,408     0      fc60a45  same run
 bxm_spad    reduced parent           1         29,128    0      1078c13  ``make synth-blocks UNIT=spad
                                                                          BUILD=reduced``
 bxm_spad    reduced bxm_spad_arb     1         9,076     0      1078c13  same run
 bxm_spad    reduced bxm_ram_sp       16        412       12     1078c13  same run
-bxm_bconv   reduced parent           1         18,386    28     d2a99a6  ``make synth-blocks UNIT=bconv
+bxm_bconv   reduced parent           1         18,901    28     3c78bfc  ``make synth-blocks UNIT=bconv
                                                                          BUILD=reduced``
-bxm_bconv   reduced bxm_bconv_slice  8         6,215     0      d2a99a6  same run
-bxm_sksc    reduced parent           1         5,039     33     1b475e4  ``make synth-blocks UNIT=sksc
+bxm_bconv   reduced bxm_bconv_slice  8         6,248     0      3c78bfc  same run
+bxm_sksc    reduced parent           1         5,055     33     3c78bfc  ``make synth-blocks UNIT=sksc
                                                                          BUILD=reduced``
-bxm_sksc    reduced bxm_sksc_const   1         38,803    0      1b475e4  same run
-bxm_sksc    reduced bxm_sksc_slice   8         5,904     0      1b475e4  same run
-bxm_ntt     reduced parent           1         25,001    36     6e52002  ``make synth-blocks UNIT=ntt
+bxm_sksc    reduced bxm_sksc_const   1         38,803    0      3c78bfc  same run
+bxm_sksc    reduced bxm_sksc_slice   8         5,904     0      3c78bfc  same run
+bxm_ntt     reduced parent           1         27,577    36     b103c0c  ``make synth-blocks UNIT=ntt
                                                                          BUILD=reduced``
-bxm_ntt     reduced bxm_ntt_table    2         35,300    0      6e52002  same run
-bxm_ntt     reduced bxm_ntt_compute  1         21,378    0      6e52002  same run
-bxm_ntt     reduced bxm_ntt_port     1         15,257    0      6e52002  same run
+bxm_ntt     reduced bxm_ntt_table    2         36,452    0      b103c0c  same run
+bxm_ntt     reduced bxm_ntt_compute  1         25,063    0      b103c0c  same run
+bxm_ntt     reduced bxm_ntt_port     1         20,619    0      b103c0c  same run
 =========== ======= ================ ========= ========= ====== ======== ==============================
 
 The slices of bxm_bconv and bxm_sksc place one bxm_bconv_lane each,
@@ -309,6 +309,12 @@ the same unit synthesized whole (bxm_cmd 77,409 against 66,296).
 bxm_sksc_const also selects the operands of each issue from its tables,
 which took its ports from 4,522 to 330 bits at the reduced size and its
 own cells to 38,803 (commit 1b475e4).
+In bxm_cmd and bxm_auto every block output, and every output of the
+parent's own logic toward a block, leaves a register with no logic
+between the register and the pin, except the pins of bxm_cmd_ctl and
+the inputs ``out_ready`` of bxm_cmd_fetch and ``req`` of bxm_cmd_prog
+(Brixham-FHE Unit Interfaces and Micro-ops, sections 2.6 and 7.3, commit
+724b976).
 
 3.2 Power grid
 --------------
@@ -894,6 +900,14 @@ pin. The lane's clock pin was reached 450 ps before the copy register
 at WC, which is the lane's insertion delay of about 190 ps and 260 ps of
 skew between the two trees. The worst hold path, -1.8 ps at BC, runs
 from the ``rd_data`` input to a RAM macro of the join delay.
+
+The BC setup slack of bxm_cmd_reject, +1,500.0 ps, is that of its path
+from the ``t_done`` input to the ``cpl_image`` output, which the block
+run times against both port budgets. Commit a181a03 removed the input,
+and bxm_cmd_ctl places T_DONE itself. The pins of every block of bxm_cmd
+and bxm_auto changed in commits a181a03 to 724b976, and none of these
+blocks has been laid out again, so the rows above describe the earlier
+RTL.
 
 bxm_regs (small build, whole), bxm_ntt_bfly, bxm_bconv_lane and
 bxm_mulred on the block grid, the blocks of bxm_dma, bxm_bconv,

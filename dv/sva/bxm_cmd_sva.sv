@@ -296,7 +296,7 @@ module bxm_cmd_prog_sva #(
     input logic [`BXM_CMD_SETS_W-1:0] d_st_reg,
     input logic [ `BXM_CMD_CNT_W-1:0] ew_reg    [LLPS],
     input logic [ `BXM_CMD_CNT_W-1:0] er_reg    [LLPS],
-    input logic [     `BXM_SBT_W-1:0] push_sbt
+    input logic [     `BXM_SBT_W-1:0] step_sbt
 );
 
   default clocking cb @(posedge clk);
@@ -333,9 +333,9 @@ module bxm_cmd_prog_sva #(
   // bxm_cmd_ingest tags every body read with zero counts, which is right only
   // while the read is the first access to its one LP
   a_din_first :
-  assert property (emit && target_reg == `BXM_TGT_DIN |-> push_sbt[`BXM_SBT_DR] == '0 &&
-                   push_sbt[`BXM_SBT_DW] == '0 && d_n_reg == 4'd1 && !push_sbt[`BXM_SBT_S0V] &&
-                   !push_sbt[`BXM_SBT_S1V] && !push_sbt[`BXM_SBT_S2V]);
+  assert property (emit && target_reg == `BXM_TGT_DIN |-> step_sbt[`BXM_SBT_DR] == '0 &&
+                   step_sbt[`BXM_SBT_DW] == '0 && d_n_reg == 4'd1 && !step_sbt[`BXM_SBT_S0V] &&
+                   !step_sbt[`BXM_SBT_S1V] && !step_sbt[`BXM_SBT_S2V]);
 
   c_tensor :
   cover property (emit && target_reg == `BXM_TGT_MMUL && d_n_reg == 4'd3);
@@ -359,7 +359,10 @@ module bxm_cmd_job_sva (
     input logic                        claim_req,
     input logic                        claim_gnt,
     input logic                        kill_req,
-    input logic [   `BXM_STATUS_W-1:0] status_reg
+    input logic [   `BXM_STATUS_W-1:0] status_reg,
+    input logic [                 3:0] state_reg,
+    input logic                        idle_reg,
+    input logic                        active_reg
 );
 
   default clocking cb @(posedge clk);
@@ -386,6 +389,9 @@ module bxm_cmd_job_sva (
 
   // No job with its result over its key gets past the header stage
   assert property (claim_req && claim_gnt |-> !key_hit);
+
+  // The idle flags follow the state register
+  assert property ((idle_reg == (state_reg == 4'd0)) && (active_reg == !idle_reg));
 
   cover property (kill_req && key_hit && status_reg == `BXM_ST_MALFORMED);
 
