@@ -1043,13 +1043,13 @@ seconds, or the largest process where marked).
      - ``make gl GL_UNIT=cmd GL_BLOCKS=1 BUILD=reduced``
    * - bxm_dma, blocks
      - reduced
-     - 25,117 (12), 27,789, 18,228 (20), 18,055 (3)
-     - pass (8b5ad9d)
-     - stream: pass
-     - 592 CPU-s
-     - 1.67 GiB
-     - 244 CPU-s
-     - 8b5ad9d
+     - 25,692 (12), 33,170, 19,489 (20), 18,310 (3)
+     - pass (bac0af6)
+     - stream: pass, 1,344,138 cycles
+     - 345 CPU-s, 4.5 min wall
+     - 1.81 GiB, largest process
+     - 104 CPU-s
+     - bac0af6
      - ``make gl GL_UNIT=dma GL_BLOCKS=1 BUILD=reduced``
    * - bxm_auto, blocks
      - reduced
@@ -1063,13 +1063,13 @@ seconds, or the largest process where marked).
      - ``make gl GL_UNIT=auto GL_BLOCKS=1 BUILD=reduced``
    * - bxm_spad, blocks
      - reduced
-     - 31,314, 9,076, 369 (12)
-     - pass (8b5ad9d)
-     - ctmul_n4096_l2_t257: pass, 141,374 cycles
-     - 327 CPU-s
-     - 1.18 GiB
-     - 15 CPU-s
-     - 8b5ad9d
+     - 29,128, 9,076, 412 (12)
+     - pass (bac0af6)
+     - ctmul_n4096_l2_t257: pass, 142,434 cycles
+     - 168 CPU-s, 2.0 min wall
+     - 1.09 GiB, largest process
+     - 8 CPU-s
+     - bac0af6
      - ``make gl GL_UNIT=spad GL_BLOCKS=1 BUILD=reduced``
 
 The builds of bxm_mmul, bxm_ksw and bxm_sksc with every lane as a
@@ -1088,6 +1088,29 @@ BUILD=reduced``, both on the same commit. With page cache counted, the
 cgroup peaked at 3.62 GiB and 4.39 GiB. Both cases took 142,472 cycles
 from doorbell to completion, as the RTL does in ``make case
 C=ctmul_n4096_l2_t257 BUILD=reduced`` on that commit.
+
+The block forms of bxm_dma and bxm_spad on commit bac0af6, whose block
+pins leave registers, ran in the same way. Their block and parent
+netlists come from ``make synth-blocks UNIT=<unit> BUILD=reduced
+SYN_CORES=2`` on that commit, which took 159 CPU-s and 2.7 min of wall
+time for bxm_dma and 53 CPU-s and 0.9 min for bxm_spad in a 4 GiB
+cgroup, with a largest process of 0.38 GiB and 0.20 GiB. The resident
+memory of the 6 GiB cgroup over the whole of ``make gl`` peaked at 1.78
+GiB and 1.18 GiB. With the bxm_spad netlists the multiply took 142,434
+cycles from doorbell to completion, as the RTL does in ``make case
+C=ctmul_n4096_l2_t257 BUILD=reduced`` on that commit. With the bxm_dma
+netlists the stream took 1,344,138 cycles in all, against 1,343,222 in
+``make case C=stream BUILD=reduced``, with the RAM arrays and with the
+macro models (``RAM=macro``) alike, while every result, status and noise
+estimate is the same. A trace of the AXI valid and ready signals, added
+to the testbench for this comparison only, shows the two runs equal up
+to cycle 8,552. There the memory model makes its first random stall
+decisions, and they differ while the engine's outputs are still equal.
+The read and write channels of the memory model draw from one generator
+in two processes on the same clock edge, so the order in which a
+Verilator build runs those processes decides which channel gets which
+number. The first difference therefore arises in the testbench, not in
+the netlists.
 
 The bxm_spad netlist runs the multiply rather than the stream, because
 the stream's scratchpad bit flips reach into the RTL bank wrappers that
@@ -1217,18 +1240,18 @@ bxm_cmd          the nine of the  32,808   5,877      bxm_cmd_sb,          pass 
                                                       bxm_cmd_ctl,
                                                       bxm_cmd_fetch,
                                                       bxm_cmd_reject
-bxm_dma_ingest   LANES=16,        27,789   5,418      none                 pass with ``dsec``   21.8 s + 1.0 s 1ca3d66 ``make gl-equiv EQUIV_UNIT=dma
+bxm_dma_ingest   LANES=16,        33,170   6,841      none                 pass with ``dsec``   18.5 s + 0.5 s bac0af6 ``make gl-equiv EQUIV_UNIT=dma
                  AXI_DW=256                                                and BDDs, 9                                 BUILD=reduced``
                                                                            flip-flops kept
-bxm_dma_wr       LANES=16,        18,055   3,243      3 RAM macros         pass with ``dsec``   18.4 s + 0.5 s 1ca3d66 as bxm_dma_ingest
+bxm_dma_wr       LANES=16,        18,310   3,320      3 RAM macros         pass with ``dsec``   15.6 s + 0.3 s bac0af6 as bxm_dma_ingest
                  AXI_DW=256                                                and BDDs, 2
                                                                            flip-flops kept
-bxm_dma_pool     DW=256, IDS=28,  18,228   2,880      20 RAM macros        pass                 2.9 s          1ca3d66 as bxm_dma_ingest
+bxm_dma_pool     DW=256, IDS=28,  19,489   3,406      20 RAM macros        pass                 4.2 s          bac0af6 as bxm_dma_ingest
                  SHARE=14,
                  FLOOR=6
-bxm_dma          LANES=16,        25,117   3,908      bxm_dma_ingest,      pass with ``dsec``   17.8 s + 0.5 s 1ca3d66 as bxm_dma_ingest
-                 AXI_DW=256,                          bxm_dma_wr,          and BDDs, 7
-                 LOGN_MAX=12,                         bxm_dma_pool, 12 RAM flip-flops kept
+bxm_dma          LANES=16,        25,692   4,093      bxm_dma_ingest,      pass with ``dsec``,  6.3 s          bac0af6 as bxm_dma_ingest
+                 AXI_DW=256,                          bxm_dma_wr,          7 flip-flops kept
+                 LOGN_MAX=12,                         bxm_dma_pool, 12 RAM
                  LMAX=2                               macros
 bxm_auto_sign    POSITIONS=32,    13,906   1,152      none                 pass                 4.3 s          1ca3d66 ``make gl-equiv EQUIV_UNIT=auto
                  MW=36                                                                                                 BUILD=reduced``
@@ -1236,13 +1259,13 @@ bxm_auto_net     LOG_A=6, WIDTH=9 10,728   1,152      none                 pass 
 bxm_auto         LANES=16,        17,681   2,348      2 bxm_auto_sign, 4   pass                 2.8 s          1ca3d66 as bxm_auto_sign
                  LOGN_MAX=12                          bxm_auto_net, 51 RAM
                                                       macros
-bxm_spad_arb     LANES=16,        9,076    5,438      none                 pass                 0.49 s         1ca3d66 ``make gl-equiv EQUIV_UNIT=spad
+bxm_spad_arb     LANES=16,        9,076    5,438      none                 pass                 0.50 s         bac0af6 ``make gl-equiv EQUIV_UNIT=spad
                  NREQ=8, IW=3,                                                                                         BUILD=reduced``
                  CLW=4
-bxm_ram_sp       WIDTH=43,        369      3          12 RAM macros        pass                 0.01 s         1ca3d66 as bxm_spad_arb
+bxm_ram_sp       WIDTH=43,        412      46         12 RAM macros        pass                 0.01 s         bac0af6 as bxm_spad_arb
                  DEPTH=12288,
-                 AW=14
-bxm_spad         LANES=16,        31,314   4,286      16 bxm_ram_sp,       pass                 11.9 s         1ca3d66 as bxm_spad_arb
+                 OUT_REG=1, AW=14
+bxm_spad         LANES=16,        29,128   3,598      16 bxm_ram_sp,       pass                 10.5 s         bac0af6 as bxm_spad_arb
                  SPAD_DEPTH=12288                     bxm_spad_arb
 ================ ================ ======== ========== ==================== ==================== ============== ======= ========================================
 
@@ -1255,12 +1278,21 @@ flip-flop counts. The bxm_bconv_lane and bxm_mulred netlists of the
 BUILD=reduced`` on that commit. Each block and parent netlist comes from
 ``make synth-blocks UNIT=<unit> BUILD=reduced`` on a commit whose RTL of
 that unit is unchanged at the commit of the proof, which for the 1ca3d66
-proofs is b57423f and for the 3c78bfc proofs is 3c78bfc itself. Every flip-flop kept
-in those proofs drives no named wire, except in bxm_cmd_prog, where
-synthesis merged bit 4 of ``count_reg`` and of ``d_st_reg``, named
-after ``d_st_reg`` on the RTL side and after ``count_reg`` in the
-netlist. With every flip-flop paired by name, as before commit 1ca3d66,
+proofs is b57423f and for the 3c78bfc and bac0af6 proofs is the commit
+itself. Every flip-flop kept in those proofs drives no named wire,
+except in bxm_cmd_prog, where synthesis merged bit 4 of ``count_reg``
+and of ``d_st_reg``, named after ``d_st_reg`` on the RTL side and after
+``count_reg`` in the netlist. With every flip-flop paired by name, as before commit 1ca3d66,
 ABC could not build the miter of that netlist.
+
+The proofs of commit bac0af6 ran in a 6 GiB memory cgroup. The four
+bxm_dma proofs took 138 CPU-s and 2.2 min of wall time together, and
+the three bxm_spad proofs 45 CPU-s and 0.7 min, each with a largest
+process of 0.42 GiB. With the block pin registers of commit 1078c13,
+bxm_dma_ingest went from 5,418 to 6,841 flip-flops and bxm_ram_sp from
+3 to 46 (the 43-bit output register of ``OUT_REG``). The flip-flops
+kept as registers are again only those that drive no named wire, and
+every pin register was paired by name.
 
 The netlists of bxm_ntt and bxm_ntt_compute synthesized from commit
 6e52002 hold merged flip-flops (two bits of ``ctx_logn_reg`` and
