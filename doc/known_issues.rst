@@ -105,8 +105,13 @@ weaknesses of the design are listed below.
        25% (commit 8042411) global routing left +800.7 ps of setup slack,
        the first pass of detailed routing ended with 5,036 violations,
        and the run was ended by its 7 GiB memory cap at 7.4 GB during
-       the second pass, 22 minutes after its start. The scoreboard's
-       range and version compares have not been changed.
+       the second pass, 22 minutes after its start. Since commit a181a03
+       the block's outputs leave registers and the completion pick has
+       moved out of it, so it has about 630 fewer input pins, and it has
+       not been laid out again. Its range and version compares are
+       unchanged, because their crowding comes from the 16 read trees
+       over the count flops, and a compare one cycle ahead would need a
+       second read per queue.
    * - Units and blocks not laid out
      - No unit that places blocks has passed ``make pnr``. bxm_ntt_bfly
        and bxm_mulred on the block grid, the blocks of bxm_dma,
@@ -119,13 +124,17 @@ weaknesses of the design are listed below.
        utilization or a floorplan for its 32 RAM macros. bxm_bconv_lane
        now passes on the block grid. The runs that pass are listed in the
        implementation document.
-   * - Full-size synthesis figures one change behind
+   * - Full-size synthesis figures behind the RTL
      - ``make synth`` ran for every unit on both builds at commit c8138e4
-       (Brixham-FHE Implementation, section 1.1). Since then the
-       scratchpad request of bxm_ntt leaves registers and the micro-op
-       ready of bxm_mmul, bxm_bconv, bxm_sksc, bxm_ksw and bxm_auto is
-       held low in reset, and those six units have not been synthesized
-       again. The reduced bxm_ntt figure is from commit 3be0119.
+       (Brixham-FHE Implementation, section 1.1). Since then every unit
+       other than bxm_check has changed by register stages at its
+       block pins or its micro-op port, and bxm_regs by its banked slot
+       RAM, whose small build alone was synthesized again (18,637 cells,
+       +1,334 ps, commit 53b7630). The other units have not been
+       synthesized again at full size. Their blocks were synthesized at
+       the reduced size by ``make synth-blocks`` on the commits named in
+       Brixham-FHE Implementation, section 3.1, and every one is under
+       40,000 cells. The reduced bxm_ntt figure is from commit 3be0119.
    * - Per-landing CPU time above its aim
      - ``.ci/run`` aims at about half an hour on 8 cores and at most about
        60 CPU-minutes. On a clean clone of commit 7f8930f with an empty
@@ -152,7 +161,11 @@ weaknesses of the design are listed below.
        GL_JOBS=2``, commit 8092eec), and bxm_bconv with all 8 lane
        netlists at 3.6 GiB. ``make gl-all`` still runs bxm_mmul, bxm_ksw
        and bxm_sksc with one lane per leaf, because the full builds fit
-       only a 6 GiB limit with little margin.
+       only a 6 GiB limit with little margin. The block form of bxm_ntt,
+       with its parent and block netlists and one netlist per leaf,
+       passes its case and the reset check on commit b103c0c at a largest
+       process of 3.85 GiB (``make gl GL_UNIT=ntt GL_BLOCKS=1 GL_LANES=1
+       BUILD=reduced``).
    * - Gate-level reset check of bxm_ntt with one netlist per leaf
      - bxm_ntt passes ``make gl-reset GL_UNIT=ntt GL_LANES=1
        BUILD=reduced``. With all 36 leaf netlists it has about 1.05
@@ -208,22 +221,34 @@ weaknesses of the design are listed below.
        in layout
      - ``make synth-blocks BUILD=reduced`` puts every block and parent
        under 40,000 cells (largest bxm_sksc_const with 38,803 at commit
-       1b475e4, bxm_ntt_table with 35,300 and the bxm_cmd parent with
-       32,249). The parent power grid has run only in
+       3c78bfc, bxm_ntt_table with 36,452, the bxm_cmd parent with 34,201
+       and bxm_dma_ingest with 33,170). The parent power grid has run only in
        bxm_mmul and bxm_ksw, whose databases after global routing have
        every macro supply pin joined (``make pnr-supply``, Brixham-FHE
        Implementation, section 3.2). Paths between blocks are timed
        only in a parent run, and no parent of a split unit has run. In
        bxm_bconv and bxm_sksc every signal that crosses a block pin, the
        resets included, now leaves a register (Brixham-FHE Unit
-       Interfaces and Micro-ops, sections 2.3 and 2.4, commit 1b475e4),
-       but no layout of either unit confirms those paths.
-   * - Two outputs of bxm_ntt with logic after their registers
-     - ``ntt_active`` is the OR of two registers, and ``uop_ready`` toward
-       bxm_cmd depends on the ``uop_valid`` and micro-op inputs of the
-       same cycle, a path from unit input to unit output. Every
-       scratchpad request output leaves a register (commit fdc8b9b).
-       No layout of bxm_ntt has timed these paths.
+       Interfaces and Micro-ops, sections 2.3 and 2.4, commit 1b475e4).
+       The same now holds in bxm_ntt (commit b103c0c), bxm_dma and
+       bxm_spad (1078c13), and bxm_cmd and bxm_auto (724b976), except for
+       the pins listed in the unit descriptions with their reasons: the
+       grant of bxm_spad_arb, which the interface gives in the cycle of
+       the request, the pins of bxm_cmd_ctl, whose control-write bounds
+       have no spare cycle, the ``out_ready`` of bxm_cmd_fetch and the
+       ``req`` of bxm_cmd_prog. No parent layout confirms these paths.
+   * - Cycle counts of cases with random stalls depend on the build
+     - The read and write channels of the AXI4 memory model draw their
+       stalls from one generator in two processes on the same clock edge,
+       so the order in which a Verilator build runs those processes
+       decides which channel gets which number. The bxm_dma netlists ran
+       the reduced stream in 1,344,138 cycles against 1,343,222 for the
+       RTL (``make gl GL_UNIT=dma GL_BLOCKS=1 BUILD=reduced``, commit
+       bac0af6), with every result, status and noise estimate equal, and
+       a trace showed the first difference in the memory model's stalls.
+       Results are not affected, but a cycle figure of such a case holds
+       for one build of the testbench only. A generator per channel would
+       remove the dependence.
    * - Exhaustive Shenoy-Kumaresan sweep outside CI
      - ``make unit T=sksc`` checks every integer of the exact range and a
        pair sweep at 10 bits. The sweep over all 147,413,303 residue
