@@ -148,7 +148,10 @@ weaknesses of the design are listed below.
        the 120-minute landing limit. The case simulations, about half of
        that, are untouched by the compile options. Commit 1f92099, with
        32 more cases, took 11.6 minutes and 74.4 CPU-minutes beside two
-       layout runs, so about 37 minutes are expected on two cores.
+       layout runs, and commit 15bcc9e, with 5 more cases and the new
+       block-pin registers, 17.6 minutes and 85.3 CPU-minutes beside two
+       layout runs and a loaded machine, so about 43 minutes are expected
+       on two cores.
    * - Gate-level case of bxm_ntt runs with one netlist per leaf
      - The requirement is one passing top-level case per unit netlist.
        bxm_ntt passes its case with one instance of each lane leaf as a

@@ -123,21 +123,21 @@ Each operation at the largest size of each build, N = 16,384 with eight
 limbs on the large build and N = 8,192 with four limbs on the small
 one, is listed below with its doorbell-to-completion cycles and its
 butterfly lane use (NTT_BUSY over NTT_CYCLES). Unless a row names
-another commit, both columns come from the `.ci/run` of commit 1f92099,
+another commit, both columns come from the `.ci/run` of commit 15bcc9e,
 seed 1. Every run ended with a result that is bit-exact with the
 reference model.
 
 | Operation | Large build, cycles | Lane use | Small build, cycles | Lane use | Target | Measured by (`BUILD=large`, `BUILD=small`) |
 |---|---|---|---|---|---|---|
-| Add | 100,590, commit bc4d4d6 |  | 52,044 |  |  | `make case C=add_n16384_l8`, `make case C=add_n8192_l4` |
-| Subtract | 100,590, commit bc4d4d6 |  | 52,044 |  |  | `make case C=sub_n16384_l8`, `make case C=sub_n8192_l4` |
-| Plaintext add | 68,973 |  | 36,163 |  |  | `make case C=ptadd_n16384_l8`, `make case C=ptadd_n8192_l4` |
-| Plaintext multiply | 132,041 | 92.6% | 107,512 | 95.4% | lane use 75% | `make case C=ptmul_n16384_l8`, `make case C=ptmul_n8192_l4` |
-| Multiply with relinearization | 673,774 | 96.6% | 437,508 | 97.5% | 750,000 and 500,000 cycles, lane use 75% | `make case C=ctmul_n16384_l8`, `make case C=ctmul_n8192_l4` |
+| Add | 100,590, commit bc4d4d6 |  | 52,073 |  |  | `make case C=add_n16384_l8`, `make case C=add_n8192_l4` |
+| Subtract | 100,590, commit bc4d4d6 |  | 52,073 |  |  | `make case C=sub_n16384_l8`, `make case C=sub_n8192_l4` |
+| Plaintext add | 69,026 |  | 36,192 |  |  | `make case C=ptadd_n16384_l8`, `make case C=ptadd_n8192_l4` |
+| Plaintext multiply | 132,113 | 92.6% | 107,548 | 95.4% | lane use 75% | `make case C=ptmul_n16384_l8`, `make case C=ptmul_n8192_l4` |
+| Multiply with relinearization | 673,449 | 96.6% | 436,715 | 97.5% | 750,000 and 500,000 cycles, lane use 75% | `make case C=ctmul_n16384_l8`, `make case C=ctmul_n8192_l4` |
 | The same with reordered and interleaved responses and 20% backpressure, seeds 1, 2 and 3 | 784,290, 784,266 and 783,875, misses, commit bc4d4d6 | 96.7% | 457,682, 457,976 and 458,266, commit bdc86af | 97.6% to 97.7% | 750,000 and 500,000 cycles, lane use 75% | `make case C=ctmul_n16384_l8_rb SEED=<s>`, `make case C=ctmul_n8192_l4_rb SEED=<s>` |
 | The same with reordered and interleaved responses only, seeds 1, 2 and 3 | 683,320, 683,275 and 683,208, commit 2db55f5 | 96.7% | 438,865, 438,825 and 438,845, commit bdc86af | 97.7% | 750,000 and 500,000 cycles, lane use 75% | `make case C=ctmul_n16384_l8_reorder_seed<s>`, `make case C=ctmul_n8192_l4_reorder_seed<s>` |
-| Rotation by g = 2N - 1 | 401,772 | 97.9% | 164,013 | 98.3% | lane use 75% | `make case C=rotate_n16384_l8`, `make case C=rotate_n8192_l4` |
-| Modulus drop | 68,398 |  | 34,700 |  |  | `make case C=moddrop_n16384_l8`, `make case C=moddrop_n8192_l4` |
+| Rotation by g = 2N - 1 | 401,854 | 97.9% | 164,026 | 98.3% | lane use 75% | `make case C=rotate_n16384_l8`, `make case C=rotate_n8192_l4` |
+| Modulus drop | 68,445 |  | 34,723 |  |  | `make case C=moddrop_n16384_l8`, `make case C=moddrop_n8192_l4` |
 
 With reordering and 20% backpressure the large build misses its
 multiply target, which is listed with the other open items in the
@@ -180,34 +180,34 @@ small-build figures were measured on commit bdc86af.
 
 The coverage of the RTL, merged by `make coverage` from the unit
 benches and the per-landing cases of both builds, is listed below by
-unit folder from the `.ci/run` of commit 1f92099, with the six
+unit folder from the `.ci/run` of commit 15bcc9e, with the six
 constant-function exclusions of dv/coverage_exclude.txt. Every cover
 point of the test plan was hit, and every unit folder met the goal of
 90% of lines and branches.
 
 | Unit folder | Lines | Branches |
 |---|---|---|
-| auto | 138 of 140 (98.6%) | 183 of 185 (98.9%) |
+| auto | 134 of 136 (98.5%) | 177 of 179 (98.9%) |
 | bconv | 416 of 419 (99.3%) | 498 of 504 (98.8%) |
 | check | 313 of 313 (100%) | 388 of 388 (100%) |
-| cmd | 1,293 of 1,301 (99.4%) | 1,528 of 1,542 (99.1%) |
-| common | 205 of 205 (100%) | 243 of 243 (100%) |
-| dma | 619 of 620 (99.8%) | 766 of 768 (99.7%) |
+| cmd | 1,357 of 1,366 (99.3%) | 1,620 of 1,636 (99.0%) |
+| common | 209 of 213 (98.1%) | 247 of 251 (98.4%) |
+| dma | 792 of 792 (100%) | 972 of 972 (100%) |
 | include | 25 of 25 (100%) | 27 of 27 (100%) |
 | ksw | 287 of 290 (99.0%) | 336 of 339 (99.1%) |
 | mmul | 301 of 301 (100%) | 333 of 333 (100%) |
-| ntt | 647 of 647 (100%) | 803 of 803 (100%) |
+| ntt | 668 of 668 (100%) | 827 of 827 (100%) |
 | regs | 379 of 380 (99.7%) | 458 of 462 (99.1%) |
 | sksc | 352 of 353 (99.7%) | 420 of 421 (99.8%) |
-| spad | 265 of 266 (99.6%) | 304 of 306 (99.3%) |
-| All RTL | 5,240 of 5,260 (99.6%) | 6,287 of 6,321 (99.5%) |
+| spad | 264 of 265 (99.6%) | 303 of 305 (99.3%) |
+| All RTL | 5,497 of 5,521 (99.6%) | 6,606 of 6,644 (99.4%) |
 
 ### 5.5 Proofs and mutants
 
 The formal proofs and the mutant table are summarized below. The
 proofs passed in `make formal` on commit c8138e4, three at a time, and
 the wall-clock and CPU seconds of each are those that the target
-printed. The mutant table passed in the `.ci/run` of commit 1f92099.
+printed. The mutant table passed in the `.ci/run` of commit 15bcc9e.
 The proofs are unbounded, and their properties are listed in
 Brixham-FHE Verification, section 6.
 
@@ -231,10 +231,11 @@ below.
 | `.ci/run`, 8 cores, one layout run on 3 cores beside it | 16.8 min | 88.6 CPU-min (large 36.3, small 32.3, mutants 19.1, formal 0.7, coverage 0.1, setup 0.2) | 30 min, 60 CPU-min | 74bfc6a | `.ci/run` stage lines |
 | `.ci/run`, 8 cores, nothing else running, testbench C++ without PRE and code hoisting | 11.8 min | 69.6 CPU-min (large 25.9, small 26.7, mutants 16.1, formal 0.7, coverage 0.1, setup 0.2) | 30 min, 60 CPU-min | 7f8930f | `.ci/run` stage lines |
 | `.ci/run`, 8 cores, two layout runs on 3 cores each beside it | 11.6 min | 74.4 CPU-min (large 28.1, small 29.6, mutants 15.6, formal 0.7, coverage 0.1, setup 0.2) | 30 min, 60 CPU-min | 1f92099 | `.ci/run` stage lines |
+| `.ci/run`, 8 cores, two layout runs on 3 cores each beside it | 17.6 min | 85.3 CPU-min (large 32.6, small 35.4, mutants 16.4, formal 0.7, coverage 0.1, setup 0.3) | 30 min, 60 CPU-min | 15bcc9e | `.ci/run` stage lines |
 
-The 7f8930f run passed all 215 checks and the 1f92099 run all 247, with
-the two known failures of `class_pairs_late` reported, and every mutant
-killed or accepted in both. On two cores (`taskset -c 6,7 make ci PAR=2`, clean
+The 7f8930f run passed all 215 checks, the 1f92099 run all 247 and the
+15bcc9e run all 252, with the two known failures of `class_pairs_late`
+reported in the last two, and every mutant killed or accepted in each. On two cores (`taskset -c 6,7 make ci PAR=2`, clean
 build folder, empty ccache, quiet machine) the code of 2550b80, before
 its merge with the cases added since, took 31.9 minutes and 63.6
 CPU-minutes (large 24.2, small 24.2, mutants 14.5, formal 0.6, coverage
