@@ -826,6 +826,22 @@ cell counts.
      - 6.1 GB
      - 2826dbf
      - ``make pnr UNIT=sksc_slice BUILD=reduced``
+   * - bxm_bconv_slice (one bxm_bconv_lane)
+     - reduced
+     - pass
+     - 6,287
+     - 31,066
+     - 35.2%
+     - +513.9
+     - +60.2
+     - +1,315.7
+     - +34.8
+     - 0
+     - 0
+     - 26.2 min
+     - 6.5 GB
+     - 2826dbf
+     - ``make pnr UNIT=bconv_slice BUILD=reduced``
    * - bxm_mmul (parent, 16 bxm_mmul_lane)
      - reduced
      - not routed: restarted from global routing under a 21.2 GiB limit,
