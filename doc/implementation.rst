@@ -842,6 +842,22 @@ cell counts.
      - 6.5 GB
      - 2826dbf
      - ``make pnr UNIT=bconv_slice BUILD=reduced``
+   * - bxm_sksc_const (one bxm_mulred)
+     - reduced
+     - ended by the run's 16 GiB memory cap at 70% of the first pass of detailed routing, with 4,158 router violations at that point (a first start under 12 GiB was ended at 20% of the same pass)
+     - 38,803 after synthesis
+     - about 39,300 core (14,138 um2 of cells and macro at 36%)
+     - 35% at floorplan
+     - +520.4 after global routing
+     - +0.5 after global routing (repair's own figure)
+     - 
+     - 
+     - 4,158 at 70% of the first pass
+     - 135 (111 in clock tree synthesis, 24 after global routing)
+     - 15.4 min of detailed routing
+     - 16.8 GB
+     - 2826dbf
+     - ``make pnr UNIT=sksc_const BUILD=reduced``
    * - bxm_mmul (parent, 16 bxm_mmul_lane)
      - reduced
      - not routed: restarted from global routing under a 21.2 GiB limit,
