@@ -30,8 +30,11 @@ if {$level == 5} {
     -extend_to_core_ring
   add_pdn_connect -grid {top} -layers {M4 M5}
 } else {
+  # M6 and M7 take only widths of 0.032 plus a multiple of 0.128 um
+  set ring_width  [dict create M5 0.504 M6 0.544 M7 0.544]
   set ring_layers [list M[expr {$level - 1}] $top]
-  add_pdn_ring -grid {top} -layers $ring_layers -widths {0.504 0.544} -spacings {0.096} \
+  set ring_widths [list [dict get $ring_width [lindex $ring_layers 0]] [dict get $ring_width $top]]
+  add_pdn_ring -grid {top} -layers $ring_layers -widths $ring_widths -spacings {0.096} \
     -core_offset {0.504}
   add_pdn_stripe -grid {top} -layer {M5} -width {0.12} -spacing {0.072} -pitch {2.16} -offset {1.50} \
     -extend_to_core_ring

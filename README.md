@@ -257,17 +257,17 @@ passed layout.
 
 | Unit | Synthesis, small build | Synthesis, large build | Layout |
 |---|---|---|---|
-| bxm_regs | 34,576 cells, +1,339 ps | 37,261 cells, +1,401 ps | small build, whole, stopped in global routing with overflow left after 16 extra iterations |
-| bxm_cmd | 150,612 cells, +439 ps | 149,894 cells, +338 ps | reduced, six blocks, of which five pass and bxm_cmd_sb stopped in detailed routing with 784 router violations, parent not run |
-| bxm_dma | 86,439 cells, +972 ps | 129,569 cells, +1,069 ps | reduced, three blocks, not run |
+| bxm_regs | 18,637 cells, +1,334 ps, commit 53b7630, slot RAM banked by word | 37,261 cells, +1,401 ps, before the slot RAM was banked | small build, whole, REGS_RESULT |
+| bxm_cmd | 150,612 cells, +439 ps | 149,894 cells, +338 ps | reduced, six blocks, of which five passed on the RTL before their pins were registered (a181a03) and bxm_cmd_sb stopped in detailed routing, none run since, parent not run |
+| bxm_dma | 86,439 cells, +972 ps | 129,569 cells, +1,069 ps | reduced, three blocks with registered pins (1078c13), not run |
 | bxm_check | 14,923 cells, +1,452 ps | 19,136 cells, +1,475 ps | small build, whole, pass with +1,123.6 ps of setup and +28.8 ps of hold slack |
-| bxm_spad | 57,607 cells, +1,150 ps | 251,733 cells, +1,081 ps | reduced, two blocks, not run |
-| bxm_ntt | 1,064,383 cells, +683 ps | 3,658,579 cells, +423 ps | reduced, three blocks holding the lane leaves, not run |
+| bxm_spad | 57,607 cells, +1,150 ps | 251,733 cells, +1,081 ps | reduced, two blocks with registered pins (1078c13), not run |
+| bxm_ntt | 1,064,383 cells, +683 ps | 3,658,579 cells, +423 ps | reduced, three blocks holding the lane leaves, both lane leaves (bxm_ntt_bfly, bxm_mulred) pass on the block grid, blocks and parent not run |
 | bxm_mmul | 424,039 cells, +847 ps | 1,690,518 cells, +847 ps | reduced, 16 lane leaves as blocks, lane leaf passes, parent clean of setup with -0.6 ps of hold after global routing, first pass of detailed routing left 8,862 violations at 20.7 GB and the run was stopped in the second pass |
-| bxm_bconv | 1,050,350 cells, +1,000 ps | 2,088,239 cells, +1,000 ps | reduced, one slice block holding the lane leaf, lane leaf passes on the block grid, slice and parent not run |
-| bxm_sksc | 1,073,642 cells, +751 ps | 2,088,072 cells, +751 ps | reduced, two blocks holding the lane leaves, not run |
+| bxm_bconv | 1,050,350 cells, +1,000 ps | 2,088,239 cells, +1,000 ps | reduced, one slice block holding the lane leaf, lane leaf and slice pass, BCONV_RESULT |
+| bxm_sksc | 1,073,642 cells, +751 ps | 2,088,072 cells, +751 ps | reduced, two blocks holding the lane leaves, the slice passes, bxm_sksc_const (38,803 cells) was ended twice by its memory cap in detailed routing (16 GiB at 70% of the first pass), parent not run |
 | bxm_ksw | 433,432 cells, +1,324 ps | 1,714,095 cells, +1,312 ps | reduced, 16 lane leaves as blocks, lane leaf passes, lane leaf with its input stage passes, parent clean after global routing (+35.8 ps of setup), detailed routing not run |
-| bxm_auto | 87,738 cells, +1,343 ps | 185,878 cells, +1,097 ps | reduced, two slice blocks, both pass with +252.8 ps of setup and +51.3 ps of hold slack or more, parent has no recorded result |
+| bxm_auto | 87,738 cells, +1,343 ps | 185,878 cells, +1,097 ps | reduced, two slice blocks, both passed on the RTL before their outputs were registered (fc60a45), parent has no recorded result |
 
 ## 6 Documents
 
