@@ -665,21 +665,19 @@ cell counts.
      - ``make pnr UNIT=bconv_lane``
    * - bxm_regs
      - small
-     - stopped by hand in global routing, which was still removing
-       overflow in its 16th of 30 extra iterations after about 65 min
-       (placement left 2.65% of its routing tiles overflowed)
-     - 34,576 after synthesis
-     - 235,376 (485 um square)
+     - ended by the memory cap in the first pass of detailed routing, twice: at 7 GiB and, restarted from global routing, at 13 GiB before 10% of the pass (the first attempt, before the slot RAM was banked, was stopped in global routing with 2.65% of its tiles overflowed)
+     - 18,637 after synthesis, 18,906 instances at floorplan
+     - 279,799 (529 um square)
      - 40% at floorplan
-     -
-     -
-     -
-     -
-     -
-     - 4,506 in clock tree synthesis
-     - 117 min
-     - 3.7 GB before global routing
-     - c8138e4, settings of 00bc1b1
+     - +58.5 after global routing
+     - -12.4 after global routing, 5 endpoints at RAM data pins
+     - 
+     - 
+     - 
+     - 5,792 (5,517 in clock tree synthesis, 275 after global routing)
+     - 32.5 min to detailed routing, 6.8 min in it
+     - 13.7 GB in detailed routing
+     - 2826dbf
      - ``make pnr UNIT=regs BUILD=small``
    * - bxm_cmd_reject
      - reduced
@@ -911,6 +909,24 @@ of c43650a (section 3.3) with the bxm_mmul RTL of b57423f, which is
 unchanged there. Its worst hold slack after global routing, -0.6 ps at
 BC, is on a lane's ``in_x`` input, and the flow repairs no hold after
 detailed routing.
+
+With its slot RAM banked by word, bxm_regs now clears global routing in
+12 of the 30 extra iterations, where its first attempt was still at 16
+after an hour. The die is 529 um on a side at 40%, almost all of it the
+32 RAM macros, while the unit's own cells cover 2,707 um2. Its worst
+hold path after global routing runs from ``acc_wdata_reg`` to a RAM data
+pin, whose clock pin is reached through 596 ps of wire at a slew of
+1.4 ns, because the clock tree of a whole unit is built without the
+macro clustering and wire estimate of a parent. Detailed routing of
+this die needs more than the 13 GiB the run was given. A die sized from
+the macros at the parents' packing (section 3.4) would be about 425 um
+on a side.
+
+The sksc_const block held 4.9 GB at 10% and 10.0 GB at 20% of its first
+detailed routing pass with three threads. The same database routed
+with one thread held 4.5 GB at 10% and reached its 8 GiB cap (8.4 GB)
+before 20%, so the router's memory grows with the part of the die
+already routed and hardly with the thread count.
 
 The clock of a parent register and of the block flop it feeds was read
 with ``syn/block_clock.tcl`` on the bxm_mmul database after clock tree

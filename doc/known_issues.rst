@@ -113,17 +113,34 @@ weaknesses of the design are listed below.
        over the count flops, and a compare one cycle ahead would need a
        second read per queue.
    * - Units and blocks not laid out
-     - No unit that places blocks has passed ``make pnr``. bxm_ntt_bfly
-       and bxm_mulred on the block grid, the blocks of bxm_dma,
-       bxm_bconv, bxm_sksc, bxm_ntt and bxm_spad and every parent other
-       than bxm_mmul and bxm_ksw have no layout. bxm_regs, laid out whole
-       from the small build, was stopped in global routing after about
-       65 minutes, in its 16th of 30 extra iterations to remove overflow,
-       with 2.65% of its routing tiles overflowed after placement
-       (``make pnr UNIT=regs BUILD=small``, c8138e4), so it needs a lower
-       utilization or a floorplan for its 32 RAM macros. bxm_bconv_lane
-       now passes on the block grid. The runs that pass are listed in the
+     - No unit that places blocks has passed ``make pnr``. All five lane
+       leaves pass on the block grid, and so do bxm_bconv_slice and
+       bxm_sksc_slice (commit 2826dbf). The blocks of bxm_dma, bxm_ntt and
+       bxm_spad have no layout, and the blocks of bxm_cmd and bxm_auto
+       passed before their pins were registered (a181a03, fc60a45) and
+       have not run since. Every parent other than bxm_mmul, bxm_ksw and
+       bxm_bconv has no layout. The runs that pass are listed in the
        implementation document.
+   * - Layout of bxm_sksc_const not routed
+     - The block (38,803 cells and one bxm_mulred) is clean after global
+       routing, with +520.4 ps of setup slack and hold repaired by 135
+       buffers (``make pnr UNIT=sksc_const BUILD=reduced``, commit
+       2826dbf). Detailed routing was ended twice by the run's memory
+       cap, at 12 GiB at 20% of the first pass and at 16 GiB (16.8 GB)
+       at 70% of it, with 4,158 violations at that point. A run with one
+       thread grew at the same rate, so the memory cannot be cut by
+       threads. The bxm_sksc parent cannot run without this block.
+   * - Layout of bxm_regs not routed
+     - With the slot RAM banked by word (commit 53b7630) global routing
+       converges, with +58.5 ps of setup slack and 5 hold endpoints at
+       -12.4 ps after 5,792 hold buffers, on a 529 um die that is nearly
+       all RAM macros (``make pnr UNIT=regs BUILD=small``, commit
+       2826dbf). Detailed routing was ended by the memory cap at 7 GiB
+       and, restarted from global routing, at 13 GiB before 10% of its
+       first pass. The RAM clock pins are reached through long wires at a
+       slew of 1.4 ns, which sets the hold paths. A die sized from the
+       macros as for a parent, about 425 um, and the parents' clock
+       settings are the next step.
    * - Full-size synthesis figures behind the RTL
      - ``make synth`` ran for every unit on both builds at commit c8138e4
        (Brixham-FHE Implementation, section 1.1). Since then every unit

@@ -257,7 +257,7 @@ passed layout.
 
 | Unit | Synthesis, small build | Synthesis, large build | Layout |
 |---|---|---|---|
-| bxm_regs | 18,637 cells, +1,334 ps, commit 53b7630, slot RAM banked by word | 37,261 cells, +1,401 ps, before the slot RAM was banked | small build, whole, REGS_RESULT |
+| bxm_regs | 18,637 cells, +1,334 ps, commit 53b7630, slot RAM banked by word | 37,261 cells, +1,401 ps, before the slot RAM was banked | small build, whole, banked slot RAM clears global routing (+58.5 ps setup, 5 hold endpoints at -12.4 ps), detailed routing ended twice by the memory cap (13 GiB) |
 | bxm_cmd | 150,612 cells, +439 ps | 149,894 cells, +338 ps | reduced, six blocks, of which five passed on the RTL before their pins were registered (a181a03) and bxm_cmd_sb stopped in detailed routing, none run since, parent not run |
 | bxm_dma | 86,439 cells, +972 ps | 129,569 cells, +1,069 ps | reduced, three blocks with registered pins (1078c13), not run |
 | bxm_check | 14,923 cells, +1,452 ps | 19,136 cells, +1,475 ps | small build, whole, pass with +1,123.6 ps of setup and +28.8 ps of hold slack |
