@@ -895,6 +895,22 @@ cell counts.
      - 4.8 GB
      - c8138e4 with 70% macro packing (00bc1b1)
      - ``make pnr UNIT=ksw BUILD=reduced``
+   * - bxm_bconv (parent, 8 bxm_bconv_slice)
+     - reduced
+     - stopped by hand in the hold repair after global routing, which had fixed 10 ps of 396 in 50 iterations; clock tree synthesis had closed hold on its own estimate
+     - 20,254 instances at floorplan
+     - 474,928 (689 um square)
+     - 55% at floorplan, 75% macro packing
+     - met after global routing (no setup violation)
+     - -396.3 after global routing, 1,098 endpoints at slice ``x_data`` and ``y_data`` inputs, TNS -125.9 ns
+     - 
+     - 
+     - 
+     - 5,144 (4,989 in clock tree synthesis, 155 after global routing)
+     - 30 min to the stop
+     - 6.1 GB
+     - 2826dbf with the power grid of 9b15f0c
+     - ``make pnr UNIT=bconv BUILD=reduced``
 
 The lane leaves are laid out on the platform's block grid, all five of
 them now. The bxm_mulred and bxm_ntt_bfly rows are from runs with the
@@ -921,6 +937,19 @@ macro clustering and wire estimate of a parent. Detailed routing of
 this die needs more than the 13 GiB the run was given. A die sized from
 the macros at the parents' packing (section 3.4) would be about 425 um
 on a side.
+
+The bxm_bconv parent is the first parent of nested blocks, whose slices
+place a lane, and needed the power grid fix of commit 9b15f0c for its
+M6/M7 ring. Clock tree synthesis closed hold with 4,989 buffers on its
+own wire estimate, but after global routing 1,098 slice data inputs
+missed hold by up to 396.3 ps. The slice captures these inputs in its
+own ``operand_a_reg`` ahead of the lane. The cause has not been traced.
+One lead is the slice's Liberty views, which give a
+``min_clock_tree_path`` of 139.6 ps and a ``max_clock_tree_path`` of
+55.2 ps at BC, against 83.0 ps and 274.8 ps at WC, and which the
+parent's clock tree synthesis balances against. Repair after global
+routing gained about 10 ps in 50 iterations, and the run was stopped
+there.
 
 The sksc_const block held 4.9 GB at 10% and 10.0 GB at 20% of its first
 detailed routing pass with three threads. The same database routed

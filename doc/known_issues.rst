@@ -121,6 +121,18 @@ weaknesses of the design are listed below.
        have not run since. Every parent other than bxm_mmul, bxm_ksw and
        bxm_bconv has no layout. The runs that pass are listed in the
        implementation document.
+   * - Layout of bxm_bconv not routed
+     - The parent (8 slices and 28 RAM macros on a 689 um die) closed hold
+       in clock tree synthesis with 4,989 buffers on its own wire
+       estimate, met setup after global routing, and then had 1,098 hold
+       violations at the slices' ``x_data`` and ``y_data`` inputs, worst
+       -396.3 ps, TNS -125.9 ns (``make pnr UNIT=bconv BUILD=reduced``,
+       commit 2826dbf with the power grid of 9b15f0c, first attempt).
+       Repair gained about 10 ps in 50 iterations and the run was stopped
+       by hand. The slice registers those inputs, and the cause has not
+       been traced (Brixham-FHE Implementation, section 4). Detailed
+       routing of a die this size also needs more memory than a run
+       gets here (bxm_mmul, above).
    * - Layout of bxm_sksc_const not routed
      - The block (38,803 cells and one bxm_mulred) is clean after global
        routing, with +520.4 ps of setup slack and hold repaired by 135

@@ -264,7 +264,7 @@ passed layout.
 | bxm_spad | 57,607 cells, +1,150 ps | 251,733 cells, +1,081 ps | reduced, two blocks with registered pins (1078c13), not run |
 | bxm_ntt | 1,064,383 cells, +683 ps | 3,658,579 cells, +423 ps | reduced, three blocks holding the lane leaves, both lane leaves (bxm_ntt_bfly, bxm_mulred) pass on the block grid, blocks and parent not run |
 | bxm_mmul | 424,039 cells, +847 ps | 1,690,518 cells, +847 ps | reduced, 16 lane leaves as blocks, lane leaf passes, parent clean of setup with -0.6 ps of hold after global routing, first pass of detailed routing left 8,862 violations at 20.7 GB and the run was stopped in the second pass |
-| bxm_bconv | 1,050,350 cells, +1,000 ps | 2,088,239 cells, +1,000 ps | reduced, one slice block holding the lane leaf, lane leaf and slice pass, BCONV_RESULT |
+| bxm_bconv | 1,050,350 cells, +1,000 ps | 2,088,239 cells, +1,000 ps | reduced, one slice block holding the lane leaf, lane leaf and slice pass, parent stopped in hold repair after global routing with 1,098 slice inputs at up to -396.3 ps |
 | bxm_sksc | 1,073,642 cells, +751 ps | 2,088,072 cells, +751 ps | reduced, two blocks holding the lane leaves, the slice passes, bxm_sksc_const (38,803 cells) was ended twice by its memory cap in detailed routing (16 GiB at 70% of the first pass), parent not run |
 | bxm_ksw | 433,432 cells, +1,324 ps | 1,714,095 cells, +1,312 ps | reduced, 16 lane leaves as blocks, lane leaf passes, lane leaf with its input stage passes, parent clean after global routing (+35.8 ps of setup), detailed routing not run |
 | bxm_auto | 87,738 cells, +1,343 ps | 185,878 cells, +1,097 ps | reduced, two slice blocks, both passed on the RTL before their outputs were registered (fc60a45), parent has no recorded result |
