@@ -986,10 +986,10 @@ and bxm_auto changed in commits a181a03 to 724b976, and none of these
 blocks has been laid out again, so the rows above describe the earlier
 RTL.
 
-bxm_regs (small build, whole), bxm_ntt_bfly, bxm_bconv_lane and
-bxm_mulred on the block grid, the blocks of bxm_dma, bxm_bconv,
-bxm_sksc, bxm_ntt and bxm_spad, and every parent other than bxm_mmul
-and bxm_ksw have not been laid out.
+The blocks of bxm_dma, bxm_ntt and bxm_spad and every parent other than
+bxm_mmul, bxm_ksw and bxm_bconv have not been laid out. The blocks of
+bxm_cmd and bxm_auto were laid out before their pins were registered
+(commits a181a03 and fc60a45) and have not run since.
 
 5 Gate level
 ============
