@@ -178,6 +178,12 @@ PARENT_PACKING_ksw := 0.70
 # 35%, so it is floorplanned looser.
 BLOCK_UTILIZATION_cmd_sb := 25
 
+# The 12 RAM macros of a scratchpad bank left channels too narrow for the
+# clock buffers of clock tree synthesis (DPL-0036), so they are kept
+# further apart on a looser floorplan.
+BLOCK_UTILIZATION_ram_sp := 30
+BLOCK_HALO_ram_sp        := 8 8
+
 # Hierarchical layout
 # A lane leaf is laid out on the platform's block grid, with its ring,
 # straps and supply pins on M4 and M5 and its signals kept at M5 and below,
@@ -204,6 +210,7 @@ ifneq ($(LEAVES),)
 export CORE_MARGIN        = 2
 endif
 export CORE_UTILIZATION   = $(or $(BLOCK_UTILIZATION_$(UNIT)),35)
+export MACRO_PLACE_HALO   = $(or $(BLOCK_HALO_$(UNIT)),2 2)
 export PRE_FLOORPLAN_TCL  = $(SYN_DIR)/block_floorplan.tcl
 export BLOCK_PIN_LAYERS   = $(IO_PLACER_H) $(IO_PLACER_V)
 else ifneq ($(LEAVES),)
