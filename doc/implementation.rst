@@ -840,6 +840,54 @@ cell counts.
      - 6.5 GB
      - 2826dbf
      - ``make pnr UNIT=bconv_slice BUILD=reduced``
+   * - bxm_ram_sp (scratchpad bank, 12 RAM macros)
+     - reduced
+     - ended by the memory cap in the first pass of detailed routing, at 6 GiB and, restarted from global routing, at 12 GiB at 60% of the pass (362 violations); a first start at 35% and 2 um halos stopped in clock tree synthesis (DPL-0036)
+     - 412 after synthesis
+     - 137,130 (370 um square)
+     - 30% at floorplan, 8 um halos
+     - +84.8 after global routing
+     - no violation after global routing
+     - 
+     - 
+     - 362 at 60% of the first pass
+     - 256 (242 in clock tree synthesis, 14 after global routing)
+     - 8 min to detailed routing, 7.1 min in it
+     - 12.6 GB
+     - dca3965
+     - ``make pnr UNIT=ram_sp BUILD=reduced``
+   * - bxm_spad_arb
+     - reduced
+     - ended by its 8 GiB memory cap at 10% of the first pass of detailed routing
+     - 9,076 after synthesis
+     - 27,203 (165 um square, sized for its 5,445 pins)
+     - 9.07% at floorplan
+     - +855.7 after global routing
+     - no violation after global routing
+     - 
+     - 
+     - 
+     - 596 in clock tree synthesis
+     - about 20 min
+     - 8.4 GB
+     - 7033162
+     - ``make pnr UNIT=spad_arb BUILD=reduced``
+   * - bxm_dma_wr
+     - reduced
+     - failed global routing with congestion (GRT-0116), 42,208 overflow
+     - 18,310 after synthesis
+     - 21,621 (147 um square)
+     - 35% at floorplan
+     - 
+     - 
+     - 
+     - 
+     - 
+     - 
+     - 25 min
+     - 1.0 GB
+     - 7033162
+     - ``make pnr UNIT=dma_wr BUILD=reduced``
    * - bxm_sksc_const (one bxm_mulred)
      - reduced
      - ended by the run's 16 GiB memory cap at 70% of the first pass of detailed routing, with 4,158 router violations at that point (a first start under 12 GiB was ended at 20% of the same pass)

@@ -115,8 +115,15 @@ weaknesses of the design are listed below.
    * - Units and blocks not laid out
      - No unit that places blocks has passed ``make pnr``. All five lane
        leaves pass on the block grid, and so do bxm_bconv_slice and
-       bxm_sksc_slice (commit 2826dbf). The blocks of bxm_dma, bxm_ntt and
-       bxm_spad have no layout, and the blocks of bxm_cmd and bxm_auto
+       bxm_sksc_slice (commit 2826dbf). The first runs of bxm_ram_sp,
+       bxm_spad_arb and bxm_dma_wr were ended by their memory caps in
+       detailed routing (12 GiB at 60% of the first pass, and 8 GiB at
+       10%) or failed global routing with congestion (bxm_dma_wr at 35%).
+       Detailed routing needed 6 to 8.5 GB for every block that passed,
+       and more than 12 GB for a bank of 12 RAM macros with 412 cells on
+       a 370 um die, so its memory follows the die area more than the
+       cell count. The other blocks of bxm_dma and bxm_ntt have no
+       layout, and the blocks of bxm_cmd and bxm_auto
        passed before their pins were registered (a181a03, fc60a45) and
        have not run since. Every parent other than bxm_mmul, bxm_ksw and
        bxm_bconv has no layout. The runs that pass are listed in the

@@ -259,9 +259,9 @@ passed layout.
 |---|---|---|---|
 | bxm_regs | 18,637 cells, +1,334 ps, commit 53b7630, slot RAM banked by word | 37,261 cells, +1,401 ps, before the slot RAM was banked | small build, whole, banked slot RAM clears global routing (+58.5 ps setup, 5 hold endpoints at -12.4 ps), detailed routing ended twice by the memory cap (13 GiB) |
 | bxm_cmd | 150,612 cells, +439 ps | 149,894 cells, +338 ps | reduced, six blocks, of which five passed on the RTL before their pins were registered (a181a03) and bxm_cmd_sb stopped in detailed routing, none run since, parent not run |
-| bxm_dma | 86,439 cells, +972 ps | 129,569 cells, +1,069 ps | reduced, three blocks with registered pins (1078c13), not run |
+| bxm_dma | 86,439 cells, +972 ps | 129,569 cells, +1,069 ps | reduced, three blocks with registered pins (1078c13), bxm_dma_wr failed global routing with congestion at 35%, the other blocks and the parent not run |
 | bxm_check | 14,923 cells, +1,452 ps | 19,136 cells, +1,475 ps | small build, whole, pass with +1,123.6 ps of setup and +28.8 ps of hold slack |
-| bxm_spad | 57,607 cells, +1,150 ps | 251,733 cells, +1,081 ps | reduced, two blocks with registered pins (1078c13), not run |
+| bxm_spad | 57,607 cells, +1,150 ps | 251,733 cells, +1,081 ps | reduced, two blocks with registered pins (1078c13), bxm_ram_sp and bxm_spad_arb ended by the memory cap in detailed routing (12 and 8 GiB), parent not run |
 | bxm_ntt | 1,064,383 cells, +683 ps | 3,658,579 cells, +423 ps | reduced, three blocks holding the lane leaves, both lane leaves (bxm_ntt_bfly, bxm_mulred) pass on the block grid, blocks and parent not run |
 | bxm_mmul | 424,039 cells, +847 ps | 1,690,518 cells, +847 ps | reduced, 16 lane leaves as blocks, lane leaf passes, parent clean of setup with -0.6 ps of hold after global routing, first pass of detailed routing left 8,862 violations at 20.7 GB and the run was stopped in the second pass |
 | bxm_bconv | 1,050,350 cells, +1,000 ps | 2,088,239 cells, +1,000 ps | reduced, one slice block holding the lane leaf, lane leaf and slice pass, parent stopped in hold repair after global routing with 1,098 slice inputs at up to -396.3 ps |
