@@ -544,7 +544,7 @@ is listed below. Cells are the standard cells of the final netlist
 without fill and tap cells, and slack is in picoseconds. A run that did
 not finish gives its cells after synthesis and the best figures it
 reached, with the step in the result column. Each run was made by
-``make pnr`` under a memory limit of 7 to 21.2 GiB with ``PNR_CORES`` 3 to
+``make pnr`` under a memory limit of 5 to 21.2 GiB with ``PNR_CORES`` 3 to
 5, on a machine shared with other jobs, so wall times are long for the
 cell counts.
 
