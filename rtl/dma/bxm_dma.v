@@ -206,33 +206,26 @@ module bxm_dma #(
   // Ingest and key-stream front ends
   wire               din_uop_ready;
   wire               ks_request_ready;
-  reg                din_job_reg;
-  reg                ks_job_reg;
 
   wire               din_job_in = din_uop[`BXM_DIN_JOB];
   assign din_ready = split_req_ready[INGEST] && din_uop_ready && !rst;
   wire din_take = din_valid && din_ready && !stop_mask[din_job_in];
 
   assign ks_req_ready = split_req_ready[KEYS] && ks_request_ready && !rst;
-  wire ks_take = ks_req_valid && ks_req_ready && !stop_mask[ks_req_job];
-
-  always @(posedge clk) begin
-    if (din_take) begin
-      din_job_reg <= din_job_in;
-    end
-    if (ks_take) begin
-      ks_job_reg <= ks_req_job;
-    end
-  end
+  wire                  ks_take = ks_req_valid && ks_req_ready && !stop_mask[ks_req_job];
 
   // Push registers toward ingest
-  reg                  din_push_reg;
-  reg [`BXM_DIN_W-1:0] din_push_uop_reg;
-  reg                  ks_push_reg;
-  reg                  ks_push_job_reg;
-  reg [          31:0] ks_push_after_reg;
-  reg                  ks_push_first_reg;
-  reg [ `BXM_MI_W-1:0] ks_push_mi_reg;
+  reg                   din_push_reg;
+  reg  [`BXM_DIN_W-1:0] din_push_uop_reg;
+  reg                   ks_push_reg;
+  reg                   ks_push_job_reg;
+  reg  [          31:0] ks_push_after_reg;
+  reg                   ks_push_first_reg;
+  reg  [ `BXM_MI_W-1:0] ks_push_mi_reg;
+
+  // Job of the transfer each splitter holds, loaded on the same take
+  wire                  din_job = din_push_uop_reg[`BXM_DIN_JOB];
+  wire                  ks_job = ks_push_job_reg;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -259,12 +252,12 @@ module bxm_dma #(
   assign split_req_valid[INGEST]    = din_take;
   assign split_req_addr[INGEST]     = din_uop[`BXM_DIN_ADDR];
   assign split_req_bytes[INGEST]    = din_uop[`BXM_DIN_BYTES];
-  assign split_abort[INGEST]        = stop_mask[din_job_reg];
+  assign split_abort[INGEST]        = stop_mask[din_job];
 
   assign split_req_valid[KEYS]      = ks_take;
   assign split_req_addr[KEYS]       = ks_req_addr;
   assign split_req_bytes[KEYS]      = ks_req_bytes;
-  assign split_abort[KEYS]          = stop_mask[ks_job_reg];
+  assign split_abort[KEYS]          = stop_mask[ks_job];
 
   assign split_req_valid[FETCH]     = f_req_valid;
   assign split_req_addr[FETCH]      = f_req_addr;
@@ -317,8 +310,8 @@ module bxm_dma #(
   reg  [        1:0] pool_alloc_reg;
   wire               pool_hold = (pool_alloc_reg != 2'b00);
 
-  assign request = split_valid & rob_alloc_ready & ~{srst_req, 1'b0, stop_mask[ks_job_reg] || pool_hold,
-                                                     stop_mask[din_job_reg] || pool_hold};
+  assign request = split_valid & rob_alloc_ready & ~{srst_req, 1'b0, stop_mask[ks_job] || pool_hold,
+                                                     stop_mask[din_job] || pool_hold};
 
   // The AXI4 valid and ready outputs are low in every reset cycle, the first
   // one included, so they leave their flops through a gate on rst
@@ -475,8 +468,8 @@ module bxm_dma #(
   reg       pool_alloc_job_reg;
   reg       pool_alloc_user_reg;
 
-  assign pool_pending[0] = split_valid[INGEST] && !stop_mask[din_job_reg];
-  assign pool_pending[1] = split_valid[KEYS] && !stop_mask[ks_job_reg];
+  assign pool_pending[0] = split_valid[INGEST] && !stop_mask[din_job];
+  assign pool_pending[1] = split_valid[KEYS] && !stop_mask[ks_job];
 
   always @(posedge clk) begin
     if (rst) begin
@@ -492,7 +485,7 @@ module bxm_dma #(
     if (grant[KEYS:INGEST] != 2'b00) begin
       pool_alloc_id_reg   <= pool_id;
       pool_alloc_len_reg  <= grant_len;
-      pool_alloc_job_reg  <= grant[INGEST] ? din_job_reg : ks_job_reg;
+      pool_alloc_job_reg  <= grant[INGEST] ? din_job : ks_job;
       pool_alloc_user_reg <= grant[INGEST] ? split_last[INGEST] : split_last[KEYS];
     end
   end
@@ -921,9 +914,9 @@ module bxm_dma #(
       | {pool_hold && pool_alloc_job_reg, pool_hold && !pool_alloc_job_reg};
 
   assign job_busy[0] = pool_busy[0] || ingest_busy[0] || write_busy[0] || (crc_jobs_reg[0] != 6'd0) || push_busy[0]
-      || (!split_req_ready[INGEST] && !din_job_reg) || (!split_req_ready[KEYS] && !ks_job_reg);
+      || (!split_req_ready[INGEST] && !din_job) || (!split_req_ready[KEYS] && !ks_job);
   assign job_busy[1] = pool_busy[1] || ingest_busy[1] || write_busy[1] || (crc_jobs_reg[1] != 6'd0) || push_busy[1]
-      || (!split_req_ready[INGEST] && din_job_reg) || (!split_req_ready[KEYS] && ks_job_reg);
+      || (!split_req_ready[INGEST] && din_job) || (!split_req_ready[KEYS] && ks_job);
 
   assign dma_idle = pool_idle && (rob_idle == 2'b11) && write_idle && !m_arvalid;
 
