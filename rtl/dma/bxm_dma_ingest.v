@@ -599,6 +599,8 @@ module bxm_dma_ingest #(
   // ==========================================================================
   // Per-job occupancy
   // ==========================================================================
+  // Counted as the queues take them, on every push, because the parent
+  // pushes only on a ready it has already seen
   integer job;
   always @(posedge clk) begin
     if (rst) begin
@@ -609,9 +611,9 @@ module bxm_dma_ingest #(
     end else begin
       for (job = 0; job < 2; job = job + 1) begin
         din_count_reg[job] <= din_count_reg[job]
-            + {4'd0, din_uop_push && din_uop_ready && (din_uop_in[`BXM_DIN_JOB] == job[0])}
+            + {4'd0, din_uop_push && (din_uop_in[`BXM_DIN_JOB] == job[0])}
             - {4'd0, din_uop_pop && (din_job == job[0])};
-        ks_count_reg[job] <= ks_count_reg[job] + {5'd0, ks_request_push && ks_request_ready && (ks_request_job == job[0])}
+        ks_count_reg[job] <= ks_count_reg[job] + {5'd0, ks_request_push && (ks_request_job == job[0])}
             - {5'd0, ks_request_pop && (ks_job == job[0])};
       end
     end
