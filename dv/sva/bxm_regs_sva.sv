@@ -1,40 +1,47 @@
 // ============================================================================
-// bxm_regs_sva.sv : AXI4-Lite and slot load assertions
+// bxm_regs_sva.sv : AXI4-Lite, ring and slot load assertions
 // ============================================================================
 `include "bxm_defs.vh"
+`include "bxm_regs_defs.vh"
 
 module bxm_regs_sva (
-    input logic                        clk,
-    input logic                        rst,
-    input logic                        s_awvalid,
-    input logic                        s_awready,
-    input logic                        s_wvalid,
-    input logic                        s_wready,
-    input logic                        s_bvalid,
-    input logic                        s_bready,
-    input logic                        s_arvalid,
-    input logic                        s_arready,
-    input logic                        s_rvalid,
-    input logic                        s_rready,
-    input logic [                31:0] s_rdata,
-    input logic                        soft_clear,
-    input logic                        srst_req,
-    input logic                        srst_quiet,
-    input logic [     `BXM_NSLOTS-1:0] slot_block,
-    input logic [     `BXM_NSLOTS-1:0] slot_busy,
-    input logic [     `BXM_NSLOTS-1:0] slot_loaded,
-    input logic                        sl_req_valid,
-    input logic                        sl_req_ready,
-    input logic                        ecc_corr,
-    input logic                        ecc_uncorr,
-    input logic [`BXM_SPAD_BANK_W-1:0] ecc_log_bank,
-    input logic [`BXM_SPAD_WORD_W-1:0] ecc_log_word,
-    input logic [ `BXM_SPAD_REQ_W-1:0] ecc_log_req,
-    input logic [      `BXM_JOB_W-1:0] ecc_log_job,
-    input logic                        ulog_clear,
-    input logic                        clog_clear,
-    input logic [                31:0] ecc_ulog_reg,
-    input logic [                31:0] ecc_clog_reg
+    input logic                                   clk,
+    input logic                                   rst,
+    input logic                                   s_awvalid,
+    input logic                                   s_awready,
+    input logic                                   s_wvalid,
+    input logic                                   s_wready,
+    input logic                                   s_bvalid,
+    input logic                                   s_bready,
+    input logic                                   s_arvalid,
+    input logic                                   s_arready,
+    input logic                                   s_rvalid,
+    input logic                                   s_rready,
+    input logic [                           31:0] s_rdata,
+    input logic                                   aw_held_reg,
+    input logic                                   w_held_reg,
+    input logic                                   write_fire,
+    input logic                                   read_fire,
+    input logic [`BXM_RINGS*`BXM_RING_LOG2_W-1:0] ring_size_log2,
+    input logic [ `BXM_RINGS*`BXM_RING_IDX_W-1:0] ring_tail,
+    input logic                                   soft_clear,
+    input logic                                   srst_req,
+    input logic                                   srst_quiet,
+    input logic [                `BXM_NSLOTS-1:0] slot_block,
+    input logic [                `BXM_NSLOTS-1:0] slot_busy,
+    input logic [                `BXM_NSLOTS-1:0] slot_loaded,
+    input logic                                   sl_req_valid,
+    input logic                                   sl_req_ready,
+    input logic                                   ecc_corr,
+    input logic                                   ecc_uncorr,
+    input logic [           `BXM_SPAD_BANK_W-1:0] ecc_log_bank,
+    input logic [           `BXM_SPAD_WORD_W-1:0] ecc_log_word,
+    input logic [            `BXM_SPAD_REQ_W-1:0] ecc_log_req,
+    input logic [                 `BXM_JOB_W-1:0] ecc_log_job,
+    input logic                                   ulog_clear,
+    input logic                                   clog_clear,
+    input logic [                           31:0] ecc_ulog_reg,
+    input logic [                           31:0] ecc_clog_reg
 );
 
   // Request and response counts
@@ -85,6 +92,49 @@ module bxm_regs_sva (
                    (aw_count <= b_count + 1) && (w_count <= b_count + 1));
   a_read_one_ahead :
   assert property (@(posedge clk) disable iff (rst) ar_count <= r_count + 1);
+
+  // Write before any later read
+  int unsigned write_count;
+  int unsigned read_needs;
+
+  function automatic int unsigned min_count(input int unsigned a, input int unsigned b);
+    return (a < b) ? a : b;
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      write_count <= 0;
+      read_needs  <= 0;
+    end else begin
+      write_count <= write_count + 32'(write_fire);
+      if (s_arvalid && s_arready) begin
+        read_needs <=
+            min_count(aw_count + 32'(s_awvalid && s_awready), w_count + 32'(s_wvalid && s_wready));
+      end
+    end
+  end
+
+  a_no_write_while_b :
+  assert property (@(posedge clk) disable iff (rst) s_bvalid |-> !s_awready && !s_wready);
+  a_write_at_once :
+  assert property (@(posedge clk) disable iff (rst) aw_held_reg && w_held_reg |-> write_fire);
+  a_read_sees_writes :
+  assert property (@(posedge clk) disable iff (rst) read_fire |-> write_count >= read_needs);
+
+  // TAIL below the ring size
+  logic tail_in_size;
+
+  always_comb begin
+    tail_in_size = 1'b1;
+    for (int r = 0; r < `BXM_RINGS; r++) begin
+      if ((ring_tail[r*`BXM_RING_IDX_W+:`BXM_RING_IDX_W] &
+           ({`BXM_RING_IDX_W{1'b1}} << ring_size_log2[r*`BXM_RING_LOG2_W+:`BXM_RING_LOG2_W])) != '0)
+        tail_in_size = 1'b0;
+    end
+  end
+
+  a_tail_in_size :
+  assert property (@(posedge clk) disable iff (rst) tail_in_size);
 
   // Soft reset handshake
   a_clear_pulse :
@@ -176,35 +226,41 @@ module bxm_regs_sva (
 endmodule
 
 bind bxm_regs bxm_regs_sva u_bxm_regs_sva (
-    .clk         (clk),
-    .rst         (rst),
-    .s_awvalid   (s_awvalid),
-    .s_awready   (s_awready),
-    .s_wvalid    (s_wvalid),
-    .s_wready    (s_wready),
-    .s_bvalid    (s_bvalid),
-    .s_bready    (s_bready),
-    .s_arvalid   (s_arvalid),
-    .s_arready   (s_arready),
-    .s_rvalid    (s_rvalid),
-    .s_rready    (s_rready),
-    .s_rdata     (s_rdata),
-    .soft_clear  (soft_clear),
-    .srst_req    (srst_req),
-    .srst_quiet  (srst_quiet),
-    .slot_block  (slot_block),
-    .slot_busy   (slot_busy),
-    .slot_loaded (slot_loaded),
-    .sl_req_valid(sl_req_valid),
-    .sl_req_ready(sl_req_ready),
-    .ecc_corr    (ecc_corr),
-    .ecc_uncorr  (ecc_uncorr),
-    .ecc_log_bank(ecc_log_bank),
-    .ecc_log_word(ecc_log_word),
-    .ecc_log_req (ecc_log_req),
-    .ecc_log_job (ecc_log_job),
-    .ulog_clear  (ulog_clear),
-    .clog_clear  (clog_clear),
-    .ecc_ulog_reg(ecc_ulog_reg),
-    .ecc_clog_reg(ecc_clog_reg)
+    .clk           (clk),
+    .rst           (rst),
+    .s_awvalid     (s_awvalid),
+    .s_awready     (s_awready),
+    .s_wvalid      (s_wvalid),
+    .s_wready      (s_wready),
+    .s_bvalid      (s_bvalid),
+    .s_bready      (s_bready),
+    .s_arvalid     (s_arvalid),
+    .s_arready     (s_arready),
+    .s_rvalid      (s_rvalid),
+    .s_rready      (s_rready),
+    .s_rdata       (s_rdata),
+    .aw_held_reg   (aw_held_reg),
+    .w_held_reg    (w_held_reg),
+    .write_fire    (write_fire),
+    .read_fire     (read_fire),
+    .ring_size_log2(ring_size_log2),
+    .ring_tail     (ring_tail),
+    .soft_clear    (soft_clear),
+    .srst_req      (srst_req),
+    .srst_quiet    (srst_quiet),
+    .slot_block    (slot_block),
+    .slot_busy     (slot_busy),
+    .slot_loaded   (slot_loaded),
+    .sl_req_valid  (sl_req_valid),
+    .sl_req_ready  (sl_req_ready),
+    .ecc_corr      (ecc_corr),
+    .ecc_uncorr    (ecc_uncorr),
+    .ecc_log_bank  (ecc_log_bank),
+    .ecc_log_word  (ecc_log_word),
+    .ecc_log_req   (ecc_log_req),
+    .ecc_log_job   (ecc_log_job),
+    .ulog_clear    (ulog_clear),
+    .clog_clear    (clog_clear),
+    .ecc_ulog_reg  (ecc_ulog_reg),
+    .ecc_clog_reg  (ecc_clog_reg)
 );

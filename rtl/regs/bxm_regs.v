@@ -151,9 +151,11 @@ module bxm_regs #(
   reg                            b_valid_reg;
   reg                            r_valid_reg;
 
-  // Every ready and valid of the slave is low in every reset cycle
-  assign s_awready = !rst && !aw_held_reg;
-  assign s_wready  = !rst && !w_held_reg;
+  // Every ready and valid of the slave is low in every reset cycle. AW and W
+  // wait while a write response is held, so an accepted write executes in the
+  // cycle after both halves are held and no later read can pass it.
+  assign s_awready = !rst && !aw_held_reg && !b_valid_reg;
+  assign s_wready  = !rst && !w_held_reg && !b_valid_reg;
   assign s_arready = !rst && !ar_held_reg;
   assign s_bvalid  = !rst && b_valid_reg;
   assign s_rvalid  = !rst && r_valid_reg;
@@ -161,7 +163,7 @@ module bxm_regs #(
   assign s_rresp   = RESP_OKAY;
 
   // A read waits one cycle when a write executes, so it returns the new value
-  wire write_fire = aw_held_reg && w_held_reg && !b_valid_reg;
+  wire write_fire = aw_held_reg && w_held_reg;
   wire read_fire = ar_held_reg && !r_valid_reg && !write_fire;
 
   always @(posedge clk) begin
@@ -385,6 +387,16 @@ module bxm_regs #(
     end
   end
 
+  // A SIZE_LOG2 write also cuts TAIL to the new size
+  wire [LOG2_W-1:0] w_size = (ring_size_reg[w_ring_index] & ~wmask[LOG2_W-1:0]) | wbits[LOG2_W-1:0];
+  wire [IDX_W-1:0] w_size_mask = ~({IDX_W{1'b1}} << w_size);
+
+  // HEAD is read under the present size as well. bxm_cmd cuts its own copy
+  // one cycle after a SIZE_LOG2 write, and a read can be answered in that cycle.
+  wire [1:0] r_head_ring = ar_addr_reg[7:6];
+  wire [IDX_W-1:0] r_head = ring_head[r_head_ring*IDX_W+:IDX_W] &
+      ~({IDX_W{1'b1}} << ring_size_reg[r_head_ring]);
+
   // Rings and interrupts, an engine set wins over a clearing write
   always @(posedge clk) begin
     if (clear) begin
@@ -405,7 +417,8 @@ module bxm_regs #(
           ring_base_reg[ring][39:32] <= (ring_base_reg[ring][39:32] & ~wmask[7:0]) | wbits[7:0];
         end
         if (ring_hit(ring[1:0], R_SIZE_LOG2)) begin
-          ring_size_reg[ring] <= (ring_size_reg[ring] & ~wmask[LOG2_W-1:0]) | wbits[LOG2_W-1:0];
+          ring_size_reg[ring] <= w_size;
+          ring_tail_reg[ring] <= ring_tail_reg[ring] & w_size_mask;
         end
         if (ring_hit(ring[1:0], R_TAIL)) begin
           ring_tail_reg[ring] <= ((ring_tail_reg[ring] & ~wmask[IDX_W-1:0]) | wbits[IDX_W-1:0]) &
@@ -448,7 +461,7 @@ module bxm_regs #(
       R_BASE_HI:    ring_value = {24'd0, ring_base_reg[r_ring][39:32]};
       R_SIZE_LOG2:  ring_value = {{(32 - LOG2_W) {1'b0}}, ring_size_reg[r_ring]};
       R_TAIL:       ring_value = {{(32 - IDX_W) {1'b0}}, ring_tail_reg[r_ring]};
-      R_HEAD:       ring_value = {{(32 - IDX_W) {1'b0}}, ring_head[r_ring*IDX_W+:IDX_W]};
+      R_HEAD:       ring_value = {{(32 - IDX_W) {1'b0}}, r_head};
       R_CQ_LO:      ring_value = {ring_cq_reg[r_ring][31:4], 4'd0};
       R_CQ_HI:      ring_value = {24'd0, ring_cq_reg[r_ring][39:32]};
       R_INT_STATUS: ring_value = {31'd0, int_status_reg[r_ring]};

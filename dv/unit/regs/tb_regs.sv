@@ -574,6 +574,103 @@ module tb_regs #(
     job_busy = 2'b00;
   endtask
 
+  // AW and W wait while a write response is held, and a read accepted with
+  // or after a write returns the written value
+  task automatic test_held_response();
+    s_bready = 1'b0;
+    @(negedge clk);
+    s_awvalid = 1'b1;
+    s_awaddr  = `BXM_REG_WATCHDOG;
+    s_wvalid  = 1'b1;
+    s_wdata   = 32'h1111_1111;
+    s_wstrb   = 4'hF;
+    expect_eq("awready before the first write", s_awready, 1'b1);
+    expect_eq("wready before the first write", s_wready, 1'b1);
+    @(negedge clk);
+    s_awvalid = 1'b0;
+    s_wvalid  = 1'b0;
+    while (!s_bvalid) @(negedge clk);
+
+    // Second write offered while the first response is held
+    s_awvalid = 1'b1;
+    s_wvalid  = 1'b1;
+    s_wdata   = 32'h2222_2222;
+    fork
+      read_expect(`BXM_REG_WATCHDOG, 32'h1111_1111);
+      repeat (20) begin
+        expect_eq("awready while a response is held", s_awready, 1'b0);
+        expect_eq("wready while a response is held", s_wready, 1'b0);
+        expect_eq("response held", s_bvalid, 1'b1);
+        @(negedge clk);
+      end
+    join
+
+    // Response taken, then the write is accepted with a read of its register
+    s_bready = 1'b1;
+    @(negedge clk);
+    s_bready = 1'b0;
+    while (!(s_awready && s_wready)) @(negedge clk);
+    s_arvalid = 1'b1;
+    s_araddr  = `BXM_REG_WATCHDOG;
+    expect_eq("arready beside the write", s_arready, 1'b1);
+    @(negedge clk);
+    s_awvalid = 1'b0;
+    s_wvalid  = 1'b0;
+    s_arvalid = 1'b0;
+    while (!s_rvalid) @(negedge clk);
+    expect_eq("read accepted with the write", s_rdata, 32'h2222_2222);
+    expect_eq("second response held", s_bvalid, 1'b1);
+    @(negedge clk);
+
+    // A later read while the response is still held
+    read_expect(`BXM_REG_WATCHDOG, 32'h2222_2222);
+    expect_eq("second response still held", s_bvalid, 1'b1);
+    s_bready = 1'b1;
+    @(negedge clk);
+    expect_eq("second response taken", s_bvalid, 1'b0);
+    axi_write(`BXM_REG_WATCHDOG, 32'h0BAD_F00D);
+  endtask
+
+  // A SIZE_LOG2 write cuts TAIL and the HEAD read to the new size
+  task automatic test_ring_resize();
+    axi_write(ring_reg(1, `BXM_RING_SIZE_LOG2), 32'd3);
+    axi_write(ring_reg(1, `BXM_RING_TAIL), 32'd5);
+    ring_head[16+:16] = 16'd5;
+    read_expect(ring_reg(1, `BXM_RING_TAIL), 32'd5);
+    read_expect(ring_reg(1, `BXM_RING_HEAD), 32'd5);
+
+    // HEAD as bxm_cmd shows it in the cycle after the write, read with the write
+    @(negedge clk);
+    s_awvalid = 1'b1;
+    s_awaddr  = ring_reg(1, `BXM_RING_SIZE_LOG2);
+    s_wvalid  = 1'b1;
+    s_wdata   = 32'd2;
+    s_wstrb   = 4'hF;
+    s_arvalid = 1'b1;
+    s_araddr  = ring_reg(1, `BXM_RING_HEAD);
+    @(negedge clk);
+    s_awvalid = 1'b0;
+    s_wvalid  = 1'b0;
+    s_arvalid = 1'b0;
+    while (!s_rvalid) @(negedge clk);
+    expect_eq("HEAD read with the size write", s_rdata, 32'd1);
+    repeat (2) @(negedge clk);
+    read_expect(ring_reg(1, `BXM_RING_TAIL), 32'd1);
+    expect_eq("ring_tail after the size write", ring_tail[16+:16], 16'd1);
+
+    // Back to eight entries, the high bits stay cleared
+    ring_head[16+:16] = 16'd1;
+    axi_write(ring_reg(1, `BXM_RING_SIZE_LOG2), 32'd3);
+    read_expect(ring_reg(1, `BXM_RING_TAIL), 32'd1);
+    read_expect(ring_reg(1, `BXM_RING_HEAD), 32'd1);
+    expect_eq("ring_tail after the increase", ring_tail[16+:16], 16'd1);
+
+    // A write with no strobe on the size byte leaves TAIL alone
+    axi_write(ring_reg(1, `BXM_RING_SIZE_LOG2), 32'd0, 4'b1110);
+    read_expect(ring_reg(1, `BXM_RING_SIZE_LOG2), 32'd3);
+    read_expect(ring_reg(1, `BXM_RING_TAIL), 32'd1);
+  endtask
+
   task automatic test_counters();
     @(negedge clk);
     ntt_active = 1'b1;
@@ -905,6 +1002,8 @@ module tb_regs #(
 
     check_reset_values();
     test_read_write();
+    test_held_response();
+    test_ring_resize();
     test_counters();
     test_error_log();
     test_interrupts();
