@@ -1967,7 +1967,9 @@ The ring checker ``bxm_cmd_ring_sva`` is bound to ``bxm_cmd`` and runs in
 the cmd unit bench only, because the top-level testbench does not read
 ``dv/sva/bxm_cmd_sva.sv``. It follows every entry of every ring, and
 stops following a ring whose TAIL is written backwards, which the unit
-bench does ahead of a reset, until that reset. The completion checker
+bench does ahead of a reset, or whose SIZE_LOG2 changes while it is not
+idle, until the next reset. A SIZE_LOG2 change on an idle ring keeps the
+phase of the pass in progress, from HEAD taken modulo the new size. The completion checker
 ``bxm_cmd_cpl_sva`` is bound to ``bxm_cmd`` from
 ``dv/sva/bxm_cmd_cpl_sva.sv``, which the cmd unit bench and the top-level
 testbench both read. It follows every rejected command and both job

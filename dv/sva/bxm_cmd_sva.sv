@@ -578,6 +578,8 @@ module bxm_cmd_ring_sva (
   logic   [  15:0] tag      [RINGS] [ENTRIES];
   logic   [  63:0] stamp    [RINGS] [ENTRIES];
   logic   [IW-1:0] last_tail[RINGS];
+  logic   [LW-1:0] last_size[RINGS];
+  logic            pass     [RINGS];
   logic            lost     [RINGS];
   logic   [  63:0] cycle;
 
@@ -621,11 +623,18 @@ module bxm_cmd_ring_sva (
   // HEAD is 0 after a reset, so a TAIL held through it posts its entries. A
   // TAIL written backwards is outside the host rules, and its ring is not
   // followed again until the next reset.
+  //
+  // A posting flips the phase of its entry. A resize of an idle ring keeps
+  // the phase of the pass in progress (pass), so the entries from HEAD up are
+  // set to post in that pass and those below HEAD in the next one. A resize
+  // of a ring that is not idle leaves it unfollowed until the next reset.
   always_ff @(posedge clk) begin
     if (rst) begin
       cycle <= 0;
       for (int r = 0; r < RINGS; r++) begin
         last_tail[r] <= '0;
+        last_size[r] <= ring_size_log2[r*LW+:LW];
+        pass[r]      <= 1'b1;
         lost[r]      <= 1'b0;
         for (int k = 0; k < ENTRIES; k++) begin
           state[r][k] <= FREE;
@@ -664,8 +673,43 @@ module bxm_cmd_ring_sva (
       if (cpl_issue && cpl_ring >= 0) begin
         state[cpl_ring][cpl_entry] <= FREE;
       end
+      if (fetch_take && (fetch_entry == ((1 << ring_size_log2[fetch_ring*LW+:LW]) - 1))) begin
+        pass[fetch_ring] <= !pass[fetch_ring];
+      end
+
+      for (int r = 0; r < RINGS; r++) begin
+        int new_size;
+        int head_new;
+        bit idle;
+        last_size[r] <= ring_size_log2[r*LW+:LW];
+        if (ring_size_log2[r*LW+:LW] != last_size[r]) begin
+          new_size = 1 << ring_size_log2[r*LW+:LW];
+          head_new = int'(ring_head[r*IW+:IW]) % new_size;
+          idle = 1'b1;
+          for (int k = 0; k < ENTRIES; k++) if (state[r][k] != FREE) idle = 1'b0;
+          if (!idle) begin
+            lost[r] <= 1'b1;
+          end else begin
+            for (int k = 0; k < new_size; k++) phase[r][k] <= (k >= head_new) ? !pass[r] : pass[r];
+          end
+        end
+      end
     end
   end
+
+  // HEAD below the ring size, one cycle after a resize
+  logic head_in_size;
+
+  always_comb begin
+    head_in_size = 1'b1;
+    for (int r = 0; r < RINGS; r++) begin
+      if ((ring_head[r*IW+:IW] & ({IW{1'b1}} << ring_size_log2[r*LW+:LW])) != '0)
+        head_in_size = 1'b0;
+    end
+  end
+
+  a_ring_head_in_size :
+  assert property ($stable(ring_size_log2) |-> head_in_size);
 
   // HEAD never passes a command that is posted and not yet fetched
   logic head_posted;

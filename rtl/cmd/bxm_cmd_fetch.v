@@ -143,6 +143,12 @@ module bxm_cmd_fetch #(
         head_reg[h] <= {IW{1'b0}};
       end
     end else begin
+      // A SIZE_LOG2 write reduces HEAD to the new size in the next cycle. The
+      // phase bit is kept and changes at the next wrap.
+      for (h = 0; h < `BXM_RINGS; h = h + 1) begin
+        head_reg[h] <= head_reg[h] & mask[h];
+      end
+
       case (state_reg)
         ST_IDLE: begin
           if (start) begin

@@ -1319,17 +1319,21 @@ module tb_cmd #(
     return 40'h80_0000_0000 + 40'(next_key) * 40'h200_0000;
   endfunction
 
+  function automatic int ring_entries(input int r);
+    return 1 << ring_size_log2[r*4+:4];
+  endfunction
+
   // Writes one command into ring r and records its script
   function automatic int post(input int r, input logic [63:0] w[8], input script_t s);
     int idx;
     int si;
     logic [AW-1:0] a;
-    idx = ring_fill[r] % 16;
+    idx = ring_fill[r] % ring_entries(r);
     a   = ring_addr(r) + 64 * idx;
     for (int k = 0; k < 8; k++) mem[a+8*k] = w[k];
     s.ring = r;
     s.index = idx;
-    s.phase = ((ring_fill[r] / 16) % 2) == 0;
+    s.phase = ((ring_fill[r] / ring_entries(r)) % 2) == 0;
     s.cpl_count = 0;
     s.hdr_done_at = 0;
     s.first_read_at = 0;
@@ -1389,7 +1393,7 @@ module tb_cmd #(
   endfunction
 
   task automatic ring_doorbell(input int r);
-    ring_tail[r*16+:16] = 16'(ring_fill[r] % 16);
+    ring_tail[r*16+:16] = 16'(ring_fill[r] % ring_entries(r));
   endtask
 
   task automatic wait_all(input int timeout);
@@ -2201,6 +2205,56 @@ module tb_cmd #(
     $display("ring wrap: %0d commands, ring 1 at %0d", scripts.size(), ring_fill[1]);
   endtask
 
+  // SIZE_LOG2 written on an idle ring. HEAD is kept modulo the new size with
+  // the phase of the pass in progress, as bxm_regs keeps TAIL. ring_fill is
+  // set to the count that gives the same index and phase.
+  task automatic resize(input int r, input int size_log2, input int fill);
+    int fetches;
+    fetches = fetch_log_ring.size();
+    ring_size_log2[r*4+:4] = 4'(size_log2);
+    ring_tail[r*16+:16] = ring_tail[r*16+:16] & 16'((1 << size_log2) - 1);
+    ring_fill[r] = fill;
+    repeat (2) @(posedge clk);
+    if (int'(ring_head[r*16+:16]) != fill % (1 << size_log2))
+      $fatal(1, "HEAD %0d after a resize to %0d entries", ring_head[r*16+:16], 1 << size_log2);
+    repeat (50) @(posedge clk);
+    if (fetch_log_ring.size() != fetches || job_active != 2'b00)
+      $fatal(1, "fetch from an idle ring after a resize");
+  endtask
+
+  task automatic post_adds(input int r, input int count);
+    for (int k = 0; k < count; k++) void'(post_script(r, base_script(`BXM_OP_ADD, k % 2, 1)));
+    ring_doorbell(r);
+    wait_all(100_000);
+  endtask
+
+  // 8 entries, 4, 8 again and 4 again on ring 2, across two wraps
+  task automatic test_resize();
+    clear_scripts();
+    resize(2, 3, 0);
+    post_adds(2, 5);
+    if (ring_head[32+:16] != 16'd5) $fatal(1, "HEAD %0d after five commands", ring_head[32+:16]);
+    resize(2, 2, 1);
+    resize(2, 3, 1);
+    post_adds(2, 7);
+    post_adds(2, 2);
+    resize(2, 2, 6);
+    post_adds(2, 3);
+    check_results();
+    if (fetch_log_ring.size() != scripts.size())
+      $fatal(1, "%0d fetches for %0d commands", fetch_log_ring.size(), scripts.size());
+    if (ring_head[32+:16] != 16'd1) $fatal(1, "HEAD %0d at the end", ring_head[32+:16]);
+
+    // Back to the bench's own size under reset
+    rst = 1'b1;
+    ring_size_log2[8+:4] = 4'd4;
+    ring_tail = '0;
+    for (int r = 0; r < 4; r++) ring_fill[r] = 0;
+    reset_dut();
+    region_live = '{0, 0};
+    $display("ring resize: %0d commands", scripts.size());
+  endtask
+
   // Software reset under traffic
   task automatic test_soft_reset();
     int quiet_seen;
@@ -2662,6 +2716,7 @@ module tb_cmd #(
     test_wrap();
     test_random();
     test_soft_reset();
+    test_resize();
 
     // A command waiting at reset release is fetched from ring entry zero
     clear_scripts();
