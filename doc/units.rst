@@ -1282,6 +1282,22 @@ base, the watchdog limit and the enable bit, and takes each ring's head.
 bxm_cmd drives ``job_busy`` (``job_active`` at bxm_cmd), one bit per
 in-flight index, which bxm_regs shows as STATUS.JOB0 and STATUS.JOB1.
 
+The AXI4-Lite slave of bxm_regs holds one write address, one write data
+and one read address. It takes AW and W only while no write response is
+held, so a write executes in the cycle after both halves are held. A
+read is answered one cycle later when a write executes in its cycle, so
+a read accepted with or after a write returns the written value. The
+readies depend only on registers and on ``rst``.
+
+A SIZE_LOG2 write cuts that ring's TAIL to the new size in the same
+cycle. bxm_cmd_fetch masks every ring's head with its present size in
+every cycle, and an advance of the ring being fetched takes precedence,
+so HEAD is below the new size one cycle after the write and a later
+increase of the size brings no old bits back. The phase bit of the ring
+is not changed and toggles at the next wrap under the new size. The HEAD
+read of bxm_regs is masked with the present size as well, which covers
+a read answered in the cycle between the two.
+
 bxm_cmd pulses ``cpl_valid`` with ``cpl_ring`` two cycles after the
 ``dctl_done`` of a completion write, and bxm_regs then sets that ring's
 interrupt status. The delay lets a bus error on the completion write,
