@@ -169,4 +169,125 @@ module bxm_axil_master #(
     if (resp != RESP_OKAY) $fatal(1, "axil_master: read %04h answered %0d", addr, resp);
   endtask
 
+  // ==========================================================================
+  // Write and read behind a held write response
+  // ==========================================================================
+  // The first write is offered one cycle after the call. Step 0 is the cycle
+  // after both its AW and W are accepted, BREADY rises at step HOLD, and the
+  // second write's AW and W and the read are each offered at their own step.
+  // RREADY stays high. The steps in which AW, W and AR of the second pair
+  // are accepted come back with the read data.
+  //
+  // Each valid and ready takes at most one nonblocking assignment per cycle,
+  // because Verilator does not keep the order of two such assignments to one
+  // variable in the same time step.
+  task automatic held_response(input logic [AW-1:0] first_addr, input logic [DW-1:0] first_data,
+                               input logic [AW-1:0] second_addr, input logic [DW-1:0] second_data,
+                               input logic [AW-1:0] read_addr, input int hold, input int aw_step,
+                               input int w_step, input int ar_step, output int aw_accept,
+                               output int w_accept, output int ar_accept,
+                               output logic [DW-1:0] data);
+    bit     aw_on = 1'b1;
+    bit     w_on = 1'b1;
+    bit     ar_on = 1'b0;
+    bit     b_on = 1'b0;
+    bit     first_aw = 1'b0;
+    bit     first_w = 1'b0;
+    bit     read_done = 1'b0;
+    int     responses = 0;
+    int     step = 0;
+    longint waited = 0;
+
+    aw_accept = -1;
+    w_accept  = -1;
+    ar_accept = -1;
+
+    // First write
+    @(posedge clk);
+    m_awaddr  <= first_addr;
+    m_wdata   <= first_data;
+    m_wstrb   <= '1;
+    awvalid_q <= 1'b1;
+    wvalid_q  <= 1'b1;
+    bready_q  <= 1'b0;
+    rready_q  <= 1'b1;
+    while (!(first_aw && first_w)) begin
+      @(posedge clk);
+      if (m_awvalid && m_awready) first_aw = 1'b1;
+      if (m_wvalid && m_wready) first_w = 1'b1;
+      if (first_aw) aw_on = 1'b0;
+      if (first_w) w_on = 1'b0;
+      if (++waited > timeout)
+        $fatal(1, "axil_master: first write to %04h not accepted", first_addr);
+      if (!(first_aw && first_w)) begin
+        awvalid_q <= aw_on;
+        wvalid_q  <= w_on;
+      end
+    end
+
+    // Second write, read and the held response
+    while (!(read_done && responses == 2 && aw_accept >= 0 && w_accept >= 0)) begin
+      if (step == aw_step) begin
+        m_awaddr <= second_addr;
+        aw_on = 1'b1;
+      end
+      if (step == w_step) begin
+        m_wdata <= second_data;
+        m_wstrb <= '1;
+        w_on = 1'b1;
+      end
+      if (step == ar_step) begin
+        m_araddr <= read_addr;
+        ar_on = 1'b1;
+      end
+      if (step == hold) b_on = 1'b1;
+      awvalid_q <= aw_on;
+      wvalid_q  <= w_on;
+      arvalid_q <= ar_on;
+      bready_q  <= b_on;
+
+      @(posedge clk);
+      if (m_awvalid && m_awready) begin
+        aw_on = 1'b0;
+        aw_accept = step;
+      end
+      if (m_wvalid && m_wready) begin
+        w_on = 1'b0;
+        w_accept = step;
+      end
+      if (m_arvalid && m_arready) begin
+        ar_on = 1'b0;
+        ar_accept = step;
+      end
+      if (m_rvalid && m_rready) begin
+        if (m_rresp != RESP_OKAY)
+          $fatal(1, "axil_master: read %04h answered %0d", read_addr, m_rresp);
+        data = m_rdata;
+        read_done = 1'b1;
+      end
+      if (m_bvalid && m_bready) begin
+        if (m_bresp != RESP_OKAY)
+          $fatal(1, "axil_master: held write %0d answered %0d", responses, m_bresp);
+        responses++;
+      end
+      step++;
+      if (++waited > timeout)
+        $fatal(
+            1,
+            "axil_master: held writes to %04h stuck at step %0d, AW %0d, W %0d, AR %0d, %0d responses, read %0s",
+            second_addr,
+            step,
+            aw_accept,
+            w_accept,
+            ar_accept,
+            responses,
+            read_done ? "answered" : "open"
+        );
+    end
+    bready_q <= 1'b0;
+    rready_q <= 1'b0;
+    writes_done += 2;
+    reads_done++;
+  endtask
+
 endmodule

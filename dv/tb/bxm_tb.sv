@@ -907,6 +907,29 @@ module bxm_tb #(
     if (m_bvalid && m_bready) $display("%0d B  id %0d resp %0d", now(), m_bid, m_bresp);
   endfunction
 
+  // Register port, every cycle with a valid high, as valid and ready per channel
+  always @(posedge clk) begin
+    if (axi_trace && !rst && (s_awvalid || s_wvalid || s_bvalid || s_arvalid || s_rvalid))
+      $display(
+          "%0d lite aw %b%b %04h w %b%b %08h b %b%b ar %b%b %04h r %b%b %08h",
+          now(),
+          s_awvalid,
+          s_awready,
+          s_awaddr,
+          s_wvalid,
+          s_wready,
+          s_wdata,
+          s_bvalid,
+          s_bready,
+          s_arvalid,
+          s_arready,
+          s_araddr,
+          s_rvalid,
+          s_rready,
+          s_rdata
+      );
+  end
+
   function automatic int wb_find(input string name);
     foreach (wb_watches[w]) if (wb_watches[w].name == name) return w;
     return -1;
@@ -1437,6 +1460,8 @@ module bxm_tb #(
 
       "load", "ecc_flip_span", "cpl_near", "cpl_order", "max_cycles": run_stream_command(words);
 
+      "held_write", "held_write_count", "wait_cpl_entry": run_register_command(words);
+
       default: begin
         bit known;
         corner_command(words, known);
@@ -1516,6 +1541,117 @@ module bxm_tb #(
       "max_cycles": begin
         need(words, 1);
         max_cycles = dec(words[1]);
+      end
+
+      default: fail($sformatf("unknown command %s", words[0]));
+    endcase
+  endtask
+
+  // ==========================================================================
+  // Register commands: writes behind a held response, completion entries
+  // ==========================================================================
+  int held_after = 0;
+  int held_same = 0;
+  int held_before = 0;
+
+  task automatic run_register_command(ref string words[$]);
+    longint unsigned               addr;
+    longint unsigned               first;
+    longint unsigned               second;
+    longint                        limit;
+    longint                        start;
+    int                            aw_accept;
+    int                            w_accept;
+    int                            ar_accept;
+    int                            written;
+    int                            steps     [4];
+    string                         place;
+    logic            [LITE_DW-1:0] value;
+    logic            [       63:0] word0;
+
+    case (words[0])
+      // A read accepted in or after the step in which both AW and W of the
+      // second write are accepted returns the second value, and an earlier
+      // read either value
+      "held_write": begin
+        need(words, 8);
+        addr   = hex(words[1]);
+        first  = hex(words[2]);
+        second = hex(words[3]);
+        for (int k = 0; k < 4; k++) steps[k] = int'(dec(words[5+k]));
+        u_lite.held_response(LITE_AW'(addr), LITE_DW'(first), LITE_AW'(addr), LITE_DW'(second),
+                             LITE_AW'(addr), steps[0], steps[1], steps[2], steps[3], aw_accept,
+                             w_accept, ar_accept, value);
+        first &= hex(words[4]);
+        second &= hex(words[4]);
+        written = aw_accept > w_accept ? aw_accept : w_accept;
+        if (ar_accept > written) begin
+          place = "after";
+          held_after++;
+        end else if (ar_accept == written) begin
+          place = "in the same step as";
+          held_same++;
+        end else begin
+          place = "before";
+          held_before++;
+        end
+        $display("held write %04h: AW at step %0d, W at %0d, AR at %0d, read %08h", addr,
+                 aw_accept, w_accept, ar_accept, value);
+        if (ar_accept >= written && longint'(value) != second)
+          fail($sformatf(
+               "register %04h read %08h with AR accepted %s the second write (AW %0d, W %0d, AR %0d), expected %08h",
+               addr,
+               value,
+               place,
+               aw_accept,
+               w_accept,
+               ar_accept,
+               second
+               ));
+        if (ar_accept < written && longint'(value) != first && longint'(value) != second)
+          fail($sformatf(
+               "register %04h read %08h with AR accepted before the second write, expected %08h or %08h",
+               addr,
+               value,
+               first,
+               second
+               ));
+      end
+
+      "held_write_count": begin
+        need(words, 1);
+        $display("held writes: reads accepted %0d after, %0d with and %0d before the second write",
+                 held_after, held_same, held_before);
+        if (held_after + held_same < int'(dec(words[1])))
+          fail($sformatf(
+               "%0d reads accepted with or after the second write, expected at least %s",
+               held_after + held_same,
+               words[1]
+               ));
+      end
+
+      // Waits until the entry's tag is no longer the host's marker, then checks its phase
+      "wait_cpl_entry": begin
+        need(words, 4);
+        addr  = hex(words[1]);
+        limit = dec(words[4]);
+        start = now();
+        forever begin
+          word0 = u_mem.peek(addr);
+          if (word0[`BXM_CPL_TAG] != 16'(hex(words[2]))) break;
+          if (now() - start > limit)
+            fail($sformatf("no completion at %010h within %0d cycles", addr, limit));
+          @(posedge clk);
+        end
+        if (word0[`BXM_CPL_PHASE] != hex(words[3]))
+          fail($sformatf(
+               "completion %010h tag %04h phase %0d, expected %s",
+               addr,
+               word0[`BXM_CPL_TAG],
+               word0[`BXM_CPL_PHASE],
+               words[3]
+               ));
+        report_completion(addr);
       end
 
       default: fail($sformatf("unknown command %s", words[0]));

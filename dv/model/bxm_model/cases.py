@@ -1308,16 +1308,18 @@ def names(build):
         for logn in range(12, cfg["logn_max"] + 1):
             for limbs in range(1 if op != "moddrop" else 2, cfg["lmax"] + 1):
                 out.append("%s_n%d_l%d" % (op, 1 << logn, limbs))
-    from . import classes, corners, kills, meets, pairs, resets
+    from . import classes, corners, kills, meets, pairs, regs, resets
     return (out + corners.names(build) + classes.names(build)
             + kills.names(build) + meets.names(build) + pairs.names(build)
-            + resets.names(build))
+            + resets.names(build) + regs.names(build))
 
 
 def generate(name, build, seed):
-    from . import classes, corners, kills, meets, pairs, resets
+    from . import classes, corners, kills, meets, pairs, regs, resets
     if name in stream.CASES:
         return stream.generate(name, build, seed)
+    if name in regs.CASES:
+        return regs.generate(name, build, seed)
     case = Case(name, build, seed)
     cfg = case.cfg
     for generators in (corners.GENERATORS, classes.GENERATORS,
