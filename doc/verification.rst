@@ -54,7 +54,9 @@ Plusarg                Default      Meaning
 ``+max_job_cycles=N``  0 (off)      fail if a timed job exceeds N cycles
 ``+min_lane_use=P``    0 (off)      fail if NTT_BUSY / NTT_CYCLES is below P percent
 ``+axi_trace``         off          print every AR, AW and B handshake, each last or
-                                    failed R beat and each edge of the units' reset
+                                    failed R beat and each edge of the units' reset,
+                                    and every cycle of the register port with a
+                                    valid high
 ====================== ============ ================================================
 
 1.2 Memory model
@@ -126,6 +128,13 @@ cycles, and with skew on AW and W get separate delays, so either can
 lead. The testbench uses a maximum delay of 2 with skew on. The master
 records the cycle in which both AW and W of the last write were accepted
 (``write_accept_cycle``).
+
+The task ``held_response`` drives exact cycles instead. It offers a
+write and, from the cycle after both its AW and W are accepted (step 0),
+holds BREADY low until a given step, offers a second write's AW and W
+and a read each at its own step, and keeps RREADY high. It returns the
+steps in which the second AW, W and the AR were accepted and the read
+data.
 
 1.4 Protocol checkers
 ---------------------
@@ -414,12 +423,28 @@ Command                                        Action
 ``watch_span NAME LO HI``                      watches every beat from LO up to HI
 ``wait_span NAME TIMEOUT``                     waits until every beat of span NAME has been read, decimal
 ``within NAME MAX``                            at most MAX cycles since the event of watch NAME, decimal
+``held_write ADDR V1 V2 BITS H AW W AR``       ``held_response`` with writes of V1 and V2 to ADDR and a read of
+                                               ADDR, BREADY at step H and the rest at steps AW, W and AR,
+                                               all four decimal. BITS are the bits that read back (below).
+``held_write_count MIN``                       at least MIN ``held_write`` reads accepted with or after the
+                                               second write, decimal
+``wait_cpl_entry ADDR MARKER PHASE TIMEOUT``   waits until the tag at ADDR is no longer MARKER, then compares
+                                               the phase bit, TIMEOUT decimal cycles
 ``end``                                        ends the case
 ============================================== ==============================================================
 
 ``during`` fails only when a watch that it names was never seen, so a
 case can report where an event fell without checking it.
 ``during_count`` turns the report into a check.
+
+``held_write`` applies the write order of the interface specification
+(section 2.2). A write takes effect once both its AW and W are
+accepted, so a read accepted in that step or later must return V2 under
+BITS with the other bits 0. A read accepted earlier may return V1 or V2.
+The check holds whether the slave refuses AW and W while a response is
+held or takes them and queues the write. ``wait_cpl_entry`` is used
+where an earlier completion in the entry already holds the expected
+phase, so the case first loads a marker tag into the entry.
 
 ``srst_cpl`` places the last software reset request against the watched
 last beat of a rejected command. A request accepted B or more cycles
@@ -898,6 +923,25 @@ a row says otherwise, every result is exact and every bound is the
        WATCHDOG) presented in the first cycle after a software reset and
        after a pin reset, each with jobs in flight. Both reads return the
        written value, and a job after the new set-up is exact.
+   * - top_write_held_response
+     - write_held_response
+     - 200 trials on a fixed draw, each a write whose response is held 0
+       to 24 cycles, then a second write to the same register offered 0 to
+       6 cycles and a read of it 0 to 32 cycles after the first write is
+       accepted, same cycles included. The registers are WATCHDOG,
+       SLOT_ADDR_LO and each ring's BASE_LO, BASE_HI and CQ_LO. Every read
+       accepted with or after both halves of the second write returns its
+       value, and at least 40 reads are of that kind.
+   * - top_ring_resize
+     - ring_resize
+     - ring 0 of 8 entries idle with HEAD and TAIL at 5, shrunk to 4
+       entries, grown and shrunk again (HEAD and TAIL read 1 each time),
+       then one-limb adds at entries 1 to 3 with phase 1 and at entry 0
+       with phase 0, grown to 8 entries (HEAD and TAIL still 1) and adds
+       at entries 1 to 7 with phase 0 and at entry 0 with phase 1. Each
+       add is fetched from its entry and exact, its completion lands at
+       the entry of the same index, no completion lands past the 4-entry
+       queue, and the ring reads idle after each batch.
    * - top_meet_soft_reset_verdict
      - meet_soft_reset_verdict
      - 31 software resets, each after a fresh set-up of ring 0 with a
@@ -1469,7 +1513,12 @@ bench checks at the ports of its unit only.
    * - Write to BASE, SIZE_LOG2 or CQ while the ring is not idle (8, 6.5)
      - top_meet_ring_rebase
    * - AXI4-Lite write and read in one cycle (8, 2.2)
-     - top_meet_write_read_same_cycle, unit_regs
+     - top_meet_write_read_same_cycle, top_write_held_response, unit_regs
+   * - Write and read behind a held write response (2.2)
+     - top_write_held_response
+   * - SIZE_LOG2 written while the ring is idle, HEAD, TAIL and phase kept
+       (6.5, 3.1)
+     - top_ring_resize
    * - AW and W in one cycle, or either first (8, 2.2)
      - every case, through the skew of the AXI4-Lite master, and
        unit_axi_bfm
