@@ -119,7 +119,9 @@ All ready and valid outputs are low while ``rst`` is high.
 The slave decodes ``s_awaddr`` and ``s_araddr`` bits 15:2 and ignores
 bits 1:0. The write address and write data may arrive in either order or
 in the same cycle, and the write takes effect once both have been
-accepted. Responses are returned in request order, and ``s_bresp`` and
+accepted. ``s_awready`` and ``s_wready`` are low while ``s_bvalid`` is
+high, so no write address or data is accepted while a write response is
+held. Responses are returned in request order, and ``s_bresp`` and
 ``s_rresp`` are always OKAY. A read of an unmapped or reserved offset
 returns 0, and a write to one has no effect.
 
@@ -128,7 +130,9 @@ W1S and W1P bits act only in those bytes. A write to a counter clears
 it whatever its strobes.
 
 When a write and a read are accepted in the same cycle, the write is
-applied first, so a read of the same register returns the new value.
+applied first, so a read of the same register returns the new value, as
+does a read accepted after the write. A read accepted before a write and
+answered after it may return the old or the new value.
 
 2.3 AXI4 master
 ---------------
@@ -138,7 +142,9 @@ The master issues INCR bursts of full-width beats (``m_arsize`` and
 and does not cross a 4 KiB boundary. Up to 32 reads and 32 writes can be
 outstanding. Read data may return out of order between IDs and
 interleaved between bursts, as AXI4 allows. ``m_rready`` and
-``m_bready`` are held high whenever ``rst`` is low, so the engine does
+``m_bready`` are high whenever ``rst`` is low, except in the first cycle
+after ``rst`` falls and in the cycle of a software reset's clear and the
+cycle after it, when no transaction is outstanding, so the engine does
 not hold up the memory.
 
 Read IDs are used as follows. IDs 0 to 27 carry headers, bodies and
@@ -1241,8 +1247,12 @@ while the ring is not idle        pending commands of that ring are fetched
                                   other rings are not affected.
 AXI4-Lite write and read in one   The write is applied first.
 cycle
+AXI4-Lite read accepted before a  Free. The read returns the old or the
+write and answered after it       new value.
 AW and W in one cycle             Both are accepted together. Either may
                                   also arrive first.
+AW or W while a write response is Not accepted until the response has
+held                              been taken.
 Register write during a software  Accepted and then cleared at the end of
 reset                             the reset. A slot load start is ignored.
 Register read in the cycle the    Returns either the old or the new value.
