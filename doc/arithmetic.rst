@@ -32,7 +32,7 @@ Quantity           Constraint
 N                  4,096, 8,192 or 16,384, at most 2^LOGN_MAX
 L                  1 to LMAX
 q_i, P, b_j, m_sk  prime, 2^35 < p < 2^36, p = 1 mod 2N, all distinct
-NB                 1 to 10, sized as in section 5.4
+NB                 1 to L + 2, sized as in section 5.4
 m~                 2^k with 8 <= k <= 35
 t                  2 <= t < 2^32
 mu of each modulus floor(2^76 / p)

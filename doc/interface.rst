@@ -510,8 +510,6 @@ MODDROP   2l
 
 A job that needs more than the scratchpad holds at its N ends with
 status LIMBS after its header verdict, and no result header is written.
-For example, in the small build a CTMUL at N = 8,192 with l = 4 on a
-slot with NB = 10 would need 60 of the 48.
 
 4.3 Noise estimate
 ------------------
@@ -888,10 +886,11 @@ RESULT Name      Condition
 ====== ========= ==========================================================
 
 The field checks cover LOGN from 12 to LOGN_MAX, L from 1 to LMAX, NB
-and LOG_MTILDE within the ranges of the arithmetic specification
-(section 1, Moduli), T of at least 2, each used modulus equal to 1 mod
-2N and between 2^35 and 2^36, and PSID, LOGN and L equal to the header's
-PSID, LOGN and LIMBS. Primality and the other constants are not checked.
+from 1 to L + 2, LOG_MTILDE within the range of the arithmetic
+specification (section 1, Moduli), T of at least 2, each used modulus
+equal to 1 mod 2N and between 2^35 and 2^36, and PSID, LOGN and L equal
+to the header's PSID, LOGN and LIMBS. Primality and the other constants
+are not checked.
 
 6.5 Ring registers
 ------------------
