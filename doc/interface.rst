@@ -623,7 +623,9 @@ slot and brv reverses the log2 N bits of k.
 A parameter object has a PARAM header and a body of 4,096 words, which
 are loaded into one of eight slots. Word offsets below are from the
 start of the body. Words not listed are reserved, are covered by the CRC
-and are otherwise ignored.
+and are otherwise ignored. Bits outside the fields of words 0 and 1, and
+word 3 of each modulus record, are ignored too, except that T is word 1
+taken whole, so a bit set in 63:32 fails the field check.
 
 ========= ======= =========== ==============================================
 Word      Bits    Field       Content
@@ -922,7 +924,9 @@ when ``irq[r]`` rises.
 
 BASE, SIZE_LOG2 and CQ of a ring must be written only while the ring is
 idle, that is, HEAD equals TAIL and all commands fetched from it have
-their completions. The rule for other writes is given in section 8.
+their completions. A write to SIZE_LOG2 keeps HEAD modulo the new size
+and the phase bit of the pass in progress, which changes at the next
+wrap. The rule for other writes is given in section 8.
 
 6.6 Counters
 ------------
@@ -1106,9 +1110,11 @@ The last rule is tested twice. The command check tests it with l = 1
 and N of the slot, that is a key range of 64 + 32 N bytes and a result
 range of 64 + 16 N bytes. Both ranges grow with l, so a command that
 overlaps here overlaps for every limb count a header can pass with, and
-it is rejected. A command that passes is tested again after the header
-verdict with l and N taken from the headers, and an overlap found there
-ranks as MALFORMED among the header classes (section 7.2). The other
+it is rejected. A command that passes is tested again at the header
+stage with l and N taken from the headers, and an overlap found there
+ranks as MALFORMED among the header classes (section 7.2). Where A's limb
+count or LOGN fails its own check, whether this test finds an overlap is
+free, so the job reports that check's class or MALFORMED. The other
 rules depend on the command alone and are all decided at the check.
 
 The result range may overlap the operand ranges. The host must keep
@@ -1137,8 +1143,8 @@ BUS on the new header write     body written, header undefined
 BUS on the completion write     result written, entry undefined
 =============================== =============================================
 
-A bus error on the completion write is still counted in ERR[0x03], and
-INT_STATUS.CPL is still set.
+A bus error on the completion write is counted in ERR[0x03] instead of
+the job's own status, and INT_STATUS.CPL is still set.
 
 7.5 Rejected commands
 ---------------------
