@@ -66,11 +66,11 @@ bxm_mmul_lane (leaf)  25,377    3,187     +489     same      same      same     
 bxm_bconv_lane (leaf) 25,433    3,195     +670     same      same      same     c8138e4  unchanged
 bxm_ksw_lane (leaf)   26,247    3,356     +773     same      same      same     c8138e4  unchanged
 bxm_mulred (leaf)     24,292    2,980     +353     same      same      same     c8138e4  unchanged
-bxm_regs              34,576    93,376    +1,339   37,261    93,953    +1,401   c8138e4  changed  
-bxm_cmd               150,612   18,492    +439     149,894   18,454    +338     c8138e4  unchanged
-bxm_dma               86,439    24,015    +972     129,569   50,524    +1,069   c8138e4  unchanged
+bxm_regs              34,576    93,376    +1,339   37,261    93,953    +1,401   c8138e4  changed
+bxm_cmd               150,612   18,492    +439     149,894   18,454    +338     c8138e4  changed
+bxm_dma               86,439    24,015    +972     129,569   50,524    +1,069   c8138e4  changed
 bxm_check             14,923    2,199     +1,452   19,136    2,841     +1,475   c8138e4  unchanged
-bxm_spad              57,607    1,308,624 +1,150   251,733   5,236,083 +1,081   c8138e4  unchanged
+bxm_spad              57,607    1,308,624 +1,150   251,733   5,236,083 +1,081   c8138e4  changed
 bxm_ntt               1,064,383 141,131   +683     3,658,579 478,379   +423     c8138e4  changed
 bxm_mmul              424,039   58,247    +847     1,690,518 225,709   +847     c8138e4  changed
 bxm_bconv             1,050,350 156,744   +1,000   2,088,239 305,878   +1,000   c8138e4  changed
@@ -83,9 +83,13 @@ Every unit meets the clock at the slow corner. The large bxm_mmul took
 4.3 minutes at a peak of 4.1 GB, above the 3 GiB limit of the first
 run, and was rerun alone (``make synth BUILD=large SYN_UNITS=mmul``).
 Its worst path runs from a group's ``lane_mu`` register into a lane.
-Since c8138e4 the request of ``bxm_ntt_port`` leaves registers and the
-micro-op ready of bxm_mmul, bxm_bconv, bxm_sksc, bxm_ksw and bxm_auto is
-held low in reset, one gate each, so those rows are marked changed.
+The RTL of every unit other than bxm_check differs from c8138e4. In
+bxm_cmd, bxm_dma, bxm_spad and bxm_auto the block pins leave registers,
+and in bxm_ntt the request of ``bxm_ntt_port`` and the micro-op input do.
+bxm_dma also gates its AXI4 valids and readies with ``rst`` and its
+ingest logic differs, and bxm_regs gates its AXI4-Lite valids and
+readies in the same way. The micro-op ready of bxm_mmul, bxm_bconv,
+bxm_sksc, bxm_ksw and bxm_auto is held low in reset, one gate each.
 Four leaves have their worst path from the
 modulus or accumulate input (``p``, ``acc_first``), which inside a unit
 comes from a register. bxm_ksw_lane registers every input at its pin,
