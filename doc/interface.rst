@@ -119,7 +119,9 @@ All ready and valid outputs are low while ``rst`` is high.
 The slave decodes ``s_awaddr`` and ``s_araddr`` bits 15:2 and ignores
 bits 1:0. The write address and write data may arrive in either order or
 in the same cycle, and the write takes effect once both have been
-accepted. Responses are returned in request order, and ``s_bresp`` and
+accepted. ``s_awready`` and ``s_wready`` are low while ``s_bvalid`` is
+high, so no write address or data is accepted while a write response is
+held. Responses are returned in request order, and ``s_bresp`` and
 ``s_rresp`` are always OKAY. A read of an unmapped or reserved offset
 returns 0, and a write to one has no effect.
 
@@ -128,7 +130,9 @@ W1S and W1P bits act only in those bytes. A write to a counter clears
 it whatever its strobes.
 
 When a write and a read are accepted in the same cycle, the write is
-applied first, so a read of the same register returns the new value.
+applied first, so a read of the same register returns the new value, as
+does a read accepted after the write. A read accepted before a write and
+answered after it may return the old or the new value.
 
 2.3 AXI4 master
 ---------------
@@ -138,7 +142,9 @@ The master issues INCR bursts of full-width beats (``m_arsize`` and
 and does not cross a 4 KiB boundary. Up to 32 reads and 32 writes can be
 outstanding. Read data may return out of order between IDs and
 interleaved between bursts, as AXI4 allows. ``m_rready`` and
-``m_bready`` are held high whenever ``rst`` is low, so the engine does
+``m_bready`` are high whenever ``rst`` is low, except in the first cycle
+after ``rst`` falls and in the cycle of a software reset's clear and the
+cycle after it, when no transaction is outstanding, so the engine does
 not hold up the memory.
 
 Read IDs are used as follows. IDs 0 to 27 carry headers, bodies and
@@ -504,8 +510,6 @@ MODDROP   2l
 
 A job that needs more than the scratchpad holds at its N ends with
 status LIMBS after its header verdict, and no result header is written.
-For example, in the small build a CTMUL at N = 8,192 with l = 4 on a
-slot with NB = 10 would need 60 of the 48.
 
 4.3 Noise estimate
 ------------------
@@ -619,7 +623,9 @@ slot and brv reverses the log2 N bits of k.
 A parameter object has a PARAM header and a body of 4,096 words, which
 are loaded into one of eight slots. Word offsets below are from the
 start of the body. Words not listed are reserved, are covered by the CRC
-and are otherwise ignored.
+and are otherwise ignored. Bits outside the fields of words 0 and 1, and
+word 3 of each modulus record, are ignored too, except that T is word 1
+taken whole, so a bit set in 63:32 fails the field check.
 
 ========= ======= =========== ==============================================
 Word      Bits    Field       Content
@@ -882,10 +888,11 @@ RESULT Name      Condition
 ====== ========= ==========================================================
 
 The field checks cover LOGN from 12 to LOGN_MAX, L from 1 to LMAX, NB
-and LOG_MTILDE within the ranges of the arithmetic specification
-(section 1, Moduli), T of at least 2, each used modulus equal to 1 mod
-2N and between 2^35 and 2^36, and PSID, LOGN and L equal to the header's
-PSID, LOGN and LIMBS. Primality and the other constants are not checked.
+from 1 to L + 2, LOG_MTILDE within the range of the arithmetic
+specification (section 1, Moduli), T of at least 2, each used modulus
+equal to 1 mod 2N and between 2^35 and 2^36, and PSID, LOGN and L equal
+to the header's PSID, LOGN and LIMBS. Primality and the other constants
+are not checked.
 
 6.5 Ring registers
 ------------------
@@ -917,7 +924,9 @@ when ``irq[r]`` rises.
 
 BASE, SIZE_LOG2 and CQ of a ring must be written only while the ring is
 idle, that is, HEAD equals TAIL and all commands fetched from it have
-their completions. The rule for other writes is given in section 8.
+their completions. A write to SIZE_LOG2 keeps HEAD modulo the new size
+and the phase bit of the pass in progress, which changes at the next
+wrap. The rule for other writes is given in section 8.
 
 6.6 Counters
 ------------
@@ -1101,9 +1110,11 @@ The last rule is tested twice. The command check tests it with l = 1
 and N of the slot, that is a key range of 64 + 32 N bytes and a result
 range of 64 + 16 N bytes. Both ranges grow with l, so a command that
 overlaps here overlaps for every limb count a header can pass with, and
-it is rejected. A command that passes is tested again after the header
-verdict with l and N taken from the headers, and an overlap found there
-ranks as MALFORMED among the header classes (section 7.2). The other
+it is rejected. A command that passes is tested again at the header
+stage with l and N taken from the headers, and an overlap found there
+ranks as MALFORMED among the header classes (section 7.2). Where A's limb
+count or LOGN fails its own check, whether this test finds an overlap is
+free, so the job reports that check's class or MALFORMED. The other
 rules depend on the command alone and are all decided at the check.
 
 The result range may overlap the operand ranges. The host must keep
@@ -1132,8 +1143,8 @@ BUS on the new header write     body written, header undefined
 BUS on the completion write     result written, entry undefined
 =============================== =============================================
 
-A bus error on the completion write is still counted in ERR[0x03], and
-INT_STATUS.CPL is still set.
+A bus error on the completion write is counted in ERR[0x03] instead of
+the job's own status, and INT_STATUS.CPL is still set.
 
 7.5 Rejected commands
 ---------------------
@@ -1241,8 +1252,12 @@ while the ring is not idle        pending commands of that ring are fetched
                                   other rings are not affected.
 AXI4-Lite write and read in one   The write is applied first.
 cycle
+AXI4-Lite read accepted before a  Free. The read returns the old or the
+write and answered after it       new value.
 AW and W in one cycle             Both are accepted together. Either may
                                   also arrive first.
+AW or W while a write response is Not accepted until the response has
+held                              been taken.
 Register write during a software  Accepted and then cleared at the end of
 reset                             the reset. A slot load start is ignored.
 Register read in the cycle the    Returns either the old or the new value.
