@@ -188,7 +188,11 @@ The phase bit of completion k is 1 on the first pass over the ring
 (k below the size), 0 on the second, 1 on the third and so on. The host
 zeroes the completion queue before first use and recognises a new entry
 by its phase bit. Completions k and k + size share one entry, so the
-host reads completion k before it posts command k + size.
+host reads completion k before it posts command k + size. This
+numbering holds while SIZE_LOG2 is unchanged. After a resize of an idle
+ring, fetch continues at HEAD with the phase bit given in section 6.5,
+and the completion of a command at index i of the ring is written at
+CQ base + 16 i.
 
 3.2 Fetch, command check and dispatch
 -------------------------------------
