@@ -944,7 +944,8 @@ NTT_BUSY the cycles in which its butterfly lanes process a row. Their
 ratio is the lane use of section 3.5. ECC_CORR and ECC_UNCORR count
 scratchpad row reads with at least one corrected lane and with at least
 one uncorrectable lane. ERR[c] counts the completions written with
-status c, including those after a fetch error. Jobs killed by a software
+status c, including those after a fetch error. A completion whose own
+write fails is counted as BUS (section 7.4). Jobs killed by a software
 reset are not counted.
 
 6.7 Scratchpad error log
