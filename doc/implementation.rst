@@ -1036,7 +1036,9 @@ run times against both port budgets. Commit a181a03 removed the input,
 and bxm_cmd_ctl places T_DONE itself. The pins of every block of bxm_cmd
 and bxm_auto changed in commits a181a03 to 724b976, and none of these
 blocks has been laid out again, so the rows above describe the earlier
-RTL.
+RTL. The same holds for bxm_regs and bxm_cmd_fetch, whose AXI4-Lite
+readies and ring-size masking changed after their runs (commits d2c5f1d
+and 8a50750), and for their synthesis rows in section 1.1.
 
 The blocks of bxm_dma, bxm_ntt and bxm_spad and every parent other than
 bxm_mmul, bxm_ksw and bxm_bconv have not been laid out. The blocks of

@@ -253,7 +253,10 @@ from the small build or at the reduced size with its blocks, and the
 result of the latest `make pnr` runs of the unit, its blocks and its
 lane leaves. The figures, commits and the flow are given in
 Brixham-FHE Implementation, and no unit that places blocks has yet
-passed layout.
+passed layout. The AXI4-Lite readies and ring-size masking of bxm_regs
+and bxm_cmd_fetch changed after every synthesis and layout run of those
+units (commits d2c5f1d and 8a50750), so their rows describe the earlier
+RTL.
 
 | Unit | Synthesis, small build | Synthesis, large build | Layout |
 |---|---|---|---|
