@@ -930,7 +930,11 @@ BASE, SIZE_LOG2 and CQ of a ring must be written only while the ring is
 idle, that is, HEAD equals TAIL and all commands fetched from it have
 their completions. A write to SIZE_LOG2 keeps HEAD modulo the new size
 and the phase bit of the pass in progress, which changes at the next
-wrap. The rule for other writes is given in section 8.
+wrap. The entries of the completion queue still hold phase bits of the
+old size, so before it posts the next command the host writes every
+entry from HEAD to the end of the resized queue with the opposite of the
+phase bit of the pass in progress, and every entry below HEAD with that
+phase bit. The rule for other writes is given in section 8.
 
 6.6 Counters
 ------------

@@ -1287,7 +1287,9 @@ and one read address. It takes AW and W only while no write response is
 held, so a write executes in the cycle after both halves are held. A
 read is answered one cycle later when a write executes in its cycle, so
 a read accepted with or after a write returns the written value. The
-readies depend only on registers and on ``rst``.
+readies depend only on registers and on ``rst``. With ``s_bready`` held
+high and AW and W offered together, the slave takes one write every
+three cycles.
 
 A SIZE_LOG2 write cuts that ring's TAIL to the new size in the same
 cycle. bxm_cmd_fetch masks every ring's head with its present size in

@@ -117,7 +117,7 @@ module bxm_regs_sva (
   a_no_write_while_b :
   assert property (@(posedge clk) disable iff (rst) s_bvalid |-> !s_awready && !s_wready);
   a_write_at_once :
-  assert property (@(posedge clk) disable iff (rst) aw_held_reg && w_held_reg |-> write_fire);
+  assert property (@(posedge clk) disable iff (rst) aw_held_reg && w_held_reg |=> s_bvalid);
   a_read_sees_writes :
   assert property (@(posedge clk) disable iff (rst) read_fire |-> write_count >= read_needs);
 
