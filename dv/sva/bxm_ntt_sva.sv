@@ -189,6 +189,14 @@ module bxm_ntt_buffer_sva (
   a_store_not_written: assert property (@(posedge clk)
     store_valid && load_valid |-> {store_buffer, store_copy, store_row} != {load_buffer, 1'b0, load_row});
 
+  // A store starts while the final stage of its batch is still written back
+  logic [6:0] store_at;
+
+  assign store_at = {store_buffer, store_copy, store_row};
+
+  a_store_not_result: assert property (@(posedge clk)
+    store_valid && write_valid |-> (store_at != write_a) && !(write_two && (store_at == write_b)));
+
 endmodule
 
 bind bxm_ntt_buffer bxm_ntt_buffer_sva u_bxm_ntt_buffer_sva (

@@ -121,7 +121,8 @@ module bxm_ntt #(
   reg  [    1:0] ctx_job_reg;
   reg  [    1:0] ctx_inverse_reg;
   reg  [    1:0] ctx_const_reg;
-  reg  [    1:0] ctx_first_stored_reg;
+  reg  [    1:0] ctx_load_words_reg;
+  reg  [    1:0] ctx_first_storing_reg;
   reg  [    1:0] ctx_xform_reg                                               [0:1];
   reg  [    1:0] ctx_pass_reg                                                [0:1];
   reg  [LPW-1:0] ctx_src_reg                                                 [0:1];
@@ -170,6 +171,7 @@ module bxm_ntt #(
   reg  [           1:0] table_init_reg;
   wire                  const_loaded;
   wire                  const_ctx;
+  wire                  const_load_words;
   wire                  const_idle;
   wire [      2*MW-1:0] p_flat;
   wire [      2*MW+9:0] mu_flat;
@@ -188,6 +190,7 @@ module bxm_ntt #(
       .slot       ({ctx_slot_reg[1], ctx_slot_reg[0]}),
       .loaded     (const_loaded),
       .loaded_ctx (const_ctx),
+      .load_words (const_load_words),
       .idle       (const_idle),
       .c_req_valid(c_req_valid),
       .c_req_ready(c_req_ready),
@@ -220,6 +223,13 @@ module bxm_ntt #(
   // is placed between the two passes of the older one, so the second pass
   // does not wait for the first one to drain. With nothing in between, a
   // second pass loads only after every store of its first pass.
+  //
+  // An inverse transform starts with the contiguous pass, which needs its
+  // complete twiddle tables. Its first pass is held back until its tables
+  // are near complete, and a younger first pass that can run goes
+  // ahead of it meanwhile. The younger first pass likewise waits behind the
+  // older second pass until its tables are near. Second passes keep
+  // acceptance order, so micro-ops still retire in order.
   reg [1:0] push_ptr_reg;
   reg [PASS_SLOTS-1:0] pass_ctx_reg;
   reg [PASS_SLOTS-1:0] pass_second_reg;
@@ -227,11 +237,16 @@ module bxm_ntt #(
 
   wire older = head_reg;
   wire younger = !head_reg;
-  wire [1:0] ctx_loadable = ctx_valid_reg & (ctx_const_reg | {ctx_xform_reg[1] == XFORM_NONE,
-                                                               ctx_xform_reg[0] == XFORM_NONE});
-  wire [1:0] ctx_second_ok = ctx_first_stored_reg | {last_push_ctx_reg != 1'b1, last_push_ctx_reg != 1'b0};
+  // A load transform needs only p and t, which are fetched first
+  wire [1:0] ctx_loadable = ctx_valid_reg & (ctx_load_words_reg |
+                                             {ctx_xform_reg[1] == XFORM_NONE,
+                                              ctx_xform_reg[0] == XFORM_NONE});
+  wire [1:0] ctx_second_ok = ctx_first_storing_reg | {last_push_ctx_reg != 1'b1, last_push_ctx_reg != 1'b0};
+  wire [1:0] table_near;
+  wire [1:0] ctx_first_ready = ctx_loadable & (~ctx_inverse_reg | (ctx_const_reg & table_near));
   wire [1:0] older_pass = ctx_pass_reg[older];
   wire [1:0] younger_pass = ctx_pass_reg[younger];
+  wire younger_fresh = !ctx_valid_reg[younger] || (younger_pass == PASS_NONE);
 
   wire load_open;
   reg pick_valid;
@@ -243,8 +258,12 @@ module bxm_ntt #(
     pick_ctx    = older;
     pick_second = 1'b0;
     if (ctx_valid_reg[older]) begin
-      if ((older_pass == PASS_FIRST) && ctx_loadable[younger] && (younger_pass == PASS_NONE)) begin
+      if ((older_pass == PASS_FIRST) && ctx_loadable[younger] && (younger_pass == PASS_NONE) &&
+          (ctx_first_ready[younger] || !ctx_second_ok[older])) begin
         pick_valid = 1'b1;
+        pick_ctx   = younger;
+      end else if ((older_pass == PASS_NONE) && !ctx_first_ready[older] && younger_fresh) begin
+        pick_valid = ctx_first_ready[younger];
         pick_ctx   = younger;
       end else if (older_pass == PASS_NONE) begin
         pick_valid = ctx_loadable[older];
@@ -267,6 +286,7 @@ module bxm_ntt #(
   reg  pass_push_reg;
   reg  push_ctx_reg;
   reg  push_second_reg;
+  reg  push_wait_reg;
   wire pass_pick = !load_open && !pass_push_reg && !flush_reg && pick_valid;
 
   always @(posedge clk) begin
@@ -280,6 +300,7 @@ module bxm_ntt #(
   always @(posedge clk) begin
     push_ctx_reg    <= pick_ctx;
     push_second_reg <= pick_second;
+    push_wait_reg   <= pick_second && (pick_ctx == last_push_ctx_reg);
   end
 
   // --------------------------------------------------------------------------
@@ -289,11 +310,14 @@ module bxm_ntt #(
   wire port_ctx;
   wire port_idle;
   wire retire;
-  wire first_stored;
+  wire first_storing;
+  wire storing_ctx;
   wire [SW-1:0] load_seq;
+  wire [SW-1:0] load_granted;
   wire [SW-1:0] load_done;
   wire [SW-1:0] store_done;
   wire [SW-1:0] compute_seq;
+  wire [SW-1:0] compute_read;
   wire [SW-1:0] compute_done;
   wire load_valid;
   wire load_buffer;
@@ -329,15 +353,18 @@ module bxm_ntt #(
       .pass_push    (pass_push_reg),
       .push_ctx     (push_ctx_reg),
       .push_second  (push_second_reg),
+      .push_wait    (push_wait_reg),
       .pass_ctx     (pass_ctx_reg),
       .pass_second  (pass_second_reg),
       .load_open    (load_open),
-      .compute_done (compute_done),
+      .compute_read (compute_read),
       .load_seq     (load_seq),
+      .load_granted (load_granted),
       .load_done    (load_done),
       .store_done   (store_done),
       .retire       (retire),
-      .first_stored (first_stored),
+      .first_storing(first_storing),
+      .storing_ctx  (storing_ctx),
       .port_ctx     (port_ctx),
       .idle         (port_idle),
       .req_valid    (req_valid),
@@ -399,6 +426,7 @@ module bxm_ntt #(
           .abort           (flush_reg),
           .base_rounds     (base_rounds[entry*3+:3]),
           .table_done      (table_done[entry]),
+          .table_near      (table_near[entry]),
           .busy            (table_busy[entry]),
           .issue           (issue[entry]),
           .issue_index     (issue_index),
@@ -462,8 +490,9 @@ module bxm_ntt #(
       .base_rounds      (base_rounds),
       .pass_ctx         (pass_ctx_reg),
       .pass_second      (pass_second_reg),
-      .load_done        (load_done),
+      .load_granted     (load_granted),
       .compute_seq      (compute_seq),
+      .compute_read     (compute_read),
       .compute_done     (compute_done),
       .lanes_empty      (lanes_empty),
       .fire             (ntt_fire),
@@ -564,22 +593,23 @@ module bxm_ntt #(
 
   always @(posedge clk) begin
     if (rst) begin
-      in_empty_reg         <= 1'b1;
-      ctx_valid_reg        <= 2'b00;
-      ctx_const_reg        <= 2'b00;
-      ctx_first_stored_reg <= 2'b00;
-      ctx_pass_reg[0]      <= PASS_NONE;
-      ctx_pass_reg[1]      <= PASS_NONE;
-      head_reg             <= 1'b0;
-      tail_reg             <= 1'b0;
-      flush_reg            <= 1'b0;
-      push_ptr_reg         <= 2'd0;
-      last_push_ctx_reg    <= 1'b0;
-      done_reg             <= 1'b0;
-      ack_reg              <= 1'b0;
-      other_ack_reg        <= 1'b0;
-      clear_reg            <= 1'b0;
-      active_reg           <= 1'b0;
+      in_empty_reg          <= 1'b1;
+      ctx_valid_reg         <= 2'b00;
+      ctx_const_reg         <= 2'b00;
+      ctx_load_words_reg    <= 2'b00;
+      ctx_first_storing_reg <= 2'b00;
+      ctx_pass_reg[0]       <= PASS_NONE;
+      ctx_pass_reg[1]       <= PASS_NONE;
+      head_reg              <= 1'b0;
+      tail_reg              <= 1'b0;
+      flush_reg             <= 1'b0;
+      push_ptr_reg          <= 2'd0;
+      last_push_ctx_reg     <= 1'b0;
+      done_reg              <= 1'b0;
+      ack_reg               <= 1'b0;
+      other_ack_reg         <= 1'b0;
+      clear_reg             <= 1'b0;
+      active_reg            <= 1'b0;
     end else begin
       ctx_valid_reg <= ctx_valid_next;
       flush_reg     <= flush_next;
@@ -608,21 +638,23 @@ module bxm_ntt #(
 
       // Held micro-ops
       if (move) begin
-        ctx_const_reg[tail_reg]        <= 1'b0;
-        ctx_first_stored_reg[tail_reg] <= 1'b0;
-        ctx_pass_reg[tail_reg]         <= PASS_NONE;
-        tail_reg                       <= !tail_reg;
+        ctx_const_reg[tail_reg]         <= 1'b0;
+        ctx_load_words_reg[tail_reg]    <= 1'b0;
+        ctx_first_storing_reg[tail_reg] <= 1'b0;
+        ctx_pass_reg[tail_reg]          <= PASS_NONE;
+        tail_reg                        <= !tail_reg;
       end
       if (retire) begin
         head_reg <= !head_reg;
       end
-      if (first_stored) begin
-        ctx_first_stored_reg[port_ctx] <= 1'b1;
+      if (first_storing) begin
+        ctx_first_storing_reg[storing_ctx] <= 1'b1;
       end
 
       // Constants and tables
       if (table_init_reg[0]) ctx_const_reg[0] <= 1'b1;
       if (table_init_reg[1]) ctx_const_reg[1] <= 1'b1;
+      if (const_load_words && !kill_hit) ctx_load_words_reg[const_ctx] <= 1'b1;
 
       // Pass order
       if (pass_pick) begin
@@ -635,13 +667,14 @@ module bxm_ntt #(
 
       // Kill: stop at the row boundary, drain, then drop everything held
       if (clear_reg) begin
-        ctx_const_reg        <= 2'b00;
-        ctx_first_stored_reg <= 2'b00;
-        ctx_pass_reg[0]      <= PASS_NONE;
-        ctx_pass_reg[1]      <= PASS_NONE;
-        head_reg             <= 1'b0;
-        tail_reg             <= 1'b0;
-        push_ptr_reg         <= 2'd0;
+        ctx_const_reg         <= 2'b00;
+        ctx_load_words_reg    <= 2'b00;
+        ctx_first_storing_reg <= 2'b00;
+        ctx_pass_reg[0]       <= PASS_NONE;
+        ctx_pass_reg[1]       <= PASS_NONE;
+        head_reg              <= 1'b0;
+        tail_reg              <= 1'b0;
+        push_ptr_reg          <= 2'd0;
       end
     end
   end
@@ -653,7 +686,7 @@ module bxm_ntt #(
   // Fields this unit leaves unread, and counters only the bound checker reads
   /* verilator lint_off UNUSEDSIGNAL */
   wire unused_ok = &{1'b0, uop[`BXM_UOP_W-1:42], uop[`BXM_UOP_SRC1], load_seq, store_done,
-                     compute_seq};
+                     compute_seq, compute_done, load_done};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

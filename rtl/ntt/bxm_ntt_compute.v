@@ -28,8 +28,9 @@ module bxm_ntt_compute #(
     // Pass list and batch progress
     input  wire [              3:0] pass_ctx,
     input  wire [              3:0] pass_second,
-    input  wire [              3:0] load_done,
+    input  wire [              3:0] load_granted,
     output wire [              3:0] compute_seq,
+    output wire [              3:0] compute_read,
     output wire [              3:0] compute_done,
     output wire                     lanes_empty,
     output wire                     fire,
@@ -136,6 +137,7 @@ module bxm_ntt_compute #(
   // --------------------------------------------------------------------------
   reg [1:0] compute_ptr_reg;
   reg [SW-1:0] compute_seq_reg;
+  reg [SW-1:0] compute_read_reg;
   reg [SW-1:0] compute_done_reg;
   reg [BW-1:0] compute_batch_reg;
   reg compute_busy_reg;
@@ -173,7 +175,7 @@ module bxm_ntt_compute #(
   reg [WB_LAT-1:0] op_valid_pipe_reg;
   reg lanes_empty_reg;
   wire same_modulus = (p_value[next_ctx] == lane_p_reg) && (mu_value[next_ctx] == lane_mu_reg);
-  wire compute_start = !compute_busy_reg && !flush && (compute_seq_reg != load_done) &&
+  wire compute_start = !compute_busy_reg && !flush && (compute_seq_reg != load_granted) &&
                        ctx_const[next_ctx] && (next_stride || table_done[next_ctx]) &&
                        (lanes_empty_reg || same_modulus);
 
@@ -204,7 +206,10 @@ module bxm_ntt_compute #(
     end
   end
 
-  // Pipeline taps
+  // Pipeline taps. A batch counts as read one cycle before its last operand
+  // read, because the store that the count releases reads the buffer two
+  // cycles after it.
+  wire       read_last = op_valid_pipe_reg[TW_LAT-4] && op_last_pipe_reg[TW_LAT-4];
   wire       lanes_valid = op_valid_pipe_reg[TW_LAT-1];
   wire [1:0] lanes_mode = op_mode_pipe_reg[TW_LAT-1];
   wire       lanes_narrow = op_narrow_pipe_reg[TW_LAT-1];
@@ -222,6 +227,7 @@ module bxm_ntt_compute #(
     if (rst) begin
       compute_ptr_reg    <= 2'd0;
       compute_seq_reg    <= {SW{1'b0}};
+      compute_read_reg   <= {SW{1'b0}};
       compute_done_reg   <= {SW{1'b0}};
       compute_batch_reg  <= {BW{1'b0}};
       compute_busy_reg   <= 1'b0;
@@ -236,6 +242,7 @@ module bxm_ntt_compute #(
       op_valid_pipe_reg <= {op_valid_pipe_reg[WB_LAT-2:0], issue_fire};
       op_last_pipe_reg  <= {op_last_pipe_reg[WB_LAT-2:0], issue_last};
       lanes_empty_reg   <= (op_valid_pipe_reg[WB_LAT-2:0] == {(WB_LAT - 1) {1'b0}}) && !issue_fire;
+      if (read_last) compute_read_reg <= compute_read_reg + ONE_SEQ;
       if (write_valid_any && write_last) compute_done_reg <= compute_done_reg + ONE_SEQ;
       if (compute_start) begin
         compute_busy_reg   <= 1'b1;
@@ -264,6 +271,7 @@ module bxm_ntt_compute #(
       if (clear) begin
         compute_ptr_reg   <= 2'd0;
         compute_seq_reg   <= {SW{1'b0}};
+        compute_read_reg  <= {SW{1'b0}};
         compute_done_reg  <= {SW{1'b0}};
         compute_batch_reg <= {BW{1'b0}};
       end
@@ -362,6 +370,7 @@ module bxm_ntt_compute #(
   assign prefetch_loge  = prefetch_loge_reg;
   assign prefetch_stage = prefetch_stage_reg;
   assign compute_seq    = compute_seq_reg;
+  assign compute_read   = compute_read_reg;
   assign compute_done   = compute_done_reg;
   assign lanes_empty    = lanes_empty_reg;
 

@@ -15,6 +15,7 @@ module bxm_ntt_const (
     input  wire [           5:0] slot,
     output wire                  loaded,
     output wire                  loaded_ctx,
+    output wire                  load_words,
     output wire                  idle,
     // Slot constants
     output wire                  c_req_valid,
@@ -33,6 +34,7 @@ module bxm_ntt_const (
   localparam integer MW = `BXM_MW;
   localparam integer SEEDS = 14;
   localparam [4:0] WORDS = 5'd18;
+  localparam [4:0] LOAD_WORDS = 5'd2;
 
   reg busy_reg;
   reg ctx_reg;
@@ -48,7 +50,7 @@ module bxm_ntt_const (
   // --------------------------------------------------------------------------
   // Requests
   // --------------------------------------------------------------------------
-  // Words: p, mu, N^-1, t, then the fourteen seeds of the direction. The
+  // Words: p, t, mu, N^-1, then the fourteen seeds of the direction. The
   // older micro-op is served first.
   wire pick_head = wanted[head];
   wire start = !busy_reg && !abort && (wanted != 2'b00);
@@ -61,9 +63,9 @@ module bxm_ntt_const (
   always @(*) begin
     case (sent_reg)
       5'd0:    word = mod_word + `BXM_MREC_P;
-      5'd1:    word = mod_word + `BXM_MREC_MU;
-      5'd2:    word = mod_word + `BXM_MREC_NINV;
-      5'd3:    word = `BXM_SLOT_W_T;
+      5'd1:    word = `BXM_SLOT_W_T;
+      5'd2:    word = mod_word + `BXM_MREC_MU;
+      5'd3:    word = mod_word + `BXM_MREC_NINV;
       default: word = seed_base + {7'd0, sent_reg} - 12'd4;
     endcase
   end
@@ -71,6 +73,7 @@ module bxm_ntt_const (
   assign c_req_valid = busy_reg && !abort && (sent_reg != WORDS);
   assign c_req_addr  = {ctx_slot, word};
   assign loaded      = busy_reg && !abort && (recv_reg == WORDS);
+  assign load_words  = busy_reg && !abort && (recv_reg >= LOAD_WORDS);
   assign loaded_ctx  = ctx_reg;
   assign idle        = (sent_reg == recv_reg);
 
@@ -101,9 +104,9 @@ module bxm_ntt_const (
     if (c_rsp_valid) begin
       case (recv_reg)
         5'd0:    p_reg[ctx_reg] <= c_rsp_data[MW-1:0];
-        5'd1:    mu_reg[ctx_reg] <= c_rsp_data[MW+4:0];
-        5'd2:    ninv_reg[ctx_reg] <= c_rsp_data[MW-1:0];
-        5'd3:    plain_t_reg[ctx_reg] <= c_rsp_data[31:0];
+        5'd1:    plain_t_reg[ctx_reg] <= c_rsp_data[31:0];
+        5'd2:    mu_reg[ctx_reg] <= c_rsp_data[MW+4:0];
+        5'd3:    ninv_reg[ctx_reg] <= c_rsp_data[MW-1:0];
         default: seed_reg[{ctx_reg, seed_index}] <= c_rsp_data[MW-1:0];
       endcase
     end

@@ -26,16 +26,19 @@ module bxm_ntt_port #(
     input  wire                     pass_push,
     input  wire                     push_ctx,
     input  wire                     push_second,
+    input  wire                     push_wait,
     input  wire [              3:0] pass_ctx,
     input  wire [              3:0] pass_second,
     output wire                     load_open,
     // Batch progress
-    input  wire [              3:0] compute_done,
+    input  wire [              3:0] compute_read,
     output wire [              3:0] load_seq,
+    output wire [              3:0] load_granted,
     output wire [              3:0] load_done,
     output wire [              3:0] store_done,
     output wire                     retire,
-    output wire                     first_stored,
+    output wire                     first_storing,
+    output wire                     storing_ctx,
     output wire                     port_ctx,
     output wire                     idle,
     // Scratchpad
@@ -128,15 +131,20 @@ module bxm_ntt_port #(
   reg load_second_reg;
   reg [BW-1:0] load_batch_reg;
   reg [SW-1:0] load_seq_reg;
+  reg [SW-1:0] load_granted_reg;
   reg [SW-1:0] load_done_reg;
   reg [SW-1:0] store_seq_reg;
   reg [SW-1:0] store_done_reg;
   reg [BW-1:0] store_batch_reg;
 
   wire [SW-1:0] load_ahead = load_seq_reg - store_done_reg;
-  wire load_ready = load_open_reg && (load_ahead < TWO_SEQ);
+  // A second pass that follows its own first pass loads once every row
+  // before it has gone to the request registers, which keep port order
+  reg load_wait_reg;
+  wire load_ready = load_open_reg && (load_ahead < TWO_SEQ) &&
+                    (!load_wait_reg || (store_done_reg == load_seq_reg));
   wire load_last = (load_batch_reg == batches[load_ctx_reg] - ONE_BATCH);
-  wire store_ready = (store_seq_reg != compute_done);
+  wire store_ready = (store_seq_reg != compute_read);
   wire store_ctx = pass_ctx[store_ptr_reg];
   wire store_second = pass_second[store_ptr_reg];
   wire store_last = (store_batch_reg == batches[store_ctx] - ONE_BATCH);
@@ -154,7 +162,8 @@ module bxm_ntt_port #(
   reg [4:0] port_row_reg;
   reg idle_reg;
   reg retire_reg;
-  reg first_stored_reg;
+  reg first_storing_reg;
+  reg storing_ctx_reg;
   reg stored_ctx_reg;
 
   wire port_inverse = ctx_inverse[port_ctx_reg];
@@ -382,9 +391,9 @@ module bxm_ntt_port #(
   // Loaded rows
   // --------------------------------------------------------------------------
   // Rows are registered after the load transform, so the buffer write starts
-  // at a register. The butterflies first read a batch several cycles after
-  // its last row arrives, which covers the extra cycle, and a row that lands
-  // after a kill has drained the port is never read.
+  // at a register. The load counts that release the butterflies allow for
+  // the extra cycle, and a row that lands after a kill has drained the port
+  // is never read.
   wire             rows_ctx = tag_ctx_reg[RD_LAT-1];
   wire             rows_red = tag_first_reg[RD_LAT-1] && (xform[rows_ctx] == XFORM_RED);
   wire             rows_lift = tag_first_reg[RD_LAT-1] && (xform[rows_ctx] == XFORM_LIFT);
@@ -435,6 +444,7 @@ module bxm_ntt_port #(
       load_second_reg    <= 1'b0;
       load_batch_reg     <= {BW{1'b0}};
       load_seq_reg       <= {SW{1'b0}};
+      load_granted_reg   <= {SW{1'b0}};
       load_done_reg      <= {SW{1'b0}};
       store_seq_reg      <= {SW{1'b0}};
       store_done_reg     <= {SW{1'b0}};
@@ -448,8 +458,10 @@ module bxm_ntt_port #(
       port_batch_reg     <= {BW{1'b0}};
       port_row_reg       <= 5'd0;
       retire_reg         <= 1'b0;
-      first_stored_reg   <= 1'b0;
+      first_storing_reg  <= 1'b0;
+      storing_ctx_reg    <= 1'b0;
       stored_ctx_reg     <= 1'b0;
+      load_wait_reg      <= 1'b0;
       tag_valid_reg      <= {RD_LAT{1'b0}};
       tag_last_reg       <= {RD_LAT{1'b0}};
       tag_first_reg      <= {RD_LAT{1'b0}};
@@ -464,6 +476,7 @@ module bxm_ntt_port #(
         load_open_reg   <= 1'b1;
         load_ctx_reg    <= push_ctx;
         load_second_reg <= push_second;
+        load_wait_reg   <= push_wait;
         load_batch_reg  <= {BW{1'b0}};
       end
 
@@ -471,13 +484,16 @@ module bxm_ntt_port #(
       tag_valid_reg <= {tag_valid_reg[RD_LAT-2:0], grant && !req_write_reg};
       tag_last_reg  <= {tag_last_reg[RD_LAT-2:0], req_last_reg};
       tag_first_reg <= {tag_first_reg[RD_LAT-2:0], !req_second_reg};
+      if (grant && !req_write_reg && req_last_reg) load_granted_reg <= load_granted_reg + ONE_SEQ;
       if (tag_valid_reg[RD_LAT-1] && tag_last_reg[RD_LAT-1])
         load_done_reg <= load_done_reg + ONE_SEQ;
 
-      // Pass ends, on the grant of the last store row
-      retire_reg       <= store_finish && req_pass_last_reg && req_second_reg;
-      first_stored_reg <= store_finish && req_pass_last_reg && !req_second_reg;
+      // Pass ends, on the grant of the last store row, and the start of the
+      // last store of a first pass
+      retire_reg        <= store_finish && req_pass_last_reg && req_second_reg;
+      first_storing_reg <= port_start_store && store_last && !store_second;
       if (store_finish) stored_ctx_reg <= req_ctx_reg;
+      if (port_start_store) storing_ctx_reg <= store_ctx;
 
       // Port transfers
       if (take) begin
@@ -509,6 +525,7 @@ module bxm_ntt_port #(
         port_row_reg       <= 5'd0;
         load_seq_reg       <= load_seq_reg + ONE_SEQ;
         load_batch_reg     <= load_batch_reg + ONE_BATCH;
+        load_wait_reg      <= 1'b0;
         if (load_last) load_open_reg <= 1'b0;
       end
 
@@ -517,7 +534,9 @@ module bxm_ntt_port #(
       if (clear) begin
         store_ptr_reg   <= 2'd0;
         load_open_reg   <= 1'b0;
+        load_wait_reg   <= 1'b0;
         load_seq_reg    <= {SW{1'b0}};
+        load_granted_reg <= {SW{1'b0}};
         load_done_reg   <= {SW{1'b0}};
         store_seq_reg   <= {SW{1'b0}};
         store_done_reg  <= {SW{1'b0}};
@@ -526,14 +545,16 @@ module bxm_ntt_port #(
     end
   end
 
-  assign load_open    = load_open_reg;
-  assign load_seq     = load_seq_reg;
-  assign load_done    = load_done_reg;
-  assign store_done   = store_done_reg;
-  assign retire       = retire_reg;
-  assign first_stored = first_stored_reg;
-  assign port_ctx     = stored_ctx_reg;
-  assign idle         = idle_reg;
+  assign load_open     = load_open_reg;
+  assign load_seq      = load_seq_reg;
+  assign load_granted  = load_granted_reg;
+  assign load_done     = load_done_reg;
+  assign store_done    = store_done_reg;
+  assign retire        = retire_reg;
+  assign first_storing = first_storing_reg;
+  assign storing_ctx   = storing_ctx_reg;
+  assign port_ctx      = stored_ctx_reg;
+  assign idle          = idle_reg;
 
   // Row bits beyond the scratchpad row field
   /* verilator lint_off UNUSEDSIGNAL */

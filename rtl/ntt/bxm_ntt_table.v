@@ -18,6 +18,7 @@ module bxm_ntt_table #(
     input  wire                  abort,
     output wire [           2:0] base_rounds,
     output wire                  table_done,
+    output wire                  table_near,
     output wire                  busy,
     // Contiguous operation of this micro-op in this cycle, for the step
     input  wire                  issue,
@@ -98,6 +99,10 @@ module bxm_ntt_table #(
   wire [2:0] contig_loge = (logn == 4'd12) ? 3'd6 : 3'd7;
   wire [2:0] contig_groups_log = LOG_BUF[2:0] - contig_loge;
 
+  // Stages reach pair 2^(e-1) - 1 for the largest group of 2^e, so the
+  // base table stops at 2^(e-1) entries
+  wire [2:0] base_round_final = contig_loge - 3'd2;
+
   // --------------------------------------------------------------------------
   // Table build
   // --------------------------------------------------------------------------
@@ -137,11 +142,16 @@ module bxm_ntt_table #(
   // Results of a round are written back before the next round reads them
   wire base_wait_over = (base_count_reg == SCALAR_LAT[3:0]);
   wire group_wait_over = (group_count_reg == SCALAR_LAT[3:0]);
-  wire base_round_last = (base_round_reg == 3'd5);
+  wire base_round_last = (base_round_reg == base_round_final);
   wire group_round_last = (group_round_reg == contig_groups_log - 3'd1);
   wire base_finish = base_busy_reg && base_wait_reg && base_wait_over && base_round_last;
   wire group_finish = group_busy_reg && !group_seeding_reg && group_wait_reg && group_wait_over &&
                       group_round_last;
+
+  // Round r + 1 reads an entry of round r no sooner than 2^r items of
+  // contiguous stages after its issue, which for r >= 1 is longer than the
+  // multiplier latency. Only round 0 and the last round wait for results.
+  wire group_wait_needed = (group_round_reg == 3'd0) || group_round_last;
 
   // Base table
   always @(posedge clk) begin
@@ -229,21 +239,33 @@ module bxm_ntt_table #(
           group_item_reg  <= group_item_reg + 5'd1;
           if (group_item_reg == group_half - 5'd1) begin
             group_item_reg <= 5'd0;
-            group_wait_reg <= 1'b1;
+            if (group_wait_needed) begin
+              group_wait_reg <= 1'b1;
+            end else begin
+              group_round_reg <= group_round_reg + 3'd1;
+            end
           end
         end
       end
     end
   end
 
-  // Both builds complete
+  // Both builds complete, or near it, the base in its last three rounds and
+  // the group scales in their last two, about a batch load or more ahead
   reg table_done_reg;
+  reg table_near_reg;
+
+  wire base_near = base_done_reg || (base_busy_reg && (base_round_reg + 3'd2 >= base_round_final));
+  wire group_near = group_done_reg || (group_busy_reg && !group_seeding_reg &&
+                                       (group_round_reg + 3'd2 >= contig_groups_log));
 
   always @(posedge clk) begin
     if (rst || abort || init) begin
       table_done_reg <= 1'b0;
+      table_near_reg <= 1'b0;
     end else begin
       table_done_reg <= (base_done_reg || base_finish) && (group_done_reg || group_finish);
+      table_near_reg <= base_near && group_near;
     end
   end
 
@@ -461,6 +483,7 @@ module bxm_ntt_table #(
   // Stage s of the stride pass may issue once rounds 0 to s-1 are written
   assign base_rounds = base_rounds_reg;
   assign table_done  = table_done_reg;
+  assign table_near  = table_near_reg;
   assign busy        = busy_reg;
 
   /* verilator lint_off UNUSEDSIGNAL */
