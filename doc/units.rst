@@ -102,7 +102,9 @@ Code Name     Operation
 ==== ======== ==============================================================
 
 FWD_RED takes key-switch digits, which are below 2^36 but not yet
-reduced modulo the target prime. FWD_LIFT reads t from the slot.
+reduced modulo the target prime. FWD_LIFT reads t from the slot. The
+load transforms need only p and t, the first constants fetched, so the
+loads of these micro-ops start before the other constants arrive.
 
 bxm_ntt takes every micro-op into an input register, and ``uop_ready``
 is high in each cycle in which that register is empty and ``rst`` is
@@ -128,6 +130,37 @@ each holds two copies of a batch. A stage reads one copy and writes the
 other. The two rows of a butterfly beat always fall in different banks,
 so every buffer is built from two ``bxm_ram_tp`` register files of 32
 words, and each bank sees at most one read and one write per cycle.
+
+Passes go to the port in the order of a pass list. The first pass of the
+younger micro-op is listed between the two passes of the older one, so
+that a second pass does not wait for the stores of its own first pass.
+A second pass that directly follows its own first pass is listed once
+the last batch store of that first pass has started, and the port loads
+it only after the last row of that store has gone to the request
+registers.
+
+An inverse transform starts with the contiguous pass, which needs both
+twiddle tables complete. Its first pass is listed only once the base
+build is in its last three rounds and the group-scale build in its last
+two, which is about as long before they complete as a batch load takes,
+or longer. Until then a younger first
+pass that can start is listed ahead of it. A younger inverse first pass
+whose tables are not that far goes behind the older second pass, if that
+pass can be listed. Second passes keep acceptance order, so the
+micro-ops retire in order. The base table holds 2^(e-1) entries for the
+largest group of 2^e elements of the transform, because no stage reads
+beyond them, and the group-scale build waits for its multiplier results
+only after its first and its last round.
+
+A batch starts on the butterflies in the cycle after the port has been
+granted its last load row. Reads have a fixed latency and the rows are
+granted in order, so every row is in the buffer before the first stage
+reads it. The store of a batch starts once the butterflies have read the
+operands of its last beat, while its final stage is still being written
+back. The final stage writes its rows from the front of the batch, at
+least as fast as the store reads them and at least three cycles ahead,
+so each row is written before the store reads it, and the port never
+reads a buffer in a cycle in which the butterflies read it.
 
 Every stage reads the pair (k, k + E/2) of its group and writes the pair
 (2k, 2k + 1), for groups of E elements. Operands and results therefore
@@ -187,13 +220,13 @@ rows, group scales and the request across block pins are listed below.
      - req_valid_reg, req_write_reg, req_mode_reg, req_job_reg,
        req_lp_reg, req_row_reg, req_logn_reg, req_wdata_reg
      - 1 cycle per batch
-   * - retire, first_stored, port_ctx
+   * - retire, first_storing, storing_ctx, port_ctx
      - bxm_ntt_port
-     - retire_reg, first_stored_reg, stored_ctx_reg
+     - retire_reg, first_storing_reg, storing_ctx_reg, stored_ctx_reg
      - 1 cycle per pass
-   * - pass_push, push_ctx, push_second
+   * - pass_push, push_ctx, push_second, push_wait
      - parent
-     - pass_push_reg, push_ctx_reg, push_second_reg
+     - pass_push_reg, push_ctx_reg, push_second_reg, push_wait_reg
      - 1 cycle per pass
    * - table_init
      - parent
@@ -239,11 +272,11 @@ stage before it wrote that row, so this pipeline has no cycle to spare.
 
 The port offers one row at a time to its request registers, which take
 it in a cycle where they are empty or granted. The port's row counter,
-its store rows and ``store_done`` step on the take, while the read tags
-and the pass ends (``retire``, ``first_stored``) follow the grant of the
-row in the registers. At full grant a run of rows therefore goes out
-one per cycle, one cycle later than the port's own state, and the gap
-between two batches stays at one cycle. A kill stops the offer at once,
+its store rows and ``store_done`` step on the take, while the read tags,
+``load_granted`` and the end of a micro-op (``retire``) follow the grant
+of the row in the registers. At full grant a run of rows therefore goes
+out one per cycle, one cycle later than the port's own state, and the
+gap between two batches stays at one cycle. A kill stops the offer at once,
 and a row already taken waits in the registers for its grant.
 
 A store reads each buffer row two cycles ahead of its take, one cycle
