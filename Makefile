@@ -127,12 +127,14 @@ REORDER_SEEDS := 1 2 3
 $(foreach seed,$(REORDER_SEEDS),\
   $(eval TARGET_large_ctmul_n16384_l8_reorder_seed$(seed) := $(TARGET_large_ctmul_n16384_l8))\
   $(eval TARGET_small_ctmul_n8192_l4_reorder_seed$(seed)  := $(TARGET_small_ctmul_n8192_l4)))
-LANE_CASES := ptmul_n16384_l8 ptmul_n8192_l4 rotate_n16384_l8 rotate_n8192_l4 ctmul_n4096_l8 \
-              ctmul_n16384_l8 ctmul_n4096_l4 ctmul_n8192_l4
-LANE_CASES += $(addsuffix _rb,$(LANE_CASES)) \
-              $(foreach seed,$(REORDER_SEEDS),ctmul_n16384_l8_reorder_seed$(seed) \
-                ctmul_n8192_l4_reorder_seed$(seed))
-LANE_FLOOR := $(if $(filter $(LANE_CASES),$(C)),+min_lane_use=75)
+
+# The lane-use floor of the interface specification holds on every job that
+# runs NTT phases, so every case runs with it unless its name matches a
+# pattern below. Those run with +no_ntt_cycles, which fails if the NTT
+# counters show any cycle, so an entry that goes stale fails.
+LANE_FLOOR := 75
+LANE_NONE  := add_n% sub_n% ptadd_n% moddrop_n%    # add, subtract, plaintext add and modulus drop run no transform
+LANE_RULE   = $(if $(filter $(LANE_NONE),$(C)),+no_ntt_cycles,+min_lane_use=$(LANE_FLOOR))
 
 # A case name ending in _seed<k> runs on seed k whatever SEED says
 CASE_SEED = $(or $(patsubst seed%,%,$(filter seed%,$(lastword $(subst _, ,$(C))))),$(SEED))
@@ -166,9 +168,12 @@ case: $(TB)/sim
 	  --out $(OUT)/cases/$(C) > $(OUT)/cases/$(C)/gen.log 2>&1 || (tail -20 $(OUT)/cases/$(C)/gen.log; exit 1)
 	@$(TB)/sim +case=$(CURDIR)/$(OUT)/cases/$(C) +seed=$(CASE_SEED) +verilator+seed+$(CASE_SEED) \
 	  +verilator+coverage+file+$(CURDIR)/$(OUT)/cases/$(C)/coverage.dat \
-	  $(TARGET_$(BUILD)_$(C)) $(LANE_FLOOR) \
+	  $(TARGET_$(BUILD)_$(C)) $(LANE_RULE) \
 	  +verilator+rand+reset+2 > $(OUT)/cases/$(C)/sim.log 2>&1; rc=$$?; \
-	  tail -3 $(OUT)/cases/$(C)/sim.log; grep -q "TEST PASSED" $(OUT)/cases/$(C)/sim.log && test $$rc -eq 0
+	  tail -4 $(OUT)/cases/$(C)/sim.log; \
+	  if grep -q "TEST PASSED" $(OUT)/cases/$(C)/sim.log && test $$rc -eq 0; then top=PASS; else top=FAIL; fi; \
+	  if grep -qx "LANE PASSED" $(OUT)/cases/$(C)/sim.log; then lane=PASS; else lane=FAIL; fi; \
+	  echo "$$top $$lane" > $(OUT)/cases/$(C)/verdicts; test $$top$$lane = PASSPASS
 
 # The 2,000-job stream runs only here, for both builds, because one run
 # takes 35 to 50 CPU-minutes
@@ -214,9 +219,13 @@ $(RESDIR)/unit_%: FORCE
 	  > $(OUT)/unit-$*.make.log 2>&1; \
 	  $(call VERDICT,unit_$*)
 
+# One run gives two checks, the data and cycle checks (top_) and the lane-use
+# rule (lane_), from the verdicts that make case leaves
 $(RESDIR)/top_%: $(TB)/sim FORCE
-	@mkdir -p $(RESDIR); if $(call TIMED_CHECK,top_$*) $(MAKE) --no-print-directory case C=$* > $(OUT)/case-$*.make.log 2>&1; \
-	  $(call VERDICT,top_$*)
+	@mkdir -p $(RESDIR); rm -f $(OUT)/cases/$*/verdicts; \
+	  $(call TIMED_CHECK,top_$*) $(MAKE) --no-print-directory case C=$* > $(OUT)/case-$*.make.log 2>&1; \
+	  set -- $$(cat $(OUT)/cases/$*/verdicts 2> /dev/null) FAIL FAIL; \
+	  { echo "$$1 top_$* $(BUILD)"; echo "$$2 lane_$* $(BUILD)"; } > $@
 
 FORCE:
 

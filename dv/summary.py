@@ -15,20 +15,37 @@ with open(known_path) as handle:
         builds = ("large", "small") if fields[1] == "both" else (fields[1],)
         known.update((fields[0], build) for build in builds)
 
+# Each top-level run gives two checks, top_<case> and lane_<case>, and a
+# run without its lane verdict fails
+results = []
 passed = failed = expected = 0
 for path in result_paths:
     for line in open(path):
-        verdict, name, build = line.split()
-        if verdict == "PASS":
-            passed += 1
-            if (name, build) in known:
-                print(f"unexpected pass: {name} {build} is listed as a known failure")
-        elif (name, build) in known:
-            expected += 1
-            print(f"known failure: {name} {build}")
-        else:
+        fields = line.split()
+        if len(fields) != 3 or fields[0] not in ("PASS", "FAIL"):
             failed += 1
-            print(f"FAILED: {name} {build}")
+            print(f"FAILED: unparsed line in {path}: {line.rstrip()}")
+            continue
+        results.append(tuple(fields))
+named = {(name, build) for _, name, build in results}
+for _, name, build in list(results):
+    lane = "lane_" + name[len("top_"):]
+    if name.startswith("top_") and (lane, build) not in named:
+        failed += 1
+        named.add((lane, build))
+        print(f"FAILED: {lane} {build}, no lane verdict")
+
+for verdict, name, build in results:
+    if verdict == "PASS":
+        passed += 1
+        if (name, build) in known:
+            print(f"unexpected pass: {name} {build} is listed as a known failure")
+    elif (name, build) in known:
+        expected += 1
+        print(f"known failure: {name} {build}")
+    else:
+        failed += 1
+        print(f"FAILED: {name} {build}")
 
 if passed + failed + expected == 0:
     print("no test ran")

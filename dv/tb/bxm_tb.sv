@@ -1543,22 +1543,41 @@ module bxm_tb #(
     $fclose(fd);
   endtask
 
-  // Butterfly lane use from the NTT counters, checked against +min_lane_use (percent)
+  // Butterfly lane use from the NTT counters, against +min_lane_use (percent)
+  // or +no_ntt_cycles. Its verdict is a line of its own, apart from TEST
+  // PASSED, so that a miss of the floor does not hide the data checks.
   task automatic report_lane_use();
     longint unsigned busy;
     longint unsigned total;
     int              minimum = 0;
-    void'($value$plusargs("min_lane_use=%d", minimum));
+    bit              floor_given;
+    bit              none_expected;
+    string           verdict = "";
+
+    floor_given   = $value$plusargs("min_lane_use=%d", minimum);
+    none_expected = $test$plusargs("no_ntt_cycles");
     host_read(`BXM_REG_NTT_CYCLES, total);
     host_read(`BXM_REG_NTT_BUSY, busy);
     if (total == 0) begin
-      if (minimum != 0) $fatal(1, "no NTT cycles counted, lane use target %0d%%", minimum);
-      return;
+      $display("butterfly lane use: no NTT cycles");
+    end else begin
+      $display("butterfly lane use %0d.%0d%% (%0d of %0d NTT cycles)", 100 * busy / total,
+               (1000 * busy / total) % 10, busy, total);
     end
-    $display("butterfly lane use %0d.%0d%% (%0d of %0d NTT cycles)", 100 * busy / total,
-             (1000 * busy / total) % 10, busy, total);
-    if (100 * busy < longint'(minimum) * total)
-      $fatal(1, "butterfly lane use below the %0d%% target", minimum);
+
+    if (floor_given && none_expected) verdict = "both +min_lane_use and +no_ntt_cycles given";
+    else if (none_expected && total != 0)
+      verdict = $sformatf("%0d NTT cycles where none are expected", total);
+    else if (floor_given && minimum <= 0)
+      verdict = $sformatf("lane use floor of %0d%% is not a floor", minimum);
+    else if (floor_given && total == 0)
+      verdict = $sformatf("no NTT cycles counted, lane use floor %0d%%", minimum);
+    else if (floor_given && 100 * busy < longint'(minimum) * total)
+      verdict = $sformatf("butterfly lane use below the %0d%% floor", minimum);
+    if (!floor_given && !none_expected)
+      $display("LANE UNCHECKED: no +min_lane_use or +no_ntt_cycles");
+    else if (verdict == "") $display("LANE PASSED");
+    else $display("LANE FAILED: %s", verdict);
   endtask
 
   // ==========================================================================
