@@ -133,7 +133,35 @@ $(foreach seed,$(REORDER_SEEDS),\
 # pattern below. Those run with +no_ntt_cycles, which fails if the NTT
 # counters show any cycle, so an entry that goes stale fails.
 LANE_FLOOR := 75
-LANE_NONE  := add_n% sub_n% ptadd_n% moddrop_n%    # add, subtract, plaintext add and modulus drop run no transform
+
+# Add, subtract, plaintext add and modulus drop run no transform
+LANE_NONE  := add_n% sub_n% ptadd_n% moddrop_n%
+
+# At t = 65,537 the job is refused for its noise budget before any compute
+LANE_NONE  += ptmul_n%_l1 ctmul_n%_l1 ctmul_n%_l2
+
+# Every job, valid or malformed, is an add, subtract, plaintext add or
+# modulus drop
+LANE_NONE  += slot_load_% two_in_flight dependent_other_ring barrier barrier_both_busy four_rings_irq \
+              reset_mid_traffic soft_reset_mid_traffic reset_idle reset_in_soft_reset reset_slot_load \
+              reset_write_back soft_reset_write_back r7_reset_first_access r7_soft_reset_first_access \
+              r9_reordered_writes c1_result_is_operand c1_reused_result c2_shared_tag c3_wait_on_abort_% \
+              c4_slot_reload ecc_single class_pairs_late class_pairs_order stream ring_wrap_max \
+              cpl_rule_idle cpl_rule_overlap cpl_rule_pause cpl_rule_busy cpl_rule_bodies \
+              reject_two_rings reject_near_completion reject_beside_job reject_cpl_bus reject_behind_wait \
+              meet_fetch_order meet_doorbell_sweep meet_enable_clear meet_result_in_operands \
+              meet_reject_overlap_barrier meet_reload_queued meet_load_during_load meet_reload_limbs \
+              meet_body_stream_order meet_start_sweep meet_soft_reset_queue meet_ring_rebase \
+              meet_write_read_same_cycle malformed_behind_long_job mal_range mal_range_last \
+              mal_range_last_nmax mal_range_last_a_nmax mal_range_pt mal_crc mal_ecc mal_bus_% \
+              mal_slot mal_noise mal_noise_edge mal_param_% mal_limbs_% mal_cmd_align mal_cmd_opcode \
+              mal_cmd_reserved mal_cmd_word5 mal_cmd_high mal_cmd_unused_key mal_cmd_galois
+
+# A rotation is refused at its command or header checks, before any compute,
+# and every other job is an add, subtract, plaintext add or modulus drop
+LANE_NONE  += mal_galois_% mal_cmd_key_overlap mal_cmd_key_overlap_hdr reject_limbs_l1 slot_and_galois \
+              ring_wrap_min class_pairs meet_overlap_partial
+
 LANE_RULE   = $(if $(filter $(LANE_NONE),$(C)),+no_ntt_cycles,+min_lane_use=$(LANE_FLOOR))
 
 # A case name ending in _seed<k> runs on seed k whatever SEED says
@@ -170,7 +198,7 @@ case: $(TB)/sim
 	  +verilator+coverage+file+$(CURDIR)/$(OUT)/cases/$(C)/coverage.dat \
 	  $(TARGET_$(BUILD)_$(C)) $(LANE_RULE) \
 	  +verilator+rand+reset+2 > $(OUT)/cases/$(C)/sim.log 2>&1; rc=$$?; \
-	  tail -4 $(OUT)/cases/$(C)/sim.log; \
+	  grep -E "^(butterfly lane use|LANE )" $(OUT)/cases/$(C)/sim.log; tail -3 $(OUT)/cases/$(C)/sim.log; \
 	  if grep -q "TEST PASSED" $(OUT)/cases/$(C)/sim.log && test $$rc -eq 0; then top=PASS; else top=FAIL; fi; \
 	  if grep -qx "LANE PASSED" $(OUT)/cases/$(C)/sim.log; then lane=PASS; else lane=FAIL; fi; \
 	  echo "$$top $$lane" > $(OUT)/cases/$(C)/verdicts; test $$top$$lane = PASSPASS
