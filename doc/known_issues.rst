@@ -50,6 +50,36 @@ weaknesses of the design are listed below.
        the compute schedule. The case stays in, failing.
        ``class_pairs_order`` flips the bank only after the beat that
        carries q_(l-1) and reports RANGE on both builds.
+   * - Butterfly lane use below the 75% floor at N = 4,096 on the large
+       build (``lane_ptmul_n4096_l1_t17``, ``lane_ptmul_n4096_l2`` to
+       ``lane_ptmul_n4096_l8``, ``lane_cpl_rule_crowd``,
+       ``lane_mal_range_key``)
+     - The interface specification sets a floor of 75% on NTT_BUSY /
+       NTT_CYCLES during the NTT phases of every job (section 3.5). A
+       plaintext multiply alone at N = 4,096 on the large build, with
+       the slot at L = 8 and the memory model in order at 200 cycles of
+       read latency, misses it at every limb count. It measures 2,048 of
+       3,118 cycles (65.6%) at one limb and t = 17 (``make case
+       C=ptmul_n4096_l1_t17 BUILD=large``), 4,096 of 5,978 (68.5%) at
+       two (``C=ptmul_n4096_l2``), 6,144 of 8,781 (69.9%) at three,
+       8,192 of 11,584 (70.7%) at four (``C=ptmul_n4096_l4``) and 71.1%
+       to 71.8% at five to eight limbs (``C=ptmul_n4096_l<l>``, full
+       list), all on commit c475ddf. ``cpl_rule_crowd``, whose NTT work
+       is eight plaintext multiplies of two limbs at N = 4,096, measures
+       32,768 of 47,824 cycles (68.5%), and ``mal_range_key``, a
+       rotation of two limbs at N = 4,096 aborted by a key coefficient
+       out of range during its key switch, measures 1,536 of 2,149
+       (71.4%), both on commit 8df291c. The data and cycle checks of
+       every one of these cases pass. A rotation of one limb is just
+       above the floor at 2,560 of 3,365 (76.0%, ``C=rotate_n4096_l1``)
+       and one of two limbs at 77.5%. At the largest size of each build
+       every operation measures 92.6% or more, and every case of the
+       small build's per-landing list meets the floor, the lowest at
+       87.7% (``mal_class_ops``). The cause has not been traced in the
+       RTL.
+       ``lane_class_pairs_late`` fails on both builds for another reason.
+       That run stops at its data failure (``top_class_pairs_late``)
+       before the NTT counters are read, so it has no lane verdict.
    * - Read rate of a lone LP with interleaved responses
      - A single LP with nothing queued behind it is read at 0.86 to 0.89
        beats per cycle from request to last beat (``make unit T=dma``).
