@@ -12,7 +12,9 @@ each test case as a folder of memory images and a host script. The
 testbench loads the image, releases reset and runs the script line by
 line. A case passes when the script reaches its end with no failed
 check, and the run then prints ``TEST PASSED``. Every failure stops the
-run through ``$fatal`` with the script line and a short reason.
+run through ``$fatal`` with the script line and a short reason, except
+the lane-use check of section 1.5, which prints a verdict line of its
+own.
 
 The clock runs at 400 MHz (2.5 ns), and the pin reset is held for 16
 cycles at the start of a run. The memory model and the AXI4-Lite master
@@ -52,7 +54,9 @@ Plusarg                Default      Meaning
 ``+seed=N``            1            seed of the memory model and the lite master
 ``+max_cycles=N``      5,000,000    watchdog, the run fails at this cycle
 ``+max_job_cycles=N``  0 (off)      fail if a timed job exceeds N cycles
-``+min_lane_use=P``    0 (off)      fail if NTT_BUSY / NTT_CYCLES is below P percent
+``+min_lane_use=P``    (none)       lane-use floor, fail if NTT_CYCLES is zero or
+                                    NTT_BUSY / NTT_CYCLES is below P percent
+``+no_ntt_cycles``     off          fail if NTT_CYCLES is not zero
 ``+axi_trace``         off          print every AR, AW and B handshake, each last or
                                     failed R beat and each edge of the units' reset
 ====================== ============ ================================================
@@ -203,6 +207,22 @@ queue entry and prints the tag, status, noise estimate, T_DETECT, T_DONE
 and the doorbell-to-completion time, measured to the cycle of the
 completion's W beat. The longest such time is printed at the end of the
 case, with the butterfly lane use read from NTT_BUSY and NTT_CYCLES.
+
+The lane use is then checked by the rule that the run was given, and the
+bench prints ``LANE PASSED``, ``LANE FAILED`` with the reason, or
+``LANE UNCHECKED`` when neither plusarg was given. The check does not
+stop the run, so the cycle target and ``TEST PASSED`` follow it. The
+counters are read once, after the script, so a case of several jobs is
+measured over all of them. The lane-use floor of the interface
+specification (section 3.5) holds for every job that runs NTT phases,
+at every N and limb count, so ``make case`` gives every case
+``+min_lane_use=75``. A case whose jobs run no NTT phase gets
+``+no_ntt_cycles`` instead. These are listed by name, with the reason
+for each group, in ``LANE_NONE`` of the Makefile: add, subtract,
+plaintext add and modulus drop run no transform, and a rotation refused
+at its command or header checks runs no compute. A case listed there
+whose counters show an NTT cycle fails, and so does a case under the
+floor that counts none, so the list cannot go stale without a failure.
 
 ``watch`` and ``bound`` measure detection to completion, from the bus
 beat at which the engine can first know the fault to the completion's W
@@ -543,8 +563,10 @@ lite_b           register BVALID dropped before BREADY                  a_b_hold
 4 Test plan
 ===========
 
-Top-level tests run as ``make case C=<case>`` and are reported as
-``top_<case>``. Where the plan name differs from the generator's name,
+Top-level tests run as ``make case C=<case>`` and are reported as two
+checks from the one run, ``top_<case>`` for the data and cycle checks
+and ``lane_<case>`` for the lane-use rule of section 1.5. ``make case``
+exits non-zero if either fails. Where the plan name differs from the generator's name,
 the case column gives the generator's name. Every test of the plan
 exists, as a bench or as a case generator of the reference model.
 
@@ -1566,10 +1588,10 @@ time to its build's stage and about a second of coverage merging, and
 no testbench build.
 
 The per-landing list keeps every operation at the smallest and the
-largest N and limb count of the build, the cycle targets and lane-use
-floors, the slot loads, the reset cases and every case of the review
-tables of sections 4.3 and 4.4 on at least the small build. The small
-build's list also holds the cases that reach cover points that no other
+largest N and limb count of the build, the cycle targets, the lane use
+of one job at N = 4,096 on the large build, the slot loads, the reset
+cases and every case of the review tables of sections 4.3 and 4.4 on at
+least the small build. The small build's list also holds the cases that reach cover points that no other
 per-landing case reaches (ring_wrap_min, ecc_single, reset_key_stream,
 soft_reset_key_stream, mal_class_ops, watchdog_expiry,
 barrier_both_busy, reset_write_back and soft_reset_write_back). The
@@ -1583,7 +1605,9 @@ add, sub, ptadd, large         once at every N and once at 1, 4 and 8 limbs  the
 add, sub, ptadd, small         N = 4,096 with one limb, N = 8,192 with four  N = 4,096 with 2 to 4 limbs,
                                limbs                                         N = 8,192 with 1 to 3 limbs
 ptmul                          N = 4,096 with one limb, the build's largest  the rest of the cross
-                               N and limb count
+                               N and limb count, and on the large build
+                               N = 4,096 with one limb at t = 17 and with
+                               two and four limbs
 moddrop                        N = 4,096 with two limbs, the build's         the rest of the cross
                                largest N and limb count
 rotate, ctmul                  N = 4,096 and the build's largest N, at the   the rest of the cross

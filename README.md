@@ -146,6 +146,21 @@ beside a multiply passes its checks 31,238 cycles after its dispatch on
 the small build and 21,703 on the large one, against 4,552 and 2,503
 alone (`make case C=add_behind_ctmul`).
 
+The lane use of one job alone at N = 4,096 on the large build is listed
+below, with the slot at the build's L = 8 and the memory model in order.
+The plaintext multiply is below the 75% floor at every limb count, which
+is listed in the known-issues list. The figures come from commit
+c475ddf, and the testbench cuts each ratio to a tenth of a percent.
+Every result is bit-exact with the reference model.
+
+| Job | NTT_BUSY / NTT_CYCLES | Lane use | Target | Measured by |
+|---|---|---|---|---|
+| Plaintext multiply, one limb, t = 17 | 2,048 / 3,118 | 65.6%, below the floor | 75% | `make case C=ptmul_n4096_l1_t17 BUILD=large` |
+| Plaintext multiply, two limbs | 4,096 / 5,978 | 68.5%, below the floor | 75% | `make case C=ptmul_n4096_l2 BUILD=large` |
+| Plaintext multiply, four limbs | 8,192 / 11,584 | 70.7%, below the floor | 75% | `make case C=ptmul_n4096_l4 BUILD=large` |
+| Rotation by g = 2N - 1, one limb | 2,560 / 3,365 | 76.0% | 75% | `make case C=rotate_n4096_l1 BUILD=large` |
+| Multiply with relinearization, one limb, t = 3 | 34,240 / 40,549 | 84.4% | 75% | `make case C=ctmul_n4096_l1_t3 BUILD=large` |
+
 ### 5.2 Streams
 
 The 200-job streams (stream, stream_mix) and the 2,000-job stream
