@@ -218,9 +218,10 @@ specification (section 3.5) holds for every job that runs NTT phases,
 at every N and limb count, so ``make case`` gives every case
 ``+min_lane_use=75``. A case whose jobs run no NTT phase gets
 ``+no_ntt_cycles`` instead. These are listed by name, with the reason
-for each group, in ``LANE_NONE`` of the Makefile: add, subtract,
-plaintext add and modulus drop run no transform, and a rotation refused
-at its command or header checks runs no compute. A case listed there
+for each group, in ``LANE_NONE`` of the Makefile. Add, subtract,
+plaintext add and modulus drop run no transform, and a plaintext
+multiply, multiply or rotation that is refused at its command or header
+checks or for its noise budget runs no compute. A case listed there
 whose counters show an NTT cycle fails, and so does a case under the
 floor that counts none, so the list cannot go stale without a failure.
 
@@ -566,9 +567,10 @@ lite_b           register BVALID dropped before BREADY                  a_b_hold
 Top-level tests run as ``make case C=<case>`` and are reported as two
 checks from the one run, ``top_<case>`` for the data and cycle checks
 and ``lane_<case>`` for the lane-use rule of section 1.5. ``make case``
-exits non-zero if either fails. Where the plan name differs from the generator's name,
-the case column gives the generator's name. Every test of the plan
-exists, as a bench or as a case generator of the reference model.
+exits non-zero if either fails. Where the plan name differs from the
+generator's name, the case column gives the generator's name. Every test
+of the plan exists, as a bench or as a case generator of the reference
+model.
 
 Every top-level case checks the result body and header bit-exactly
 against the reference model through ``expect_mem``, runs the protocol
@@ -1591,11 +1593,12 @@ The per-landing list keeps every operation at the smallest and the
 largest N and limb count of the build, the cycle targets, the lane use
 of one job at N = 4,096 on the large build, the slot loads, the reset
 cases and every case of the review tables of sections 4.3 and 4.4 on at
-least the small build. The small build's list also holds the cases that reach cover points that no other
-per-landing case reaches (ring_wrap_min, ecc_single, reset_key_stream,
-soft_reset_key_stream, mal_class_ops, watchdog_expiry,
-barrier_both_busy, reset_write_back and soft_reset_write_back). The
-full list holds the rest. The split is given below.
+least the small build. The small build's list also holds the cases that
+reach cover points that no other per-landing case reaches
+(ring_wrap_min, ecc_single, reset_key_stream, soft_reset_key_stream,
+mal_class_ops, watchdog_expiry, barrier_both_busy, reset_write_back and
+soft_reset_write_back). The full list holds the rest. The split is given
+below.
 
 ============================== ============================================= =====================================
 Cases                          Per-landing list                              Full list
