@@ -72,11 +72,13 @@ weaknesses of the design are listed below.
        (71.4%), both on commit 8df291c. The data and cycle checks of
        every one of these cases pass. A rotation of one limb is just
        above the floor at 2,560 of 3,365 (76.0%, ``C=rotate_n4096_l1``)
-       and one of two limbs at 77.5%. At the largest size of each build
-       every operation measures 92.6% or more, and every case of the
-       small build's per-landing list meets the floor, the lowest at
-       87.7% (``mal_class_ops``). The cause has not been traced in the
-       RTL.
+       and one of two limbs at 77.5%. With more coefficients the floor
+       is met. The plaintext multiply of two to eight limbs measures
+       83.7% to 86.0% at N = 8,192 and 91.3% to 92.6% at N = 16,384
+       (``C=ptmul_n<N>_l<l>``, full list, commit d6ad7e9), and every
+       case of the small build's per-landing list meets the floor, the
+       lowest at 87.7% (``mal_class_ops``, ``make test BUILD=small``,
+       commit c475ddf). The cause has not been traced in the RTL.
        ``lane_class_pairs_late`` fails on both builds for another reason.
        That run stops at its data failure (``top_class_pairs_late``)
        before the NTT counters are read, so it has no lane verdict.
