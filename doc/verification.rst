@@ -607,7 +607,8 @@ a row says otherwise, every result is exact and every bound is the
    * - top_ctmul_target_large, top_ctmul_target_small
      - ctmul_n16384_l8, ctmul_n8192_l4
      - 750,000 and 500,000 cycles from doorbell to completion
-       (``+max_job_cycles``) and lane use of 75% (``+min_lane_use=75``)
+       (``+max_job_cycles``), with the lane use of 75%
+       (``+min_lane_use=75``) in the lane check of the same run
    * - top_ctmul_target_reorder
      - ctmul_n<N>_l<l>_reorder_seed<k>, k = 1, 2, 3
      - the target multiply with ``reorder 1`` on the seed in its name,
