@@ -1233,7 +1233,8 @@ R9   top_r9_dependent_ring                        a job on another ring reading 
      (dependent_other_ring),                      waits for its header response, and each
      top_r9_reordered_writes                      completion follows its header's response
                                                   (``wb_watch``, 10% backpressure)
-R10  top_ctmul_n8192_l4, small build              500,000 cycles and 75% lane use
+R10  top_ctmul_n8192_l4 and lane_ctmul_n8192_l4,  500,000 cycles and 75% lane use
+     small build
 R11  unit_dma, top_mal_crc_key                    CRC in any transfer order, over 4 KiB
                                                   splits and LP orders, key CRC mismatch
 ==== ============================================ ==========================================
