@@ -162,6 +162,9 @@ LANE_NONE  += slot_load_% two_in_flight dependent_other_ring barrier barrier_bot
 LANE_NONE  += mal_galois_% mal_cmd_key_overlap mal_cmd_key_overlap_hdr reject_limbs_l1 slot_and_galois \
               ring_wrap_min class_pairs meet_overlap_partial
 
+# Register traffic alone, or rings of one-limb adds
+LANE_NONE  += write_held_response ring_resize
+
 LANE_RULE   = $(if $(filter $(LANE_NONE),$(C)),+no_ntt_cycles,+min_lane_use=$(LANE_FLOOR))
 
 # A case name ending in _seed<k> runs on seed k whatever SEED says

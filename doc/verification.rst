@@ -230,7 +230,8 @@ at every N and limb count, so ``make case`` gives every case
 for each group, in ``LANE_NONE`` of the Makefile. Add, subtract,
 plaintext add and modulus drop run no transform, and a plaintext
 multiply, multiply or rotation that is refused at its command or header
-checks or for its noise budget runs no compute. A case listed there
+checks or for its noise budget runs no compute. Cases of register
+traffic alone run no job at all. A case listed there
 whose counters show an NTT cycle fails, and so does a case under the
 floor that counts none, so the list cannot go stale without a failure.
 
