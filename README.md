@@ -187,7 +187,7 @@ small-build figures were measured on commit bdc86af.
 
 | Figure | Large build | Small build | Target | Measured by |
 |---|---|---|---|---|
-| Lane use of back-to-back NTTs with full grant | 91.0% to 97.7%, commit 2a056b6 | 97.4% to 98.3% | 75% | `make unit T=ntt` |
+| Lane use of back-to-back NTTs with full grant | 92.7% to 97.7%, commit 271374d | 97.3% to 98.3%, commit 271374d | 75% | `make unit T=ntt` |
 | AXI4 read rate inside a stream of 4 LPs with interleaved responses (ingest, key stream and both at once) | 1.00 beats per cycle, commit 33163ff | 1.00 beats per cycle | 1 | `make unit T=dma` |
 | AXI4 read rate of one lone LP | 0.86 interleaved, 1.00 in order, commit bc4d4d6 | 0.88 to 0.89 interleaved, 0.99 to 1.00 in order | | same runs |
 
