@@ -35,7 +35,29 @@ module bxm_ntt_sva #(
     input logic [SW-1:0] load_done_reg,
     input logic [SW-1:0] compute_seq_reg,
     input logic [SW-1:0] compute_done_reg,
-    input logic [SW-1:0] store_done_reg
+    input logic [SW-1:0] store_done_reg,
+    input logic       clear_reg,
+    input logic       compute_start,
+    input logic       start_buffer,
+    input logic       load_valid,
+    input logic       load_buffer,
+    input logic [4:0] load_row,
+    input logic       store_valid,
+    input logic       store_buffer,
+    input logic       store_copy,
+    input logic [4:0] store_row,
+    input logic       read_valid,
+    input logic       read_two,
+    input logic       read_buffer,
+    input logic       read_copy,
+    input logic [4:0] read_row_a,
+    input logic [4:0] read_row_b,
+    input logic       write_valid,
+    input logic       write_two,
+    input logic       write_buffer,
+    input logic       write_copy,
+    input logic [4:0] write_row_a,
+    input logic [4:0] write_row_b
 );
 
   default clocking cb @(posedge clk);
@@ -63,6 +85,45 @@ module bxm_ntt_sva #(
   a_done_after_retire: assert property (retire && !kill_hit && !flush_reg |=> uop_done);
   a_no_done_killed: assert property (kill_hit || flush_reg |=> !uop_done);
   a_one_job_held: assert property (ctx_valid_reg == 2'b11 |-> ctx_job_reg[0] == ctx_job_reg[1]);
+
+  // --------------------------------------------------------------------------
+  // Buffer rows against the early batch start and store start
+  // --------------------------------------------------------------------------
+  // A batch starts on the last load grant and its store on the last operand
+  // read, so both rely on fixed latencies. A store read sets a flag per row
+  // and copy, which the next load of that row clears, and the loads of each
+  // row are counted against the batch starts on its buffer.
+  logic [31:0] stored_reg [0:3];
+  int unsigned loads_reg  [0:1][0:31];
+  int unsigned starts_reg [0:1];
+
+  always @(posedge clk) begin
+    if (rst || clear_reg) begin
+      for (int copy = 0; copy < 4; copy++) stored_reg[copy] <= '0;
+      for (int buffer = 0; buffer < 2; buffer++) begin
+        starts_reg[buffer] <= 0;
+        for (int row = 0; row < 32; row++) loads_reg[buffer][row] <= 0;
+      end
+    end else begin
+      if (store_valid) stored_reg[{store_buffer, store_copy}][store_row] <= 1'b1;
+      if (load_valid) begin
+        stored_reg[{load_buffer, 1'b0}][load_row] <= 1'b0;
+        stored_reg[{load_buffer, 1'b1}][load_row] <= 1'b0;
+        loads_reg[load_buffer][load_row] <= loads_reg[load_buffer][load_row] + 1;
+      end
+      if (compute_start) starts_reg[start_buffer] <= starts_reg[start_buffer] + 1;
+    end
+  end
+
+  // No butterfly write of a row already stored
+  a_store_final: assert property (write_valid |->
+      !stored_reg[{write_buffer, write_copy}][write_row_a] &&
+      !(write_two && stored_reg[{write_buffer, write_copy}][write_row_b]));
+
+  // No operand read of a row whose load has not landed
+  a_read_loaded: assert property (read_valid && !read_copy |->
+      (loads_reg[read_buffer][read_row_a] >= starts_reg[read_buffer]) &&
+      (!read_two || (loads_reg[read_buffer][read_row_b] >= starts_reg[read_buffer])));
 
   c_kill_while_active: cover property (kill_valid && ntt_active);
   c_two_held: cover property (ctx_valid_reg == 2'b11);
@@ -104,7 +165,29 @@ bind bxm_ntt bxm_ntt_sva #(
     .load_done_reg   (load_done),
     .compute_seq_reg (compute_seq),
     .compute_done_reg(compute_done),
-    .store_done_reg  (store_done)
+    .store_done_reg  (store_done),
+    .clear_reg       (clear_reg),
+    .compute_start   (u_compute.compute_start),
+    .start_buffer    (compute_seq[0]),
+    .load_valid      (load_enable),
+    .load_buffer     (load_buffer),
+    .load_row        (load_row),
+    .store_valid     (store_enable),
+    .store_buffer    (store_buffer),
+    .store_copy      (store_copy),
+    .store_row       (store_row),
+    .read_valid      (read_enable),
+    .read_two        (read_two),
+    .read_buffer     (read_buffer),
+    .read_copy       (read_copy),
+    .read_row_a      (read_row_a),
+    .read_row_b      (read_row_b),
+    .write_valid     (write_valid),
+    .write_two       (write_two),
+    .write_buffer    (write_buffer),
+    .write_copy      (write_copy),
+    .write_row_a     (write_row_a),
+    .write_row_b     (write_row_b)
 );
 
 bind bxm_ntt bxm_uop_port_sva #(
