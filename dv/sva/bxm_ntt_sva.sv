@@ -57,7 +57,11 @@ module bxm_ntt_sva #(
     input logic       write_buffer,
     input logic       write_copy,
     input logic [4:0] write_row_a,
-    input logic [4:0] write_row_b
+    input logic [4:0] write_row_b,
+    input logic       pass_pick,
+    input logic       pick_ctx,
+    input logic [1:0] older_pass,
+    input logic       older_ready
 );
 
   default clocking cb @(posedge clk);
@@ -126,6 +130,8 @@ module bxm_ntt_sva #(
       (!read_two || (loads_reg[read_buffer][read_row_b] >= starts_reg[read_buffer])));
 
   c_kill_while_active: cover property (kill_valid && ntt_active);
+  c_first_ahead: cover property (pass_pick && (pick_ctx != head_reg) && (older_pass == 2'd0) &&
+                                 !older_ready);
   c_two_held: cover property (ctx_valid_reg == 2'b11);
   c_third_waits: cover property (!in_empty_reg && ctx_valid_reg == 2'b11);
 
@@ -187,7 +193,11 @@ bind bxm_ntt bxm_ntt_sva #(
     .write_buffer    (write_buffer),
     .write_copy      (write_copy),
     .write_row_a     (write_row_a),
-    .write_row_b     (write_row_b)
+    .write_row_b     (write_row_b),
+    .pass_pick       (pass_pick),
+    .pick_ctx        (pick_ctx),
+    .older_pass      (older_pass),
+    .older_ready     (ctx_first_ready[head_reg])
 );
 
 bind bxm_ntt bxm_uop_port_sva #(

@@ -9,7 +9,8 @@ arithmetic document. Each forward result of the single cases is also
 checked against galois's cyclic NTT of the psi-twisted input, and against
 the reference model's NTT when the model package is found. The back-to-back
 runs at the end reuse the same transforms and carry the result after every
-micro-op, so the bench can check each LP at its uop_done.
+micro-op, so the bench can check each LP at its uop_done. An inverse and
+forward pair in the same format follows them.
 """
 
 import argparse
@@ -183,6 +184,29 @@ def make_chain(rng, logn):
     return words, uops, start, middle, final
 
 
+# An inverse and then a forward transform on another modulus, offered back
+# to back. The inverse waits for its twiddle tables, so the forward first
+# pass is listed ahead of it.
+def make_pair(rng, logn):
+    n = 4096 << logn
+    psis = []
+    words = []
+    for mi, p in enumerate(PRIMES):
+        consts, psi = constants(p, n, PLAIN_T)
+        words.append(consts)
+        psis.append(psi)
+    start = [[rng.randrange(PRIMES[0]) for _ in range(n)] for _ in range(CHAIN_LPS)]
+    middle = [list(data) for data in start]
+    final = [list(data) for data in start]
+    middle[0] = inverse(start[0], PRIMES[0], psis[0])
+    assert forward(middle[0], PRIMES[0], psis[0]) == start[0], "round trip failed"
+    final[0] = middle[0]
+    final[1] = forward(start[1], PRIMES[1], psis[1])
+    check_forward(start[1], final[1], PRIMES[1], psis[1])
+    uops = [[OPS["INV"], 0, 0, 0, logn], [OPS["FWD"], 1, 1, 1, logn]]
+    return words, uops, start, middle, final
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--logn-max", type=int, required=True)
@@ -214,7 +238,7 @@ def main():
 
     chains = [make_chain(rng, logn) for logn in range(args.logn_max - 12 + 1)]
     words.append(len(chains))
-    for consts, uops, start, middle, final in chains:
+    for consts, uops, start, middle, final in chains + [make_pair(rng, 0)]:
         words.append(uops[0][4])
         for table in consts:
             words.extend(table)

@@ -147,6 +147,16 @@ module tb_ntt;
   int active_cycles = 0;
   int fire_cycles = 0;
 
+  // Younger first pass listed ahead of an older inverse still short of its
+  // tables
+  int ahead_count = 0;
+
+  always @(posedge clk) begin
+    if (u_dut.pass_pick && (u_dut.pick_ctx != u_dut.head_reg) && (u_dut.older_pass == 2'd0) &&
+        !u_dut.ctx_first_ready[u_dut.head_reg])
+      ahead_count++;
+  end
+
   always @(posedge clk) begin
     if (uop_done) done_count++;
     if (kill_ack) ack_count++;
@@ -532,6 +542,14 @@ module tb_ntt;
                use_full % 10, LANE_USE_MIN / 10);
       end
     end
+
+    // Inverse then forward on another modulus, the forward pass first
+    load_chain();
+    ahead_count = 0;
+    run_chain(100, 0, 1'b0, 0, 1'b0, run_cycles, use_full, use_forward, use_inverse);
+    if (ahead_count == 0) $fatal(1, "inverse and forward pair: forward first pass never went ahead");
+    $display("inverse and forward pair N=%0d: %0d cycles, forward first pass ahead %0d times", case_n,
+             run_cycles, ahead_count);
 
     // Kill with two micro-ops held, then the run again from the start
     position = chain_position + 1;
