@@ -220,6 +220,18 @@ rows, group scales and the request across block pins are listed below.
      - req_valid_reg, req_write_reg, req_mode_reg, req_job_reg,
        req_lp_reg, req_row_reg, req_logn_reg, req_wdata_reg
      - 1 cycle per batch
+   * - load_granted
+     - bxm_ntt_port
+     - load_granted_reg
+     - 1 cycle per batch
+   * - compute_read
+     - bxm_ntt_compute
+     - compute_read_reg, counted one stage ahead of the last operand read
+     - none
+   * - table_done, table_near
+     - bxm_ntt_table
+     - table_done_reg, table_near_reg
+     - 1 cycle per micro-op
    * - retire, first_storing, storing_ctx, port_ctx
      - bxm_ntt_port
      - retire_reg, first_storing_reg, storing_ctx_reg, stored_ctx_reg
