@@ -143,10 +143,9 @@ An inverse transform starts with the contiguous pass, which needs both
 twiddle tables complete. Its first pass is listed only once the base
 build is in its last three rounds and the group-scale build in its last
 two, which is about as long before they complete as a batch load takes,
-or longer. Until then a younger first
-pass that can start is listed ahead of it. A younger inverse first pass
-whose tables are not that far goes behind the older second pass, if that
-pass can be listed. Second passes keep acceptance order, so the
+or longer. Until then a younger first pass that can start is listed
+ahead of it. A younger inverse first pass whose tables are not that far
+goes behind the older second pass, if that pass can be listed. Second passes keep acceptance order, so the
 micro-ops retire in order. The base table holds 2^(e-1) entries for the
 largest group of 2^e elements of the transform, because no stage reads
 beyond them, and the group-scale build waits for its multiplier results
