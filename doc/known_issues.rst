@@ -308,6 +308,22 @@ weaknesses of the design are listed below.
        the request, the pins of bxm_cmd_ctl, whose control-write bounds
        have no spare cycle, the ``out_ready`` of bxm_cmd_fetch and the
        ``req`` of bxm_cmd_prog. No parent layout confirms these paths.
+   * - Checkers of bxm_regs, bxm_cmd and bxm_ntt run only in their unit
+       benches
+     - The bound checkers in ``bxm_regs_sva.sv``, ``bxm_cmd_sva.sv`` and
+       ``bxm_ntt_sva.sv`` are compiled only by ``make unit T=regs``,
+       ``T=cmd`` and ``T=ntt``. Among them are the AXI4-Lite write-order
+       assertions, the HEAD and TAIL bounds after a resize and the two
+       assertions of the bxm_ntt batch buffers that no butterfly writes
+       a row after its store has read it and that no operand is read
+       before its row is loaded. The top-level cases check the register
+       reads and every result against the reference model but do not
+       evaluate these assertions. ``bxm_ntt_sva.sv`` and
+       ``bxm_top_sva.sv`` both bind the micro-op port checker into
+       bxm_ntt, so the unit file cannot be added to the top-level list
+       until that bind is kept in one place. The ring-fetch proof
+       (``make formal``) fixes the ring sizes, so a resize is checked only
+       by ``make unit T=cmd`` and the ``ring_resize`` case.
    * - Cycle counts of cases with random stalls depend on the build
      - The read and write channels of the AXI4 memory model draw their
        stalls from one generator in two processes on the same clock edge,
