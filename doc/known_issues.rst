@@ -50,35 +50,30 @@ weaknesses of the design are listed below.
        the compute schedule. The case stays in, failing.
        ``class_pairs_order`` flips the bank only after the beat that
        carries q_(l-1) and reports RANGE on both builds.
-   * - Butterfly lane use below the 75% floor at N = 4,096 on the large
-       build (``lane_ptmul_n4096_l1_t17``, ``lane_ptmul_n4096_l2`` to
-       ``lane_ptmul_n4096_l8``, ``lane_cpl_rule_crowd``,
-       ``lane_mal_range_key``)
+   * - Butterfly lane use below the 75% floor for a plaintext multiply
+       of one limb at N = 4,096 on the large build
+       (``lane_ptmul_n4096_l1_t17``)
      - The interface specification sets a floor of 75% on NTT_BUSY /
        NTT_CYCLES during the NTT phases of every job (section 3.5). A
-       plaintext multiply alone at N = 4,096 on the large build, with
-       the slot at L = 8 and the memory model in order at 200 cycles of
-       read latency, misses it at every limb count. It measures 2,048 of
-       3,118 cycles (65.6%) at one limb and t = 17 (``make case
-       C=ptmul_n4096_l1_t17 BUILD=large``), 4,096 of 5,978 (68.5%) at
-       two (``C=ptmul_n4096_l2``), 6,144 of 8,781 (69.9%) at three,
-       8,192 of 11,584 (70.7%) at four (``C=ptmul_n4096_l4``) and 71.1%
-       to 71.8% at five to eight limbs (``C=ptmul_n4096_l<l>``, full
-       list), all on commit c475ddf. ``cpl_rule_crowd``, whose NTT work
-       is eight plaintext multiplies of two limbs at N = 4,096, measures
-       32,768 of 47,824 cycles (68.5%), and ``mal_range_key``, a
-       rotation of two limbs at N = 4,096 aborted by a key coefficient
-       out of range during its key switch, measures 1,536 of 2,149
-       (71.4%), both on commit 8df291c. The data and cycle checks of
-       every one of these cases pass. A rotation of one limb is just
-       above the floor at 2,560 of 3,365 (76.0%, ``C=rotate_n4096_l1``)
-       and one of two limbs at 77.5%. With more coefficients the floor
-       is met. The plaintext multiply of two to eight limbs measures
-       83.7% to 86.0% at N = 8,192 and 91.3% to 92.6% at N = 16,384
-       (``C=ptmul_n<N>_l<l>``, full list, commit d6ad7e9), and every
-       case of the small build's per-landing list meets the floor, the
-       lowest at 87.7% (``mal_class_ops``, ``make test BUILD=small``,
-       commit c475ddf). The cause has not been traced in the RTL.
+       plaintext multiply of one limb at N = 4,096 and t = 17, alone on
+       the large build with the slot at L = 8 and the memory model in
+       order at 200 cycles of read latency, measures 2,048 of 2,830
+       cycles (72.3%, ``make case C=ptmul_n4096_l1_t17 BUILD=large``,
+       commit c427caf). Its data and cycle checks pass. At this size a
+       pass of the large build is two batches of 32 rows, and the five
+       transforms of this job mostly run alone in bxm_ntt, so the batch
+       load and store and the twiddle-table build are not hidden behind a
+       second transform. A lone forward transform takes about 540 cycles
+       for 384 busy ones and a lone inverse about 730 for 448, and most of
+       the inverse's wait is its table build, 163 cycles from its
+       acceptance to its first butterfly. Every other case meets the
+       floor. The lowest are the plaintext multiply of two limbs at 4,096
+       of 5,446 cycles (75.2%, ``C=ptmul_n4096_l2``) and
+       ``cpl_rule_crowd``, eight such multiplies, at 75.2%. Pairing the
+       micro-ops of such a job in bxm_cmd's program order, building the
+       group-scale tables one stage at a time, or adding table
+       multipliers would each shorten the lone transform, and none has
+       been tried.
        ``lane_class_pairs_late`` fails on both builds for another reason.
        That run stops at its data failure (``top_class_pairs_late``)
        before the NTT counters are read, so it has no lane verdict.
@@ -218,8 +213,10 @@ weaknesses of the design are listed below.
        32 more cases, took 11.6 minutes and 74.4 CPU-minutes beside two
        layout runs, and commit 15bcc9e, with 5 more cases and the new
        block-pin registers, 17.6 minutes and 85.3 CPU-minutes beside two
-       layout runs and a loaded machine, so about 43 minutes are expected
-       on two cores.
+       layout runs and a loaded machine. Commit c427caf, with 9 more cases
+       and a lane verdict beside every case verdict, took 13.5 minutes and
+       85.9 CPU-minutes beside two 2,000-job streams, so about 43 minutes
+       are expected on two cores.
    * - Gate-level case of bxm_ntt runs with one netlist per leaf
      - The requirement is one passing top-level case per unit netlist.
        bxm_ntt passes its case with one instance of each lane leaf as a

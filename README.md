@@ -123,7 +123,7 @@ Each operation at the largest size of each build, N = 16,384 with eight
 limbs on the large build and N = 8,192 with four limbs on the small
 one, is listed below with its doorbell-to-completion cycles and its
 butterfly lane use (NTT_BUSY over NTT_CYCLES). Unless a row names
-another commit, both columns come from the `.ci/run` of commit 15bcc9e,
+another commit, both columns come from the `.ci/run` of commit c427caf,
 seed 1. Every run ended with a result that is bit-exact with the
 reference model.
 
@@ -132,11 +132,11 @@ reference model.
 | Add | 100,590, commit bc4d4d6 |  | 52,073 |  |  | `make case C=add_n16384_l8`, `make case C=add_n8192_l4` |
 | Subtract | 100,590, commit bc4d4d6 |  | 52,073 |  |  | `make case C=sub_n16384_l8`, `make case C=sub_n8192_l4` |
 | Plaintext add | 69,026 |  | 36,192 |  |  | `make case C=ptadd_n16384_l8`, `make case C=ptadd_n8192_l4` |
-| Plaintext multiply | 132,113 | 92.6% | 107,548 | 95.4% | lane use 75% | `make case C=ptmul_n16384_l8`, `make case C=ptmul_n8192_l4` |
-| Multiply with relinearization | 673,449 | 96.6% | 436,715 | 97.5% | 750,000 and 500,000 cycles, lane use 75% | `make case C=ctmul_n16384_l8`, `make case C=ctmul_n8192_l4` |
+| Plaintext multiply | 131,154 | 93.8% | 107,194 | 96.0% | lane use 75% | `make case C=ptmul_n16384_l8`, `make case C=ptmul_n8192_l4` |
+| Multiply with relinearization | 673,409 | 96.8% | 436,375 | 97.8% | 750,000 and 500,000 cycles, lane use 75% | `make case C=ctmul_n16384_l8`, `make case C=ctmul_n8192_l4` |
 | The same with reordered and interleaved responses and 20% backpressure, seeds 1, 2 and 3 | 784,290, 784,266 and 783,875, misses, commit bc4d4d6 | 96.7% | 457,682, 457,976 and 458,266, commit bdc86af | 97.6% to 97.7% | 750,000 and 500,000 cycles, lane use 75% | `make case C=ctmul_n16384_l8_rb SEED=<s>`, `make case C=ctmul_n8192_l4_rb SEED=<s>` |
 | The same with reordered and interleaved responses only, seeds 1, 2 and 3 | 683,320, 683,275 and 683,208, commit 2db55f5 | 96.7% | 438,865, 438,825 and 438,845, commit bdc86af | 97.7% | 750,000 and 500,000 cycles, lane use 75% | `make case C=ctmul_n16384_l8_reorder_seed<s>`, `make case C=ctmul_n8192_l4_reorder_seed<s>` |
-| Rotation by g = 2N - 1 | 401,854 | 97.9% | 164,026 | 98.3% | lane use 75% | `make case C=rotate_n16384_l8`, `make case C=rotate_n8192_l4` |
+| Rotation by g = 2N - 1 | 401,806 | 98.0% | 163,865 | 98.5% | lane use 75% | `make case C=rotate_n16384_l8`, `make case C=rotate_n8192_l4` |
 | Modulus drop | 68,445 |  | 34,723 |  |  | `make case C=moddrop_n16384_l8`, `make case C=moddrop_n8192_l4` |
 
 With reordering and 20% backpressure the large build misses its
@@ -148,18 +148,18 @@ alone (`make case C=add_behind_ctmul`).
 
 The lane use of one job alone at N = 4,096 on the large build is listed
 below, with the slot at the build's L = 8 and the memory model in order.
-The plaintext multiply is below the 75% floor at every limb count, which
-is listed in the known-issues list. The figures come from commit
-c475ddf, and the testbench cuts each ratio to a tenth of a percent.
-Every result is bit-exact with the reference model.
+The plaintext multiply of one limb is below the 75% floor, which is
+listed in the known-issues list. The figures come from commit c427caf,
+and the testbench cuts each ratio to a tenth of a percent. Every result
+is bit-exact with the reference model.
 
 | Job | NTT_BUSY / NTT_CYCLES | Lane use | Target | Measured by |
 |---|---|---|---|---|
-| Plaintext multiply, one limb, t = 17 | 2,048 / 3,118 | 65.6%, below the floor | 75% | `make case C=ptmul_n4096_l1_t17 BUILD=large` |
-| Plaintext multiply, two limbs | 4,096 / 5,978 | 68.5%, below the floor | 75% | `make case C=ptmul_n4096_l2 BUILD=large` |
-| Plaintext multiply, four limbs | 8,192 / 11,584 | 70.7%, below the floor | 75% | `make case C=ptmul_n4096_l4 BUILD=large` |
-| Rotation by g = 2N - 1, one limb | 2,560 / 3,365 | 76.0% | 75% | `make case C=rotate_n4096_l1 BUILD=large` |
-| Multiply with relinearization, one limb, t = 3 | 34,240 / 40,549 | 84.4% | 75% | `make case C=ctmul_n4096_l1_t3 BUILD=large` |
+| Plaintext multiply, one limb, t = 17 | 2,048 / 2,830 | 72.3%, below the floor | 75% | `make case C=ptmul_n4096_l1_t17 BUILD=large` |
+| Plaintext multiply, two limbs | 4,096 / 5,446 | 75.2% | 75% | `make case C=ptmul_n4096_l2 BUILD=large` |
+| Plaintext multiply, four limbs | 8,192 / 10,598 | 77.2% | 75% | `make case C=ptmul_n4096_l4 BUILD=large` |
+| Rotation by g = 2N - 1, one limb | 2,560 / 3,249 | 78.7% | 75% | `make case C=rotate_n4096_l1 BUILD=large` |
+| Multiply with relinearization, one limb, t = 3 | 34,240 / 39,995 | 85.6% | 75% | `make case C=ctmul_n4096_l1_t3 BUILD=large` |
 
 ### 5.2 Streams
 
@@ -195,7 +195,7 @@ small-build figures were measured on commit bdc86af.
 
 The coverage of the RTL, merged by `make coverage` from the unit
 benches and the per-landing cases of both builds, is listed below by
-unit folder from the `.ci/run` of commit 15bcc9e, with the six
+unit folder from the `.ci/run` of commit c427caf, with the six
 constant-function exclusions of dv/coverage_exclude.txt. Every cover
 point of the test plan was hit, and every unit folder met the goal of
 90% of lines and branches.
@@ -205,24 +205,24 @@ point of the test plan was hit, and every unit folder met the goal of
 | auto | 134 of 136 (98.5%) | 177 of 179 (98.9%) |
 | bconv | 416 of 419 (99.3%) | 498 of 504 (98.8%) |
 | check | 313 of 313 (100%) | 388 of 388 (100%) |
-| cmd | 1,357 of 1,366 (99.3%) | 1,620 of 1,636 (99.0%) |
+| cmd | 1,359 of 1,368 (99.3%) | 1,623 of 1,639 (99.0%) |
 | common | 209 of 213 (98.1%) | 247 of 251 (98.4%) |
-| dma | 792 of 792 (100%) | 972 of 972 (100%) |
+| dma | 787 of 787 (100%) | 965 of 965 (100%) |
 | include | 25 of 25 (100%) | 27 of 27 (100%) |
 | ksw | 287 of 290 (99.0%) | 336 of 339 (99.1%) |
 | mmul | 301 of 301 (100%) | 333 of 333 (100%) |
-| ntt | 668 of 668 (100%) | 827 of 827 (100%) |
-| regs | 379 of 380 (99.7%) | 458 of 462 (99.1%) |
+| ntt | 694 of 694 (100%) | 858 of 858 (100%) |
+| regs | 380 of 381 (99.7%) | 459 of 463 (99.1%) |
 | sksc | 352 of 353 (99.7%) | 420 of 421 (99.8%) |
 | spad | 264 of 265 (99.6%) | 303 of 305 (99.3%) |
-| All RTL | 5,497 of 5,521 (99.6%) | 6,606 of 6,644 (99.4%) |
+| All RTL | 5,521 of 5,545 (99.6%) | 6,634 of 6,672 (99.4%) |
 
 ### 5.5 Proofs and mutants
 
 The formal proofs and the mutant table are summarized below. The
 proofs passed in `make formal` on commit c8138e4, three at a time, and
 the wall-clock and CPU seconds of each are those that the target
-printed. The mutant table passed in the `.ci/run` of commit 15bcc9e.
+printed. The mutant table passed in the `.ci/run` of commit c427caf.
 The proofs are unbounded, and their properties are listed in
 Brixham-FHE Verification, section 6.
 
@@ -247,10 +247,12 @@ below.
 | `.ci/run`, 8 cores, nothing else running, testbench C++ without PRE and code hoisting | 11.8 min | 69.6 CPU-min (large 25.9, small 26.7, mutants 16.1, formal 0.7, coverage 0.1, setup 0.2) | 30 min, 60 CPU-min | 7f8930f | `.ci/run` stage lines |
 | `.ci/run`, 8 cores, two layout runs on 3 cores each beside it | 11.6 min | 74.4 CPU-min (large 28.1, small 29.6, mutants 15.6, formal 0.7, coverage 0.1, setup 0.2) | 30 min, 60 CPU-min | 1f92099 | `.ci/run` stage lines |
 | `.ci/run`, 8 cores, two layout runs on 3 cores each beside it | 17.6 min | 85.3 CPU-min (large 32.6, small 35.4, mutants 16.4, formal 0.7, coverage 0.1, setup 0.3) | 30 min, 60 CPU-min | 15bcc9e | `.ci/run` stage lines |
+| `.ci/run`, 8 cores, two 2,000-job streams beside it | 13.5 min | 85.9 CPU-min (large 33.2, small 36.1, mutants 15.5, formal 0.8, coverage 0.1, setup 0.3) | 30 min, 60 CPU-min | c427caf | `.ci/run` stage lines |
 
-The 7f8930f run passed all 215 checks, the 1f92099 run all 247 and the
-15bcc9e run all 252, with the two known failures of `class_pairs_late`
-reported in the last two, and every mutant killed or accepted in each. On two cores (`taskset -c 6,7 make ci PAR=2`, clean
+The 7f8930f run passed all 215 checks, the 1f92099 run all 247, the
+15bcc9e run all 252 and the c427caf run all 470, with the known failures
+of dv/known_fail.txt reported in the last three, and every mutant killed
+or accepted in each. On two cores (`taskset -c 6,7 make ci PAR=2`, clean
 build folder, empty ccache, quiet machine) the code of 2550b80, before
 its merge with the cases added since, took 31.9 minutes and 63.6
 CPU-minutes (large 24.2, small 24.2, mutants 14.5, formal 0.6, coverage
