@@ -178,7 +178,7 @@ stream were measured on commit bdc86af.
 | stream, command rejected at its check (malformed command, unloaded slot, Galois element), last fetch beat to completion | 42 cycles at most over 32 commands, commit bc4d4d6 | 37 cycles at most over 32 commands | 20,000 | `make case C=stream` |
 | stream, every malformed job, bound | 914 cycles at most over 86 bounds, commit bc4d4d6 | 875 cycles at most over 86 bounds | 20,000 | same runs |
 | stream_mix, every operation and every malformed class | pass, commit 09b1c6e | pass, commit 09b1c6e | every result exact, every class reported | `make case C=stream_mix`, in `make ci` |
-| stream2000, 1,400 valid and 600 malformed jobs | pass, all 808 bounds met, the longest at 3,129 cycles, 10,597,162 cycles in all, commit 3c78bfc | pass, all 808 bounds met, the longest at 3,046 cycles, 24,378,236 cycles in all, commit 3c78bfc | every result exact, every class reported, bound 20,000 | `make case C=stream2000 BUILD=large`, `make case C=stream2000 BUILD=small` |
+| stream2000, 1,400 valid and 600 malformed jobs | pass, all 808 bounds met, the longest at 3,042 cycles, 10,510,319 cycles in all, lane use 82.1%, commit 6f12c81 | pass, all 808 bounds met, the longest at 3,064 cycles, 24,334,874 cycles in all, lane use 94.5%, commit 6f12c81 | every result exact, every class reported, bound 20,000 | `make case C=stream2000 BUILD=large`, `make case C=stream2000 BUILD=small` |
 
 ### 5.3 Unit benches
 
