@@ -246,6 +246,13 @@ module bxm_regs #(
     end
   endfunction
 
+  function [IDX_W-1:0] index_mask;
+    input [LOG2_W-1:0] size_log2;
+    begin
+      index_mask = ~({IDX_W{1'b1}} << size_log2);
+    end
+  endfunction
+
   function [31:0] bump;
     input [31:0] value;
     input clear;
@@ -389,13 +396,6 @@ module bxm_regs #(
 
   // A SIZE_LOG2 write also cuts TAIL to the new size
   wire [LOG2_W-1:0] w_size = (ring_size_reg[w_ring_index] & ~wmask[LOG2_W-1:0]) | wbits[LOG2_W-1:0];
-  wire [IDX_W-1:0] w_size_mask = ~({IDX_W{1'b1}} << w_size);
-
-  // HEAD is read under the present size as well. bxm_cmd cuts its own copy
-  // one cycle after a SIZE_LOG2 write, and a read can be answered in that cycle.
-  wire [1:0] r_head_ring = ar_addr_reg[7:6];
-  wire [IDX_W-1:0] r_head = ring_head[r_head_ring*IDX_W+:IDX_W] &
-      ~({IDX_W{1'b1}} << ring_size_reg[r_head_ring]);
 
   // Rings and interrupts, an engine set wins over a clearing write
   always @(posedge clk) begin
@@ -418,11 +418,11 @@ module bxm_regs #(
         end
         if (ring_hit(ring[1:0], R_SIZE_LOG2)) begin
           ring_size_reg[ring] <= w_size;
-          ring_tail_reg[ring] <= ring_tail_reg[ring] & w_size_mask;
+          ring_tail_reg[ring] <= ring_tail_reg[ring] & index_mask(w_size);
         end
         if (ring_hit(ring[1:0], R_TAIL)) begin
           ring_tail_reg[ring] <= ((ring_tail_reg[ring] & ~wmask[IDX_W-1:0]) | wbits[IDX_W-1:0]) &
-                                 ~({IDX_W{1'b1}} << ring_size_reg[ring]);
+                                 index_mask(ring_size_reg[ring]);
         end
         if (ring_hit(ring[1:0], R_CQ_LO)) begin
           ring_cq_reg[ring][31:4] <= (ring_cq_reg[ring][31:4] & ~wmask[31:4]) | wbits[31:4];
@@ -448,11 +448,15 @@ module bxm_regs #(
   // Read mux
   // ==========================================================================
   wire [15:0] raddr = {ar_addr_reg[15:2], 2'b00};
-  wire [ 1:0] r_ring = ar_addr_reg[7:6];
-  wire [ 7:0] r_ring_reg = {2'b00, ar_addr_reg[5:2], 2'b00};
-  wire [ 3:0] err_index = raddr[5:2];
-  reg  [31:0] read_value;
-  reg  [31:0] ring_value;
+  wire [1:0] r_ring = ar_addr_reg[7:6];
+  wire [7:0] r_ring_reg = {2'b00, ar_addr_reg[5:2], 2'b00};
+  wire [3:0] err_index = raddr[5:2];
+  reg [31:0] read_value;
+  reg [31:0] ring_value;
+
+  // HEAD is read under the present size as well. bxm_cmd cuts its own copy
+  // one cycle after a SIZE_LOG2 write, and a read can be answered in that cycle.
+  wire [IDX_W-1:0] r_head = ring_head[r_ring*IDX_W+:IDX_W] & index_mask(ring_size_reg[r_ring]);
 
   always @(*) begin
     ring_value = 32'd0;
