@@ -263,6 +263,25 @@ module tb_regs #(
     @(negedge clk);
   endtask
 
+  // Write and read offered together, both accepted in one cycle
+  task automatic write_with_read(input logic [15:0] waddr, input logic [31:0] wdata,
+                                 input logic [15:0] raddr, output logic [31:0] rdata);
+    @(negedge clk);
+    s_awvalid = 1'b1;
+    s_awaddr  = waddr;
+    s_wvalid  = 1'b1;
+    s_wdata   = wdata;
+    s_wstrb   = 4'hF;
+    s_arvalid = 1'b1;
+    s_araddr  = raddr;
+    @(negedge clk);
+    s_awvalid = 1'b0;
+    s_wvalid  = 1'b0;
+    s_arvalid = 1'b0;
+    while (!s_rvalid) @(negedge clk);
+    rdata = s_rdata;
+  endtask
+
   task automatic read_expect(input logic [15:0] addr, input logic [31:0] want);
     logic [31:0] value;
     axi_read(addr, value);
@@ -512,6 +531,8 @@ module tb_regs #(
   endtask
 
   task automatic test_read_write();
+    logic [31:0] data;
+
     axi_write(`BXM_REG_WATCHDOG, 32'hDEAD_BEEF);
     read_expect(`BXM_REG_WATCHDOG, 32'hDEAD_BEEF);
     expect_eq("watchdog_limit", watchdog_limit, 32'hDEAD_BEEF);
@@ -552,20 +573,8 @@ module tb_regs #(
     end
 
     // Write then read in one cycle returns the new value
-    @(negedge clk);
-    s_awvalid = 1'b1;
-    s_awaddr  = `BXM_REG_WATCHDOG;
-    s_wvalid  = 1'b1;
-    s_wdata   = 32'h0BAD_F00D;
-    s_wstrb   = 4'hF;
-    s_arvalid = 1'b1;
-    s_araddr  = `BXM_REG_WATCHDOG;
-    @(negedge clk);
-    s_awvalid = 1'b0;
-    s_wvalid  = 1'b0;
-    s_arvalid = 1'b0;
-    while (!s_rvalid) @(negedge clk);
-    expect_eq("read after simultaneous write", s_rdata, 32'h0BAD_F00D);
+    write_with_read(`BXM_REG_WATCHDOG, 32'h0BAD_F00D, `BXM_REG_WATCHDOG, data);
+    expect_eq("read after simultaneous write", data, 32'h0BAD_F00D);
     repeat (3) @(negedge clk);
     axi_write(`BXM_REG_CTRL, 32'd1);
     expect_eq("enable", enable, 1'b1);
@@ -633,6 +642,8 @@ module tb_regs #(
 
   // A SIZE_LOG2 write cuts TAIL and the HEAD read to the new size
   task automatic test_ring_resize();
+    logic [31:0] data;
+
     axi_write(ring_reg(1, `BXM_RING_SIZE_LOG2), 32'd3);
     axi_write(ring_reg(1, `BXM_RING_TAIL), 32'd5);
     ring_head[16+:16] = 16'd5;
@@ -640,20 +651,8 @@ module tb_regs #(
     read_expect(ring_reg(1, `BXM_RING_HEAD), 32'd5);
 
     // HEAD as bxm_cmd shows it in the cycle after the write, read with the write
-    @(negedge clk);
-    s_awvalid = 1'b1;
-    s_awaddr  = ring_reg(1, `BXM_RING_SIZE_LOG2);
-    s_wvalid  = 1'b1;
-    s_wdata   = 32'd2;
-    s_wstrb   = 4'hF;
-    s_arvalid = 1'b1;
-    s_araddr  = ring_reg(1, `BXM_RING_HEAD);
-    @(negedge clk);
-    s_awvalid = 1'b0;
-    s_wvalid  = 1'b0;
-    s_arvalid = 1'b0;
-    while (!s_rvalid) @(negedge clk);
-    expect_eq("HEAD read with the size write", s_rdata, 32'd1);
+    write_with_read(ring_reg(1, `BXM_RING_SIZE_LOG2), 32'd2, ring_reg(1, `BXM_RING_HEAD), data);
+    expect_eq("HEAD read with the size write", data, 32'd1);
     repeat (2) @(negedge clk);
     read_expect(ring_reg(1, `BXM_RING_TAIL), 32'd1);
     expect_eq("ring_tail after the size write", ring_tail[16+:16], 16'd1);
