@@ -36,6 +36,11 @@ module tb_regs #(
   localparam int IMG_NB_OVER = 12;
   localparam int IMG_NB_FEWER = 13;
   localparam int IMG_NOT_ROOT = 14;
+  localparam int IMG_MU_UPPER = 15;
+  localparam int IMG_MU_TOP = 16;
+  localparam int IMG_P_UPPER = 17;
+  localparam int IMG_P_TOP = 18;
+  localparam int IMG_UNUSED_UPPER = 19;
 
   logic clk = 1'b0;
   logic rst = 1'b1;
@@ -320,8 +325,10 @@ module tb_regs #(
   endfunction
 
   task automatic build_image(input int kind);
-    int          limbs = (kind == IMG_NB_OVER || kind == IMG_NB_FEWER) ? 2 : LMAX;
-    int          nb = (kind == IMG_NB_OVER) ? 5 : (kind == IMG_NB_FEWER) ? 3 : limbs + 2;
+    int          limbs = (kind == IMG_NB_OVER || kind == IMG_NB_FEWER ||
+                          kind == IMG_UNUSED_UPPER) ? 2 : LMAX;
+    int          nb = (kind == IMG_NB_OVER) ? 5 :
+                      (kind == IMG_NB_FEWER || kind == IMG_UNUSED_UPPER) ? 3 : limbs + 2;
     int          logn = LOGN_MAX;
     logic [63:0] info;
     foreach (image[i]) image[i] = {$urandom, $urandom};
@@ -332,6 +339,9 @@ module tb_regs #(
         image[8+16+32*mi]   = p;
         image[8+16+32*mi+1] = barrett_mu(p);
         image[8+16+32*mi+2] = {$urandom, $urandom} & 64'hF_FFFF_FFFF;
+      end else if (kind == IMG_UNUSED_UPPER && (mi == limbs || mi == 9 + nb)) begin
+        image[8+16+32*mi]   = p | (64'd1 << 63) | (64'd1 << 36);
+        image[8+16+32*mi+1] = barrett_mu(p) | (64'd1 << 63) | (64'd1 << 41);
       end
     end
     if (kind == IMG_EVEN_P) image[8+16] = image[8+16] + 64'd1;
@@ -348,6 +358,13 @@ module tb_regs #(
     if (kind == IMG_BAD_LOGN) logn = LOGN_MAX + 1;
     if (kind == IMG_BAD_NB) nb = LMAX + 3;
     if (kind == IMG_MU_ZERO) image[8+16+32*(9+nb-1)+1] = 64'd0;
+
+    // Upper bits of MU and P words, low bits right
+    if (kind == IMG_MU_UPPER) image[8+16+32*(limbs-1)+1][41] = 1'b1;
+    if (kind == IMG_MU_TOP) image[8+16+32*9+1][63] = 1'b1;
+    if (kind == IMG_P_UPPER) image[8+16+32*8][36] = 1'b1;
+    if (kind == IMG_P_TOP) image[8+16+32*19][63] = 1'b1;
+
     info = 64'd0;
     info[`BXM_SLOT_PSID] = 8'h21;
     info[`BXM_SLOT_LOGN] = 8'(logn);
@@ -956,6 +973,11 @@ module tb_regs #(
     load_slot(6, IMG_MU_ZERO, `BXM_LOAD_BARRETT);
     load_slot(6, IMG_NB_OVER, `BXM_LOAD_FIELD);
     load_slot(6, IMG_NB_FEWER, `BXM_LOAD_OK);
+    load_slot(6, IMG_MU_UPPER, `BXM_LOAD_BARRETT);
+    load_slot(6, IMG_MU_TOP, `BXM_LOAD_BARRETT);
+    load_slot(6, IMG_P_UPPER, `BXM_LOAD_FIELD);
+    load_slot(6, IMG_P_TOP, `BXM_LOAD_FIELD);
+    load_slot(6, IMG_UNUSED_UPPER, `BXM_LOAD_OK);
     load_slot(6, IMG_BAD_MAGIC, `BXM_LOAD_HEADER);
     load_slot(6, IMG_NOISE_FIELD, `BXM_LOAD_HEADER);
     error_beat = BEATS - 1;
