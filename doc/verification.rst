@@ -824,9 +824,12 @@ a row says otherwise, every result is exact and every bound is the
        result written and ERR[0x0B] at 2
    * - top_slot_load
      - slot_load_good, slot_load_bad_crc, slot_load_bad_field,
-       slot_load_bad_field_l, slot_load_bad_barrett
+       slot_load_bad_field_l, slot_load_bad_barrett, slot_load_upper_bits
      - slot load and its verification by CRC, field ranges and Barrett
-       constants
+       constants. In slot_load_upper_bits the P and MU words carry bits
+       above their 36-bit and 41-bit values, which fail the load in a used
+       record (FIELD for P, BARRETT for MU) and are ignored in an unused
+       one.
    * - top_reset_mid_traffic, top_access_after_reset, top_reset_idle
      - reset_mid_traffic, soft_reset_mid_traffic, r7_reset_first_access,
        r7_soft_reset_first_access, reset_idle

@@ -29,6 +29,7 @@ def read_hex(path):
 
 
 QUICK = ["add_n4096_l1", "ptadd_n4096_l2", "slot_load_bad_barrett",
+         "slot_load_upper_bits",
          "four_rings_irq", "mal_range_last", "mal_limbs_moddrop",
          "mal_galois_range", "mal_cmd_key_overlap", "mal_noise_edge",
          "dependent_other_ring"]

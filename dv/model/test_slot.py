@@ -89,3 +89,39 @@ def test_noise_words(slot):
 
 def test_crc_of_image(slot):
     assert slot.crc() == crc.crc32c(crc.words_to_bytes(slot.image))
+
+
+def test_load_result(slot):
+    lmax = 8
+    logn_max = 14
+
+    def verdict(image, limbs=slot.L, crc_value=None):
+        if crc_value is None:
+            crc_value = crc.crc32c_words(image)
+        return params.load_result(image, 9, slot.logn, limbs, crc_value,
+                                  logn_max, lmax)
+
+    def edited(index, value):
+        image = slot.image.copy()
+        image[index] = value
+        return image
+
+    def record(mi, word):
+        return 16 + 32 * mi + word
+
+    assert verdict(slot.image) == "ok"
+    assert verdict(slot.image, crc_value=slot.crc() ^ 1) == "crc"
+    assert verdict(slot.image, limbs=slot.L % 8 + 1) == "field"
+    assert verdict(edited(1, slot.t | (1 << 32))) == "field"
+    for mi in params.used_indices(slot.L, slot.nb):
+        p = slot.modulus(mi)
+        mu = (1 << 76) // p
+        assert verdict(edited(record(mi, 1), mu + 1)) == "barrett"
+        assert verdict(edited(record(mi, 1), mu | (1 << 41))) == "barrett"
+        assert verdict(edited(record(mi, 1), mu | (1 << 63))) == "barrett"
+        assert verdict(edited(record(mi, 0), p | (1 << 36))) == "field"
+        assert verdict(edited(record(mi, 0), p | (1 << 63))) == "field"
+    unused = [mi for mi in range(20) if slot.modulus(mi) is None]
+    for mi in unused:
+        assert verdict(edited(record(mi, 0), (1 << 64) - 1)) == "ok"
+        assert verdict(edited(record(mi, 1), (1 << 64) - 1)) == "ok"

@@ -8,7 +8,7 @@ import sys
 
 import numpy as np
 
-from . import defs, fhe, images, noise, ntmath, params
+from . import crc, defs, fhe, images, noise, ntmath, params
 from .images import Memory
 
 D = defs.D
@@ -421,6 +421,57 @@ def case_slot_load(case, kind):
     case.load_slot(slot, ps, image=image, header_crc=header_crc,
                    result=result, limbs=limbs)
     slot_then_job(case, ps, sk, slot, False)
+
+    # Recovery with a good image
+    case.load_slot(slot, ps)
+    slot_then_job(case, ps, sk, slot, True)
+
+
+def case_slot_load_upper_bits(case):
+    ps = new_params(case, 4096, limbs=2)
+    case.line("latency", 200, 200)
+    case.setup_rings((0,))
+    case.enable()
+    sk = fhe.SecretKey(ps, case.rng)
+    slot = 3
+    p_word = D["BXM_MREC_P"]
+    mu_word = D["BXM_MREC_MU"]
+    last_q = ps.L - 1
+    last_b = params.MI_B0 + ps.nb - 1
+    unused_q = ps.L
+    unused_b = params.MI_B0 + ps.nb
+    assert unused_q < case.cfg["lmax"] and ps.nb < params.NB_MAX
+
+    # Upper bits above a correct low field, one load each
+    steps = [
+        ({(D["BXM_MI_Q0"], mu_word): 1 << 41}, "barrett"),
+        ({(params.MI_MSK, mu_word): 1 << 63}, "barrett"),
+        ({(last_q, mu_word): 1 << 52}, "barrett"),
+        ({(params.MI_P, p_word): 1 << 36}, "field"),
+        ({(last_b, p_word): 1 << 63}, "field"),
+    ]
+
+    # Unused records hold a modulus and MU with upper bits set
+    above_p = ((1 << 64) - 1) & ~((1 << 36) - 1)
+    above_mu = ((1 << 64) - 1) & ~((1 << 41) - 1)
+    p = ps.q[0]
+    steps.append(({(unused_q, p_word): p | (1 << 36) | (1 << 63),
+                   (unused_q, mu_word): ntmath.barrett_mu(p) | (1 << 41) | (1 << 63),
+                   (unused_b, p_word): ps.msk | above_p,
+                   (unused_b, mu_word): ntmath.barrett_mu(ps.msk) | above_mu}, "ok"))
+
+    for number, (edits, intended) in enumerate(steps):
+        image = ps.image.copy()
+        for (mi, word), bits in edits.items():
+            index = params.MOD_BASE + params.MOD_STRIDE * mi + word
+            image[index] = int(image[index]) | bits
+        result = params.load_result(image, ps.psid, ps.logn, ps.L,
+                                    crc.crc32c_words(image),
+                                    case.cfg["logn_max"], case.cfg["lmax"])
+        assert result == intended, (number, result, intended)
+        case.load_slot(slot, ps, image=image, result=result)
+        if number == 0:
+            slot_then_job(case, ps, sk, slot, False)
 
     # Recovery with a good image
     case.load_slot(slot, ps)
@@ -1298,9 +1349,10 @@ def names(build):
     cfg = BUILDS[build]
     out = ["slot_load_good", "slot_load_bad_crc", "slot_load_bad_field",
            "slot_load_bad_field_l", "slot_load_bad_barrett",
-           "four_rings_irq", "two_in_flight", "dependent_other_ring",
-           "barrier", "reset_mid_traffic", "soft_reset_mid_traffic",
-           "malformed_behind_long_job", "stream", "stream_all"]
+           "slot_load_upper_bits", "four_rings_irq", "two_in_flight",
+           "dependent_other_ring", "barrier", "reset_mid_traffic",
+           "soft_reset_mid_traffic", "malformed_behind_long_job", "stream",
+           "stream_all"]
     out += ["mal_" + k for k in MALFORMED]
     out += list(REVIEW_CASES)
     out += stream.names(build)
@@ -1340,6 +1392,8 @@ def generate(name, build, seed):
         galois = int(match.group(4)) if match.group(4) else None
         t = int(match.group(5)) if match.group(5) else T_DEFAULT
         case_op(case, match.group(1), n, limbs, galois, match.group(6), t)
+    elif name == "slot_load_upper_bits":
+        case_slot_load_upper_bits(case)
     elif name.startswith("slot_load_"):
         case_slot_load(case, name[len("slot_load_"):])
     elif name.startswith("mal_") and name[4:] in MALFORMED:

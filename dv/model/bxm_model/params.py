@@ -212,3 +212,47 @@ class ParamSet:
 
     def crc(self):
         return crc.crc32c_words(self.image)
+
+
+# ----------------------------------------------------------------------------
+# Load checks
+# ----------------------------------------------------------------------------
+def used_indices(limbs, nb):
+    return list(range(limbs)) + [MI_P] + list(range(MI_B0, MI_B0 + nb)) + [MI_MSK]
+
+
+def load_result(body, psid, logn, limbs, crc_value, logn_max, lmax):
+    """RESULT name of a load whose header passes, first failing check wins."""
+    words = [int(word) for word in body]
+    if crc_value != crc.crc32c_words(body):
+        return "crc"
+
+    # Fields of words 0 and 1
+    info = words[D["BXM_SLOT_W_INFO"]]
+    body_logn = defs.field(info, "SLOT_LOGN")
+    body_l = defs.field(info, "SLOT_L")
+    nb = defs.field(info, "SLOT_NB")
+    log_mt = defs.field(info, "SLOT_LOG_MTILDE")
+    t = words[D["BXM_SLOT_W_T"]]
+    if not (D["BXM_SLOT_LOGN_MIN"] <= body_logn <= logn_max
+            and 1 <= body_l <= lmax
+            and D["BXM_SLOT_NB_MIN"] <= nb <= body_l + 2
+            and D["BXM_SLOT_LOG_MT_MIN"] <= log_mt <= D["BXM_SLOT_LOG_MT_MAX"]
+            and D["BXM_SLOT_T_MIN"] <= t < (1 << 32)
+            and defs.field(info, "SLOT_PSID") == psid
+            and body_logn == logn and body_l == limbs):
+        return "field"
+
+    # Used moduli, whole words
+    used = used_indices(body_l, nb)
+    low = 1 << D["BXM_MOD_MIN_EXP"]
+    for mi in used:
+        p = words[MOD_BASE + MOD_STRIDE * mi + D["BXM_MREC_P"]]
+        if not (low < p < 2 * low and p % (2 << body_logn) == 1):
+            return "field"
+    for mi in used:
+        base = MOD_BASE + MOD_STRIDE * mi
+        p = words[base + D["BXM_MREC_P"]]
+        if words[base + D["BXM_MREC_MU"]] != ntmath.barrett_mu(p):
+            return "barrett"
+    return "ok"
