@@ -627,8 +627,8 @@ slot and brv reverses the log2 N bits of k.
 A parameter object has a PARAM header and a body of 4,096 words, which
 are loaded into one of eight slots. Word offsets below are from the
 start of the body. Words not listed are reserved, are covered by the CRC
-and are otherwise ignored. Bits outside the fields of words 0 and 1, and
-word 3 of each modulus record, are ignored too, except that T is word 1
+and are otherwise ignored. Bits outside the fields of body words 0 and 1,
+and word 3 of each modulus record, are ignored too, except that T is word 1
 taken whole, so a bit set in 63:32 fails the field check. P and MU of
 each used modulus are taken whole as well, so a bit set above bit 35 of
 P fails the field check and a bit set above bit 40 of MU fails the
