@@ -428,7 +428,7 @@ def case_slot_load(case, kind):
 
 
 def case_slot_load_upper_bits(case):
-    ps = new_params(case, 4096, limbs=2)
+    ps = new_params(case, 4096, limbs=min(2, case.cfg["lmax"] - 1))
     case.line("latency", 200, 200)
     case.setup_rings((0,))
     case.enable()
