@@ -121,6 +121,16 @@ def test_load_result(slot):
         assert verdict(edited(record(mi, 1), mu | (1 << 63))) == "barrett"
         assert verdict(edited(record(mi, 0), p | (1 << 36))) == "field"
         assert verdict(edited(record(mi, 0), p | (1 << 63))) == "field"
+    # Field bounds of word 0, and FIELD ahead of BARRETT
+    info = int(slot.image[0])
+    logn_shift = D["BXM_SLOT_LOGN"][1]
+    nb_shift = D["BXM_SLOT_NB"][1]
+    assert verdict(edited(0, info & ~(0xFF << nb_shift) | ((slot.L + 3) << nb_shift))) == "field"
+    assert verdict(edited(0, info & ~(0xFF << logn_shift) | (11 << logn_shift))) == "field"
+    assert verdict(edited(1, 1)) == "field"
+    bad_root = edited(record(params.MI_MSK, 0), slot.msk + slot.n)
+    bad_root[record(0, 1)] = int(bad_root[record(0, 1)]) + 1
+    assert verdict(bad_root) == "field"
     unused = [mi for mi in range(20) if slot.modulus(mi) is None]
     for mi in unused:
         assert verdict(edited(record(mi, 0), (1 << 64) - 1)) == "ok"

@@ -442,23 +442,26 @@ def case_slot_load_upper_bits(case):
     unused_b = params.MI_B0 + ps.nb
     assert unused_q < case.cfg["lmax"] and ps.nb < params.NB_MAX
 
-    # Upper bits above a correct low field, one load each
-    steps = [
-        ({(D["BXM_MI_Q0"], mu_word): 1 << 41}, "barrett"),
-        ({(params.MI_MSK, mu_word): 1 << 63}, "barrett"),
-        ({(last_q, mu_word): 1 << 52}, "barrett"),
-        ({(params.MI_P, p_word): 1 << 36}, "field"),
-        ({(last_b, p_word): 1 << 63}, "field"),
-    ]
-
     # Unused records hold a modulus and MU with upper bits set
     above_p = ((1 << 64) - 1) & ~((1 << 36) - 1)
     above_mu = ((1 << 64) - 1) & ~((1 << 41) - 1)
     p = ps.q[0]
-    steps.append(({(unused_q, p_word): p | (1 << 36) | (1 << 63),
-                   (unused_q, mu_word): ntmath.barrett_mu(p) | (1 << 41) | (1 << 63),
-                   (unused_b, p_word): ps.msk | above_p,
-                   (unused_b, mu_word): ntmath.barrett_mu(ps.msk) | above_mu}, "ok"))
+    unused = {(unused_q, p_word): p | (1 << 36) | (1 << 63),
+              (unused_q, mu_word): ntmath.barrett_mu(p) | (1 << 41) | (1 << 63),
+              (unused_b, p_word): ps.msk | above_p,
+              (unused_b, mu_word): ntmath.barrett_mu(ps.msk) | above_mu}
+
+    # Upper bits above a correct low field, one load each. Each result
+    # differs from the one before, so a start that is ignored cannot pass
+    # on the previous status.
+    steps = [
+        ({(D["BXM_MI_Q0"], mu_word): 1 << 41}, "barrett"),
+        ({(params.MI_P, p_word): 1 << 36}, "field"),
+        (unused, "ok"),
+        ({(params.MI_MSK, mu_word): 1 << 63}, "barrett"),
+        ({(last_b, p_word): 1 << 63}, "field"),
+        ({(last_q, mu_word): 1 << 52}, "barrett"),
+    ]
 
     for number, (edits, intended) in enumerate(steps):
         image = ps.image.copy()
