@@ -40,8 +40,9 @@ mu of each modulus floor(2^76 / p)
 
 The modulus indices of the slot are q_0 to q_7 at 0 to 7, P at 8, b_0 to
 b_9 at 9 to 18 and m_sk at 19. Inside the Bsk tables, index k runs over
-b_0 to b_(NB-1) at 0 to NB - 1 and m_sk at 10. Records and table columns
-of moduli that the slot does not use hold zero.
+b_0 to b_(NB-1) at 0 to NB - 1 and m_sk at 10. The slot load ignores the
+records and table columns of moduli that the slot does not use, and the
+reference model writes them as zero.
 
 Because every modulus lies in (2^35, 2^36), any value below 2^36 is
 below twice any modulus. A residue of one modulus is therefore reduced

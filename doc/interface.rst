@@ -572,7 +572,8 @@ Word Bits   Field      Content
 1    15:8   LEVEL      level
 1    31:16  reserved
 1    63:32  GALOIS     Galois element of a Galois key, else zero
-2    15:0   NOISE      noise estimate of a ciphertext, ignored for others
+2    15:0   NOISE      noise estimate of a ciphertext, zero in a parameter
+                       object, ignored for others
 2    63:16  reserved
 3    31:0   CRC        CRC-32C of the body
 3    63:32  reserved
