@@ -42,6 +42,51 @@ module tb_regs #(
   localparam int IMG_P_TOP = 18;
   localparam int IMG_UNUSED_UPPER = 19;
 
+  // One header rule broken each
+  localparam int IMG_TYPE_CT = 20;
+  localparam int IMG_WORD0_RESERVED = 21;
+  localparam int IMG_WORD1_RESERVED = 22;
+  localparam int IMG_GALOIS_SET = 23;
+  localparam int IMG_LEVEL_SET = 24;
+  localparam int IMG_WORD2_RESERVED = 25;
+  localparam int IMG_WORD3_RESERVED = 26;
+  localparam int IMG_LENGTH_LONG = 27;
+  localparam int IMG_WORD5_SET = 28;
+  localparam int IMG_WORD6_SET = 29;
+  localparam int IMG_WORD7_SET = 30;
+  localparam int IMG_MAGIC_AND_CRC = 31;
+
+  // One field rule broken each
+  localparam int IMG_BODY_PSID = 32;
+  localparam int IMG_LOGN_ABOVE = 33;
+  localparam int IMG_LOGN_BELOW = 34;
+  localparam int IMG_BODY_LOGN_BELOW = 35;
+  localparam int IMG_HEADER_LOGN_BELOW = 36;
+  localparam int IMG_LIMBS_ZERO = 37;
+  localparam int IMG_LIMBS_ABOVE = 38;
+  localparam int IMG_BODY_LIMBS_BELOW = 39;
+  localparam int IMG_HEADER_LIMBS_BELOW = 40;
+  localparam int IMG_NB_ZERO = 41;
+  localparam int IMG_MTILDE_ABOVE = 42;
+  localparam int IMG_MTILDE_BELOW = 43;
+  localparam int IMG_T_UPPER = 44;
+  localparam int IMG_P_BELOW_RANGE = 45;
+  localparam int IMG_P_FAR_BELOW = 46;
+  localparam int IMG_P_ABOVE_RANGE = 47;
+
+  // One MU off each, moduli just above 2^35 or, for HIGH, just below 2^36
+  localparam int IMG_MU_B0_MINUS_1 = 48;
+  localparam int IMG_MU_B0_PLUS_2 = 49;
+  localparam int IMG_MU_Q0_PLUS_32 = 50;
+  localparam int IMG_MU_QLAST_PLUS_2POW20 = 51;
+  localparam int IMG_GOOD_HIGH = 52;
+  localparam int IMG_HIGH_MU_B0_PLUS_1 = 53;
+  localparam int IMG_HIGH_MU_B0_MINUS_1 = 54;
+  localparam int IMG_HIGH_MU_P_PLUS_2 = 55;
+  localparam int IMG_HIGH_MU_MSK_PLUS_32 = 56;
+  localparam int IMG_HIGH_MU_Q0_PLUS_2POW20 = 57;
+  localparam int IMG_HIGH_MU_BLAST_PLUS_2POW20 = 58;
+
   logic clk = 1'b0;
   logic rst = 1'b1;
   always #5 clk = ~clk;
@@ -324,16 +369,45 @@ module tb_regs #(
     return (mi < limbs) || (mi == 8) || (mi >= 9 && mi < 9 + nb) || (mi == 19);
   endfunction
 
+  // Image index of word 0 of a modulus record
+  function automatic int record(input int mi);
+    return 8 + 16 + 32 * mi;
+  endfunction
+
   task automatic build_image(input int kind);
     int          limbs = (kind == IMG_NB_OVER || kind == IMG_NB_FEWER ||
                           kind == IMG_UNUSED_UPPER) ? 2 : LMAX;
     int          nb = (kind == IMG_NB_OVER) ? 5 :
                       (kind == IMG_NB_FEWER || kind == IMG_UNUSED_UPPER) ? 3 : limbs + 2;
     int          logn = LOGN_MAX;
+    bit          high = kind inside {IMG_GOOD_HIGH, IMG_HIGH_MU_B0_PLUS_1, IMG_HIGH_MU_B0_MINUS_1,
+                                     IMG_HIGH_MU_P_PLUS_2, IMG_HIGH_MU_MSK_PLUS_32,
+                                     IMG_HIGH_MU_Q0_PLUS_2POW20, IMG_HIGH_MU_BLAST_PLUS_2POW20};
     logic [63:0] info;
+
+    // Layout of the field kinds, moduli built for the LOGN of the body
+    case (kind)
+      IMG_LOGN_ABOVE: logn = LOGN_MAX + 1;
+      IMG_LOGN_BELOW: logn = 11;
+      IMG_LIMBS_ZERO: begin
+        limbs = 0;
+        nb    = 2;
+      end
+      // With LMAX = 8 the ninth q record is the P record
+      IMG_LIMBS_ABOVE: begin
+        limbs = LMAX + 1;
+        nb    = LMAX + 2;
+      end
+      // NB fits either L
+      IMG_BODY_LIMBS_BELOW, IMG_HEADER_LIMBS_BELOW: nb = 3;
+      IMG_NB_ZERO: nb = 0;
+      default: ;
+    endcase
+
     foreach (image[i]) image[i] = {$urandom, $urandom};
     for (int mi = 0; mi < 20; mi++) begin
-      logic [63:0] p = (64'd1 << 35) + 64'd1 + (64'(mi * 977 + 5) << (logn + 1));
+      logic [63:0] p = high ? (64'd1 << 36) + 64'd1 - (64'(mi * 977 + 1) << (logn + 1)) :
+                              (64'd1 << 35) + 64'd1 + (64'(mi * 977 + 5) << (logn + 1));
       for (int w = 0; w < 32; w++) image[8+16+32*mi+w] = 64'd0;
       if (modulus_used(mi, limbs, nb)) begin
         image[8+16+32*mi]   = p;
@@ -365,24 +439,78 @@ module tb_regs #(
     if (kind == IMG_P_UPPER) image[8+16+32*8][36] = 1'b1;
     if (kind == IMG_P_TOP) image[8+16+32*19][63] = 1'b1;
 
+    // Moduli out of range, still 1 mod 2N. Below 2^35 floor(2^76 / p) takes 42
+    // bits, so it is written whole in one kind and cut to 41 bits in the other.
+    // Either way the Barrett check fails too, and FIELD is reported ahead of it.
+    case (kind)
+      IMG_P_BELOW_RANGE: begin
+        image[record(1)]   = (64'd1 << 35) - (64'd1 << (logn + 1)) + 64'd1;
+        image[record(1)+1] = barrett_mu(image[record(1)]);
+      end
+      IMG_P_FAR_BELOW: begin
+        image[record(9)]   = (64'd1 << 34) + 64'd1;
+        image[record(9)+1] = barrett_mu(image[record(9)]) & ((64'd1 << 41) - 64'd1);
+      end
+      IMG_P_ABOVE_RANGE: begin
+        image[record(0)]   = (64'd1 << 36) + 64'd1;
+        image[record(0)+1] = barrett_mu(image[record(0)]);
+      end
+      default: ;
+    endcase
+
+    // MU faults
+    case (kind)
+      IMG_MU_B0_MINUS_1, IMG_HIGH_MU_B0_MINUS_1: image[record(9)+1] -= 64'd1;
+      IMG_HIGH_MU_B0_PLUS_1: image[record(9)+1] += 64'd1;
+      IMG_MU_B0_PLUS_2: image[record(9)+1] += 64'd2;
+      IMG_HIGH_MU_P_PLUS_2: image[record(8)+1] += 64'd2;
+      IMG_MU_Q0_PLUS_32: image[record(0)+1] += 64'd32;
+      IMG_HIGH_MU_MSK_PLUS_32: image[record(19)+1] += 64'd32;
+      IMG_MU_QLAST_PLUS_2POW20: image[record(limbs-1)+1] += 64'd1 << 20;
+      IMG_HIGH_MU_Q0_PLUS_2POW20: image[record(0)+1] += 64'd1 << 20;
+      IMG_HIGH_MU_BLAST_PLUS_2POW20: image[record(9+nb-1)+1] += 64'd1 << 20;
+      default: ;
+    endcase
+
     info = 64'd0;
-    info[`BXM_SLOT_PSID] = 8'h21;
-    info[`BXM_SLOT_LOGN] = 8'(logn);
-    info[`BXM_SLOT_L] = 8'(limbs);
+    info[`BXM_SLOT_PSID] = (kind == IMG_BODY_PSID) ? 8'h22 : 8'h21;
+    info[`BXM_SLOT_LOGN] = 8'((kind == IMG_BODY_LOGN_BELOW) ? logn - 1 : logn);
+    info[`BXM_SLOT_L] = 8'((kind == IMG_BODY_LIMBS_BELOW) ? limbs - 1 : limbs);
     info[`BXM_SLOT_NB] = 8'(nb);
-    info[`BXM_SLOT_LOG_MTILDE] = 8'd16;
+    info[`BXM_SLOT_LOG_MTILDE] = (kind == IMG_MTILDE_ABOVE) ? 8'd36 :
+                                 (kind == IMG_MTILDE_BELOW) ? 8'd7 : 8'd16;
     image[8] = info;
-    image[9] = (kind == IMG_BAD_T) ? 64'd1 : 64'd65537;
+    image[9] = (kind == IMG_BAD_T) ? 64'd1 : (kind == IMG_T_UPPER) ? 64'h1_0001_0001 : 64'd65537;
     for (int w = 0; w < 8; w++) image[w] = 64'd0;
     image[0][`BXM_HDR_MAGIC] = (kind == IMG_BAD_MAGIC) ? 32'h4F4D5843 : `BXM_MAGIC;
     image[0][`BXM_HDR_TYPE] = `BXM_OBJ_PARAM;
     image[0][`BXM_HDR_PSID] = 8'h21;
-    image[0][`BXM_HDR_LOGN] = 8'(logn);
-    image[1][`BXM_HDR_LIMBS] = 8'(limbs);
+    image[0][`BXM_HDR_LOGN] = 8'((kind == IMG_HEADER_LOGN_BELOW) ? logn - 1 : logn);
+    image[1][`BXM_HDR_LIMBS] = 8'((kind == IMG_HEADER_LIMBS_BELOW) ? limbs - 1 : limbs);
     if (kind == IMG_NOISE_FIELD) image[2][`BXM_HDR_NOISE] = 16'h0040;
     image[3][`BXM_HDR_CRC] = crc32c_body();
     image[4] = 64'(`BXM_SLOT_WORDS * 8);
     if (kind == IMG_BAD_CRC) image[8+100] = image[8+100] ^ 64'h100;
+
+    // Header faults
+    case (kind)
+      IMG_TYPE_CT: image[0][`BXM_HDR_TYPE] = `BXM_OBJ_CT;
+      IMG_WORD0_RESERVED: image[0][56] = 1'b1;
+      IMG_WORD1_RESERVED: image[1][16] = 1'b1;
+      IMG_GALOIS_SET: image[1][`BXM_HDR_GALOIS] = 32'd5;
+      IMG_LEVEL_SET: image[1][`BXM_HDR_LEVEL] = 8'd1;
+      IMG_WORD2_RESERVED: image[2][16] = 1'b1;
+      IMG_WORD3_RESERVED: image[3][32] = 1'b1;
+      IMG_LENGTH_LONG: image[4] = 64'(`BXM_SLOT_WORDS * 8 + 8);
+      IMG_WORD5_SET: image[5][0] = 1'b1;
+      IMG_WORD6_SET: image[6][32] = 1'b1;
+      IMG_WORD7_SET: image[7][63] = 1'b1;
+      IMG_MAGIC_AND_CRC: begin
+        image[0][`BXM_HDR_MAGIC] = 32'h4F4D5843;
+        image[3][0] = ~image[3][0];
+      end
+      default: ;
+    endcase
   endtask
 
   // ==========================================================================
@@ -980,6 +1108,51 @@ module tb_regs #(
     load_slot(6, IMG_UNUSED_UPPER, `BXM_LOAD_OK);
     load_slot(6, IMG_BAD_MAGIC, `BXM_LOAD_HEADER);
     load_slot(6, IMG_NOISE_FIELD, `BXM_LOAD_HEADER);
+
+    // Header rules one at a time
+    load_slot(6, IMG_TYPE_CT, `BXM_LOAD_HEADER);
+    load_slot(6, IMG_WORD0_RESERVED, `BXM_LOAD_HEADER);
+    load_slot(6, IMG_WORD1_RESERVED, `BXM_LOAD_HEADER);
+    load_slot(6, IMG_GALOIS_SET, `BXM_LOAD_HEADER);
+    load_slot(6, IMG_LEVEL_SET, `BXM_LOAD_HEADER);
+    load_slot(6, IMG_WORD2_RESERVED, `BXM_LOAD_HEADER);
+    load_slot(6, IMG_WORD3_RESERVED, `BXM_LOAD_HEADER);
+    load_slot(6, IMG_LENGTH_LONG, `BXM_LOAD_HEADER);
+    load_slot(6, IMG_WORD5_SET, `BXM_LOAD_HEADER);
+    load_slot(6, IMG_WORD6_SET, `BXM_LOAD_HEADER);
+    load_slot(6, IMG_WORD7_SET, `BXM_LOAD_HEADER);
+    load_slot(6, IMG_MAGIC_AND_CRC, `BXM_LOAD_HEADER);
+
+    // Field rules one at a time
+    load_slot(6, IMG_BODY_PSID, `BXM_LOAD_FIELD);
+    load_slot(6, IMG_LOGN_ABOVE, `BXM_LOAD_FIELD);
+    load_slot(6, IMG_LOGN_BELOW, `BXM_LOAD_FIELD);
+    load_slot(6, IMG_BODY_LOGN_BELOW, `BXM_LOAD_FIELD);
+    load_slot(6, IMG_HEADER_LOGN_BELOW, `BXM_LOAD_FIELD);
+    load_slot(6, IMG_LIMBS_ZERO, `BXM_LOAD_FIELD);
+    load_slot(6, IMG_LIMBS_ABOVE, `BXM_LOAD_FIELD);
+    load_slot(6, IMG_BODY_LIMBS_BELOW, `BXM_LOAD_FIELD);
+    load_slot(6, IMG_HEADER_LIMBS_BELOW, `BXM_LOAD_FIELD);
+    load_slot(6, IMG_NB_ZERO, `BXM_LOAD_FIELD);
+    load_slot(6, IMG_MTILDE_ABOVE, `BXM_LOAD_FIELD);
+    load_slot(6, IMG_MTILDE_BELOW, `BXM_LOAD_FIELD);
+    load_slot(6, IMG_T_UPPER, `BXM_LOAD_FIELD);
+    load_slot(6, IMG_P_BELOW_RANGE, `BXM_LOAD_FIELD);
+    load_slot(6, IMG_P_FAR_BELOW, `BXM_LOAD_FIELD);
+    load_slot(6, IMG_P_ABOVE_RANGE, `BXM_LOAD_FIELD);
+
+    // Barrett rule, moduli near both ends of the range
+    load_slot(6, IMG_MU_B0_MINUS_1, `BXM_LOAD_BARRETT);
+    load_slot(6, IMG_MU_B0_PLUS_2, `BXM_LOAD_BARRETT);
+    load_slot(6, IMG_MU_Q0_PLUS_32, `BXM_LOAD_BARRETT);
+    load_slot(6, IMG_MU_QLAST_PLUS_2POW20, `BXM_LOAD_BARRETT);
+    load_slot(6, IMG_GOOD_HIGH, `BXM_LOAD_OK);
+    load_slot(6, IMG_HIGH_MU_B0_PLUS_1, `BXM_LOAD_BARRETT);
+    load_slot(6, IMG_HIGH_MU_B0_MINUS_1, `BXM_LOAD_BARRETT);
+    load_slot(6, IMG_HIGH_MU_P_PLUS_2, `BXM_LOAD_BARRETT);
+    load_slot(6, IMG_HIGH_MU_MSK_PLUS_32, `BXM_LOAD_BARRETT);
+    load_slot(6, IMG_HIGH_MU_Q0_PLUS_2POW20, `BXM_LOAD_BARRETT);
+    load_slot(6, IMG_HIGH_MU_BLAST_PLUS_2POW20, `BXM_LOAD_BARRETT);
     error_beat = BEATS - 1;
     load_slot(6, IMG_GOOD, `BXM_LOAD_BUS);
     error_beat = -1;
