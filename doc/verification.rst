@@ -1051,7 +1051,11 @@ a row says otherwise, every result is exact and every bound is the
        in one read (the lower bank wins), a double above a single, W1C and
        a clear in the cycle of a logged read, counters and resets, each read
        checked against the bank, word, requester and job of the placement
-       rule
+       rule. The bxm_regs bench also loads a parameter image for every
+       slot-load rule of the interface specification (section 6.4), each
+       breaking that rule alone where the rules allow, with moduli near both
+       ends of their range and bits set above the P and MU fields of used
+       and unused records
    * - unit_dma
      -
      - ingest, key stream, writes, bus errors, kill with 32 reads
