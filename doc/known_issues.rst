@@ -215,8 +215,13 @@ weaknesses of the design are listed below.
        block-pin registers, 17.6 minutes and 85.3 CPU-minutes beside two
        layout runs and a loaded machine. Commit c427caf, with 9 more cases
        and a lane verdict beside every case verdict, took 13.5 minutes and
-       85.9 CPU-minutes beside two 2,000-job streams, so about 43 minutes
-       are expected on two cores.
+       85.9 CPU-minutes beside two 2,000-job streams. Commit bee2848, with
+       one more case per build and 44 more slot loads in the bxm_regs
+       bench, took 16.6 minutes and 128.3 CPU-minutes with nothing else
+       running, so about 65 minutes are expected on two cores. The added
+       tests take well under one CPU-minute of the increase, and the rest
+       (its testbench builds alone took 555 and 297 CPU-s) was not traced
+       to a cause.
    * - Gate-level case of bxm_ntt runs with one netlist per leaf
      - The requirement is one passing top-level case per unit netlist.
        bxm_ntt passes its case with one instance of each lane leaf as a

@@ -195,7 +195,7 @@ small-build figures were measured on commit bdc86af.
 
 The coverage of the RTL, merged by `make coverage` from the unit
 benches and the per-landing cases of both builds, is listed below by
-unit folder from the `.ci/run` of commit c427caf, with the six
+unit folder from the `.ci/run` of commit bee2848, with the six
 constant-function exclusions of dv/coverage_exclude.txt. Every cover
 point of the test plan was hit, and every unit folder met the goal of
 90% of lines and branches.
@@ -212,17 +212,17 @@ point of the test plan was hit, and every unit folder met the goal of
 | ksw | 287 of 290 (99.0%) | 336 of 339 (99.1%) |
 | mmul | 301 of 301 (100%) | 333 of 333 (100%) |
 | ntt | 694 of 694 (100%) | 858 of 858 (100%) |
-| regs | 380 of 381 (99.7%) | 459 of 463 (99.1%) |
+| regs | 384 of 384 (100%) | 464 of 466 (99.6%) |
 | sksc | 352 of 353 (99.7%) | 420 of 421 (99.8%) |
 | spad | 264 of 265 (99.6%) | 303 of 305 (99.3%) |
-| All RTL | 5,521 of 5,545 (99.6%) | 6,634 of 6,672 (99.4%) |
+| All RTL | 5,525 of 5,548 (99.6%) | 6,639 of 6,675 (99.5%) |
 
 ### 5.5 Proofs and mutants
 
 The formal proofs and the mutant table are summarized below. The
 proofs passed in `make formal` on commit c8138e4, three at a time, and
 the wall-clock and CPU seconds of each are those that the target
-printed. The mutant table passed in the `.ci/run` of commit c427caf.
+printed. The mutant table passed in the `.ci/run` of commit bee2848.
 The proofs are unbounded, and their properties are listed in
 Brixham-FHE Verification, section 6.
 
@@ -248,10 +248,12 @@ below.
 | `.ci/run`, 8 cores, two layout runs on 3 cores each beside it | 11.6 min | 74.4 CPU-min (large 28.1, small 29.6, mutants 15.6, formal 0.7, coverage 0.1, setup 0.2) | 30 min, 60 CPU-min | 1f92099 | `.ci/run` stage lines |
 | `.ci/run`, 8 cores, two layout runs on 3 cores each beside it | 17.6 min | 85.3 CPU-min (large 32.6, small 35.4, mutants 16.4, formal 0.7, coverage 0.1, setup 0.3) | 30 min, 60 CPU-min | 15bcc9e | `.ci/run` stage lines |
 | `.ci/run`, 8 cores, two 2,000-job streams beside it | 13.5 min | 85.9 CPU-min (large 33.2, small 36.1, mutants 15.5, formal 0.8, coverage 0.1, setup 0.3) | 30 min, 60 CPU-min | c427caf | `.ci/run` stage lines |
+| `.ci/run`, 8 cores, nothing else running | 16.6 min | 128.3 CPU-min (large 49.0, small 53.2, mutants 24.7, formal 1.0, coverage 0.1, setup 0.4) | 30 min, 60 CPU-min | bee2848 | `.ci/run` stage lines |
 
 The 7f8930f run passed all 215 checks, the 1f92099 run all 247, the
-15bcc9e run all 252 and the c427caf run all 470, with the known failures
-of dv/known_fail.txt reported in the last three, and every mutant killed
+15bcc9e run all 252, the c427caf run all 470 and the bee2848 run all
+474, with the known failures of dv/known_fail.txt reported in the last
+four, and every mutant killed
 or accepted in each. On two cores (`taskset -c 6,7 make ci PAR=2`, clean
 build folder, empty ccache, quiet machine) the code of 2550b80, before
 its merge with the cases added since, took 31.9 minutes and 63.6
