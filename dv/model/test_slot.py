@@ -106,9 +106,6 @@ def test_load_result(slot):
         image[index] = value
         return image
 
-    def record(mi, word):
-        return 16 + 32 * mi + word
-
     assert verdict(slot.image) == "ok"
     assert verdict(slot.image, crc_value=slot.crc() ^ 1) == "crc"
     assert verdict(slot.image, limbs=slot.L % 8 + 1) == "field"
@@ -116,11 +113,11 @@ def test_load_result(slot):
     for mi in params.used_indices(slot.L, slot.nb):
         p = slot.modulus(mi)
         mu = (1 << 76) // p
-        assert verdict(edited(record(mi, 1), mu + 1)) == "barrett"
-        assert verdict(edited(record(mi, 1), mu | (1 << 41))) == "barrett"
-        assert verdict(edited(record(mi, 1), mu | (1 << 63))) == "barrett"
-        assert verdict(edited(record(mi, 0), p | (1 << 36))) == "field"
-        assert verdict(edited(record(mi, 0), p | (1 << 63))) == "field"
+        assert verdict(edited(params.record_index(mi, 1), mu + 1)) == "barrett"
+        assert verdict(edited(params.record_index(mi, 1), mu | (1 << 41))) == "barrett"
+        assert verdict(edited(params.record_index(mi, 1), mu | (1 << 63))) == "barrett"
+        assert verdict(edited(params.record_index(mi, 0), p | (1 << 36))) == "field"
+        assert verdict(edited(params.record_index(mi, 0), p | (1 << 63))) == "field"
     # Field bounds of word 0, and FIELD ahead of BARRETT
     info = int(slot.image[0])
     logn_shift = D["BXM_SLOT_LOGN"][1]
@@ -128,10 +125,10 @@ def test_load_result(slot):
     assert verdict(edited(0, info & ~(0xFF << nb_shift) | ((slot.L + 3) << nb_shift))) == "field"
     assert verdict(edited(0, info & ~(0xFF << logn_shift) | (11 << logn_shift))) == "field"
     assert verdict(edited(1, 1)) == "field"
-    bad_root = edited(record(params.MI_MSK, 0), slot.msk + slot.n)
-    bad_root[record(0, 1)] = int(bad_root[record(0, 1)]) + 1
+    bad_root = edited(params.record_index(params.MI_MSK, 0), slot.msk + slot.n)
+    bad_root[params.record_index(0, 1)] = int(bad_root[params.record_index(0, 1)]) + 1
     assert verdict(bad_root) == "field"
-    unused = [mi for mi in range(20) if slot.modulus(mi) is None]
+    unused = [mi for mi in range(D["BXM_MI_COUNT"]) if slot.modulus(mi) is None]
     for mi in unused:
-        assert verdict(edited(record(mi, 0), (1 << 64) - 1)) == "ok"
-        assert verdict(edited(record(mi, 1), (1 << 64) - 1)) == "ok"
+        assert verdict(edited(params.record_index(mi, 0), (1 << 64) - 1)) == "ok"
+        assert verdict(edited(params.record_index(mi, 1), (1 << 64) - 1)) == "ok"

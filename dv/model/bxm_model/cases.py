@@ -466,7 +466,7 @@ def case_slot_load_upper_bits(case):
     for number, (edits, intended) in enumerate(steps):
         image = ps.image.copy()
         for (mi, word), bits in edits.items():
-            index = params.MOD_BASE + params.MOD_STRIDE * mi + word
+            index = params.record_index(mi, word)
             image[index] = int(image[index]) | bits
         result = params.load_result(image, ps.psid, ps.logn, ps.L,
                                     crc.crc32c_words(image),

@@ -175,7 +175,7 @@ class ParamSet:
             p = self.modulus(mi)
             if p is None:
                 continue
-            base = MOD_BASE + MOD_STRIDE * mi
+            base = record_index(mi)
             psi = ntmath.psi_of(p, self.n)
             psi_inv = ntmath.inv(psi, p)
             words[base + D["BXM_MREC_P"]] = p
@@ -217,6 +217,10 @@ class ParamSet:
 # ----------------------------------------------------------------------------
 # Load checks
 # ----------------------------------------------------------------------------
+def record_index(mi, word=0):
+    return MOD_BASE + MOD_STRIDE * mi + word
+
+
 def used_indices(limbs, nb):
     return list(range(limbs)) + [MI_P] + list(range(MI_B0, MI_B0 + nb)) + [MI_MSK]
 
@@ -247,12 +251,11 @@ def load_result(body, psid, logn, limbs, crc_value, logn_max, lmax):
     used = used_indices(body_l, nb)
     low = 1 << D["BXM_MOD_MIN_EXP"]
     for mi in used:
-        p = words[MOD_BASE + MOD_STRIDE * mi + D["BXM_MREC_P"]]
+        p = words[record_index(mi, D["BXM_MREC_P"])]
         if not (low < p < 2 * low and p % (2 << body_logn) == 1):
             return "field"
     for mi in used:
-        base = MOD_BASE + MOD_STRIDE * mi
-        p = words[base + D["BXM_MREC_P"]]
-        if words[base + D["BXM_MREC_MU"]] != ntmath.barrett_mu(p):
+        p = words[record_index(mi, D["BXM_MREC_P"])]
+        if words[record_index(mi, D["BXM_MREC_MU"])] != ntmath.barrett_mu(p):
             return "barrett"
     return "ok"

@@ -408,36 +408,36 @@ module tb_regs #(
     for (int mi = 0; mi < 20; mi++) begin
       logic [63:0] p = high ? (64'd1 << 36) + 64'd1 - (64'(mi * 977 + 1) << (logn + 1)) :
                               (64'd1 << 35) + 64'd1 + (64'(mi * 977 + 5) << (logn + 1));
-      for (int w = 0; w < 32; w++) image[8+16+32*mi+w] = 64'd0;
+      for (int w = 0; w < 32; w++) image[record(mi)+w] = 64'd0;
       if (modulus_used(mi, limbs, nb)) begin
-        image[8+16+32*mi]   = p;
-        image[8+16+32*mi+1] = barrett_mu(p);
-        image[8+16+32*mi+2] = {$urandom, $urandom} & 64'hF_FFFF_FFFF;
+        image[record(mi)]   = p;
+        image[record(mi)+1] = barrett_mu(p);
+        image[record(mi)+2] = {$urandom, $urandom} & 64'hF_FFFF_FFFF;
       end else if (kind == IMG_UNUSED_UPPER && (mi == limbs || mi == 9 + nb)) begin
-        image[8+16+32*mi]   = p | (64'd1 << 63) | (64'd1 << 36);
-        image[8+16+32*mi+1] = barrett_mu(p) | (64'd1 << 63) | (64'd1 << 41);
+        image[record(mi)]   = p | (64'd1 << 63) | (64'd1 << 36);
+        image[record(mi)+1] = barrett_mu(p) | (64'd1 << 63) | (64'd1 << 41);
       end
     end
-    if (kind == IMG_EVEN_P) image[8+16] = image[8+16] + 64'd1;
+    if (kind == IMG_EVEN_P) image[record(0)] = image[record(0)] + 64'd1;
     if (kind == IMG_NOT_ROOT) begin
-      image[8+16+32*2]   = image[8+16+32*2] + (64'd1 << logn);
-      image[8+16+32*2+1] = barrett_mu(image[8+16+32*2]);
+      image[record(2)]   = image[record(2)] + (64'd1 << logn);
+      image[record(2)+1] = barrett_mu(image[record(2)]);
     end
     if (kind == IMG_SMALL_P) begin
-      image[8+16+32*3]   = (64'd1 << 35) - 64'd1;
-      image[8+16+32*3+1] = barrett_mu(image[8+16+32*3]);
+      image[record(3)]   = (64'd1 << 35) - 64'd1;
+      image[record(3)+1] = barrett_mu(image[record(3)]);
     end
-    if (kind == IMG_MU_HIGH) image[8+16+32*8+1] = image[8+16+32*8+1] + 64'd1;
-    if (kind == IMG_MU_LOW) image[8+16+32*19+1] = image[8+16+32*19+1] - 64'd1;
+    if (kind == IMG_MU_HIGH) image[record(8)+1] = image[record(8)+1] + 64'd1;
+    if (kind == IMG_MU_LOW) image[record(19)+1] = image[record(19)+1] - 64'd1;
     if (kind == IMG_BAD_LOGN) logn = LOGN_MAX + 1;
     if (kind == IMG_BAD_NB) nb = LMAX + 3;
-    if (kind == IMG_MU_ZERO) image[8+16+32*(9+nb-1)+1] = 64'd0;
+    if (kind == IMG_MU_ZERO) image[record(9+nb-1)+1] = 64'd0;
 
     // Upper bits of MU and P words, low bits right
-    if (kind == IMG_MU_UPPER) image[8+16+32*(limbs-1)+1][41] = 1'b1;
-    if (kind == IMG_MU_TOP) image[8+16+32*9+1][63] = 1'b1;
-    if (kind == IMG_P_UPPER) image[8+16+32*8][36] = 1'b1;
-    if (kind == IMG_P_TOP) image[8+16+32*19][63] = 1'b1;
+    if (kind == IMG_MU_UPPER) image[record(limbs-1)+1][41] = 1'b1;
+    if (kind == IMG_MU_TOP) image[record(9)+1][63] = 1'b1;
+    if (kind == IMG_P_UPPER) image[record(8)][36] = 1'b1;
+    if (kind == IMG_P_TOP) image[record(19)][63] = 1'b1;
 
     // Moduli out of range, still 1 mod 2N. Below 2^35 floor(2^76 / p) takes 42
     // bits, so it is written whole in one kind and cut to 41 bits in the other.
